@@ -1,0 +1,879 @@
+Greenlet-QDS interface specification
+====================================
+
+Greenlet-QDS watches up to eight superconducting cavities and drops a
+triple-voted toggling permit when a quench precursor shows up. It takes the
+LLRF controller's probe, forward and reflected I/Q on an AXI4-Stream, turns
+every window of eight samples into eight INT8 features per cavity, runs a
+dilated temporal convolution network over the feature history, and compares
+each cavity's score against thresholds with persistence. A classical backstop
+compares every sample against thresholds. An arm monitor decides whether the
+network may trip at all.
+
+This document is what the block shows at its ports and registers. The
+reference model and the top-level tests are written from it alone. Where it
+gives a rule, the rule is exact. Where it says the order of two events is
+free, a test must accept either outcome.
+
+Build parameters
+----------------
+
+The block is built for one set of parameters, given to ``gq_top``.
+
+============  =======  ===========  ==============================================
+parameter     default  allowed      meaning
+============  =======  ===========  ==============================================
+``N_CAV``     8        1 to 8       cavities
+``N_CH``      32       16, 32       channels of every hidden layer
+``N_LAYERS``  6        4 to 8       convolution layers, layer l has dilation 2^l
+============  =======  ===========  ==============================================
+
+The three builds that ship with file lists are default (8, 32, 6), small
+(1, 16, 4) and large (8, 32, 8). The receptive field is ``RF = 2^(N_LAYERS+1) - 1``
+evaluations (127 for six layers). ``N_LANE = 256 / N_CH`` is the number of
+inputs each MAC row takes per cycle.
+
+Ports
+-----
+
+Everything runs on one clock. Every input is sampled at the rising edge of
+``clk`` and every output changes only after it.
+
+Clock, reset and timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  =====  =====  ==========================================================
+port           dir    width  description
+=============  =====  =====  ==========================================================
+``clk``        in     1      333 MHz clock, 3.0 ns period
+``rst_n``      in     1      asynchronous reset, active low, release synchronized inside
+``tm_time``    in     64     machine timestamp, qualified by ``tm_tick``
+``tm_tick``    in     1      one-cycle tick strobe from the timing receiver, every 1,332 cycles
+=============  =====  =====  ==========================================================
+
+LLRF stream (AXI4-Stream slave)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================  =====  =====  ===========================================
+port               dir    width  description
+=================  =====  =====  ===========================================
+``s_axis_tvalid``  in     1      beat valid
+``s_axis_tready``  out    1      beat accepted when valid and ready are both 1
+``s_axis_tdata``   in     64     beat data
+``s_axis_tlast``   in     1      second beat of a sample
+=================  =====  =====  ===========================================
+
+Configuration (APB4 slave)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  =====  =====  ==================================================
+port           dir    width  description
+=============  =====  =====  ==================================================
+``psel``       in     1      select
+``penable``    in     1      access phase
+``pwrite``     in     1      write
+``paddr``      in     12     byte address, bits 1:0 ignored
+``pwdata``     in     32     write data
+``pstrb``      in     4      write strobes, must be all ones for a write
+``pprot``      in     3      ignored
+``prdata``     out    32     read data, valid in the completing cycle
+``pready``     out    1      transfer completes when ``psel``, ``penable`` and ``pready`` are 1
+``pslverr``    out    1      error, valid in the completing cycle
+=============  =====  =====  ==================================================
+
+Post-mortem write master (AXI4, write channels only)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  =====  =====  ====================================================
+port                dir    width  description
+==================  =====  =====  ====================================================
+``m_axi_awid``      out    4      always 0
+``m_axi_awaddr``    out    64     burst address, 128-byte aligned
+``m_axi_awlen``     out    8      beats minus one, always 15
+``m_axi_awsize``    out    3      always 3 (eight bytes)
+``m_axi_awburst``   out    2      always 1 (INCR)
+``m_axi_awcache``   out    4      always 0
+``m_axi_awprot``    out    3      always 0
+``m_axi_awvalid``   out    1
+``m_axi_awready``   in     1
+``m_axi_wdata``     out    64
+``m_axi_wstrb``     out    8      always all ones
+``m_axi_wlast``     out    1      last beat of a burst
+``m_axi_wvalid``    out    1
+``m_axi_wready``    in     1
+``m_axi_bid``       in     4      ignored
+``m_axi_bresp``     in     2      OKAY (0) or EXOKAY (1) is success, SLVERR and DECERR fail
+``m_axi_bvalid``    in     1
+``m_axi_bready``    out    1
+==================  =====  =====  ====================================================
+
+Every burst is INCR with 16 beats of 8 bytes, so it is 128 bytes long and
+128-byte aligned and never crosses a 4 KB boundary. At most four bursts are
+outstanding (address accepted, response not yet received). Write data of a
+burst may be presented before its address is accepted. Write data are
+presented in address order.
+
+Interlock outputs
+~~~~~~~~~~~~~~~~~
+
+==============  =====  =======  ======================================================
+port            dir    width    description
+==============  =====  =======  ======================================================
+``permit0``     out    N_CAV    copy 0 of every cavity's toggling permit
+``permit1``     out    N_CAV    copy 1
+``permit2``     out    N_CAV    copy 2
+``permit_sum``  out    3        copies 0, 1 and 2 of the module summary permit
+``irq``         out    1        level interrupt, active high
+==============  =====  =======  ======================================================
+
+Clock and reset
+---------------
+
+``rst_n`` asserts asynchronously. Its release is synchronized by three flops,
+so the block leaves reset at the third rising edge of ``clk`` that samples
+``rst_n`` high. We call the cycle that follows that edge the first cycle after
+reset. While the block is in reset:
+
+* ``s_axis_tready``, ``pready``, ``pslverr``, ``m_axi_awvalid``,
+  ``m_axi_wvalid``, ``m_axi_bready``, every permit and ``irq`` are 0, and
+  ``prdata`` is 0. No port accepts a transfer.
+* Every register takes its reset value, every trip latch is set, the armed
+  flag is clear and the disarm cause register holds the reset cause.
+
+In the first cycle after reset ``s_axis_tready`` is 1 and the APB slave
+completes accesses with no wait state, so a beat or an APB access presented
+in that cycle is accepted at the next edge. Register reads return reset
+values.
+
+After reset every SRAM is written once with zero data and valid check bits
+(the init pass, at most 1,024 cycles). ``STATUS.INIT_DONE`` reads 1 once every
+pass has finished. During the pass the stream is accepted and windows are
+tracked. A bank port command waits, with ``pready`` low, until the pass of that
+bank has finished. A trigger that arrives during the pass is held and the
+evaluation starts when the pass ends. The history rings and post-mortem
+memories read as zero until written, so the first evaluations after reset see
+zero history.
+
+The block has one reset domain. There is no partial reset.
+
+Stream format
+-------------
+
+A cavity sample is a packet of two beats. Signals are 16-bit two's
+complement.
+
+=====  =================  ==============  ===============  ===============  ===============
+beat   63:48              47:40           39:32            31:16            15:0
+=====  =================  ==============  ===============  ===============  ===============
+0      sequence number    cavity index    reserved         probe I          probe Q
+1      forward I          forward Q (47:32)                reflected I      reflected Q
+=====  =================  ==============  ===============  ===============  ===============
+
+``TLAST`` is 0 on beat 0 and 1 on beat 1. Reserved bits are ignored. Samples
+taken at the same instant carry the same 16-bit sequence number for every
+cavity, and the number wraps from 65535 to 0. A sample counts as accepted in
+the cycle of the edge that accepts its beat 1.
+
+Windows
+~~~~~~~
+
+A window is the eight samples of one cavity whose sequence numbers share bits
+15:3. The window number is ``seq[15:3]``. The sample with ``seq[2:0] = 0``
+opens a window and the sample with ``seq[2:0] = 7`` closes it.
+
+Each enabled cavity is either synchronized or waiting. After reset, after it
+is enabled, and after a fault it waits. A waiting cavity synchronizes on its
+next correctly framed sample with ``seq[2:0] = 0``, which opens a window.
+Every later sample must carry the previous sample's number plus one.
+
+A window is complete when its cavity accepted all eight samples in order while
+synchronized. It is valid when, in addition, no write to that cavity's
+normalization or calibration registers and no write to ``CAV_EN`` that enables
+it happened between the acceptance of its sample 0 and the trigger. Features
+of a window that is not valid are replaced by zero in the evaluation, and the
+evaluation does not count toward the cavity's refill.
+
+Checks
+~~~~~~
+
+The checks run per cavity on every correctly framed sample of an enabled
+cavity.
+
+* Framing (module). A beat 0 with ``TLAST`` set, a beat 1 with ``TLAST``
+  clear, or a cavity index of ``N_CAV`` or more is a framing fault. The beat
+  or packet is dropped. After a beat 0 with ``TLAST`` set the next beat is
+  taken as beat 0. After a beat 1 without ``TLAST`` beats are dropped up to and
+  including the next beat with ``TLAST`` set. The fault cannot be tied to a
+  cavity, so it sets ``MODULE_FAULT.FRAME``.
+* Gap. A synchronized cavity's sample whose number is ahead of the expected
+  one by 1 to 32767.
+* Order. A synchronized cavity's sample whose number repeats or is behind the
+  expected one (ahead by 32768 to 65535 counts as behind), and a synchronized
+  cavity that closes a window other than the open window (see Trigger) or a
+  window that has already triggered.
+* Stale. A synchronized cavity that accepts no sample for ``STALE_LIMIT``
+  cycles between opening and closing a window, or completes no window within
+  ``1332 + SKEW_LIMIT`` cycles of its last completed window or of its
+  synchronization, or has not closed the open window ``SKEW_LIMIT`` cycles
+  after the first cavity closed it.
+
+A gap, order or stale fault sets the cavity's sticky ``FAULT_CAUSE`` bit,
+increments the cause counter and the cavity's ``FAULT_CAV`` counter, sets
+``IRQ_STATUS.STREAM``, disarms the block (cause ``STREAM``), and makes the
+cavity wait. The sample that revealed a gap or order fault is not used to
+synchronize, even if its ``seq[2:0]`` is 0. A waiting cavity raises no
+further fault until it synchronizes again. Several cavities can fault in one
+cycle, and each counts.
+
+Samples of a disabled cavity are dropped with no check and no fault, and
+counted in ``DROPPED``.
+
+Every correctly framed sample of an enabled cavity, including samples of a
+waiting cavity and the sample that revealed a fault, goes to the backstop.
+Only samples of complete windows go to the decimator.
+
+Trigger
+~~~~~~~
+
+The network runs once per window. When a synchronized cavity closes window
+``w`` and no window is open, ``w`` becomes the open window and the skew timer
+starts. The trigger for the open window comes in the cycle in which no
+enabled cavity is still expected to close it, where a cavity is expected while
+it is synchronized and inside the open window. A cavity that reaches the skew
+limit is declared stale at that moment and stops being expected.
+
+The trigger reference cycle is the cycle in which the last closing sample was
+accepted, or the cycle of the stale declaration that released the trigger.
+Latency figures count from it. The trigger is also issued when no cavity
+completed the window validly, and all cavities then evaluate zero features.
+
+``s_axis_tready`` is 1 whenever the block is out of reset, with one
+exception. The block keeps two window buffers. A window's buffer is held from
+its first closing sample until the network has read the window's features,
+which happens within 64 cycles of the start of its evaluation. If a closing
+beat 0 arrives for window ``w`` while the buffer of window ``w - 2`` is still
+held, ``s_axis_tready`` is 0 until it is released. A controller that keeps to
+the 2 MS/s rate never sees this.
+
+Feature arithmetic
+------------------
+
+All arithmetic is two's complement integer. ``>>>`` is an arithmetic shift
+right (floor division by a power of two). ``wrap16(x)`` keeps bits 15:0 as a
+signed value. ``sat(x, n)`` clamps to the signed n-bit range.
+``rhe(x, s)`` divides by 2^s with round half to even: for ``s = 0`` it is
+``x``; otherwise with ``q = x >>> s`` and ``r = x - q * 2^s``, the result is
+``q + 1`` when ``r > 2^(s-1)`` or when ``r = 2^(s-1)`` and ``q`` is odd, and
+``q`` otherwise.
+
+CORDIC
+~~~~~~
+
+One vectoring CORDIC gives amplitude and phase of the probe and of the forward
+signal. For an input ``(I, Q)``:
+
+1. If ``I < 0`` then ``X = -I``, ``Y = -Q``, ``Z = -32768`` (half a turn),
+   otherwise ``X = I``, ``Y = Q``, ``Z = 0``.
+2. ``X`` and ``Y`` are multiplied by 4 and held as 20-bit signed values. ``Z``
+   is a 16-bit angle in units of 2^-16 turn that wraps.
+3. For ``i = 0`` to ``15``: if ``Y >= 0`` then ``X' = X + (Y >>> i)``,
+   ``Y' = Y - (X >>> i)``, ``Z' = Z + T[i]``, otherwise
+   ``X' = X - (Y >>> i)``, ``Y' = Y + (X >>> i)``, ``Z' = Z - T[i]``, where
+   both shifts use the old ``X`` and ``Y``.
+4. The amplitude is ``min((X * 39797 + 2^17) >>> 18, 65535)``, unsigned
+   16 bits, where 39797 is ``round(2^16 / K)`` for the gain ``K`` of 16
+   iterations. The phase is ``Z`` as a signed 16-bit angle.
+
+The table ``T`` is ``round(atan(2^-i) / 2pi * 65536)``:
+
+====  =====  =====  =====  =====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+i     0      1      2      3      4     5     6     7     8     9     10    11    12    13    14    15
+T     8192   4836   2555   1297   651   326   163   81    41    20    10    5     3     1     1     0
+====  =====  =====  =====  =====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+Per-sample values
+~~~~~~~~~~~~~~~~~
+
+For sample ``n`` of cavity ``c`` with probe ``(pI, pQ)``, forward ``(fI, fQ)``
+and reflected ``(rI, rQ)``:
+
+=========  =====================================================================  =========
+value      definition                                                             width
+=========  =====================================================================  =========
+``A``      CORDIC amplitude of ``(pI, pQ)``                                       u16
+``phi``    ``wrap16(angle(pI, pQ) - angle(fI, fQ) - PHI_REF[c])``                 s16
+``E``      ``min(pI^2 + pQ^2, 2^31 - 1)``                                         u31
+``Pf``     ``min(fI^2 + fQ^2, 2^31 - 1)``                                         u31
+``Pr``     ``min(rI^2 + rQ^2, 2^31 - 1)``                                         u31
+``dE``     ``E[n] - E[n-1]``, or 0 at a discontinuity                             s32
+``Pd``     ``sat((KF[c] * Pf - KR[c] * Pr - KU[c] * dE) >>> 16, 32)``              s32
+``D``      ``A[n-1] - A[n]``, or 0 at a discontinuity                             s17
+=========  =====================================================================  =========
+
+``KF``, ``KR`` and ``KU`` are unsigned 16-bit calibration values and the
+products are exact. A discontinuity is the first sample of the cavity after
+reset or after the cavity is enabled, and every sample whose sequence number
+is not the previous sample's plus one, so after a gap ``D`` and ``dE`` never
+span two sample periods. The previous sample is the cavity's last sample that
+went to the backstop.
+
+Window features
+~~~~~~~~~~~~~~~
+
+For a complete window with samples ``k = 0`` to ``7``, the raw features are
+32-bit signed values:
+
+===  =============  ======================================================================
+j    name           raw value
+===  =============  ======================================================================
+0    mean A         ``(sum A[k]) >>> 3``
+1    mean phi       ``wrap16(phi[0] + ((sum wrap16(phi[k] - phi[0])) >>> 3))``
+2    mean Pf        ``(sum Pf[k]) >>> 3``
+3    mean Pr        ``(sum Pr[k]) >>> 3``
+4    mean Pd        ``(sum Pd[k]) >>> 3``, the sum held exactly
+5    mean D         ``(sum D[k]) >>> 3``
+6    phi change     ``wrap16(phi[7] - phi[0])``
+7    peak Pd        ``max Pd[k]``
+===  =============  ======================================================================
+
+Feature 1 averages the wrapped differences from the window's first sample, so
+a phase sitting near half a turn averages correctly. Each raw value ``r`` is
+mapped to INT8 with the cavity's offset ``OFF`` (s32), scale ``SCL`` (s16) and
+shift ``SHF`` (0 to 63):
+
+``q = sat(rhe((r - OFF) * SCL, SHF), 8)``
+
+where ``r - OFF`` and the product are exact. A result that ``sat`` clamps is a
+saturation and increments ``SAT_CAV[c]``. The eight features of a cavity form
+a 64-bit vector with feature ``j`` in bits ``8j+7:8j``.
+
+Network
+-------
+
+Evaluation ``t`` (counted from reset) runs layer by layer. Layer 0 takes the
+cavity's eight features (or zeros, see Windows). Layer ``l`` has dilation
+``d = 2^l``, input width ``Cin`` (8 for layer 0, ``N_CH`` otherwise) and
+``N_CH`` outputs. Its input vector is the concatenation
+
+``v = x_l[t] || x_l[t-d] || x_l[t-2d]``, so ``v[tap * Cin + i] = x_l[t - tap * d][i]``
+
+where ``x_l[u]`` is the cavity's layer-``l`` input at evaluation ``u`` and
+is zero for every ``u`` before the first evaluation after reset. For output
+``o``:
+
+* ``acc = sum_k W_l[o][k] * v[k]``, exact,
+* ``y = max(0, sat(rhe(sat(acc + B_l[o], 32) * M_l[o], S_l[o]), 8))``,
+
+with INT8 weights ``W``, INT32 bias ``B``, INT32 multiplier ``M`` and shift
+``S`` of 0 to 63. The product of the saturated sum and ``M`` is exact (64 bits).
+``x_{l+1}[t] = y``. The head takes the last layer's outputs:
+
+``score = sat(rhe(sat(sum_o H[o] * y[o] + HB, 32) * HM, HS), 8)``
+
+with no ReLU, so the score is a signed INT8. Every cavity is evaluated in
+every evaluation, including disabled and invalid ones, and their history is
+kept. History is never cleared except by the init pass after reset.
+
+Weight bank image
+-----------------
+
+A bank is 512 rows of 512 bits, each row held as two 256-bit words (word 0
+is row bits 255:0). Byte ``b`` of a row is bits ``8b+7:8b``, and multi-byte
+values are little-endian. The image of a network is stored from row 0:
+
+* Layer blocks in layer order. A block holds the layer's weight slices, then
+  its constant rows.
+* A slice is 256 bytes, four consecutive rows. Slice ``s`` byte
+  ``o * N_LANE + j`` holds ``W_l[o][s * N_LANE + j]``, or 0 where
+  ``s * N_LANE + j >= 3 * Cin``. A layer has ``ceil(3 * Cin / N_LANE)`` slices.
+* The constant rows are the biases (``N_CH`` little-endian INT32 from the first
+  bias row, channel ``o`` at byte ``4o``), then the multipliers in the same
+  form, then one row of shifts (byte ``o``, bits 5:0, upper bits ignored). Bias
+  and multiplier parts take ``ceil(4 * N_CH / 64)`` rows each.
+* The last row is the head: bytes 0 to ``N_CH - 1`` hold ``H``, bytes 32 to 35
+  ``HB``, bytes 36 to 39 ``HM``, byte 40 ``HS``.
+
+=========================  =============  ============  ============
+quantity                   default        small         large
+=========================  =============  ============  ============
+slices, layer 0 / others   3 / 12         2 / 3         3 / 12
+rows, layer 0 / others     17 / 53        11 / 15       17 / 53
+image rows (IMAGE_ROWS)    283            57            389
+=========================  =============  ============  ============
+
+Rows from ``IMAGE_ROWS`` to 511 are not used by the network but are stored,
+scrubbed and checked like the rest.
+
+The digest
+~~~~~~~~~~
+
+The digest is the standard CRC-32 (polynomial 0x04C11DB7, reflected, initial
+value 0xFFFFFFFF, final XOR 0xFFFFFFFF, the CRC of the ASCII string
+``123456789`` being 0xCBF43926). It is computed over this byte sequence:
+
+1. Every word of rows 0 to ``IMAGE_ROWS - 1`` of the bank, in row order and
+   word 0 before word 1, each word from byte 0 to byte 31.
+2. The protected calibration registers as 32-bit little-endian values as they
+   read back, in this order: for each cavity ``c`` from 0 and each feature
+   ``j`` from 0, ``NORM_OFF[c][j]`` then ``NORM_SCL[c][j]``; for each cavity
+   ``CAL_KF``, ``CAL_KR``, ``CAL_KU``, ``PHI_REF``; for each cavity
+   ``BS_PD``, ``BS_D``, ``BS_PR``; then ``TRIP_HI``, ``TRIP_LO``,
+   ``PERSIST``. That is ``23 * N_CAV + 3`` registers.
+
+Arming
+------
+
+The armed flag is held in three voted copies. It can be set only when a swap
+takes effect, and every swap sets it to the result of its own checks.
+
+Swap
+~~~~
+
+A write to ``SWAP`` requests a swap to the bank in bit 0, which may be the
+active bank. The request starts a walk that computes the digest over the
+target bank and the calibration registers in port cycles the network leaves
+free. The walk is restarted from the beginning by a new ``SWAP`` write (which
+also replaces the target), by any protected write, and by a bank port write to
+the target bank. When the walk has finished, the swap takes effect at the next
+schedule boundary. A boundary follows every evaluation and one follows the
+init pass. Evaluations never mix banks, because the layer loads of an
+evaluation start after the boundary.
+
+When the swap takes effect:
+
+* the active bank becomes the target,
+* if the bank changed, every refill count restarts,
+* the armed flag becomes 1 exactly when the digest matches ``DIGEST``, the
+  bank did not change, at least one cavity is enabled, every enabled cavity's
+  refill count equals ``RF``, and ``DISARM_CAUSE`` is zero,
+* ``ARM_STATUS`` records the outcome of each check, ``IRQ_STATUS.SWAP`` is set
+  and a digest mismatch sets ``DISARM_CAUSE.SWAP``.
+
+A bank-changing swap therefore never arms. The normal sequence is to load the
+inactive bank, swap to it, let the history refill for ``RF`` evaluations, then
+clear ``DISARM_CAUSE`` and arm with a swap to the same bank.
+
+Refill
+~~~~~~
+
+Each cavity has a refill count from 0 to ``RF`` (``REFILL[c]``). At the end of
+every evaluation it increases by one, saturating, if the cavity's window was
+valid, and restarts at 0 otherwise. It also restarts at 0 on reset, on a
+write to the cavity's normalization or calibration registers, when the cavity
+is enabled, on an uncorrectable error in a history ring word that holds the
+cavity's data, and for every cavity on a bank-changing swap. A restart in the
+cycle of an increase wins.
+
+Disarm causes
+~~~~~~~~~~~~~
+
+The armed flag is cleared in the cycle after any of these, and the matching
+``DISARM_CAUSE`` bit is set whether or not the block was armed. The bits are
+write-one-to-clear.
+
+===  ============  =============================================================
+bit  name          event
+===  ============  =============================================================
+0    ``RESET``     reset (the register's reset value is 0x1)
+1    ``PROT``      any APB write to a protected register, or a bank port write
+                   to the active bank
+2    ``ECC``       an uncorrectable error in any SRAM
+3    ``DEADLINE``  a deadline miss
+4    ``STREAM``    a gap, order, stale or framing fault
+5    ``SWAP``      a swap whose digest did not match
+===  ============  =============================================================
+
+Protected registers are ``CAV_EN``, ``POLICY``, ``STALE_LIMIT``,
+``SKEW_LIMIT``, ``DEADLINE``, ``DIGEST``, ``TRIP_HI``, ``TRIP_LO``,
+``PERSIST`` and every ``NORM``, ``CAL`` and ``BS`` register. Every write to
+them counts, whatever the value. A protected write in the cycle in which a
+swap takes effect lets the swap change the bank but leaves the flag clear.
+
+Decision path
+-------------
+
+Each cavity has a persistence count, a trip latch and the latched trip cause,
+all held in three copies that each step from the voted state, so one upset
+copy is repaired in the next cycle.
+
+Persistence
+~~~~~~~~~~~
+
+When the network's decision for enabled cavity ``c`` with score ``s`` arrives:
+
+* while disarmed the count stays 0,
+* otherwise, if ``s >= TRIP_HI`` the count increases by one, saturating at
+  255, if ``s < TRIP_LO`` it returns to 0, and otherwise it holds.
+
+Scores and thresholds are signed. The count is also forced to 0 in every cycle
+in which the block is disarmed. The network alarm is ``armed`` and ``count >=
+max(PERSIST, 1)`` after the update.
+
+Trip
+~~~~
+
+A cavity's trip latch is set by:
+
+* the network alarm at a decision (cause bit ``NET``),
+* a backstop hit on any sample of the cavity (cause ``BACKSTOP``), armed or
+  not,
+* every cycle in which the block is disarmed and ``POLICY.DROP`` is 1 (cause
+  ``POLICY``).
+
+Trips of disabled cavities are ignored. Reset sets every trip latch with no
+cause. The trip cause register of a cavity holds the cause bits of the cycle
+in which the latch was set.
+
+Backstop
+~~~~~~~~
+
+A sample of cavity ``c`` hits when ``Pd > BS_PD[c]`` or ``D > BS_D[c]`` (both
+signed) or ``Pr > BS_PR[c]`` (unsigned). The backstop condition of a cavity
+is the hit result of its latest sample. It is cleared by reset and when the
+cavity is disabled.
+
+Authorized clear
+~~~~~~~~~~~~~~~~
+
+A write of 0xC1EA5AFE to ``CLEAR_KEY`` opens a window of 64 cycles. A write
+to ``CLEAR_MASK`` inside the window closes it and clears the trip latch of
+every cavity in the mask whose conditions are gone: the network alarm is
+false, the backstop condition is false, and the policy is not dropping
+permits. Any other value written to ``CLEAR_KEY`` closes the window, and a
+``CLEAR_MASK`` write outside a window does nothing. If a trip is set in the
+cycle of the clear, the latch stays set.
+
+Permits
+~~~~~~~
+
+Each permit copy toggles with a period of 8 cycles, 4 cycles high and 4
+low, from a phase counter held in three voted copies. The counter is 0 in the
+first cycle after reset and increments every cycle, and phases 0 to 3 are the
+high half.
+All copies and cavities toggle in phase. Output copy ``k`` of cavity ``c`` is
+driven straight from copy ``k``'s own flop, which loads the high phase while
+the voted trip of ``c`` is clear and ``c`` is enabled, and 0 otherwise. The
+summary copy ``k`` toggles while at least one cavity is enabled and every
+enabled cavity's voted trip is clear.
+
+A trip set by a decision or backstop hit in cycle ``n`` forces the pins low
+from cycle ``n + 2``. The external interlock sees a permit as dropped when a
+high phase does not come, so a permit counts as dropped at the pins in the
+first cycle in which it is low while the phase counter is in its high half.
+The tests measure drops by this rule.
+
+Latency
+~~~~~~~
+
+The network decision of every cavity in an evaluation is made no later than
+``DEADLINE`` cycles after the trigger reference cycle, and ``MAX_LATENCY``
+holds the largest decision latency seen. A later decision is a deadline miss.
+The targets of the block are measured at the pins:
+
+* a network trip drops the permit at most 800 cycles after the trigger
+  reference cycle,
+* a backstop trip drops the permit at most 48 cycles after the cycle in which
+  the sample's beat 1 is accepted.
+
+Trip records
+------------
+
+Every rising edge of a voted trip latch of an enabled cavity pushes a record
+into a 16-entry FIFO and increments ``TRIP_COUNT``. Several cavities tripping
+in one cycle push their records in cavity order over the next cycles. A push
+into a full FIFO is lost and sets ``TRIP_FIFO_STAT.OVF``. ``TRIP_REC0`` to
+``TRIP_REC4`` show the oldest record (zero when empty) and a write to
+``TRIP_POP`` removes it.
+
+=========  ======  ===================================================
+register   bits    field
+=========  ======  ===================================================
+REC0       2:0     cavity
+REC0       6:4     cause (bit 4 network, 5 backstop, 6 policy)
+REC0       8       armed flag in the trip cycle
+REC0       23:16   the cavity's latest score (0 before its first decision)
+REC1       31:0    ``DIGEST`` in the trip cycle
+REC2       31:0    timestamp bits 31:0
+REC3       31:0    timestamp bits 63:32
+REC4       15:0    cycle offset
+=========  ======  ===================================================
+
+The timestamp is ``tm_time`` sampled with the latest ``tm_tick`` (0 before the
+first), and the cycle offset counts cycles since that tick, starting at 0 in
+the cycle after the tick edge and saturating at 65535.
+
+Post-mortem
+-----------
+
+At the end of every evaluation a tick record of three 256-bit words is written
+into slot ``p`` of a 512-slot circular buffer, and ``p`` advances.
+
+========  ========  ==========================================================
+word      bits      field
+========  ========  ==========================================================
+0         63:0      timestamp at the end of the evaluation
+0         79:64     cycle offset at the end of the evaluation
+0         80        armed flag
+0         81        active bank
+0         95:88     voted trip latches, cavity ``c`` at bit ``88 + c``
+0         103:96    valid windows of the evaluation
+0         111:104   backstop conditions
+0         127:112   largest decision latency of the evaluation
+0         191:128   scores, cavity ``c`` at bits ``128 + 8c``
+1         255:0     features of cavities 0 to 3, cavity ``c`` at ``64c``
+2         255:0     features of cavities 4 to 7, cavity ``c`` at ``64(c-4)``
+========  ========  ==========================================================
+
+Features are those the network used (zero for invalid windows). Unused bits
+are zero.
+
+With ``PM_CTRL.CAPTURE`` set, the first trip record pushed while the buffer is
+not frozen starts the post-trigger count. After ``PM_POST`` more tick records
+the buffer freezes, no further records are written, ``PM_STATUS.FROZEN`` is
+set and ``IRQ_STATUS.PM_FROZEN`` is raised. With ``PM_POST`` of 0 it freezes
+at once. A trip while frozen, draining or counting increments
+``MISSED_CAPTURE``. Writing ``PM_CTRL.UNFREEZE`` when no drain runs ends the
+freeze.
+
+Drain
+~~~~~
+
+A write of 1 to ``DMA_CTRL.START`` while frozen and idle starts the drain to
+``DMA_ADDR`` (bits 6:0 are taken as zero). A start while not frozen sets
+``DMA_STATUS.REFUSED`` and does nothing, and a start while a drain runs is
+ignored. The drain writes 6,160 beats in 385 bursts: a 16-beat header, then
+the 512 records from the oldest (slot ``p``) onward, 12 beats each (word 0
+bits 63:0 first, up to word 2 bits 255:192).
+
+=====  ==========================================================================
+beat   header content
+=====  ==========================================================================
+0      15:0 0x5147, 23:16 version, 31:24 ``N_CAV``, 47:32 512, 63:48 oldest slot
+1      31:0 REC0, 63:32 REC1 of the trip that started the capture
+2      31:0 REC2, 63:32 REC3
+3      31:0 REC4, 63:32 ``PM_POST``
+4-15   zero
+=====  ==========================================================================
+
+In beat 3 of each record (word 0 bits 255:192), bits 63:61 are replaced by
+the uncorrectable flags of words 0, 1 and 2 as read. The drain finishes when
+every response has arrived, then sets ``DMA_STATUS.DONE`` and
+``IRQ_STATUS.DMA_DONE``. An error response stops new bursts, waits for the
+outstanding responses, then sets ``DMA_STATUS.ERROR`` with the response code
+and ``IRQ_STATUS.DMA_ERR``. The decision path never waits for the drain.
+
+Memories and errors
+-------------------
+
+Every SRAM word carries a Hsiao SECDED code. Check bits are appended above the
+data, R = 8, 9 and 10 for 64, 128 and 256 data bits. Data bit ``j``'s column
+in the parity-check matrix is the ``j``-th ``R``-bit vector of odd weight 3 or
+more, in order of weight and then value. Single-bit errors are corrected on
+every read, so they never change a score, a record or the digest. Every
+memory is scrubbed in slots its users leave free, passes running back to back,
+and a corrected word is written back unless the word was written since the
+scrub read. Events are counted once per memory class per cycle.
+
+==================  ==================================  =====================  =======
+error               effect                              counter                disarms
+==================  ==================================  =====================  =======
+gap, order, stale   cavity waits, window invalid        ``FAULT_*``,           yes
+                                                        ``FAULT_CAV``
+framing             beat or packet dropped              ``FAULT_FRAME``        yes
+disabled cavity     sample dropped                      ``DROPPED``            no
+single-bit ECC      corrected                           ``ECC_CORR_*``         no
+double-bit ECC      flagged, data used as read, ring    ``ECC_UNCORR_*``       yes
+                    owner's refill restarts
+deadline miss       decision still taken                ``DEADLINE_MISS``      yes
+digest mismatch     swap leaves the block disarmed      none                   yes
+protected write     write takes effect                  none                   yes
+active bank access  refused with ``pslverr``            none                   writes
+feature saturation  clamped                             ``SAT_CAV``            no
+trip FIFO full      record lost                         ``OVF`` flag           no
+trip during capture capture not restarted               ``MISSED_CAPTURE``     no
+DMA error response  drain stops                         ``DMA_STATUS.ERROR``   no
+==================  ==================================  =====================  =======
+
+Registers
+---------
+
+Access types are RO (read only, writes ignored), RW, WO (reads 0), W1C
+(write one to clear) and WC (any write clears). A write takes effect at the
+edge that completes it. Every access completes in the cycle after the setup
+phase except ``BANK_CMD``. A write with ``pstrb`` other than 0xF and every
+access to an unused offset (including registers of cavities ``N_CAV`` and
+above) completes with ``pslverr`` and no effect, and reads 0. Counters are 32
+bits and saturate. ``P`` marks a protected register.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+=======  ====================  ======  ==========  ==================================================
+offset   name                  access  reset       fields
+=======  ====================  ======  ==========  ==================================================
+0x000    ``ID``                RO      0x47514453
+0x004    ``BUILD``             RO      build       3:0 N_CAV, 13:8 N_CH, 19:16 N_LAYERS, 31:24 version 1
+0x008    ``SCRATCH``           RW      0           free for software
+0x00C    ``STATUS``            RO      0           0 INIT_DONE, 1 armed, 2 PM frozen, 3 DMA busy
+0x010    ``CAV_EN``            RW P    0           enable per cavity
+0x014    ``POLICY``            RW P    0           0 DROP: drop permits while disarmed
+0x018    ``STALE_LIMIT``       RW P    400         15:0 cycles
+0x01C    ``SKEW_LIMIT``        RW P    192         15:0 cycles
+0x020    ``DEADLINE``          RW P    784         15:0 cycles
+0x024    ``DIGEST``            RW P    0           expected digest
+0x028    ``SWAP``              WO      0           0 target bank, the write requests a swap
+0x02C    ``ARM_STATUS``        RO      0           see below
+0x030    ``CRC_RESULT``        RO      0           digest computed by the latest finished walk
+0x034    ``DISARM_CAUSE``      W1C     0x1         5:0 causes
+0x038    ``TRIP_HI``           RW P    0x7F        7:0 signed
+0x03C    ``TRIP_LO``           RW P    0x7F        7:0 signed
+0x040    ``PERSIST``           RW P    4           7:0
+0x044    ``TRIP_STATUS``       RO      all ones    voted trip latch per cavity
+0x048    ``CLEAR_KEY``         WO      0
+0x04C    ``CLEAR_MASK``        WO      0
+0x050    ``TRIP_FIFO_STAT``    RO/W1C  0           4:0 count, 8 OVF (W1C)
+0x054    ``TRIP_POP``          WO      0           any write pops
+0x058    ``TRIP_REC0..4``      RO      0           oldest record, to 0x068
+0x06C    ``MAX_LATENCY``       RO/WC   0           15:0 largest decision latency
+0x070    ``IRQ_STATUS``        W1C     0           latched events
+0x074    ``IRQ_ENABLE``        RW      0           ``irq`` is the OR of status AND enable
+0x078    ``IRQ_RAW``           RO      0           current level of each source, see below
+0x07C    ``MODULE_FAULT``      W1C     0           0 FRAME
+=======  ====================  ======  ==========  ==================================================
+
+``TRIP_STATUS`` of cavities beyond ``N_CAV`` reads 0. ``ARM_STATUS`` fields:
+0 armed, 1 active bank, 2 swap pending, 3 walk running, 4 walk finished and
+waiting for the boundary, 5 pending target, and for the latest swap that took
+effect 8 digest matched, 9 refill complete, 10 no cause pending, 11 same bank,
+12 armed by it, and 23:16 the number of swaps taken, wrapping.
+
+``IRQ_STATUS`` bits: 0 TRIP (a record pushed), 1 STREAM (a stream fault), 2
+ECC_CORR, 3 ECC_UNCORR, 4 DEADLINE, 5 DISARM (the armed flag fell), 6 SWAP
+(a swap took effect), 7 PM_FROZEN, 8 DMA_DONE, 9 DMA_ERR, 10 FIFO_OVF.
+``IRQ_RAW`` gives, for the same bits, 0 any trip latched, 1 any
+``FAULT_CAUSE`` or ``MODULE_FAULT`` bit set, 5 disarmed, 6 swap pending, 7
+frozen, 8 ``DMA_STATUS.DONE``, 9 ``DMA_STATUS.ERROR``, 10
+``TRIP_FIFO_STAT.OVF``, and 0 for the others.
+
+Bank port
+~~~~~~~~~
+
+=======  ====================  ======  =====  =========================================
+offset   name                  access  reset  fields
+=======  ====================  ======  =====  =========================================
+0x080    ``BANK_ADDR``         RW      0      0 word, 9:1 row, 16 bank
+0x084    ``BANK_CMD``          WO      0      0 write ``BANK_DATA`` to the word, 1 read the word into ``BANK_DATA``
+0x088    ``BANK_STATUS``       RO      0      0 latest command refused
+0x0A0    ``BANK_DATA0..7``     RW      0      word bits 31:0 at 0x0A0 up to 255:224 at 0x0BC
+=======  ====================  ======  =====  =========================================
+
+A ``BANK_CMD`` write holds ``pready`` low until the bank has done the
+command, at most 40 cycles after the init pass. A command to the active bank,
+or with both or neither bits set, completes with ``pslverr`` and no effect. A
+refused write to the active bank is a protected write. A write to the
+inactive bank stores the word with fresh check bits.
+
+Post-mortem and DMA
+~~~~~~~~~~~~~~~~~~~
+
+=======  ====================  ======  =====  ==========================================================
+offset   name                  access  reset  fields
+=======  ====================  ======  =====  ==========================================================
+0x100    ``PM_CTRL``           RW      0      0 CAPTURE, 1 UNFREEZE (write 1, reads 0)
+0x104    ``PM_POST``           RW      64     8:0 records after the trip
+0x108    ``PM_STATUS``         RO      0      0 frozen, 1 counting, 2 draining, 24:16 next slot
+0x110    ``DMA_ADDR_LO``       RW      0      31:7 destination, 6:0 read 0
+0x114    ``DMA_ADDR_HI``       RW      0      63:32 destination
+0x118    ``DMA_CTRL``          WO      0      0 START
+0x11C    ``DMA_STATUS``        RO/W1C  0      0 busy, 1 DONE, 2 ERROR, 3 REFUSED (1 to 3 W1C), 5:4 response
+=======  ====================  ======  =====  ==========================================================
+
+Counters
+~~~~~~~~
+
+All counters are WC with reset value 0.
+
+=======  ==========================
+offset   name
+=======  ==========================
+0x180    ``ECC_CORR_WBANK``
+0x184    ``ECC_UNCORR_WBANK``
+0x188    ``ECC_CORR_HIST``
+0x18C    ``ECC_UNCORR_HIST``
+0x190    ``ECC_CORR_PM``
+0x194    ``ECC_UNCORR_PM``
+0x198    ``TRIP_COUNT``
+0x19C    ``DEADLINE_MISS``
+0x1A0    ``FAULT_GAP``
+0x1A4    ``FAULT_ORDER``
+0x1A8    ``FAULT_STALE``
+0x1AC    ``FAULT_FRAME``
+0x1B0    ``MISSED_CAPTURE``
+0x1B4    ``DROPPED``
+0x1B8    ``EVAL_COUNT``
+0x1C0    ``FAULT_CAV[c]``, stride 4
+0x1E0    ``SAT_CAV[c]``, stride 4
+=======  ==========================
+
+Per-cavity status
+~~~~~~~~~~~~~~~~~
+
+=======  ====================  ======  =====  ====================================
+offset   name                  access  reset  fields
+=======  ====================  ======  =====  ====================================
+0x200    ``FAULT_CAUSE[c]``    W1C     0      0 gap, 1 order, 2 stale, stride 4
+0x220    ``REFILL[c]``         RO      0      refill count, stride 4
+0x240    ``SCORE[c]``          RO      0      7:0 latest score, stride 4
+=======  ====================  ======  =====  ====================================
+
+``SCORE[c]`` changes in the cycle after the cavity's decision, and
+``EVAL_COUNT`` increments at the end of every evaluation, after the last
+score of that evaluation is visible.
+
+Calibration
+~~~~~~~~~~~
+
+All are RW and protected. A write to a ``NORM`` or ``CAL`` register of
+cavity ``c`` also restarts its refill.
+
+=============================  ==========  ======================================
+offset                         reset       fields
+=============================  ==========  ======================================
+``0x400 + 64c + 8j``           0           ``NORM_OFF[c][j]``, s32
+``0x404 + 64c + 8j``           0x1         ``NORM_SCL[c][j]``: 15:0 scale s16, 21:16 shift
+``0x800 + 16c``                0           ``CAL_KF[c]``, 15:0
+``0x804 + 16c``                0           ``CAL_KR[c]``, 15:0
+``0x808 + 16c``                0           ``CAL_KU[c]``, 15:0
+``0x80C + 16c``                0           ``PHI_REF[c]``, 15:0 angle
+``0x880 + 16c``                0x7FFFFFFF  ``BS_PD[c]``, s32
+``0x884 + 16c``                0x7FFFFFFF  ``BS_D[c]``, s32
+``0x888 + 16c``                0x7FFFFFFF  ``BS_PR[c]``, u32
+=============================  ==========  ======================================
+
+Meeting requests
+----------------
+
+These are the outcomes where two requests meet on one register, address or
+resource in the same cycle.
+
+==========================================================  ====================================================
+requests                                                    outcome
+==========================================================  ====================================================
+counter increment and its clear                             the counter reads the increment (1)
+event and W1C of the same status or cause bit               the bit stays set
+trip and authorized clear of the same cavity                the trip latch stays set
+two trips of one cavity                                     one record, cause bits ORed
+protected write and swap taking effect                      bank changes, flag stays clear
+``SWAP`` write while a swap is pending                      new target, walk restarts
+``SWAP`` write in the cycle a swap takes effect             the old request takes effect, the new one is pending
+bank port write and scrub write-back of the same word       the host data win, the write-back is dropped
+bank port write to the target bank while a swap is pending  the walk restarts
+trip record push and ``TRIP_POP``                           both happen
+decision and ``MAX_LATENCY`` clear                          the new decision's figure is kept
+DMA start while capture counts or runs                      refused (``DMA_STATUS.REFUSED``)
+DMA start while a drain runs                                ignored
+``UNFREEZE`` while a drain runs                             ignored
+ring write and scrub write-back of the same word            the ring data win
+post-mortem record write and scrub write-back               the record wins
+two stream faults of different cavities                     both count
+==========================================================  ====================================================
