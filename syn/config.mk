@@ -1,0 +1,34 @@
+export PLATFORM    = asap7
+export DESIGN_NAME = gq_top
+
+# BUILD SELECTION
+GQ_BUILD ?= default
+export DESIGN_NICKNAME = gq_top_$(GQ_BUILD)
+
+# SOURCES
+# The build file carries the RTL list, include path and top parameters. Its
+# paths are relative to the repository root, so the flow must be started there.
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES      = syn/fakeram_stubs.v
+export SYNTH_SLANG_ARGS   = -f rtl/build_$(GQ_BUILD).f
+export SDC_FILE           = syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_ARGS     = -noabc
+export ADDER_MAP_FILE =
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export ADDITIONAL_LEFS  = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef))
+export ADDITIONAL_LIBS  = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib))
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
