@@ -1,0 +1,1621 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gq_arith.h"
+#include "gq_model.h"
+#include "gq_net.h"
+#include "gqm_regs.h"
+
+#define TICK_CYCLES 1332
+#define INIT_CYCLES 1024
+#define CLEAR_KEY 0xC1EA5AFEu
+#define CLEAR_WINDOW 64
+#define TRIP_FIFO_DEPTH 16
+#define PM_DEPTH 512
+#define RECENT_TICKS 64
+#define NEVER (-(1LL << 62))
+
+/* trip causes, as in REC0 6:4 */
+#define TRIP_NET 0x1
+#define TRIP_BACKSTOP 0x2
+#define TRIP_POLICY 0x4
+
+/* how long after its event cycle the block may set a latch */
+#define BACKSTOP_BOUND 48
+#define POLICY_BOUND 8
+
+/* STATE */
+
+struct sticky {
+    uint32_t value;
+    long long cycle; /* cycle of the latest event */
+    uint32_t now;    /* bits set by events in that cycle */
+};
+
+struct counter {
+    uint32_t value;
+    long long cycle;
+    uint32_t now; /* increments in that cycle */
+};
+
+struct stream {
+    int synced;
+    uint16_t expected; /* next sequence number while synced */
+    int in_window;     /* samples 0 to 6 of the current window accepted */
+    long long last_accept;
+    long long window_base; /* last completed window or synchronization */
+    int current_invalid;
+    struct gq_sample_values window[8];
+
+    int have_previous; /* previous sample for D and dE */
+    uint16_t previous_seq;
+    struct gq_sample_values previous;
+
+    int pending; /* a complete window waits for its trigger */
+    uint16_t pending_window;
+    int pending_invalid;
+    int8_t pending_features[GQ_N_FEAT];
+};
+
+struct evaluation {
+    long long ref_cycle;
+    uint8_t valid_mask;
+    uint64_t features[GQ_MAX_CAV];
+    int8_t scores[GQ_MAX_CAV];
+    uint32_t flags;
+    uint32_t tick[24];
+    uint32_t tick_mask[24];
+};
+
+struct trip_record {
+    uint32_t rec[5];
+    long long cycle;
+    int lost;
+    int bound;
+};
+
+struct decision {
+    int latch;
+    int count;
+    long long cleared_cycle;
+    int record; /* index of the cavity's latest record, or -1 */
+    long long record_cycle;
+};
+
+struct model {
+    struct gq_net_config config;
+    long long now;
+    long long reset_cycle;
+    char error[160];
+
+    /* registers */
+    uint32_t scratch;
+    uint32_t cav_en;
+    uint32_t policy;
+    uint32_t stale_limit;
+    uint32_t skew_limit;
+    uint32_t deadline;
+    uint32_t digest;
+    uint32_t trip_hi;
+    uint32_t trip_lo;
+    uint32_t persist;
+    uint32_t irq_enable;
+    uint32_t bank_addr;
+    uint32_t bank_data[8];
+    uint32_t bank_status;
+    uint32_t pm_ctrl;
+    uint32_t pm_post;
+    uint32_t dma_addr_lo;
+    uint32_t dma_addr_hi;
+    uint32_t norm_off[GQ_MAX_CAV][GQ_N_FEAT];
+    uint32_t norm_scl[GQ_MAX_CAV][GQ_N_FEAT];
+    uint32_t cal[GQ_MAX_CAV][4]; /* KF KR KU PHI_REF */
+    uint32_t bs[GQ_MAX_CAV][3];  /* PD D PR */
+    struct sticky irq_status;
+    struct sticky module_fault;
+    struct sticky disarm_cause;
+    struct sticky fifo_ovf;
+    struct sticky fault_cause[GQ_MAX_CAV];
+    struct counter counters[16]; /* 0x180 to 0x1BC */
+    struct counter fault_cav[GQ_MAX_CAV];
+    struct counter sat_cav[GQ_MAX_CAV];
+    uint32_t refill[GQ_MAX_CAV];
+    int score[GQ_MAX_CAV];
+    long long last_refill_restart;
+
+    /* arm monitor */
+    int armed;
+    int active_bank;
+    int swap_pending;
+    int swap_target;
+    int swap_count;
+    uint32_t swap_outcome; /* ARM_STATUS 12:8 */
+    long long swap_cycle;
+    int crc_known;
+    uint32_t crc_result;
+    long long ecc_cycle[3];
+
+    /* banks and network */
+    gq_bank_t bank[2];
+    int weights_bank; /* bank parsed into weights, or -1 */
+    struct gq_weights weights;
+    struct gq_history *history;
+    uint32_t eval_index;
+
+    /* stream and trigger */
+    struct stream stream[GQ_MAX_CAV];
+    int window_open;
+    uint16_t open_window;
+    long long open_cycle;
+    int have_triggered;
+    uint16_t last_triggered;
+
+    /* decision path */
+    struct decision decision[GQ_MAX_CAV];
+    int backstop;
+    int clear_open;
+    long long clear_cycle;
+    int fifo_count;
+    int fifo_head; /* slot of fifo_index holding the oldest record */
+    int fifo_index[TRIP_FIFO_DEPTH];
+
+    /* timing */
+    int have_tick;
+    long long tick_cycle;
+    long long tick_time;
+    long long recent_ticks[RECENT_TICKS];
+    int recent_count;
+    int recent_next;
+
+    /* logs */
+    struct evaluation *evals;
+    int eval_count;
+    int eval_capacity;
+    struct trip_record *trips;
+    int trip_count;
+    int trip_capacity;
+    int deciding; /* the evaluation being decided is not marked by its own trips */
+};
+
+static struct model *model;
+
+/* HELPERS */
+
+static void note_error(const char *message)
+{
+    if (model && !model->error[0])
+        snprintf(model->error, sizeof(model->error), "%s", message);
+}
+
+static void sticky_set(struct sticky *reg, uint32_t bits, long long cycle)
+{
+    if (reg->cycle != cycle) {
+        reg->cycle = cycle;
+        reg->now = 0;
+    }
+    reg->now |= bits;
+    reg->value |= bits;
+}
+
+/* An event in the same cycle as the clear keeps its bit. */
+static void sticky_clear(struct sticky *reg, uint32_t bits, long long cycle)
+{
+    uint32_t keep = reg->cycle == cycle ? reg->now : 0;
+
+    reg->value &= ~bits | keep;
+}
+
+static void counter_add(struct counter *counter, uint32_t amount, long long cycle)
+{
+    if (counter->cycle != cycle) {
+        counter->cycle = cycle;
+        counter->now = 0;
+    }
+    counter->now += amount;
+    counter->value = counter->value > UINT32_MAX - amount ? UINT32_MAX : counter->value + amount;
+}
+
+static void counter_clear(struct counter *counter, long long cycle)
+{
+    counter->value = counter->cycle == cycle ? counter->now : 0;
+}
+
+static struct counter *counter_at(int offset)
+{
+    return &model->counters[(offset - GQ_R_ECC_CORR_WBANK) / 4];
+}
+
+static int enabled(int cav)
+{
+    return (model->cav_en >> cav) & 1;
+}
+
+static uint32_t cav_mask_all(void)
+{
+    return (1u << model->config.n_cav) - 1u;
+}
+
+static int8_t signed8(uint32_t value)
+{
+    return (int8_t)(uint8_t)value;
+}
+
+static void timestamp_at(long long cycle, uint64_t *time, uint32_t *offset)
+{
+    long long since;
+
+    if (model->have_tick) {
+        *time = (uint64_t)model->tick_time;
+        since = cycle - model->tick_cycle;
+    } else {
+        *time = 0;
+        since = cycle - model->reset_cycle;
+    }
+    if (since < 0)
+        since = 0;
+    *offset = since > 65535 ? 65535u : (uint32_t)since;
+}
+
+static int tick_between(long long after, long long until)
+{
+    int k;
+
+    for (k = 0; k < model->recent_count; k++)
+        if (model->recent_ticks[k] > after && model->recent_ticks[k] <= until)
+            return 1;
+    return 0;
+}
+
+/* Later events that fall inside an evaluation's decision window make its
+   outcome free, so mark the evaluations still inside their window. */
+static void mark_evaluations(long long cycle, uint32_t flag)
+{
+    int k;
+
+    for (k = model->eval_count - 1; k >= 0; k--) {
+        struct evaluation *eval = &model->evals[k];
+
+        if (eval->ref_cycle + (long long)model->deadline < cycle)
+            break;
+        if (cycle >= eval->ref_cycle)
+            eval->flags |= flag;
+    }
+}
+
+static void refill_restart(int cav, long long cycle)
+{
+    model->refill[cav] = 0;
+    model->last_refill_restart = cycle;
+    mark_evaluations(cycle, GQM_FLAG_REFILL_FREE);
+}
+
+/* TRIPS */
+
+static void push_record(int cav, uint32_t cause, long long cycle)
+{
+    struct decision *decision = &model->decision[cav];
+    struct trip_record *record;
+    uint64_t time;
+    uint32_t offset;
+
+    if (model->trip_count == model->trip_capacity) {
+        model->trip_capacity = model->trip_capacity ? 2 * model->trip_capacity : 64;
+        model->trips = (struct trip_record *)realloc(model->trips, (size_t)model->trip_capacity * sizeof(*model->trips));
+        if (!model->trips) {
+            fprintf(stderr, "gq_model: out of memory\n");
+            exit(2);
+        }
+    }
+    record = &model->trips[model->trip_count];
+    memset(record, 0, sizeof(*record));
+    timestamp_at(cycle, &time, &offset);
+    record->rec[0] = (uint32_t)cav | cause << 4 | (uint32_t)model->armed << 8 |
+                     ((uint32_t)model->score[cav] & 0xFFu) << 16;
+    record->rec[1] = model->digest;
+    record->rec[2] = (uint32_t)time;
+    record->rec[3] = (uint32_t)(time >> 32);
+    record->rec[4] = offset;
+    record->cycle = cycle;
+    record->bound = cause & TRIP_NET ? (int)model->deadline + POLICY_BOUND
+                    : cause & TRIP_BACKSTOP ? BACKSTOP_BOUND : POLICY_BOUND;
+
+    counter_add(counter_at(GQ_R_TRIP_COUNT), 1, cycle);
+    if (model->fifo_count == TRIP_FIFO_DEPTH) {
+        record->lost = 1;
+        sticky_set(&model->fifo_ovf, 1u << GQ_TRIP_FIFO_OVF, cycle);
+        sticky_set(&model->irq_status, 1u << 10, cycle);
+    } else {
+        model->fifo_index[(model->fifo_head + model->fifo_count) % TRIP_FIFO_DEPTH] = model->trip_count;
+        model->fifo_count++;
+        sticky_set(&model->irq_status, 1u << 0, cycle);
+    }
+    decision->record = model->trip_count;
+    decision->record_cycle = cycle;
+    model->trip_count++;
+}
+
+static void set_trip(int cav, uint32_t cause, long long cycle)
+{
+    struct decision *decision = &model->decision[cav];
+
+    if (!enabled(cav))
+        return;
+    if (decision->latch) {
+        /* two trips in one cycle make one record */
+        if (decision->record >= 0 && decision->record_cycle == cycle)
+            model->trips[decision->record].rec[0] |= cause << 4;
+        return;
+    }
+    decision->latch = 1;
+    if (!model->deciding)
+        mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+    if (decision->cleared_cycle == cycle)
+        return; /* the clear lost, so the latch never fell */
+    push_record(cav, cause, cycle);
+}
+
+static int policy_dropping(void)
+{
+    return !model->armed && (model->policy & 1);
+}
+
+static void apply_policy(long long cycle)
+{
+    int c;
+
+    if (!policy_dropping())
+        return;
+    for (c = 0; c < model->config.n_cav; c++)
+        set_trip(c, TRIP_POLICY, cycle);
+}
+
+static int network_alarm(int cav)
+{
+    int threshold = model->persist ? (int)model->persist : 1;
+
+    return model->armed && model->decision[cav].count >= threshold;
+}
+
+/* ARMING */
+
+static void disarm(int cause, long long cycle)
+{
+    int c;
+
+    sticky_set(&model->disarm_cause, 1u << cause, cycle);
+    if (model->armed) {
+        model->armed = 0;
+        sticky_set(&model->irq_status, 1u << 5, cycle);
+        mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+    }
+    for (c = 0; c < GQ_MAX_CAV; c++)
+        model->decision[c].count = 0;
+    apply_policy(cycle);
+}
+
+static int register_list(uint32_t *registers)
+{
+    int count = 0;
+    int c;
+    int j;
+
+    for (c = 0; c < model->config.n_cav; c++)
+        for (j = 0; j < GQ_N_FEAT; j++) {
+            registers[count++] = model->norm_off[c][j];
+            registers[count++] = model->norm_scl[c][j];
+        }
+    for (c = 0; c < model->config.n_cav; c++)
+        for (j = 0; j < 4; j++)
+            registers[count++] = model->cal[c][j];
+    for (c = 0; c < model->config.n_cav; c++)
+        for (j = 0; j < 3; j++)
+            registers[count++] = model->bs[c][j];
+    registers[count++] = model->trip_hi;
+    registers[count++] = model->trip_lo;
+    registers[count++] = model->persist;
+    return count;
+}
+
+static uint32_t compute_digest(int bank)
+{
+    uint32_t registers[23 * GQ_MAX_CAV + 3];
+    int count = register_list(registers);
+
+    return gq_net_digest(&model->config, (const uint8_t(*)[GQ_ROW_BYTES])model->bank[bank], registers, count);
+}
+
+static void walk_restart(void)
+{
+    model->crc_known = 0;
+}
+
+/* TIME AND STREAM */
+
+static void check_trigger(long long cycle);
+
+static void stream_fault(int cav, int kind, long long cycle)
+{
+    struct stream *stream = &model->stream[cav];
+    static const int counters[3] = {GQ_R_FAULT_GAP, GQ_R_FAULT_ORDER, GQ_R_FAULT_STALE};
+
+    if (!stream->synced)
+        return;
+    stream->synced = 0;
+    stream->in_window = 0;
+    sticky_set(&model->fault_cause[cav], 1u << kind, cycle);
+    counter_add(counter_at(counters[kind]), 1, cycle);
+    counter_add(&model->fault_cav[cav], 1, cycle);
+    sticky_set(&model->irq_status, 1u << 1, cycle);
+    disarm(GQ_CAUSE_STREAM_BIT, cycle);
+}
+
+static int expected_in_open(int cav)
+{
+    const struct stream *stream = &model->stream[cav];
+
+    return model->window_open && enabled(cav) && stream->synced &&
+           (uint16_t)(stream->expected >> 3) == model->open_window;
+}
+
+/* earliest stale time of a cavity, or NEVER */
+static long long stale_due(int cav)
+{
+    const struct stream *stream = &model->stream[cav];
+    long long due = NEVER;
+    long long candidate;
+
+    if (!enabled(cav) || !stream->synced)
+        return NEVER;
+    if (stream->in_window)
+        due = stream->last_accept + (long long)model->stale_limit;
+    candidate = stream->window_base + TICK_CYCLES + (long long)model->skew_limit;
+    if (due == NEVER || candidate < due)
+        due = candidate;
+    if (expected_in_open(cav)) {
+        candidate = model->open_cycle + (long long)model->skew_limit;
+        if (candidate < due)
+            due = candidate;
+    }
+    return due;
+}
+
+/* Timers due at or before the target fire first, in time order, each at its
+   own cycle. */
+static void advance_to(long long cycle)
+{
+    for (;;) {
+        long long earliest = NEVER;
+        long long fire;
+        int c;
+
+        for (c = 0; c < model->config.n_cav; c++) {
+            long long due = stale_due(c);
+
+            if (due != NEVER && due <= cycle && (earliest == NEVER || due < earliest))
+                earliest = due;
+        }
+        if (earliest == NEVER)
+            break;
+        /* a limit written below the time already passed fires now */
+        fire = earliest < model->now ? model->now : earliest;
+        for (c = 0; c < model->config.n_cav; c++)
+            if (stale_due(c) == earliest)
+                stream_fault(c, GQ_FLT_STALE_BIT, fire);
+        check_trigger(fire);
+    }
+    if (cycle > model->now)
+        model->now = cycle;
+}
+
+static int enter(long long cycle)
+{
+    if (!model) {
+        fprintf(stderr, "gq_model: call before gqm_reset\n");
+        return 0;
+    }
+    if (cycle < model->now) {
+        char message[160];
+
+        snprintf(message, sizeof(message), "cycle %lld after cycle %lld", cycle, model->now);
+        note_error(message);
+        return 0;
+    }
+    advance_to(cycle);
+    return 1;
+}
+
+/* EVALUATION */
+
+static void load_weights(void)
+{
+    if (model->weights_bank == model->active_bank)
+        return;
+    gq_net_parse(&model->config, (const uint8_t(*)[GQ_ROW_BYTES])model->bank[model->active_bank], &model->weights);
+    model->weights_bank = model->active_bank;
+}
+
+static void decide(int cav, int score, long long cycle)
+{
+    struct decision *decision = &model->decision[cav];
+
+    if (!model->armed)
+        decision->count = 0;
+    else if (score >= signed8(model->trip_hi))
+        decision->count = decision->count < 255 ? decision->count + 1 : 255;
+    else if (score < signed8(model->trip_lo))
+        decision->count = 0;
+
+    if (network_alarm(cav))
+        set_trip(cav, TRIP_NET, cycle);
+}
+
+static void evaluate(long long cycle)
+{
+    struct evaluation *eval;
+    uint64_t time;
+    uint32_t offset;
+    int c;
+
+    load_weights();
+    if (model->eval_count == model->eval_capacity) {
+        model->eval_capacity = model->eval_capacity ? 2 * model->eval_capacity : 256;
+        model->evals = (struct evaluation *)realloc(model->evals, (size_t)model->eval_capacity * sizeof(*model->evals));
+        if (!model->evals) {
+            fprintf(stderr, "gq_model: out of memory\n");
+            exit(2);
+        }
+    }
+    eval = &model->evals[model->eval_count];
+    memset(eval, 0, sizeof(*eval));
+    eval->ref_cycle = cycle;
+
+    for (c = 0; c < model->config.n_cav; c++) {
+        struct stream *stream = &model->stream[c];
+        int8_t features[GQ_N_FEAT];
+        int valid = stream->pending && stream->pending_window == model->open_window && !stream->pending_invalid;
+        int j;
+
+        memset(features, 0, sizeof(features));
+        if (valid) {
+            memcpy(features, stream->pending_features, sizeof(features));
+            eval->valid_mask |= (uint8_t)(1u << c);
+        }
+        stream->pending = 0;
+        for (j = 0; j < GQ_N_FEAT; j++)
+            eval->features[c] |= (uint64_t)(uint8_t)features[j] << (8 * j);
+        eval->scores[c] = (int8_t)gq_net_eval(&model->config, &model->weights, &model->history[c],
+                                              model->eval_index, features, NULL);
+    }
+    model->eval_index++;
+    model->eval_count++;
+
+    /* decisions and refill */
+    model->deciding = 1;
+    for (c = 0; c < model->config.n_cav; c++) {
+        model->score[c] = eval->scores[c];
+        if (enabled(c))
+            decide(c, eval->scores[c], cycle);
+        if (network_alarm(c))
+            eval->flags |= 1u << (GQM_FLAG_ALARM_LSB + c);
+        if ((eval->valid_mask >> c) & 1) {
+            if (model->refill[c] < (uint32_t)model->config.rf)
+                model->refill[c]++;
+        } else {
+            model->refill[c] = 0;
+        }
+    }
+    model->deciding = 0;
+    counter_add(counter_at(GQ_R_EVAL_COUNT), 1, cycle);
+
+    /* tick record */
+    timestamp_at(cycle, &time, &offset);
+    eval->tick[0] = (uint32_t)time;
+    eval->tick[1] = (uint32_t)(time >> 32);
+    eval->tick[2] = offset | (uint32_t)model->armed << 16 | (uint32_t)model->active_bank << 17;
+    for (c = 0; c < model->config.n_cav; c++) {
+        eval->tick[2] |= (uint32_t)model->decision[c].latch << (24 + c);
+        eval->tick[3] |= (uint32_t)(model->backstop >> c & 1) << (8 + c);
+        eval->tick[4 + c / 4] |= (uint32_t)(uint8_t)eval->scores[c] << (8 * (c % 4));
+        eval->tick[8 + 2 * c] = (uint32_t)eval->features[c];
+        eval->tick[9 + 2 * c] = (uint32_t)(eval->features[c] >> 32);
+    }
+    eval->tick[3] |= eval->valid_mask;
+    for (c = 0; c < 24; c++)
+        eval->tick_mask[c] = 0xFFFFFFFFu;
+    eval->tick_mask[0] = 0;
+    eval->tick_mask[1] = 0;
+    eval->tick_mask[2] = 0x00FE0000u; /* bank and the unused bits */
+    eval->tick_mask[3] = 0x000000FFu;
+}
+
+static int window_behind(uint16_t window, uint16_t reference)
+{
+    return ((uint16_t)(reference - window) & 0x1FFFu) < 0x1000u;
+}
+
+static void check_trigger(long long cycle)
+{
+    int c;
+
+    if (!model->window_open)
+        return;
+    for (c = 0; c < model->config.n_cav; c++)
+        if (expected_in_open(c))
+            return;
+    evaluate(cycle);
+    model->window_open = 0;
+    model->have_triggered = 1;
+    model->last_triggered = model->open_window;
+}
+
+static void close_window(int cav, uint16_t window, long long cycle)
+{
+    struct stream *stream = &model->stream[cav];
+    int32_t raw[GQ_N_FEAT];
+    int saturations = 0;
+    int j;
+
+    if (model->window_open ? window != model->open_window
+                           : model->have_triggered && window_behind(window, model->last_triggered)) {
+        stream_fault(cav, GQ_FLT_ORDER_BIT, cycle);
+        return;
+    }
+
+    gq_window_features(stream->window, raw);
+    for (j = 0; j < GQ_N_FEAT; j++) {
+        int saturated = 0;
+        uint32_t scale = model->norm_scl[cav][j];
+
+        stream->pending_features[j] = (int8_t)gq_feature_map(raw[j], (int32_t)model->norm_off[cav][j],
+                                                             (int16_t)(scale & 0xFFFFu), (int)(scale >> 16) & 63,
+                                                             &saturated);
+        saturations += saturated;
+    }
+    if (saturations)
+        counter_add(&model->sat_cav[cav], (uint32_t)saturations, cycle);
+    stream->pending = 1;
+    stream->pending_window = window;
+    stream->pending_invalid = stream->current_invalid;
+    stream->in_window = 0;
+    stream->window_base = cycle;
+
+    if (!model->window_open) {
+        model->window_open = 1;
+        model->open_window = window;
+        model->open_cycle = cycle;
+    }
+}
+
+/* INPUTS */
+
+void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
+{
+    struct model *fresh = (struct model *)calloc(1, sizeof(*fresh));
+    int c;
+    int j;
+
+    if (!fresh) {
+        fprintf(stderr, "gq_model: out of memory\n");
+        exit(2);
+    }
+    if (gq_net_config(&fresh->config, n_cav, n_ch, n_layers)) {
+        fprintf(stderr, "gq_model: build %d/%d/%d is outside the allowed range\n", n_cav, n_ch, n_layers);
+        exit(2);
+    }
+    fresh->history = (struct gq_history *)calloc(GQ_MAX_CAV, sizeof(*fresh->history));
+    if (!fresh->history) {
+        fprintf(stderr, "gq_model: out of memory\n");
+        exit(2);
+    }
+    if (model) {
+        free(model->history);
+        free(model->evals);
+        free(model->trips);
+        free(model);
+    }
+    model = fresh;
+
+    model->now = cycle;
+    model->reset_cycle = cycle;
+    model->stale_limit = 400;
+    model->skew_limit = 192;
+    model->deadline = 784;
+    model->trip_hi = 0x7F;
+    model->trip_lo = 0x7F;
+    model->persist = 4;
+    model->pm_post = 64;
+    model->weights_bank = -1;
+    model->swap_cycle = NEVER;
+    model->clear_cycle = NEVER;
+    model->last_refill_restart = cycle;
+    model->irq_status.cycle = NEVER;
+    model->module_fault.cycle = NEVER;
+    model->disarm_cause.cycle = NEVER;
+    model->fifo_ovf.cycle = NEVER;
+    model->disarm_cause.value = 1u << GQ_CAUSE_RESET_BIT;
+    for (j = 0; j < 16; j++)
+        model->counters[j].cycle = NEVER;
+    for (j = 0; j < 3; j++)
+        model->ecc_cycle[j] = NEVER;
+    for (c = 0; c < GQ_MAX_CAV; c++) {
+        model->fault_cause[c].cycle = NEVER;
+        model->fault_cav[c].cycle = NEVER;
+        model->sat_cav[c].cycle = NEVER;
+        model->decision[c].latch = 1;
+        model->decision[c].record = -1;
+        model->decision[c].cleared_cycle = NEVER;
+        model->decision[c].record_cycle = NEVER;
+        for (j = 0; j < GQ_N_FEAT; j++)
+            model->norm_scl[c][j] = 1;
+        for (j = 0; j < 3; j++)
+            model->bs[c][j] = 0x7FFFFFFFu;
+    }
+}
+
+static int is_protected(int addr)
+{
+    switch (addr) {
+    case GQ_R_CAV_EN:
+    case GQ_R_POLICY:
+    case GQ_R_STALE_LIMIT:
+    case GQ_R_SKEW_LIMIT:
+    case GQ_R_DEADLINE:
+    case GQ_R_DIGEST:
+    case GQ_R_TRIP_HI:
+    case GQ_R_TRIP_LO:
+    case GQ_R_PERSIST:
+        return 1;
+    default:
+        return addr >= GQ_R_NORM0 && addr < GQ_R_BS0 + 16 * GQ_MAX_CAV;
+    }
+}
+
+/* cavity of a calibration offset, or -1 */
+static int calibration_cavity(int addr, int *is_norm_or_cal, uint32_t **reg, uint32_t *mask)
+{
+    int cav;
+
+    *is_norm_or_cal = 0;
+    if (addr >= GQ_R_NORM0 && addr < GQ_R_NORM0 + 64 * GQ_MAX_CAV) {
+        int j = (addr - GQ_R_NORM0) % 64 / 8;
+
+        cav = (addr - GQ_R_NORM0) / 64;
+        *is_norm_or_cal = 1;
+        if ((addr & 4) == 0) {
+            *reg = &model->norm_off[cav][j];
+            *mask = 0xFFFFFFFFu;
+        } else {
+            *reg = &model->norm_scl[cav][j];
+            *mask = 0x003FFFFFu;
+        }
+    } else if (addr >= GQ_R_CAL0 && addr < GQ_R_CAL0 + 16 * GQ_MAX_CAV) {
+        cav = (addr - GQ_R_CAL0) / 16;
+        *is_norm_or_cal = 1;
+        *reg = &model->cal[cav][(addr & 15) / 4];
+        *mask = 0xFFFFu;
+    } else if (addr >= GQ_R_BS0 && addr < GQ_R_BS0 + 16 * GQ_MAX_CAV && (addr & 15) != 12) {
+        cav = (addr - GQ_R_BS0) / 16;
+        *reg = &model->bs[cav][(addr & 15) / 4];
+        *mask = 0xFFFFFFFFu;
+    } else {
+        return -1;
+    }
+    return cav < model->config.n_cav ? cav : -1;
+}
+
+static void invalidate_windows(int cav)
+{
+    struct stream *stream = &model->stream[cav];
+
+    if (stream->synced && stream->in_window)
+        stream->current_invalid = 1;
+    if (stream->pending)
+        stream->pending_invalid = 1;
+}
+
+static void write_cav_en(uint32_t value, long long cycle)
+{
+    uint32_t old = model->cav_en;
+    int c;
+
+    model->cav_en = value & cav_mask_all();
+    for (c = 0; c < model->config.n_cav; c++) {
+        struct stream *stream = &model->stream[c];
+        int was = (old >> c) & 1;
+        int now = (model->cav_en >> c) & 1;
+
+        if (!was && now) {
+            stream->synced = 0;
+            stream->in_window = 0;
+            stream->have_previous = 0;
+            if (stream->pending)
+                stream->pending_invalid = 1;
+            refill_restart(c, cycle);
+        } else if (was && !now) {
+            stream->synced = 0;
+            stream->in_window = 0;
+            model->backstop &= ~(1 << c);
+        }
+    }
+    mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+    check_trigger(cycle);
+}
+
+static int bank_command(uint32_t command, long long cycle)
+{
+    int bank = (model->bank_addr >> GQ_BANK_ADDR_BANK) & 1;
+    int row = (model->bank_addr >> GQ_BANK_ADDR_ROW_LSB) & 0x1FF;
+    int half = model->bank_addr & 1;
+    int write = (command >> GQ_BANK_CMD_WRITE) & 1;
+    int read = (command >> GQ_BANK_CMD_READ) & 1;
+    int k;
+
+    if (write == read || bank == model->active_bank) {
+        model->bank_status = 1;
+        if (write && !read && bank == model->active_bank) {
+            disarm(GQ_CAUSE_PROT_BIT, cycle);
+            walk_restart();
+        }
+        return 1;
+    }
+    model->bank_status = 0;
+    if (write) {
+        for (k = 0; k < 8; k++) {
+            uint32_t word = model->bank_data[k];
+            int byte;
+
+            for (byte = 0; byte < 4; byte++)
+                model->bank[bank][row][32 * half + 4 * k + byte] = (uint8_t)(word >> (8 * byte));
+        }
+        if (bank == model->weights_bank)
+            model->weights_bank = -1;
+        if (model->swap_pending && bank == model->swap_target)
+            walk_restart();
+    } else {
+        for (k = 0; k < 8; k++) {
+            const uint8_t *bytes = &model->bank[bank][row][32 * half + 4 * k];
+
+            model->bank_data[k] = (uint32_t)bytes[0] | (uint32_t)bytes[1] << 8 | (uint32_t)bytes[2] << 16 |
+                                  (uint32_t)bytes[3] << 24;
+        }
+    }
+    return 0;
+}
+
+static void clear_mask_write(uint32_t mask, long long cycle)
+{
+    int c;
+
+    if (!model->clear_open)
+        return;
+    model->clear_open = 0;
+    if (cycle - model->clear_cycle > CLEAR_WINDOW)
+        return;
+    for (c = 0; c < model->config.n_cav; c++) {
+        if (!((mask >> c) & 1))
+            continue;
+        if (network_alarm(c) || ((model->backstop >> c) & 1) || policy_dropping())
+            continue;
+        if (model->decision[c].latch) {
+            model->decision[c].latch = 0;
+            model->decision[c].cleared_cycle = cycle;
+            mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+        }
+    }
+}
+
+int gqm_apb_write(int addr_in, int data_in, long long cycle)
+{
+    int addr = addr_in & 0xFFC;
+    uint32_t data = (uint32_t)data_in;
+    int n_cav = 0;
+    int norm_or_cal;
+    uint32_t *reg;
+    uint32_t mask;
+    int cav;
+
+    if (!enter(cycle))
+        return 0;
+    n_cav = model->config.n_cav;
+
+    if (is_protected(addr)) {
+        cav = calibration_cavity(addr, &norm_or_cal, &reg, &mask);
+        if (addr >= GQ_R_NORM0 && cav < 0)
+            return 1;
+        /* A swap in this cycle changes the bank but must leave the flag
+           clear, so the flag never rose and no DISARM interrupt is due. */
+        if (model->swap_cycle == cycle && model->armed) {
+            model->armed = 0;
+            model->swap_outcome &= ~(1u << (GQ_ARM_LAST_ARMED - GQ_ARM_LAST_DIGEST));
+        }
+        disarm(GQ_CAUSE_PROT_BIT, cycle);
+        walk_restart();
+
+        switch (addr) {
+        case GQ_R_CAV_EN:
+            write_cav_en(data, cycle);
+            break;
+        case GQ_R_POLICY:
+            model->policy = data & 1;
+            break;
+        case GQ_R_STALE_LIMIT:
+            model->stale_limit = data & 0xFFFF;
+            break;
+        case GQ_R_SKEW_LIMIT:
+            model->skew_limit = data & 0xFFFF;
+            break;
+        case GQ_R_DEADLINE:
+            model->deadline = data & 0xFFFF;
+            break;
+        case GQ_R_DIGEST:
+            model->digest = data;
+            break;
+        case GQ_R_TRIP_HI:
+            model->trip_hi = data & 0xFF;
+            mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+            break;
+        case GQ_R_TRIP_LO:
+            model->trip_lo = data & 0xFF;
+            mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+            break;
+        case GQ_R_PERSIST:
+            model->persist = data & 0xFF;
+            mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+            break;
+        default:
+            *reg = data & mask;
+            if (norm_or_cal) {
+                refill_restart(cav, cycle);
+                invalidate_windows(cav);
+            }
+            break;
+        }
+        apply_policy(cycle);
+        check_trigger(cycle);
+        return 0;
+    }
+
+    if (addr >= GQ_R_BANK_DATA0 && addr < GQ_R_BANK_DATA0 + 32) {
+        model->bank_data[(addr - GQ_R_BANK_DATA0) / 4] = data;
+        return 0;
+    }
+    if (addr >= GQ_R_ECC_CORR_WBANK && addr <= GQ_R_EVAL_COUNT) {
+        counter_clear(counter_at(addr), cycle);
+        return 0;
+    }
+    if (addr >= GQ_R_FAULT_CAV0 && addr < GQ_R_FAULT_CAV0 + 4 * GQ_MAX_CAV) {
+        cav = (addr - GQ_R_FAULT_CAV0) / 4;
+        if (cav >= n_cav)
+            return 1;
+        counter_clear(&model->fault_cav[cav], cycle);
+        return 0;
+    }
+    if (addr >= GQ_R_SAT_CAV0 && addr < GQ_R_SAT_CAV0 + 4 * GQ_MAX_CAV) {
+        cav = (addr - GQ_R_SAT_CAV0) / 4;
+        if (cav >= n_cav)
+            return 1;
+        counter_clear(&model->sat_cav[cav], cycle);
+        return 0;
+    }
+    if (addr >= GQ_R_FAULT_CAUSE0 && addr < GQ_R_SCORE0 + 4 * GQ_MAX_CAV) {
+        cav = (addr & 0x1F) / 4;
+        if (cav >= n_cav)
+            return 1;
+        if (addr < GQ_R_REFILL0)
+            sticky_clear(&model->fault_cause[cav], data & 7u, cycle);
+        return 0;
+    }
+
+    switch (addr) {
+    case GQ_R_ID:
+    case GQ_R_BUILD:
+    case GQ_R_STATUS:
+    case GQ_R_ARM_STATUS:
+    case GQ_R_CRC_RESULT:
+    case GQ_R_TRIP_STATUS:
+    case GQ_R_TRIP_REC0:
+    case GQ_R_TRIP_REC1:
+    case GQ_R_TRIP_REC2:
+    case GQ_R_TRIP_REC3:
+    case GQ_R_TRIP_REC4:
+    case GQ_R_IRQ_RAW:
+    case GQ_R_BANK_STATUS:
+    case GQ_R_PM_STATUS:
+        return 0;
+    case GQ_R_SCRATCH:
+        model->scratch = data;
+        return 0;
+    case GQ_R_SWAP:
+        model->swap_pending = 1;
+        model->swap_target = (int)(data & 1);
+        walk_restart();
+        return 0;
+    case GQ_R_DISARM_CAUSE:
+        sticky_clear(&model->disarm_cause, data & 0x3Fu, cycle);
+        return 0;
+    case GQ_R_CLEAR_KEY:
+        model->clear_open = data == CLEAR_KEY;
+        model->clear_cycle = cycle;
+        return 0;
+    case GQ_R_CLEAR_MASK:
+        clear_mask_write(data, cycle);
+        return 0;
+    case GQ_R_TRIP_FIFO_STAT:
+        sticky_clear(&model->fifo_ovf, data & (1u << GQ_TRIP_FIFO_OVF), cycle);
+        return 0;
+    case GQ_R_TRIP_POP:
+        if (model->fifo_count) {
+            model->fifo_head = (model->fifo_head + 1) % TRIP_FIFO_DEPTH;
+            model->fifo_count--;
+        }
+        return 0;
+    case GQ_R_MAX_LATENCY:
+        return 0;
+    case GQ_R_IRQ_STATUS:
+        sticky_clear(&model->irq_status, data & 0x7FFu, cycle);
+        return 0;
+    case GQ_R_IRQ_ENABLE:
+        model->irq_enable = data & 0x7FFu;
+        return 0;
+    case GQ_R_MODULE_FAULT:
+        sticky_clear(&model->module_fault, data & 1u, cycle);
+        return 0;
+    case GQ_R_BANK_ADDR:
+        model->bank_addr = data & 0x103FFu;
+        return 0;
+    case GQ_R_BANK_CMD:
+        return bank_command(data, cycle);
+    case GQ_R_PM_CTRL:
+        model->pm_ctrl = data & 1u;
+        return 0;
+    case GQ_R_PM_POST:
+        model->pm_post = data & 0x1FFu;
+        return 0;
+    case GQ_R_DMA_ADDR_LO:
+        model->dma_addr_lo = data & ~0x7Fu;
+        return 0;
+    case GQ_R_DMA_ADDR_HI:
+        model->dma_addr_hi = data;
+        return 0;
+    case GQ_R_DMA_CTRL:
+    case GQ_R_DMA_STATUS:
+        return 0;
+    default:
+        return 1;
+    }
+}
+
+int gqm_bank_write(int bank, int row, int half, const int *data)
+{
+    int k;
+
+    if (!model) {
+        fprintf(stderr, "gq_model: call before gqm_reset\n");
+        return 1;
+    }
+    bank &= 1;
+    if (bank == model->active_bank || row < 0 || row >= GQ_BANK_ROWS)
+        return 1;
+    for (k = 0; k < 8; k++) {
+        uint32_t word = (uint32_t)data[k];
+        int byte;
+
+        for (byte = 0; byte < 4; byte++)
+            model->bank[bank][row][32 * (half & 1) + 4 * k + byte] = (uint8_t)(word >> (8 * byte));
+    }
+    if (bank == model->weights_bank)
+        model->weights_bank = -1;
+    if (model->swap_pending && bank == model->swap_target)
+        walk_restart();
+    return 0;
+}
+
+int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq, int ri, int rq)
+{
+    struct stream *stream;
+    struct gq_calibration cal;
+    struct gq_sample_values values;
+    int16_t iq[6];
+    uint16_t number = (uint16_t)seq;
+    int continuous;
+    int hit;
+
+    if (!enter(cycle))
+        return -1;
+    if (cav < 0 || cav >= model->config.n_cav) {
+        gqm_frame_fault(cycle);
+        return -1;
+    }
+    if (!enabled(cav)) {
+        counter_add(counter_at(GQ_R_DROPPED), 1, cycle);
+        return -1;
+    }
+    stream = &model->stream[cav];
+
+    /* per-sample values and backstop */
+    iq[0] = (int16_t)pi;
+    iq[1] = (int16_t)pq;
+    iq[2] = (int16_t)fi;
+    iq[3] = (int16_t)fq;
+    iq[4] = (int16_t)ri;
+    iq[5] = (int16_t)rq;
+    cal.kf = (uint16_t)model->cal[cav][0];
+    cal.kr = (uint16_t)model->cal[cav][1];
+    cal.ku = (uint16_t)model->cal[cav][2];
+    cal.phi_ref = (uint16_t)model->cal[cav][3];
+    continuous = stream->have_previous && number == (uint16_t)(stream->previous_seq + 1);
+    gq_sample_values(&cal, iq, continuous ? &stream->previous : NULL, &values);
+    stream->have_previous = 1;
+    stream->previous_seq = number;
+    stream->previous = values;
+
+    hit = values.pd > (int32_t)model->bs[cav][0] || values.d > (int32_t)model->bs[cav][1] ||
+          (uint32_t)values.pr > model->bs[cav][2];
+    if (hit) {
+        model->backstop |= 1 << cav;
+        set_trip(cav, TRIP_BACKSTOP, cycle);
+    } else {
+        model->backstop &= ~(1 << cav);
+    }
+
+    /* stream checks */
+    if (stream->synced) {
+        uint16_t ahead = (uint16_t)(number - stream->expected);
+
+        if (ahead >= 1 && ahead <= 32767) {
+            stream_fault(cav, GQ_FLT_GAP_BIT, cycle);
+            check_trigger(cycle);
+            return hit;
+        }
+        if (ahead != 0) {
+            stream_fault(cav, GQ_FLT_ORDER_BIT, cycle);
+            check_trigger(cycle);
+            return hit;
+        }
+    } else if ((number & 7) == 0) {
+        stream->synced = 1;
+        stream->window_base = cycle;
+    } else {
+        return hit;
+    }
+
+    if ((number & 7) == 0) {
+        stream->in_window = 1;
+        stream->current_invalid = 0;
+    }
+    stream->window[number & 7] = values;
+    stream->last_accept = cycle;
+    stream->expected = (uint16_t)(number + 1);
+    if ((number & 7) == 7)
+        close_window(cav, (uint16_t)(number >> 3), cycle);
+    check_trigger(cycle);
+    return hit;
+}
+
+void gqm_frame_fault(long long cycle)
+{
+    if (!enter(cycle))
+        return;
+    counter_add(counter_at(GQ_R_FAULT_FRAME), 1, cycle);
+    sticky_set(&model->module_fault, 1u, cycle);
+    sticky_set(&model->irq_status, 1u << 1, cycle);
+    disarm(GQ_CAUSE_STREAM_BIT, cycle);
+}
+
+void gqm_advance(long long cycle)
+{
+    enter(cycle);
+}
+
+void gqm_tick(long long cycle, long long tm_time)
+{
+    if (!enter(cycle))
+        return;
+    model->have_tick = 1;
+    model->tick_cycle = cycle;
+    model->tick_time = tm_time;
+    model->recent_ticks[model->recent_next] = cycle;
+    model->recent_next = (model->recent_next + 1) % RECENT_TICKS;
+    if (model->recent_count < RECENT_TICKS)
+        model->recent_count++;
+}
+
+int gqm_swap_effect(long long cycle)
+{
+    uint32_t computed;
+    int changed;
+    int any_enabled;
+    int refill_complete = 1;
+    int no_cause;
+    int was_armed;
+    int c;
+
+    if (!enter(cycle))
+        return 0;
+    if (!model->swap_pending) {
+        note_error("swap effect with no swap pending");
+        return model->armed;
+    }
+    computed = compute_digest(model->swap_target);
+    changed = model->swap_target != model->active_bank;
+    any_enabled = model->cav_en != 0;
+    for (c = 0; c < model->config.n_cav; c++)
+        if (enabled(c) && model->refill[c] != (uint32_t)model->config.rf)
+            refill_complete = 0;
+    no_cause = model->disarm_cause.value == 0;
+
+    model->active_bank = model->swap_target;
+    model->swap_pending = 0;
+    model->crc_result = computed;
+    model->crc_known = 1;
+    if (changed)
+        for (c = 0; c < GQ_MAX_CAV; c++)
+            refill_restart(c, cycle);
+
+    was_armed = model->armed;
+    model->armed = computed == model->digest && !changed && any_enabled && refill_complete && no_cause;
+    if (!model->armed)
+        for (c = 0; c < GQ_MAX_CAV; c++)
+            model->decision[c].count = 0;
+    model->swap_outcome = (uint32_t)(computed == model->digest) | (uint32_t)refill_complete << 1 |
+                          (uint32_t)no_cause << 2 | (uint32_t)!changed << 3 | (uint32_t)model->armed << 4;
+    model->swap_count = (model->swap_count + 1) & 0xFF;
+    model->swap_cycle = cycle;
+    sticky_set(&model->irq_status, 1u << 6, cycle);
+    if (was_armed != model->armed)
+        mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+    if (was_armed && !model->armed)
+        sticky_set(&model->irq_status, 1u << 5, cycle);
+    if (computed != model->digest)
+        sticky_set(&model->disarm_cause, 1u << GQ_CAUSE_SWAP_BIT, cycle);
+    apply_policy(cycle);
+    return model->armed;
+}
+
+void gqm_uncorrectable(long long cycle, int memory, int cav_mask)
+{
+    static const int counters[3] = {GQ_R_ECC_UNCORR_WBANK, GQ_R_ECC_UNCORR_HIST, GQ_R_ECC_UNCORR_PM};
+    int c;
+
+    if (!enter(cycle) || memory < 0 || memory > 2)
+        return;
+    if (model->ecc_cycle[memory] != cycle)
+        counter_add(counter_at(counters[memory]), 1, cycle);
+    model->ecc_cycle[memory] = cycle;
+    sticky_set(&model->irq_status, 1u << 3, cycle);
+    if (memory == GQM_MEM_HIST)
+        for (c = 0; c < model->config.n_cav; c++)
+            if ((cav_mask >> c) & 1)
+                refill_restart(c, cycle);
+    disarm(GQ_CAUSE_ECC_BIT, cycle);
+}
+
+void gqm_deadline_miss(long long cycle)
+{
+    if (!enter(cycle))
+        return;
+    counter_add(counter_at(GQ_R_DEADLINE_MISS), 1, cycle);
+    sticky_set(&model->irq_status, 1u << 4, cycle);
+    disarm(GQ_CAUSE_DEADLINE_BIT, cycle);
+}
+
+/* RESULTS */
+
+static int near_trigger(long long cycle)
+{
+    return model->eval_count && cycle <= model->evals[model->eval_count - 1].ref_cycle + (long long)model->deadline;
+}
+
+static uint32_t irq_raw(void)
+{
+    uint32_t raw = 0;
+    int c;
+
+    for (c = 0; c < model->config.n_cav; c++) {
+        if (model->decision[c].latch)
+            raw |= 1u;
+        if (model->fault_cause[c].value)
+            raw |= 2u;
+    }
+    if (model->module_fault.value)
+        raw |= 2u;
+    if (!model->armed)
+        raw |= 1u << 5;
+    if (model->swap_pending)
+        raw |= 1u << 6;
+    if (model->fifo_ovf.value)
+        raw |= 1u << 10;
+    return raw;
+}
+
+int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
+{
+    int addr = addr_in & 0xFFC;
+    uint32_t data = 0;
+    uint32_t mask = 0xFFFFFFFFu;
+    int norm_or_cal;
+    uint32_t *reg;
+    uint32_t field;
+    int error = 0;
+    int cav;
+    int c;
+
+    *data_out = 0;
+    *mask_out = 0;
+    if (!enter(cycle))
+        return 0;
+
+    if (addr >= GQ_R_NORM0) {
+        cav = calibration_cavity(addr, &norm_or_cal, &reg, &field);
+        if (cav < 0)
+            error = 1;
+        else
+            data = *reg;
+    } else if (addr >= GQ_R_BANK_DATA0 && addr < GQ_R_BANK_DATA0 + 32) {
+        data = model->bank_data[(addr - GQ_R_BANK_DATA0) / 4];
+    } else if (addr >= GQ_R_ECC_CORR_WBANK && addr <= GQ_R_EVAL_COUNT) {
+        data = counter_at(addr)->value;
+        if (addr == GQ_R_ECC_CORR_WBANK || addr == GQ_R_ECC_CORR_HIST || addr == GQ_R_ECC_CORR_PM ||
+            addr == GQ_R_MISSED_CAPTURE || (addr == GQ_R_EVAL_COUNT && near_trigger(cycle)))
+            mask = 0;
+    } else if (addr >= GQ_R_FAULT_CAV0 && addr < GQ_R_SCORE0 + 4 * GQ_MAX_CAV) {
+        cav = (addr & 0x1F) / 4;
+        if (cav >= model->config.n_cav)
+            error = 1;
+        else if (addr < GQ_R_SAT_CAV0)
+            data = model->fault_cav[cav].value;
+        else if (addr < GQ_R_FAULT_CAUSE0)
+            data = model->sat_cav[cav].value;
+        else if (addr < GQ_R_REFILL0)
+            data = model->fault_cause[cav].value;
+        else if (addr < GQ_R_SCORE0) {
+            data = model->refill[cav];
+            if (near_trigger(cycle) || cycle <= model->last_refill_restart + (long long)model->deadline)
+                mask = 0;
+        } else {
+            data = (uint32_t)model->score[cav] & 0xFFu;
+            if (near_trigger(cycle))
+                mask = 0;
+        }
+    } else {
+        switch (addr) {
+        case GQ_R_ID:
+            data = 0x47514453u;
+            break;
+        case GQ_R_BUILD:
+            data = (uint32_t)model->config.n_cav | (uint32_t)model->config.n_ch << 8 |
+                   (uint32_t)model->config.n_layers << 16 | 1u << 24;
+            break;
+        case GQ_R_SCRATCH:
+            data = model->scratch;
+            break;
+        case GQ_R_STATUS:
+            data = (uint32_t)model->armed << 1 | 1u;
+            mask = cycle - model->reset_cycle > INIT_CYCLES ? ~0xCu : ~0xDu;
+            break;
+        case GQ_R_CAV_EN:
+            data = model->cav_en;
+            break;
+        case GQ_R_POLICY:
+            data = model->policy;
+            break;
+        case GQ_R_STALE_LIMIT:
+            data = model->stale_limit;
+            break;
+        case GQ_R_SKEW_LIMIT:
+            data = model->skew_limit;
+            break;
+        case GQ_R_DEADLINE:
+            data = model->deadline;
+            break;
+        case GQ_R_DIGEST:
+            data = model->digest;
+            break;
+        case GQ_R_SWAP:
+        case GQ_R_CLEAR_KEY:
+        case GQ_R_CLEAR_MASK:
+        case GQ_R_TRIP_POP:
+        case GQ_R_BANK_CMD:
+        case GQ_R_DMA_CTRL:
+            break;
+        case GQ_R_ARM_STATUS:
+            data = (uint32_t)model->armed | (uint32_t)model->active_bank << 1 |
+                   (uint32_t)model->swap_pending << 2 | (uint32_t)(model->swap_pending && model->swap_target) << 5 |
+                   model->swap_outcome << 8 | (uint32_t)model->swap_count << 16;
+            mask = ~(0x18u | (model->swap_pending ? 0u : 0x20u));
+            break;
+        case GQ_R_CRC_RESULT:
+            data = model->crc_result;
+            mask = model->crc_known ? 0xFFFFFFFFu : 0;
+            break;
+        case GQ_R_DISARM_CAUSE:
+            data = model->disarm_cause.value;
+            break;
+        case GQ_R_TRIP_HI:
+            data = model->trip_hi;
+            break;
+        case GQ_R_TRIP_LO:
+            data = model->trip_lo;
+            break;
+        case GQ_R_PERSIST:
+            data = model->persist;
+            break;
+        case GQ_R_TRIP_STATUS:
+            for (c = 0; c < model->config.n_cav; c++)
+                data |= (uint32_t)model->decision[c].latch << c;
+            break;
+        case GQ_R_TRIP_FIFO_STAT:
+            data = (uint32_t)model->fifo_count | model->fifo_ovf.value;
+            break;
+        case GQ_R_TRIP_REC0:
+        case GQ_R_TRIP_REC1:
+        case GQ_R_TRIP_REC2:
+        case GQ_R_TRIP_REC3:
+        case GQ_R_TRIP_REC4:
+            if (model->fifo_count) {
+                const struct trip_record *record = &model->trips[model->fifo_index[model->fifo_head]];
+                int word = (addr - GQ_R_TRIP_REC0) / 4;
+
+                data = record->rec[word];
+                if (word == 4 || ((word == 2 || word == 3) && tick_between(record->cycle, record->cycle + record->bound)))
+                    mask = 0;
+            }
+            break;
+        case GQ_R_MAX_LATENCY:
+            mask = 0;
+            break;
+        case GQ_R_IRQ_STATUS:
+            data = model->irq_status.value;
+            mask = ~0x384u;
+            break;
+        case GQ_R_IRQ_ENABLE:
+            data = model->irq_enable;
+            break;
+        case GQ_R_IRQ_RAW:
+            data = irq_raw();
+            mask = ~0x380u;
+            break;
+        case GQ_R_MODULE_FAULT:
+            data = model->module_fault.value;
+            break;
+        case GQ_R_BANK_ADDR:
+            data = model->bank_addr;
+            break;
+        case GQ_R_BANK_STATUS:
+            data = model->bank_status;
+            break;
+        case GQ_R_PM_CTRL:
+            data = model->pm_ctrl;
+            break;
+        case GQ_R_PM_POST:
+            data = model->pm_post;
+            break;
+        case GQ_R_PM_STATUS:
+        case GQ_R_DMA_STATUS:
+            mask = 0;
+            break;
+        case GQ_R_DMA_ADDR_LO:
+            data = model->dma_addr_lo;
+            break;
+        case GQ_R_DMA_ADDR_HI:
+            data = model->dma_addr_hi;
+            break;
+        default:
+            error = 1;
+            break;
+        }
+    }
+
+    if (error) {
+        data = 0;
+        mask = 0xFFFFFFFFu;
+    }
+    *data_out = (int)data;
+    *mask_out = (int)mask;
+    return error;
+}
+
+int gqm_eval_count(void)
+{
+    return model ? model->eval_count : 0;
+}
+
+int gqm_eval_get(int index, long long *ref_cycle, int *valid_mask, long long *features, int *scores, int *flags)
+{
+    const struct evaluation *eval;
+    int c;
+
+    if (!model || index < 0 || index >= model->eval_count)
+        return -1;
+    eval = &model->evals[index];
+    *ref_cycle = eval->ref_cycle;
+    *valid_mask = eval->valid_mask;
+    for (c = 0; c < GQ_MAX_CAV; c++) {
+        features[c] = (long long)eval->features[c];
+        scores[c] = eval->scores[c];
+    }
+    *flags = (int)eval->flags;
+    return 0;
+}
+
+int gqm_trip_count(void)
+{
+    return model ? model->trip_count : 0;
+}
+
+int gqm_trip_get(int index, int *rec, long long *cycle)
+{
+    const struct trip_record *record;
+    int k;
+
+    if (!model || index < 0 || index >= model->trip_count)
+        return -1;
+    record = &model->trips[index];
+    for (k = 0; k < 5; k++)
+        rec[k] = (int)record->rec[k];
+    *cycle = record->cycle;
+    return record->lost;
+}
+
+int gqm_tick_record(int index, int *words, int *mask)
+{
+    const struct evaluation *eval;
+    int k;
+
+    if (!model || index < 0 || index >= model->eval_count)
+        return -1;
+    eval = &model->evals[index];
+    for (k = 0; k < 24; k++) {
+        words[k] = (int)eval->tick[k];
+        mask[k] = (int)eval->tick_mask[k];
+    }
+    return 0;
+}
+
+int gqm_armed(void)
+{
+    return model ? model->armed : 0;
+}
+
+int gqm_disarm_cause(void)
+{
+    return model ? (int)model->disarm_cause.value : 0;
+}
+
+int gqm_trip_status(void)
+{
+    int status = 0;
+    int c;
+
+    if (!model)
+        return 0;
+    for (c = 0; c < model->config.n_cav; c++)
+        status |= model->decision[c].latch << c;
+    return status;
+}
+
+int gqm_backstop_status(void)
+{
+    return model ? model->backstop : 0;
+}
+
+int gqm_refill(int cav)
+{
+    return model && cav >= 0 && cav < model->config.n_cav ? (int)model->refill[cav] : 0;
+}
+
+int gqm_digest(int bank)
+{
+    return model ? (int)compute_digest(bank & 1) : 0;
+}
+
+int gqm_image_rows(void)
+{
+    return model ? model->config.image_rows : 0;
+}
+
+const char *gqm_error(void)
+{
+    return model ? model->error : "no reset";
+}

@@ -1,0 +1,56 @@
+#ifndef GQ_MODEL_H
+#define GQ_MODEL_H
+
+#include <stdint.h>
+
+/* Every call here is also a DPI-C import in gq_model.svh, so the types are
+   those of the DPI mapping (int, long long, pointers for arrays). Verilator
+   compiles the model as C++, hence the C linkage. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* INPUTS */
+void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle);
+int gqm_apb_write(int addr, int data, long long cycle);
+int gqm_bank_write(int bank, int row, int half, const int *data);
+int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq, int ri, int rq);
+void gqm_frame_fault(long long cycle);
+void gqm_advance(long long cycle);
+void gqm_tick(long long cycle, long long tm_time);
+int gqm_swap_effect(long long cycle);
+void gqm_uncorrectable(long long cycle, int memory, int cav_mask);
+void gqm_deadline_miss(long long cycle);
+
+/* RESULTS */
+int gqm_apb_read(int addr, long long cycle, int *data, int *mask);
+int gqm_eval_count(void);
+int gqm_eval_get(int index, long long *ref_cycle, int *valid_mask, long long *features, int *scores,
+                 int *flags);
+int gqm_trip_count(void);
+int gqm_trip_get(int index, int *rec, long long *cycle);
+int gqm_tick_record(int index, int *words, int *mask);
+int gqm_armed(void);
+int gqm_disarm_cause(void);
+int gqm_trip_status(void);
+int gqm_backstop_status(void);
+int gqm_refill(int cav);
+int gqm_digest(int bank);
+int gqm_image_rows(void);
+const char *gqm_error(void);
+
+/* EVALUATION FLAGS */
+#define GQM_FLAG_DECISION_FREE 0x1
+#define GQM_FLAG_REFILL_FREE 0x2
+#define GQM_FLAG_ALARM_LSB 8
+
+/* MEMORY CLASSES */
+#define GQM_MEM_WBANK 0
+#define GQM_MEM_HIST 1
+#define GQM_MEM_PM 2
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

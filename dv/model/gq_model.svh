@@ -1,0 +1,136 @@
+// ARITHMETIC
+import "DPI-C" function int dpi_requant(
+  longint acc,
+  int bias,
+  int mult,
+  int shift,
+  int relu
+);
+import "DPI-C" function longint dpi_rhe(
+  longint x,
+  int shift
+);
+import "DPI-C" function int dpi_sat(
+  longint x,
+  int bits
+);
+import "DPI-C" function void dpi_cordic(
+  int i,
+  int q,
+  output int amp,
+  output int ang
+);
+import "DPI-C" function int dpi_feature_map(
+  longint raw,
+  int off,
+  int scl,
+  int shf,
+  output int saturated
+);
+import "DPI-C" function int dpi_crc32_update(
+  int crc,
+  int data
+);
+
+// PER-SAMPLE VALUES AND WINDOW FEATURES
+// values: A, phi, E, Pf, Pr, dE, Pd, D
+import "DPI-C" function void dpi_sample_values(
+  input int iq[6],
+  int kf,
+  int kr,
+  int ku,
+  int phi_ref,
+  int have_previous,
+  int previous_a,
+  int previous_e,
+  output int values[8]
+);
+// raw: the eight raw features, feature j at raw[j]
+import "DPI-C" function void dpi_window_features(
+  input  int a  [8],
+  input  int phi[8],
+  input  int pf [8],
+  input  int pr [8],
+  input  int pd [8],
+  input  int d  [8],
+  output int raw[8]
+);
+
+// BLOCK MODEL INPUTS
+import "DPI-C" function void gqm_reset(
+  int n_cav,
+  int n_ch,
+  int n_layers,
+  longint cycle
+);
+import "DPI-C" function int gqm_apb_write(
+  int addr,
+  int data,
+  longint cycle
+);
+import "DPI-C" function int gqm_bank_write(
+  int bank,
+  int row,
+  int half,
+  input int data[8]
+);
+import "DPI-C" function int gqm_sample(
+  longint cycle,
+  int cav,
+  int seq,
+  int pi,
+  int pq,
+  int fi,
+  int fq,
+  int ri,
+  int rq
+);
+import "DPI-C" function void gqm_frame_fault(longint cycle);
+import "DPI-C" function void gqm_advance(longint cycle);
+import "DPI-C" function void gqm_tick(
+  longint cycle,
+  longint tm_time
+);
+import "DPI-C" function int gqm_swap_effect(longint cycle);
+import "DPI-C" function void gqm_uncorrectable(
+  longint cycle,
+  int memory,
+  int cav_mask
+);
+import "DPI-C" function void gqm_deadline_miss(longint cycle);
+
+// BLOCK MODEL RESULTS
+import "DPI-C" function int gqm_apb_read(
+  int addr,
+  longint cycle,
+  output int data,
+  output int mask
+);
+import "DPI-C" function int gqm_eval_count();
+import "DPI-C" function int gqm_eval_get(
+  int index,
+  output longint ref_cycle,
+  output int valid_mask,
+  output longint features[8],
+  output int scores[8],
+  output int flags
+);
+import "DPI-C" function int gqm_trip_count();
+import "DPI-C" function int gqm_trip_get(
+  int index,
+  output int rec[5],
+  output longint cycle
+);
+import "DPI-C" function int gqm_tick_record(
+  int index,
+  output int words[24],
+  output int mask[24]
+);
+import "DPI-C" function int gqm_armed();
+import "DPI-C" function int gqm_disarm_cause();
+import "DPI-C" function int gqm_trip_status();
+import "DPI-C" function int gqm_backstop_status();
+import "DPI-C" function int gqm_refill(int cav);
+import "DPI-C" function int gqm_digest(int bank);
+import "DPI-C" function int gqm_image_rows();
+import "DPI-C" function string gqm_error();

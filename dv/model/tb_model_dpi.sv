@@ -1,0 +1,63 @@
+// DPI binding check of the reference model.
+module tb_model_dpi;
+  `include "gq_model.svh"
+
+  int failures = 0;
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      failures++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  initial begin
+    string text;
+    int crc;
+    int amp, ang, saturated, data, mask, valid, flags;
+    int iq[6];
+    int values[8];
+    int ramp[8];
+    int raw[8];
+    int scores[8];
+    longint features[8];
+    longint ref_cycle;
+
+    // ARITHMETIC
+    text = "123456789";
+    crc  = -1;
+    foreach (text[k]) crc = dpi_crc32_update(crc, int'(text[k]));
+    check((crc ^ 32'hFFFF_FFFF) == 32'hCBF4_3926, "crc32 check value");
+    check(dpi_requant(64'sd5, 0, 1, 1, 0) == 2, "requant tie");
+    check(dpi_requant(-64'sd5, 0, 1, 1, 1) == 0, "requant relu");
+    check(dpi_rhe(-64'sd5, 1) == -2, "rhe tie");
+    check(dpi_sat(64'sd300, 8) == 127, "sat");
+    dpi_cordic(1000, 0, amp, ang);
+    check(amp >= 995 && amp <= 1005 && ang >= -50 && ang <= 50, "cordic on the axis");
+    check(dpi_feature_map(64'sd300, 100, 1, 0, saturated) == 127 && saturated == 1,
+          "feature map saturation");
+    iq = '{1000, 0, 1000, 0, 0, 0};
+    dpi_sample_values(iq, 65535, 0, 0, 0, 0, 0, 0, values);
+    check(values[0] == amp && values[1] == 0 && values[3] == 1000000, "sample values");
+    foreach (ramp[k]) ramp[k] = 8 * k;
+    dpi_window_features(ramp, ramp, ramp, ramp, ramp, ramp, raw);
+    check(raw[0] == 28 && raw[6] == 56 && raw[7] == 56, "window features");
+
+    // BLOCK MODEL
+    gqm_reset(1, 16, 4, 0);
+    check(gqm_apb_read(32'h000, 2, data, mask) == 0 && data == 32'h4751_4453 && mask == -1, "ID");
+    check(gqm_apb_write(32'h010, 1, 4) == 0, "CAV_EN");
+    for (int k = 0; k < 8; k++) begin
+      check(gqm_sample(longint'(10 + 166 * k), 0, k, 1000, 0, 1000, 0, 0, 0) == 0, "sample");
+    end
+    check(gqm_eval_count() == 1, "one evaluation");
+    check(gqm_eval_get(0, ref_cycle, valid, features, scores, flags
+          ) == 0 && valid == 1 && ref_cycle == 10 + 166 * 7 && flags == 0, "evaluation record");
+    check(features[0][7:0] == 8'h7F && scores[0] == 0, "features and score of an empty bank");
+    check(gqm_disarm_cause() == 32'h3, "disarm causes");
+    check(gqm_error() == "", "no API misuse");
+
+    if (failures == 0) $display("PASS model_dpi");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,764 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gq_arith.h"
+#include "gq_model.h"
+#include "gq_net.h"
+#include "gqm_regs.h"
+#include "test_model.h"
+
+#define SAMPLE_CYCLES 166 /* 2 MS/s at 333 MHz, rounded down */
+
+static long long now;
+static char text[200];
+
+/* BUS HELPERS */
+
+static int apb(int addr, uint32_t data)
+{
+    now += 2;
+    return gqm_apb_write(addr, (int)data, now);
+}
+
+static uint32_t apb_read(int addr)
+{
+    int data;
+    int mask;
+
+    now += 2;
+    gqm_apb_read(addr, now, &data, &mask);
+    return (uint32_t)data;
+}
+
+static void load_bank(int bank, gq_bank_t image, int rows)
+{
+    int row;
+    int half;
+    int k;
+
+    for (row = 0; row < rows; row++)
+        for (half = 0; half < 2; half++) {
+            apb(GQ_R_BANK_ADDR, (uint32_t)(bank << GQ_BANK_ADDR_BANK | row << GQ_BANK_ADDR_ROW_LSB | half));
+            for (k = 0; k < 8; k++) {
+                const uint8_t *bytes = &image[row][32 * half + 4 * k];
+
+                apb(GQ_R_BANK_DATA0 + 4 * k, (uint32_t)bytes[0] | (uint32_t)bytes[1] << 8 |
+                                                  (uint32_t)bytes[2] << 16 | (uint32_t)bytes[3] << 24);
+            }
+            test_check(apb(GQ_R_BANK_CMD, 1) == 0, "bank port write to the inactive bank");
+        }
+}
+
+static void advance(long long cycle)
+{
+    now = cycle;
+    gqm_advance(cycle);
+}
+
+static void authorized_clear(uint32_t mask)
+{
+    apb(GQ_R_CLEAR_KEY, 0xC1EA5AFEu);
+    apb(GQ_R_CLEAR_MASK, mask);
+}
+
+/* WEIGHTS */
+
+static void random_weights(const struct gq_net_config *config, struct gq_weights *weights)
+{
+    int l;
+    int o;
+    int k;
+
+    memset(weights, 0, sizeof(*weights));
+    for (l = 0; l < config->n_layers; l++)
+        for (o = 0; o < config->n_ch; o++) {
+            for (k = 0; k < GQ_TAPS * config->inputs[l]; k++)
+                weights->w[l][o][k] = (int8_t)test_random_bits(5);
+            weights->bias[l][o] = (int32_t)test_random_bits(10);
+            weights->mult[l][o] = 1 << 14 | (int32_t)(test_random() & 0x3FFF);
+            weights->shift[l][o] = (uint8_t)(l == 0 ? 20 : 21);
+        }
+    for (o = 0; o < config->n_ch; o++)
+        weights->head[o] = (int8_t)test_random_bits(6);
+    weights->head_bias = (int32_t)test_random_bits(8);
+    weights->head_mult = 1 << 15;
+    weights->head_shift = 22;
+}
+
+/* Direct convolution over the whole input sequence, kept separate from the
+   model's ring buffers and its image layout. */
+struct direct_network {
+    int count;
+    int8_t (*x)[GQ_MAX_LAYERS + 1][GQ_MAX_CH];
+};
+
+static int direct_eval(const struct gq_net_config *config, const struct gq_weights *weights,
+                       struct direct_network *network, const int8_t features[GQ_N_FEAT])
+{
+    int t = network->count++;
+    int l;
+    int o;
+    long long head = 0;
+
+    memset(network->x[t], 0, sizeof(network->x[t]));
+    memcpy(network->x[t][0], features, GQ_N_FEAT);
+    for (l = 0; l < config->n_layers; l++) {
+        int inputs = l == 0 ? GQ_N_FEAT : config->n_ch;
+        int dilation = 1 << l;
+
+        for (o = 0; o < config->n_ch; o++) {
+            long long acc = 0;
+            int tap;
+            int i;
+
+            for (tap = 0; tap < 3; tap++) {
+                int u = t - tap * dilation;
+
+                for (i = 0; i < inputs; i++)
+                    acc += u < 0 ? 0 : weights->w[l][o][tap * inputs + i] * network->x[u][l][i];
+            }
+            network->x[t][l + 1][o] = (int8_t)gq_requant(acc, weights->bias[l][o], weights->mult[l][o],
+                                                         weights->shift[l][o], 1);
+        }
+    }
+    for (o = 0; o < config->n_ch; o++)
+        head += weights->head[o] * network->x[t][config->n_layers][o];
+    return gq_requant(head, weights->head_bias, weights->head_mult, weights->head_shift, 0);
+}
+
+/* LAYOUT */
+
+static void test_layout(void)
+{
+    static const int builds[3][6] = {
+        {8, 32, 6, 283, 17, 53},
+        {1, 16, 4, 57, 11, 15},
+        {8, 32, 8, 389, 17, 53},
+    };
+    struct gq_net_config config;
+    int b;
+
+    for (b = 0; b < 3; b++) {
+        gq_net_config(&config, builds[b][0], builds[b][1], builds[b][2]);
+        snprintf(text, sizeof(text), "layout of build %d/%d/%d", builds[b][0], builds[b][1], builds[b][2]);
+        test_check(config.image_rows == builds[b][3] && config.layer_row[1] == builds[b][4] &&
+                       config.layer_row[2] - config.layer_row[1] == builds[b][5],
+                   text);
+    }
+}
+
+/* NETWORK */
+
+static void test_network(int n_cav, int n_ch, int n_layers)
+{
+    static struct gq_weights weights;
+    static struct gq_weights parsed;
+    static gq_bank_t image;
+    struct gq_net_config config;
+    struct gq_history *history = (struct gq_history *)calloc(1, sizeof(*history));
+    struct direct_network network;
+    int nonzero = 0;
+    int mismatches = 0;
+    int t;
+
+    gq_net_config(&config, n_cav, n_ch, n_layers);
+    network.count = 0;
+    network.x = calloc(700, sizeof(*network.x));
+    random_weights(&config, &weights);
+    gq_net_build(&config, &weights, image);
+    gq_net_parse(&config, (const uint8_t(*)[GQ_ROW_BYTES])image, &parsed);
+    test_check(memcmp(&weights, &parsed, sizeof(weights)) == 0, "bank image parses back to its weights");
+
+    for (t = 0; t < 700; t++) {
+        int8_t features[GQ_N_FEAT];
+        int j;
+        int expected;
+        int got;
+
+        for (j = 0; j < GQ_N_FEAT; j++)
+            features[j] = (int8_t)test_random_bits(8);
+        if (t % 97 < 5)
+            memset(features, 0, sizeof(features));
+        expected = direct_eval(&config, &weights, &network, features);
+        got = gq_net_eval(&config, &parsed, history, (uint32_t)t, features, NULL);
+        mismatches += expected != got;
+        nonzero += got != 0;
+    }
+    snprintf(text, sizeof(text), "network %d/%d/%d against direct convolution", n_cav, n_ch, n_layers);
+    test_check(mismatches == 0, text);
+    test_check(nonzero > 100, "network test scores are not all zero");
+    free(network.x);
+    free(history);
+}
+
+/* RESET AND REGISTERS */
+
+static void test_registers(void)
+{
+    int data;
+    int mask;
+
+    now = 100;
+    gqm_reset(8, 32, 6, now);
+    test_check(apb_read(GQ_R_ID) == 0x47514453u, "ID");
+    test_check(apb_read(GQ_R_BUILD) == 0x01062008u, "BUILD");
+    test_check(apb_read(GQ_R_STALE_LIMIT) == 400 && apb_read(GQ_R_SKEW_LIMIT) == 192 &&
+                   apb_read(GQ_R_DEADLINE) == 784,
+               "limit reset values");
+    test_check(apb_read(GQ_R_TRIP_HI) == 0x7F && apb_read(GQ_R_TRIP_LO) == 0x7F && apb_read(GQ_R_PERSIST) == 4,
+               "threshold reset values");
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0xFF, "every trip latch set by reset");
+    test_check(apb_read(GQ_R_DISARM_CAUSE) == 1, "reset cause");
+    test_check(apb_read(GQ_R_NORM0 + 4) == 1 && apb_read(GQ_R_BS0 + 8) == 0x7FFFFFFFu, "calibration reset values");
+    test_check(apb_read(GQ_R_PM_POST) == 64, "PM_POST reset value");
+    test_check(gqm_apb_read(0x0C0, now, &data, &mask) == 1 && data == 0, "unused offset reads 0 with pslverr");
+    test_check(gqm_apb_write(0x88C, 5, now) == 1, "unused BS offset");
+    test_check(apb(GQ_R_SCRATCH, 0x12345678u) == 0 && apb_read(GQ_R_SCRATCH) == 0x12345678u, "SCRATCH");
+    test_check(apb(GQ_R_NORM0 + 4, 0xFFFFFFFFu) == 0 && apb_read(GQ_R_NORM0 + 4) == 0x003FFFFFu, "NORM_SCL fields");
+    test_check(apb_read(GQ_R_DISARM_CAUSE) == 3, "protected write sets PROT");
+    apb(GQ_R_DISARM_CAUSE, 1);
+    test_check(apb_read(GQ_R_DISARM_CAUSE) == 2, "DISARM_CAUSE is W1C");
+
+    gqm_reset(1, 16, 4, now);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x1, "TRIP_STATUS beyond N_CAV reads 0");
+    test_check(gqm_apb_read(GQ_R_FAULT_CAV0 + 4, now, &data, &mask) == 1, "FAULT_CAV of a missing cavity");
+    test_check(gqm_apb_write(GQ_R_NORM0 + 64, 5, now) == 1, "NORM of a missing cavity");
+    test_check(apb_read(GQ_R_DISARM_CAUSE) == 1, "refused NORM write is not a protected write");
+    test_check(apb(GQ_R_BANK_CMD, 1) == 1 && apb_read(GQ_R_DISARM_CAUSE) == 3,
+               "write to the active bank is refused and protected");
+    test_check(apb_read(GQ_R_BANK_STATUS) == 1, "BANK_STATUS records the refusal");
+    test_check(apb(GQ_R_BANK_CMD, 3) == 1, "bank command with both bits");
+}
+
+/* STREAM */
+
+struct source {
+    int16_t iq[GQ_MAX_CAV][6];
+    uint16_t seq;
+};
+
+static void next_iq(struct source *source, int cav)
+{
+    int k;
+
+    for (k = 0; k < 6; k++)
+        source->iq[cav][k] = (int16_t)(k < 2 ? 12000 + test_random_bits(10) : 4000 + test_random_bits(9));
+}
+
+/* Sends one window, every cavity in mask per sample period, and returns the
+   cycle of the last closing sample. skip_cav and skip_sample drop one sample. */
+static long long send_window(struct source *source, uint32_t mask, int skip_cav, int skip_sample)
+{
+    long long last = now;
+    int k;
+    int c;
+
+    for (k = 0; k < 8; k++) {
+        for (c = 0; c < GQ_MAX_CAV; c++) {
+            if (!((mask >> c) & 1))
+                continue;
+            now += 2;
+            if (c == skip_cav && k == skip_sample)
+                continue;
+            next_iq(source, c);
+            gqm_sample(now, c, source->seq, source->iq[c][0], source->iq[c][1], source->iq[c][2],
+                       source->iq[c][3], source->iq[c][4], source->iq[c][5]);
+            last = now;
+        }
+        source->seq++;
+        now += SAMPLE_CYCLES - 16;
+    }
+    return last;
+}
+
+static void test_stream(void)
+{
+    struct source source;
+    long long ref;
+    long long ref_cycle;
+    long long features[8];
+    int scores[8];
+    int valid;
+    int flags;
+    int before;
+    int data;
+    int mask;
+
+    now = 0;
+    memset(&source, 0, sizeof(source));
+    gqm_reset(8, 32, 6, now);
+    apb(GQ_R_CAV_EN, 0x0F);
+
+    /* cavities wait for seq[2:0] = 0 */
+    source.seq = 5;
+    now += 10;
+    gqm_sample(now, 0, 5, 1, 1, 1, 1, 1, 1);
+    source.seq = 8;
+    test_check(gqm_eval_count() == 0, "no trigger from a waiting cavity");
+    ref = send_window(&source, 0x0F, -1, -1);
+    test_check(gqm_eval_count() == 1, "one trigger per window");
+    gqm_eval_get(0, &ref_cycle, &valid, features, scores, &flags);
+    test_check(ref_cycle == ref && valid == 0x0F, "trigger at the last closing sample, four valid windows");
+    test_check(apb_read(GQ_R_DROPPED) == 0, "nothing dropped");
+    gqm_sample(now += 2, 5, 100, 1, 1, 1, 1, 1, 1);
+    test_check(apb_read(GQ_R_DROPPED) == 1, "disabled cavity's sample dropped");
+
+    /* gap: cavity 2 misses sample 3, so its window is invalid and it waits */
+    before = (int)apb_read(GQ_R_FAULT_GAP);
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    send_window(&source, 0x0F, 2, 3);
+    test_check(apb_read(GQ_R_FAULT_GAP) == (uint32_t)before + 1, "gap counted");
+    test_check(apb_read(GQ_R_FAULT_CAUSE0 + 8) == 1 && apb_read(GQ_R_FAULT_CAV0 + 8) == 1, "gap cause of cavity 2");
+    test_check((apb_read(GQ_R_DISARM_CAUSE) & (1u << GQ_CAUSE_STREAM_BIT)) != 0, "gap disarms");
+    test_check((apb_read(GQ_R_IRQ_STATUS) & 2u) != 0, "IRQ_STATUS.STREAM");
+    gqm_eval_get(1, &ref_cycle, &valid, features, scores, &flags);
+    test_check(valid == 0x0B && features[2] == 0, "faulted cavity evaluates zero features");
+    test_check(gqm_refill(2) == 0 && gqm_refill(0) == 2, "refill counts");
+    send_window(&source, 0x0F, -1, -1);
+    gqm_eval_get(2, &ref_cycle, &valid, features, scores, &flags);
+    test_check(valid == 0x0F, "cavity resynchronizes on the next window");
+
+    /* order: cavity 1 repeats a number */
+    before = (int)apb_read(GQ_R_FAULT_ORDER);
+    source.seq--;
+    gqm_sample(now += 2, 1, source.seq, 1, 1, 1, 1, 1, 1);
+    source.seq++;
+    test_check(apb_read(GQ_R_FAULT_ORDER) == (uint32_t)before + 1 && (apb_read(GQ_R_FAULT_CAUSE0 + 4) & 2u),
+               "repeated number is an order fault");
+    send_window(&source, 0x0F, -1, -1);
+    gqm_eval_get(3, &ref_cycle, &valid, features, scores, &flags);
+    test_check(valid == 0x0F, "cavity 1 resynchronizes");
+
+    /* stale mid-window: cavity 3 stops after sample 2 */
+    {
+        long long last3 = 0;
+        int k;
+        int c;
+
+        before = (int)apb_read(GQ_R_FAULT_STALE);
+        for (k = 0; k < 3; k++) {
+            for (c = 0; c < 4; c++) {
+                now += 2;
+                gqm_sample(now, c, source.seq, 1000, 10, 1000, 0, 10, 10);
+                if (c == 3)
+                    last3 = now;
+            }
+            source.seq++;
+            now += 50;
+        }
+        /* the other cavities go on alone */
+        for (; k < 8; k++) {
+            static const int offsets[5] = {100, 250, 450, 600, 750};
+
+            if (k == 5) {
+                advance(last3 + 399);
+                test_check(gqm_apb_read(GQ_R_FAULT_STALE, now, &data, &mask) == 0 && (uint32_t)data == (uint32_t)before,
+                           "no stale fault before STALE_LIMIT");
+                advance(last3 + 400);
+                test_check(gqm_apb_read(GQ_R_FAULT_STALE, now, &data, &mask) == 0 &&
+                               (uint32_t)data == (uint32_t)before + 1,
+                           "stale fault at STALE_LIMIT");
+                test_check(apb_read(GQ_R_FAULT_CAUSE0 + 12) & 4u, "stale cause of cavity 3");
+            }
+            now = last3 + offsets[k - 3];
+            for (c = 0; c < 3; c++)
+                gqm_sample(now += 2, c, source.seq, 1000, 10, 1000, 0, 10, 10);
+            source.seq++;
+        }
+        gqm_eval_get(4, &ref_cycle, &valid, features, scores, &flags);
+        test_check(gqm_eval_count() == 5 && valid == 0x07, "trigger without the stale cavity");
+    }
+
+    /* skew: cavity 1 closes too late, so the trigger comes at SKEW_LIMIT */
+    {
+        long long first_close = 0;
+        int k;
+        int c;
+
+        for (k = 0; k < 8; k++) {
+            for (c = 0; c < 4; c++) {
+                now += 2;
+                if (c == 1 && k == 7)
+                    continue;
+                gqm_sample(now, c, source.seq, 1000, 10, 1000, 0, 10, 10);
+                if (k == 7 && c == 0)
+                    first_close = now;
+            }
+            source.seq++;
+            now += 30;
+        }
+        test_check(gqm_eval_count() == 5, "no trigger while cavity 1 is expected");
+        before = (int)apb_read(GQ_R_FAULT_STALE);
+        advance(first_close + 300);
+        gqm_eval_get(5, &ref_cycle, &valid, features, scores, &flags);
+        test_check(gqm_eval_count() == 6 && ref_cycle == first_close + 192, "skew trigger at SKEW_LIMIT");
+        test_check(valid == 0x0D && apb_read(GQ_R_FAULT_STALE) == (uint32_t)before + 1, "skewed cavity is stale");
+        gqm_sample(now += 2, 1, (uint16_t)(source.seq - 1), 1000, 10, 1000, 0, 10, 10);
+        test_check(gqm_eval_count() == 6 && apb_read(GQ_R_FAULT_STALE) == (uint32_t)before + 1,
+                   "late closing sample of a waiting cavity raises nothing");
+    }
+
+    /* counter clear and increment in one cycle */
+    {
+        int k;
+
+        for (k = 0; k < 3; k++)
+            gqm_sample(now += 2, 0, source.seq + k, 1000, 10, 1000, 0, 10, 10);
+        advance(now + 399);
+        now++;
+        gqm_apb_write(GQ_R_FAULT_STALE, 0, now);
+        gqm_apb_write(GQ_R_FAULT_CAUSE0, 4, now);
+        test_check(apb_read(GQ_R_FAULT_STALE) == 1, "counter increment and clear in one cycle reads 1");
+        test_check(apb_read(GQ_R_FAULT_CAUSE0) & 4u, "cause event and W1C in one cycle stays set");
+    }
+
+    /* framing */
+    gqm_frame_fault(now += 2);
+    test_check(apb_read(GQ_R_MODULE_FAULT) == 1 && apb_read(GQ_R_FAULT_FRAME) == 1, "framing fault");
+    gqm_sample(now += 2, 9, 0, 0, 0, 0, 0, 0, 0);
+    test_check(apb_read(GQ_R_FAULT_FRAME) == 2, "cavity index out of range is a framing fault");
+
+    test_check(gqm_error()[0] == 0, "no API misuse in the stream test");
+}
+
+/* FEATURES AND SCORES END TO END */
+
+static void test_end_to_end(void)
+{
+    static struct gq_weights weights;
+    static gq_bank_t image;
+    struct gq_net_config config;
+    struct direct_network network[GQ_MAX_CAV];
+    struct source source;
+    struct gq_sample_values values[GQ_MAX_CAV][8];
+    struct gq_sample_values previous[GQ_MAX_CAV];
+    int have_previous[GQ_MAX_CAV];
+    static const int norm_shift[GQ_N_FEAT] = {4, 1, 24, 20, 14, 1, 1, 14};
+    int feature_errors = 0;
+    int score_errors = 0;
+    int window;
+    int c;
+
+    now = 0;
+    gqm_reset(8, 32, 6, now);
+    gq_net_config(&config, 8, 32, 6);
+    random_weights(&config, &weights);
+    gq_net_build(&config, &weights, image);
+    load_bank(1, image, config.image_rows);
+    apb(GQ_R_SWAP, 1);
+    gqm_swap_effect(now += 2);
+    test_check(apb_read(GQ_R_ARM_STATUS) == (1u << 1 | 1u << 16 | 0x02u << 8), "bank-changing swap outcome");
+
+    for (c = 0; c < 8; c++) {
+        int j;
+
+        network[c].count = 0;
+        network[c].x = calloc(40, sizeof(*network[c].x));
+        for (j = 0; j < GQ_N_FEAT; j++) {
+            apb(GQ_R_NORM0 + 64 * c + 8 * j, 0);
+            apb(GQ_R_NORM0 + 64 * c + 8 * j + 4, 1u << 16 | 1u);
+        }
+        apb(GQ_R_NORM0 + 64 * c + 0, 12000);
+        apb(GQ_R_NORM0 + 64 * c + 4, 4u << 16 | 1u);
+        apb(GQ_R_NORM0 + 64 * c + 2 * 8 + 4, 24u << 16 | 1u);
+        apb(GQ_R_NORM0 + 64 * c + 3 * 8 + 4, 20u << 16 | 1u);
+        apb(GQ_R_NORM0 + 64 * c + 4 * 8 + 4, 14u << 16 | 1u);
+        apb(GQ_R_NORM0 + 64 * c + 7 * 8 + 4, 14u << 16 | 1u);
+        apb(GQ_R_CAL0 + 16 * c, 0x8000u);
+        apb(GQ_R_CAL0 + 16 * c + 4, 0x8000u);
+        apb(GQ_R_CAL0 + 16 * c + 8, 0x100u);
+        apb(GQ_R_CAL0 + 16 * c + 12, (uint32_t)(c * 1000));
+        have_previous[c] = 0;
+    }
+    apb(GQ_R_CAV_EN, 0xFF);
+
+    memset(&source, 0, sizeof(source));
+    source.seq = 0xFFF0; /* the sequence number wraps within the run */
+    for (window = 0; window < 30; window++) {
+        long long ref_cycle;
+        long long features[8];
+        int scores[8];
+        int valid;
+        int flags;
+        int k;
+
+        for (k = 0; k < 8; k++) {
+            for (c = 0; c < 8; c++) {
+                struct gq_calibration cal = {0x8000, 0x8000, 0x100, (uint16_t)(c * 1000)};
+
+                now += 2;
+                next_iq(&source, c);
+                gqm_sample(now, c, source.seq, source.iq[c][0], source.iq[c][1], source.iq[c][2], source.iq[c][3],
+                           source.iq[c][4], source.iq[c][5]);
+                gq_sample_values(&cal, source.iq[c], have_previous[c] ? &previous[c] : NULL, &values[c][k]);
+                previous[c] = values[c][k];
+                have_previous[c] = 1;
+            }
+            source.seq++;
+            now += SAMPLE_CYCLES - 16;
+        }
+        if (gqm_eval_get(window, &ref_cycle, &valid, features, scores, &flags) != 0) {
+            test_check(0, "evaluation missing in the end-to-end test");
+            break;
+        }
+        test_check(valid == 0xFF, "every window valid");
+        for (c = 0; c < 8; c++) {
+            int32_t raw[GQ_N_FEAT];
+            int8_t expected[GQ_N_FEAT];
+            uint64_t packed = 0;
+            int j;
+
+            gq_window_features(values[c], raw);
+            for (j = 0; j < GQ_N_FEAT; j++) {
+                expected[j] = (int8_t)gq_feature_map(raw[j], j == 0 ? 12000 : 0, 1, norm_shift[j], NULL);
+                packed |= (uint64_t)(uint8_t)expected[j] << (8 * j);
+            }
+            feature_errors += (uint64_t)features[c] != packed;
+            score_errors += scores[c] != direct_eval(&config, &weights, &network[c], expected);
+        }
+    }
+    test_check(feature_errors == 0, "features match the per-sample reference");
+    test_check(score_errors == 0, "scores match the direct network");
+    test_check(gqm_refill(3) == 30, "refill counts valid windows");
+    for (c = 0; c < 8; c++)
+        free(network[c].x);
+    test_check(gqm_error()[0] == 0, "no API misuse in the end-to-end test");
+}
+
+/* ARMING, DECISION AND TRIPS */
+
+static uint32_t reference_digest(const gq_bank_t image, int rows, int n_cav)
+{
+    static uint8_t bytes[GQ_BANK_ROWS * GQ_ROW_BYTES + 4 * (23 * GQ_MAX_CAV + 3)];
+    unsigned length = 0;
+    int c;
+    int j;
+
+    memcpy(bytes, image, (size_t)rows * GQ_ROW_BYTES);
+    length = (unsigned)rows * GQ_ROW_BYTES;
+    for (c = 0; c < n_cav; c++)
+        for (j = 0; j < 16; j++) {
+            uint32_t value = apb_read(GQ_R_NORM0 + 64 * c + 4 * j);
+
+            memcpy(&bytes[length], &value, 4); /* little-endian host */
+            length += 4;
+        }
+    for (c = 0; c < n_cav; c++)
+        for (j = 0; j < 4; j++) {
+            uint32_t value = apb_read(GQ_R_CAL0 + 16 * c + 4 * j);
+
+            memcpy(&bytes[length], &value, 4);
+            length += 4;
+        }
+    for (c = 0; c < n_cav; c++)
+        for (j = 0; j < 3; j++) {
+            uint32_t value = apb_read(GQ_R_BS0 + 16 * c + 4 * j);
+
+            memcpy(&bytes[length], &value, 4);
+            length += 4;
+        }
+    for (j = 0; j < 3; j++) {
+        uint32_t value = apb_read(GQ_R_TRIP_HI + 4 * j);
+
+        memcpy(&bytes[length], &value, 4);
+        length += 4;
+    }
+    return crc_reference(bytes, length);
+}
+
+static void feed_windows(struct source *source, uint32_t mask, int count)
+{
+    int w;
+
+    for (w = 0; w < count; w++)
+        send_window(source, mask, -1, -1);
+}
+
+static void test_arming(void)
+{
+    static gq_bank_t image;
+    static struct gq_weights weights;
+    struct gq_net_config config;
+    struct source source;
+    uint32_t digest;
+    int rec[5];
+    long long cycle;
+    int first;
+    int c;
+
+    /* constant score 50 from a head bias alone */
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    gq_net_config(&config, 2, 16, 4);
+    memset(&weights, 0, sizeof(weights));
+    weights.head_bias = 50;
+    weights.head_mult = 1;
+    gq_net_build(&config, &weights, image);
+    load_bank(1, image, config.image_rows);
+
+    apb(GQ_R_CAL0 + 8, 77);
+    apb(GQ_R_TRIP_HI, 40);
+    apb(GQ_R_TRIP_LO, 30);
+    apb(GQ_R_PERSIST, 3);
+    apb(GQ_R_CAV_EN, 0x3);
+    digest = reference_digest(image, config.image_rows, 2);
+    test_check((uint32_t)gqm_digest(1) == digest, "digest against an independent CRC of the image and registers");
+    apb(GQ_R_DIGEST, digest);
+    test_check((uint32_t)gqm_digest(1) == digest, "DIGEST is not in its own digest");
+
+    apb(GQ_R_SWAP, 1);
+    test_check((apb_read(GQ_R_ARM_STATUS) & 0x24u) == 0x24u, "swap pending to bank 1");
+    test_check(gqm_swap_effect(now += 2) == 0, "bank-changing swap never arms");
+
+    memset(&source, 0, sizeof(source));
+    feed_windows(&source, 0x3, 31);
+    test_check(gqm_refill(0) == 31 && gqm_refill(1) == 31, "refill reaches RF");
+    feed_windows(&source, 0x3, 2);
+    test_check(gqm_refill(0) == 31, "refill saturates at RF");
+    test_check(gqm_trip_count() == 0, "no trip while disarmed");
+
+    /* a swap with a cause pending does not arm */
+    apb(GQ_R_SWAP, 1);
+    test_check(gqm_swap_effect(now += 2) == 0 && (apb_read(GQ_R_ARM_STATUS) & 0x1F00u) == 0x0B00u,
+               "swap with a cause pending");
+
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    authorized_clear(0x3);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0, "authorized clear of the reset trips");
+    apb(GQ_R_SWAP, 1);
+    test_check(gqm_swap_effect(now += 2) == 1, "normal sequence arms");
+    test_check(apb_read(GQ_R_ARM_STATUS) == (0x1u | 0x2u | 0x1F00u | 3u << 16), "ARM_STATUS after arming");
+    test_check(apb_read(GQ_R_STATUS) & 2u, "STATUS.armed");
+
+    /* persistence of three: the third evaluation trips */
+    first = gqm_eval_count();
+    feed_windows(&source, 0x3, 2);
+    test_check(gqm_trip_count() == 0, "no trip before PERSIST");
+    feed_windows(&source, 0x3, 1);
+    test_check(gqm_trip_count() == 2 && apb_read(GQ_R_TRIP_STATUS) == 0x3, "network trips at PERSIST");
+    test_check(gqm_trip_get(0, rec, &cycle) == 0, "first record pushed");
+    test_check((uint32_t)rec[0] == (0u | 1u << 4 | 1u << 8 | 50u << 16) && (uint32_t)rec[1] == digest,
+               "network trip record");
+    gqm_trip_get(1, rec, &cycle);
+    test_check((rec[0] & 7) == 1, "records in cavity order");
+    test_check(apb_read(GQ_R_TRIP_FIFO_STAT) == 2 && apb_read(GQ_R_TRIP_REC0) == (0u | 1u << 4 | 1u << 8 | 50u << 16),
+               "FIFO shows the oldest record");
+    apb(GQ_R_TRIP_POP, 0);
+    test_check((apb_read(GQ_R_TRIP_REC0) & 7) == 1, "pop removes the oldest record");
+    test_check(gqm_eval_count() == first + 3, "three evaluations");
+
+    /* the alarm blocks the clear while the score stays high */
+    authorized_clear(0x3);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x3, "clear refused while the alarm is true");
+
+    /* protected write disarms and forces the count to 0 */
+    apb(GQ_R_SCRATCH, 0);
+    apb(GQ_R_BS0 + 8, 0x7FFFFFFFu);
+    test_check(gqm_armed() == 0 && (apb_read(GQ_R_DISARM_CAUSE) & 2u) && (apb_read(GQ_R_IRQ_STATUS) & 0x20u),
+               "protected write disarms");
+    authorized_clear(0x3);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0, "clear after the alarm is gone");
+
+    /* backstop trips and the 64-cycle clear window, on a cavity kept waiting
+       by odd sequence numbers */
+    apb(GQ_R_BS0 + 16 + 8, 0);
+    gqm_sample(now += 2, 1, 0x4001, 0, 0, 0, 0, 1, 0);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2, "backstop trip on reflected power");
+    gqm_trip_get(gqm_trip_count() - 1, rec, &cycle);
+    test_check((rec[0] & 0x77) == (1 | 2 << 4) && (rec[0] & 0x100) == 0, "backstop record");
+    gqm_sample(now += 2, 1, 0x4003, 0, 0, 0, 0, 0, 0);
+    apb(GQ_R_CLEAR_KEY, 0xC1EA5AFEu);
+    now += 64;
+    gqm_apb_write(GQ_R_CLEAR_MASK, 2, now);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0, "clear at the 64th cycle of the window");
+    gqm_sample(now += 2, 1, 0x4005, 0, 0, 0, 0, 1, 0);
+    gqm_sample(now += 2, 1, 0x4007, 0, 0, 0, 0, 0, 0);
+    apb(GQ_R_CLEAR_KEY, 0xC1EA5AFEu);
+    now += 65;
+    gqm_apb_write(GQ_R_CLEAR_MASK, 2, now);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2, "no clear after the window");
+    apb(GQ_R_CLEAR_KEY, 0xC1EA5AFEu);
+    apb(GQ_R_CLEAR_KEY, 0);
+    apb(GQ_R_CLEAR_MASK, 2);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2, "another key value closes the window");
+    gqm_sample(now += 2, 1, 0x4009, 0, 0, 0, 0, 1, 0);
+    authorized_clear(2);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2, "clear refused while the backstop condition holds");
+
+    /* clear and trip in one cycle: the latch stays set and pushes nothing */
+    gqm_sample(now += 2, 1, 0x400B, 0, 0, 0, 0, 0, 0);
+    apb(GQ_R_CLEAR_KEY, 0xC1EA5AFEu);
+    {
+        int count = gqm_trip_count();
+
+        now += 2;
+        gqm_apb_write(GQ_R_CLEAR_MASK, 2, now);
+        gqm_sample(now, 1, 0x400D, 0, 0, 0, 0, 1, 0);
+        test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2 && gqm_trip_count() == count,
+                   "trip in the cycle of the clear keeps the latch");
+    }
+
+    /* policy */
+    apb(GQ_R_BS0 + 16 + 8, 0x7FFFFFFFu);
+    gqm_sample(now += 2, 1, 0x400F, 0, 0, 0, 0, 0, 0);
+    authorized_clear(0x3);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0, "all clear before the policy test");
+    apb(GQ_R_POLICY, 1);
+    gqm_trip_get(gqm_trip_count() - 1, rec, &cycle);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x3 && (rec[0] & 0x70) == 0x40, "policy drops every permit");
+    authorized_clear(0x3);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x3, "clear refused while the policy drops");
+
+    /* FIFO overflow */
+    apb(GQ_R_POLICY, 0);
+    for (c = 0; c < 10; c++) {
+        authorized_clear(0x3);
+        apb(GQ_R_POLICY, 1);
+        apb(GQ_R_POLICY, 0);
+    }
+    test_check((apb_read(GQ_R_TRIP_FIFO_STAT) & 0x11Fu) == (16u | 1u << 8), "FIFO full and OVF");
+    test_check(apb_read(GQ_R_TRIP_COUNT) == (uint32_t)gqm_trip_count(), "TRIP_COUNT counts lost records");
+    apb(GQ_R_TRIP_FIFO_STAT, 1u << 8);
+    test_check(apb_read(GQ_R_TRIP_FIFO_STAT) == 16u, "OVF is W1C");
+
+    /* protected write in the cycle of a swap */
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_SWAP, 1);
+    now += 2;
+    gqm_swap_effect(now);
+    gqm_apb_write(GQ_R_TRIP_HI, 40, now);
+    test_check(gqm_armed() == 0 && (apb_read(GQ_R_ARM_STATUS) & (1u << 12)) == 0,
+               "protected write in the swap cycle leaves the flag clear");
+
+    /* digest mismatch */
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_DIGEST, digest ^ 1);
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_SWAP, 1);
+    gqm_swap_effect(now += 2);
+    test_check(apb_read(GQ_R_DISARM_CAUSE) == 1u << GQ_CAUSE_SWAP_BIT && (apb_read(GQ_R_ARM_STATUS) & 0x100u) == 0,
+               "digest mismatch sets SWAP");
+    test_check(apb_read(GQ_R_CRC_RESULT) == (uint32_t)gqm_digest(1), "CRC_RESULT after the swap");
+
+    /* uncorrectable history error restarts refill of its cavities */
+    gqm_uncorrectable(now += 2, GQM_MEM_HIST, 0x2);
+    test_check(gqm_refill(1) == 0 && gqm_refill(0) == 31 && apb_read(GQ_R_ECC_UNCORR_HIST) == 1,
+               "uncorrectable ring error");
+    test_check(gqm_error()[0] == 0, "no API misuse in the arming test");
+}
+
+void test_block(void)
+{
+    int before = test_failures;
+
+    test_layout();
+    test_network(8, 32, 6);
+    test_network(1, 16, 4);
+    test_network(8, 32, 8);
+    test_registers();
+    test_stream();
+    test_end_to_end();
+    test_arming();
+    printf("block model: %d failures\n", test_failures - before);
+}
