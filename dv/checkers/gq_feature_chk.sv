@@ -1,0 +1,81 @@
+module gq_feature_chk #(
+    parameter int N_CAV   = 8,
+    parameter int CAV_W   = 3,
+    parameter int LATENCY = 40,
+    parameter int CR_LAT  = 20
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             smp_vld,
+    input logic [CAV_W-1:0] smp_cav,
+    input logic             smp_last,
+    input logic             smp_inwin,
+    input logic             write,
+    input logic [CAV_W-1:0] write_cav,
+    input logic             cr_in_vld,
+    input logic             cr_vld,
+    input logic             fwd_vld
+);
+
+  // FEATURES WRITTEN IN TIME
+  // smp_vld follows the accepting edge by one cycle, so the write must come
+  // within LATENCY - 1 edges of it.
+  int age[N_CAV];
+  logic [N_CAV-1:0] pending;
+
+  for (genvar c = 0; c < N_CAV; c++) begin : g_cav
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending[c] <= 1'b0;
+        age[c]     <= 0;
+      end else if (smp_vld && smp_inwin && smp_last && smp_cav == c) begin
+        pending[c] <= 1'b1;
+        age[c]     <= 1;
+      end else if (write && write_cav == c) begin
+        pending[c] <= 1'b0;
+      end else if (pending[c]) begin
+        age[c] <= age[c] + 1;
+      end
+    end
+
+    a_features_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) pending[c] |-> age[c] < LATENCY);
+
+    a_write_needs_window :
+    assert property (@(posedge clk) disable iff (!rst_n) write && write_cav == c |-> pending[c]);
+  end
+
+  // CORDIC OCCUPANCY
+  // The probe and the forward vector of a sample take consecutive slots.
+  a_cordic_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(smp_vld && fwd_vld));
+
+  a_cordic_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) smp_vld |=> cr_in_vld && fwd_vld);
+
+  a_cordic_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_in_vld |-> ##CR_LAT cr_vld);
+
+  a_cordic_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) !cr_in_vld |-> ##CR_LAT !cr_vld);
+
+endmodule
+
+bind gq_feature gq_feature_chk #(
+    .N_CAV  (N_CAV),
+    .CAV_W  (CAV_W),
+    .LATENCY(GQ_FE_LATENCY),
+    .CR_LAT (GQ_CORDIC_ITER + 4)
+) u_feature_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .smp_vld  (smp_vld),
+    .smp_cav  (smp_cav),
+    .smp_last (smp_last),
+    .smp_inwin(smp_inwin),
+    .write    (write),
+    .write_cav(fe_cav_q[MAP_LAT+1]),
+    .cr_in_vld(u_sample_calc.cr_in_vld),
+    .cr_vld   (u_sample_calc.cr_vld),
+    .fwd_vld  (u_sample_calc.fe_tag_q[1][0])
+);

@@ -1,0 +1,108 @@
+module gq_ingest_chk #(
+    parameter int N_CAV = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             s_axis_tvalid,
+    input logic             s_axis_tready,
+    input logic [     15:0] bus_seq,
+    input logic             in_beat0,
+    input logic [      1:0] held,
+    input logic [     12:0] held_win0,
+    input logic [     12:0] held_win1,
+    input logic [N_CAV-1:0] cfg_cav_en,
+    input logic             feat_release,
+    input logic             ing_smp_vld,
+    input logic             ing_trig,
+    input logic [     12:0] trig_win,
+    input logic [N_CAV-1:0] ing_flt_gap,
+    input logic [N_CAV-1:0] ing_flt_order,
+    input logic [N_CAV-1:0] ing_flt_stale
+);
+
+  // READY
+  logic [ 2:0] bus_pos;
+  logic [12:0] bus_win;
+  logic [12:0] slot_win;
+
+  assign bus_pos  = bus_seq[2:0];
+  assign bus_win  = bus_seq[15:3];
+  assign slot_win = bus_win[0] ? held_win1 : held_win0;
+
+  always @(posedge clk) begin
+    if (!rst_n) a_ready_in_reset : assert (!s_axis_tready);
+  end
+
+  a_ready_drops_two_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready |-> s_axis_tvalid &&
+                   in_beat0 && bus_pos == 3'd7 && held[bus_win[0]] && slot_win != bus_win);
+
+  // Windows held while triggered and not yet read, counted from the ports.
+  int outstanding;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding <= 0;
+    else outstanding <= outstanding + int'(ing_trig) - int'(feat_release && outstanding > 0);
+  end
+
+  a_two_windows_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 2);
+
+  a_stall_needs_triggered_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready |-> outstanding > 0);
+
+  // TRIGGER
+  logic [12:0] last_win;
+  logic        seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen <= 1'b0;
+    else if (ing_trig) begin
+      seen     <= 1'b1;
+      last_win <= trig_win;
+    end
+  end
+
+  a_one_trigger_per_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trig && seen |-> trig_win != last_win);
+
+  a_trigger_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trig |=> !ing_trig);
+
+  a_sample_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_smp_vld |=> !ing_smp_vld);
+
+  // FAULTS
+  a_faults_enabled_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ##1 ((ing_flt_gap | ing_flt_order | ing_flt_stale) & ~$past(
+      cfg_cav_en
+  )) == '0);
+
+  a_one_fault_per_cavity :
+  assert property (@(posedge clk) disable iff (!rst_n) (ing_flt_gap & ing_flt_order) == '0 &&
+                   ((ing_flt_gap | ing_flt_order) & ing_flt_stale) == '0);
+
+endmodule
+
+bind gq_ingest gq_ingest_chk #(
+    .N_CAV(N_CAV)
+) u_ingest_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .bus_seq      (s_axis_tdata[GQ_B0_SEQ_LSB+:GQ_SEQ_W]),
+    .in_beat0     (in_beat0),
+    .held         (ing_held_q),
+    .held_win0    (ing_held_win_q[0]),
+    .held_win1    (ing_held_win_q[1]),
+    .cfg_cav_en   (cfg_cav_en),
+    .feat_release (feat_release),
+    .ing_smp_vld  (ing_smp_vld),
+    .ing_trig     (ing_trig),
+    .trig_win     (ing_trig_win_q),
+    .ing_flt_gap  (ing_flt_gap),
+    .ing_flt_order(ing_flt_order),
+    .ing_flt_stale(ing_flt_stale)
+);
