@@ -1,0 +1,19 @@
+// Reset synchronizer with asynchronous assertion and three-flop release.
+module gq_reset_sync (
+    input  wire clk,
+    input  wire rst_n,
+    output wire rst_sync_n
+);
+
+  localparam STAGES = 3;
+
+  reg [STAGES-1:0] sync_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sync_q <= {STAGES{1'b0}};
+    else sync_q <= {sync_q[STAGES-2:0], 1'b1};
+  end
+
+  assign rst_sync_n = sync_q[STAGES-1];
+
+endmodule
