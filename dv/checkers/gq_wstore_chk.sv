@@ -1,0 +1,178 @@
+module gq_wstore_chk #(
+    parameter int N_CAV    = 8,
+    parameter int N_CH     = 32,
+    parameter int N_LAYERS = 6
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         bank_req,
+    input logic         bank_we,
+    input logic         bank_sel,
+    input logic [  8:0] bank_row,
+    input logic         bank_half,
+    input logic [255:0] bank_wdata,
+    input logic         ws_bank_ack,
+    input logic         ws_bank_err,
+    input logic         ld_start,
+    input logic [  3:0] ld_layer,
+    input logic         ws_ld_busy,
+    input logic         ws_row_vld,
+    input logic [  3:0] ws_row_layer,
+    input logic [  6:0] ws_row_idx,
+    input logic         wk_start,
+    input logic         ws_wk_done,
+    input logic         ws_init_done
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, the checker uses a few
+  `include "gq_defs.vh"
+  `include "gq_derived.vh"
+  `include "gq_net.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int ACK_LIMIT = 40;
+  localparam int WALK_LIMIT = 2 * GQ_TICK_CYCLES;
+  localparam int DELAY = GQ_LD_LATENCY - 1;
+
+  // HOST HANDSHAKE
+  logic       host_pend;
+  logic [5:0] host_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_pend <= 1'b0;
+      host_age  <= '0;
+    end else begin
+      if (bank_req) host_pend <= 1'b1;
+      else if (ws_bank_ack) host_pend <= 1'b0;
+      if (!host_pend || !ws_init_done) host_age <= '0;
+      else if (host_age != '1) host_age <= host_age + 1'b1;
+    end
+  end
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_req |-> !host_pend);
+
+  a_ack_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_bank_ack |-> host_pend);
+
+  a_err_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_bank_err |-> ws_bank_ack);
+
+  a_fields_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) host_pend |-> $stable(
+      {bank_we, bank_sel, bank_row, bank_half, bank_wdata}
+  ));
+
+  a_ack_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(host_age) <= ACK_LIMIT);
+
+  a_no_ack_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !ws_init_done |-> !ws_bank_ack);
+
+  // LOAD MODEL
+  function automatic int block_rows(input logic [3:0] layer);
+    if (layer == 0) return LROWS_L0;
+    if (int'(layer) >= N_LAYERS) return 1;
+    return LROWS_LN;
+  endfunction
+
+  logic       ld_active;
+  logic [6:0] ld_idx;
+  logic [6:0] ld_last;
+  logic [3:0] ld_layer_q;
+  logic       exp_vld    [DELAY];
+  logic [6:0] exp_idx    [DELAY];
+  logic [3:0] exp_layer  [DELAY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_active  <= 1'b0;
+      ld_idx     <= '0;
+      ld_last    <= '0;
+      ld_layer_q <= '0;
+      for (int stage = 0; stage < DELAY; stage++) exp_vld[stage] <= 1'b0;
+    end else begin
+      if (ld_start) begin
+        ld_active  <= 1'b1;
+        ld_idx     <= '0;
+        ld_last    <= 7'(unsigned'(block_rows(ld_layer) - 1));
+        ld_layer_q <= ld_layer;
+      end else if (ld_active) begin
+        ld_idx <= ld_idx + 1'b1;
+        if (ld_idx == ld_last) ld_active <= 1'b0;
+      end
+      exp_vld[0]   <= ld_active;
+      exp_idx[0]   <= ld_idx;
+      exp_layer[0] <= ld_layer_q;
+      for (int stage = 1; stage < DELAY; stage++) begin
+        exp_vld[stage]   <= exp_vld[stage-1];
+        exp_idx[stage]   <= exp_idx[stage-1];
+        exp_layer[stage] <= exp_layer[stage-1];
+      end
+    end
+  end
+
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_start |-> !ws_ld_busy && ws_init_done);
+
+  a_row_when_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_row_vld == exp_vld[DELAY-1]);
+
+  a_row_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_row_vld |->
+                   ws_row_idx == exp_idx[DELAY-1] && ws_row_layer == exp_layer[DELAY-1]);
+
+  // WALK
+  logic        walk_pend;
+  logic [11:0] walk_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_pend <= 1'b0;
+      walk_age  <= '0;
+    end else begin
+      if (wk_start) walk_pend <= 1'b1;
+      else if (ws_wk_done) walk_pend <= 1'b0;
+      if (wk_start || !walk_pend || !ws_init_done) walk_age <= '0;
+      else if (walk_age != '1) walk_age <= walk_age + 1'b1;
+    end
+  end
+
+  a_done_needs_start :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_wk_done |-> walk_pend);
+
+  a_walk_finishes :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(walk_age) < WALK_LIMIT);
+
+  // INIT
+  a_init_stays_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ws_init_done |=> ws_init_done);
+
+endmodule
+
+bind gq_wstore gq_wstore_chk #(
+    .N_CAV   (N_CAV),
+    .N_CH    (N_CH),
+    .N_LAYERS(N_LAYERS)
+) u_wstore_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .bank_req    (bank_req),
+    .bank_we     (bank_we),
+    .bank_sel    (bank_sel),
+    .bank_row    (bank_row),
+    .bank_half   (bank_half),
+    .bank_wdata  (bank_wdata),
+    .ws_bank_ack (ws_bank_ack),
+    .ws_bank_err (ws_bank_err),
+    .ld_start    (ld_start),
+    .ld_layer    (ld_layer),
+    .ws_ld_busy  (ws_ld_busy),
+    .ws_row_vld  (ws_row_vld),
+    .ws_row_layer(ws_row_layer),
+    .ws_row_idx  (ws_row_idx),
+    .wk_start    (wk_start),
+    .ws_wk_done  (ws_wk_done),
+    .ws_init_done(ws_init_done)
+);

@@ -1,0 +1,615 @@
+module tb_gq_wstore;
+
+  // Helpers take int arguments and use the low bits.
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off WIDTHEXPAND */
+
+  localparam int N_CAV = 8;
+  localparam int N_CH = 32;
+  localparam int N_LAYERS = 6;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int TICK = 1332;
+  localparam int LD_LATENCY = 3;
+  localparam int INIT_LIMIT = 1024;
+  localparam int ACK_LIMIT = 40;
+  localparam int ROWS = 512;
+  localparam int CODE_BITS = 266;
+
+  // IMAGE LAYOUT
+  // Taken from the bank image rules of the specification, independently of
+  // the RTL include files.
+  localparam int LANES = 256 / N_CH;
+  localparam int SLICES_0 = (3 * 8 + LANES - 1) / LANES;
+  localparam int SLICES_N = (3 * N_CH + LANES - 1) / LANES;
+  localparam int CONST_ROWS = 2 * ((4 * N_CH + 63) / 64) + 1;
+  localparam int BLOCK_0 = 4 * SLICES_0 + CONST_ROWS;
+  localparam int BLOCK_N = 4 * SLICES_N + CONST_ROWS;
+  localparam int IMAGE = BLOCK_0 + (N_LAYERS - 1) * BLOCK_N + 1;
+  localparam int NREG = 23 * N_CAV + 3;
+
+  function automatic int block_base(int layer);
+    if (layer == 0) return 0;
+    if (layer == N_LAYERS) return IMAGE - 1;
+    return BLOCK_0 + (layer - 1) * BLOCK_N;
+  endfunction
+
+  function automatic int block_rows(int layer);
+    if (layer == 0) return BLOCK_0;
+    if (layer == N_LAYERS) return 1;
+    return BLOCK_N;
+  endfunction
+
+  // DUT
+  logic         clk;
+  /* verilator lint_off SYNCASYNCNET */  // the bound checkers also use it in disable iff
+  logic         rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  logic         active_bank;
+  logic         bank_req;
+  logic         bank_we;
+  logic         bank_sel;
+  logic [  8:0] bank_row;
+  logic         bank_half;
+  logic [255:0] bank_wdata;
+  logic         ws_bank_ack;
+  logic         ws_bank_err;
+  logic [255:0] ws_bank_rdata;
+  logic         ld_start;
+  logic [  3:0] ld_layer;
+  logic         ws_ld_busy;
+  logic         ws_row_vld;
+  logic [  3:0] ws_row_layer;
+  logic [  6:0] ws_row_idx;
+  logic [511:0] ws_row_data;
+  logic         wk_start;
+  logic         wk_bank;
+  logic         ws_wk_done;
+  logic [ 31:0] ws_wk_crc;
+  logic [  8:0] ws_wk_reg_idx;
+  logic [ 31:0] wk_reg_data;
+  logic         ws_corr;
+  logic         ws_uncorr;
+  logic         ws_init_done;
+
+  gq_wstore #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .active_bank  (active_bank),
+      .bank_req     (bank_req),
+      .bank_we      (bank_we),
+      .bank_sel     (bank_sel),
+      .bank_row     (bank_row),
+      .bank_half    (bank_half),
+      .bank_wdata   (bank_wdata),
+      .ws_bank_ack  (ws_bank_ack),
+      .ws_bank_err  (ws_bank_err),
+      .ws_bank_rdata(ws_bank_rdata),
+      .ld_start     (ld_start),
+      .ld_layer     (ld_layer),
+      .ws_ld_busy   (ws_ld_busy),
+      .ws_row_vld   (ws_row_vld),
+      .ws_row_layer (ws_row_layer),
+      .ws_row_idx   (ws_row_idx),
+      .ws_row_data  (ws_row_data),
+      .wk_start     (wk_start),
+      .wk_bank      (wk_bank),
+      .ws_wk_done   (ws_wk_done),
+      .ws_wk_crc    (ws_wk_crc),
+      .ws_wk_reg_idx(ws_wk_reg_idx),
+      .wk_reg_data  (wk_reg_data),
+      .ws_corr      (ws_corr),
+      .ws_uncorr    (ws_uncorr),
+      .ws_init_done (ws_init_done)
+  );
+
+  // CLOCK AND WATCHDOG
+  int cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WATCHDOG_CYCLES) $fatal(1, "watchdog expired after %0d cycles", cycle);
+  end
+
+  // REFERENCE STATE
+  bit           live;  // out of reset, for the monitors
+  logic [255:0] image                                   [   2] [ROWS][2];
+  logic [ 31:0] regs                                    [NREG];
+  int           corr_events;
+  int           uncorr_events;
+  int           done_events;
+  int           rows_checked;
+
+  always @(posedge clk)
+    wk_reg_data <= (int'(ws_wk_reg_idx) < NREG) ? regs[int'(ws_wk_reg_idx)] : '0;
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (live && ws_corr) corr_events++;
+      if (live && ws_uncorr) uncorr_events++;
+      if (live && ws_wk_done) done_events++;
+    end
+
+  // REFERENCE CRC
+  function automatic logic [31:0] crc_byte(logic [31:0] crc, logic [7:0] value);
+    crc = crc ^ {24'd0, value};
+    for (int i = 0; i < 8; i++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    return crc;
+  endfunction
+
+  function automatic logic [31:0] digest(bit bank);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    for (int row = 0; row < IMAGE; row++)
+    for (int word = 0; word < 2; word++)
+    for (int b = 0; b < 32; b++) crc = crc_byte(crc, image[bank][row][word][8*b+:8]);
+    for (int r = 0; r < NREG; r++) for (int b = 0; b < 4; b++) crc = crc_byte(crc, regs[r][8*b+:8]);
+    return ~crc;
+  endfunction
+
+  task automatic crc_self_test();
+    string        text = "123456789";
+    logic  [31:0] crc = 32'hFFFF_FFFF;
+    foreach (text[i]) crc = crc_byte(crc, text[i]);
+    if (~crc !== 32'hCBF4_3926) $fatal(1, "reference CRC gives %08h", ~crc);
+  endtask
+
+  // MEMORY ACCESS
+  function automatic logic [CODE_BITS-1:0] peek(bit bank, logic [8:0] row, bit half);
+    case ({
+      bank, half
+    })
+      2'b00:   return dut.g_bank[0].u_bank.g_half[0].u_ram.g_array.mem[row];
+      2'b01:   return dut.g_bank[0].u_bank.g_half[1].u_ram.g_array.mem[row];
+      2'b10:   return dut.g_bank[1].u_bank.g_half[0].u_ram.g_array.mem[row];
+      default: return dut.g_bank[1].u_bank.g_half[1].u_ram.g_array.mem[row];
+    endcase
+  endfunction
+
+  task automatic flip(bit bank, logic [8:0] row, bit half, int bitpos);
+    case ({
+      bank, half
+    })
+      2'b00:   dut.g_bank[0].u_bank.g_half[0].u_ram.tb_flip(row, bitpos);
+      2'b01:   dut.g_bank[0].u_bank.g_half[1].u_ram.tb_flip(row, bitpos);
+      2'b10:   dut.g_bank[1].u_bank.g_half[0].u_ram.tb_flip(row, bitpos);
+      default: dut.g_bank[1].u_bank.g_half[1].u_ram.tb_flip(row, bitpos);
+    endcase
+  endtask
+
+  function automatic int scrub_ptr(bit bank);
+    return bank ? int'(dut.g_bank[1].u_bank.ws_sc_ptr_q) : int'(dut.g_bank[0].u_bank.ws_sc_ptr_q);
+  endfunction
+
+  function automatic logic scrub_read_of(bit bank, logic [8:0] row);
+    if (!bank) return dut.g_bank[0].u_bank.ws_sc_s1 && dut.g_bank[0].u_bank.ws_sc_row_s1 == row;
+    return dut.g_bank[1].u_bank.ws_sc_s1 && dut.g_bank[1].u_bank.ws_sc_row_s1 == row;
+  endfunction
+
+  function automatic logic scrub_grant_of(bit bank, logic [8:0] row);
+    if (!bank) return dut.g_bank[0].u_bank.ws_sc_rd_gnt && dut.g_bank[0].u_bank.ws_sc_ptr_q == row;
+    return dut.g_bank[1].u_bank.ws_sc_rd_gnt && dut.g_bank[1].u_bank.ws_sc_ptr_q == row;
+  endfunction
+
+  // HOST PORT
+  semaphore host_lock = new(1);
+
+  task automatic host_cmd(input logic we, input bit bank, input logic [8:0] row, input bit half,
+                          input logic [255:0] wdata, output logic [255:0] rdata, output logic err);
+    int waited = 0;
+    host_lock.get(1);
+    @(negedge clk);
+    bank_req   <= 1'b1;
+    bank_we    <= we;
+    bank_sel   <= bank;
+    bank_row   <= row;
+    bank_half  <= half;
+    bank_wdata <= wdata;
+    @(negedge clk);
+    bank_req <= 1'b0;
+    while (!ws_bank_ack) begin
+      @(negedge clk);
+      if (ws_init_done) waited++;
+      if (waited > ACK_LIMIT) $fatal(1, "bank command not acknowledged in %0d cycles", ACK_LIMIT);
+    end
+    rdata = ws_bank_rdata;
+    err   = ws_bank_err;
+    @(negedge clk);
+    host_lock.put(1);
+  endtask
+
+  task automatic host_write(bit bank, int row, bit half, logic [255:0] data);
+    logic [255:0] unused;
+    logic         err;
+    host_cmd(1'b1, bank, row, half, data, unused, err);
+    if (err) $fatal(1, "write to bank %0d row %0d refused", bank, row);
+    image[bank][row][half] = data;
+  endtask
+
+  task automatic host_check(bit bank, int row, bit half);
+    logic [255:0] data;
+    logic         err;
+    host_cmd(1'b0, bank, row, half, '0, data, err);
+    if (err) $fatal(1, "read of bank %0d row %0d refused", bank, row);
+    if (data !== image[bank][row][half])
+      $fatal(
+          1,
+          "bank %0d row %0d word %0d reads %h, expected %h",
+          bank,
+          row,
+          half,
+          data,
+          image[bank][row][half]
+      );
+  endtask
+
+  function automatic logic [255:0] random_word();
+    logic [255:0] value;
+    for (int i = 0; i < 8; i++) value[32*i+:32] = $urandom;
+    return value;
+  endfunction
+
+  task automatic fill_bank(bit bank);
+    for (int row = 0; row < ROWS; row++)
+      for (int half = 0; half < 2; half++) host_write(bank, row, half, random_word());
+  endtask
+
+  // LOAD MONITOR
+  typedef struct {
+    int cycle;
+    int layer;
+    int idx;
+    int bank;
+  } row_event_t;
+
+  row_event_t expected_rows  [$];
+  int         load_corr_row;
+  int         load_corr_seen;
+
+  row_event_t ev;
+  int         ev_row;
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (live) begin
+        if (expected_rows.size() != 0 && expected_rows[0].cycle == cycle) begin
+          ev = expected_rows.pop_front();
+          ev_row = block_base(ev.layer) + ev.idx;
+          if (!ws_row_vld)
+            $fatal(1, "layer %0d row %0d missing at cycle %0d", ev.layer, ev.idx, cycle);
+          if (int'(ws_row_layer) != ev.layer || int'(ws_row_idx) != ev.idx)
+            $fatal(
+                1, "row tag %0d/%0d, expected %0d/%0d", ws_row_layer, ws_row_idx, ev.layer, ev.idx
+            );
+          if (ws_row_data !== {image[ev.bank][ev_row][1], image[ev.bank][ev_row][0]})
+            $fatal(1, "layer %0d row %0d data mismatch", ev.layer, ev.idx);
+          if (ev_row == load_corr_row && ws_corr) load_corr_seen++;
+          rows_checked++;
+        end else if (ws_row_vld) begin
+          $fatal(1, "unexpected load row at cycle %0d", cycle);
+        end
+      end
+    end
+
+  task automatic load_layer(int layer);
+    @(negedge clk);
+    while (ws_ld_busy) @(negedge clk);
+    ld_start <= 1'b1;
+    ld_layer <= layer[3:0];
+    for (int i = 0; i < block_rows(layer); i++)
+      expected_rows.push_back('{cycle + LD_LATENCY + i, layer, i, int'(active_bank)});
+    @(negedge clk);
+    ld_start <= 1'b0;
+  endtask
+
+  task automatic load_all_layers();
+    for (int layer = 0; layer <= N_LAYERS; layer++) load_layer(layer);
+    while (ws_ld_busy || expected_rows.size() != 0) @(negedge clk);
+  endtask
+
+  // WALK
+  task automatic walk_start(bit bank);
+    @(negedge clk);
+    wk_start <= 1'b1;
+    wk_bank  <= bank;
+    @(negedge clk);
+    wk_start <= 1'b0;
+  endtask
+
+  task automatic walk_finish(bit bank, int limit, output int cycles);
+    int start = cycle;
+    int first = done_events;
+    while (done_events == first) begin
+      @(negedge clk);
+      if (cycle - start > limit) $fatal(1, "walk of bank %0d not done in %0d cycles", bank, limit);
+    end
+    cycles = cycle - start;
+    if (ws_wk_crc !== digest(bank))
+      $fatal(1, "walk of bank %0d gives %08h, expected %08h", bank, ws_wk_crc, digest(bank));
+  endtask
+
+  // SCRUB PASS MONITOR
+  int pass_start  [2];
+  int pass_longest[2];
+  bit pass_watch;
+
+  initial
+    forever begin
+      @(negedge clk);
+      for (int bank = 0; bank < 2; bank++) begin
+        if (pass_watch && scrub_grant_of(bank[0], 0)) begin
+          if (pass_start[bank] >= 0 && cycle - pass_start[bank] > pass_longest[bank])
+            pass_longest[bank] = cycle - pass_start[bank];
+          pass_start[bank] = cycle;
+        end
+      end
+    end
+
+  // TESTS
+  task automatic test_init();
+    int start;
+    int init_cycles;
+    logic [255:0] data;
+    logic err;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    live  = 1'b1;
+    start = cycle;
+
+    // a command in the first cycle waits for the pass
+    fork
+      begin
+        while (!ws_init_done) @(negedge clk);
+        init_cycles = cycle - start;
+      end
+      host_cmd(1'b0, 1, 7, 0, '0, data, err);
+    join
+    if (init_cycles > INIT_LIMIT) $fatal(1, "init pass took %0d cycles", init_cycles);
+    if (err || data !== '0) $fatal(1, "read after init gives %h err %0d", data, err);
+
+    for (int bank = 0; bank < 2; bank++)
+      for (int row = 0; row < ROWS; row++)
+        for (int half = 0; half < 2; half++)
+          if (peek(bank, row, half) !== '0)
+            $fatal(1, "bank %0d row %0d word %0d not cleared by the init pass", bank, row, half);
+
+    repeat (2 * ROWS) @(negedge clk);
+    if (corr_events != 0 || uncorr_events != 0) $fatal(1, "ECC events after the init pass");
+    $display("init pass done in %0d cycles", init_cycles);
+  endtask
+
+  task automatic test_host();
+    logic [255:0] unused;
+    logic err;
+    logic [CODE_BITS-1:0] stored;
+
+    // write and read back the inactive bank
+    fill_bank(1);
+    for (int i = 0; i < 200; i++) host_check(1, $urandom_range(ROWS - 1), $urandom_range(1));
+
+    // refusal on the active bank
+    stored = peek(0, 9, 1);
+    host_cmd(1'b1, 0, 9, 1, random_word(), unused, err);
+    if (!err) $fatal(1, "write to the active bank not refused");
+    host_cmd(1'b0, 0, 9, 1, '0, unused, err);
+    if (!err) $fatal(1, "read of the active bank not refused");
+    if (peek(0, 9, 1) !== stored) $fatal(1, "refused write changed the active bank");
+
+    // the other bank becomes active and is refused in turn
+    @(negedge clk);
+    active_bank <= 1'b1;
+    @(negedge clk);
+    host_cmd(1'b1, 1, 3, 0, random_word(), unused, err);
+    if (!err) $fatal(1, "write to bank 1 while active not refused");
+    fill_bank(0);
+    for (int i = 0; i < 200; i++) host_check(0, $urandom_range(ROWS - 1), $urandom_range(1));
+    $display("host port checked");
+  endtask
+
+  task automatic host_traffic(bit bank, int count);
+    for (int i = 0; i < count; i++) begin
+      if ($urandom_range(1) == 1)
+        host_write(bank, $urandom_range(ROWS - 1), $urandom_range(1), random_word());
+      else host_check(bank, $urandom_range(ROWS - 1), $urandom_range(1));
+      repeat ($urandom_range(3)) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_tick();
+    int walk_cycles;
+    foreach (regs[i]) regs[i] = $urandom;
+    pass_start   = '{-1, -1};
+    pass_longest = '{0, 0};
+    pass_watch   = 1'b1;
+
+    // loads, host traffic on the inactive bank and a walk of the active bank
+    walk_start(1);
+    fork
+      begin
+        for (int tick = 0; tick < 3; tick++) begin
+          int start = cycle;
+          load_all_layers();
+          while (cycle - start < TICK) @(negedge clk);
+        end
+      end
+      host_traffic(0, 300);
+      walk_finish(1, TICK, walk_cycles);
+    join
+    pass_watch = 1'b0;
+    $display("walk of the active bank under loads took %0d cycles", walk_cycles);
+    $display("longest scrub pass %0d and %0d cycles", pass_longest[0], pass_longest[1]);
+    if (pass_longest[0] == 0 || pass_longest[1] == 0) $fatal(1, "no full scrub pass seen");
+    if (pass_longest[0] > TICK || pass_longest[1] > TICK)
+      $fatal(1, "scrub pass longer than a tick");
+
+    // walk of the inactive bank, then of the active one with no traffic
+    walk_start(0);
+    walk_finish(0, TICK, walk_cycles);
+    $display("walk of the inactive bank took %0d cycles", walk_cycles);
+    walk_start(1);
+    walk_finish(1, TICK, walk_cycles);
+  endtask
+
+  task automatic test_restart();
+    int walk_cycles;
+    int longest = 0;
+    int first;
+    int delays[4] = '{1, 120, 300, 400};
+    foreach (delays[i]) begin
+      first = done_events;
+      walk_start(i % 2);
+      repeat (delays[i]) @(negedge clk);
+      regs[$urandom_range(NREG-1)] = $urandom;
+      walk_start((i + 1) % 2);
+      walk_finish((i + 1) % 2, TICK, walk_cycles);
+      if (walk_cycles > longest) longest = walk_cycles;
+      repeat (8) @(negedge clk);
+      if (done_events != first + 1)
+        $fatal(1, "restarted walk gave %0d done pulses", done_events - first);
+    end
+    $display("walk restarts checked, longest restarted walk %0d cycles", longest);
+  endtask
+
+  task automatic wait_restored(bit bank, int row, bit half, logic [CODE_BITS-1:0] good);
+    int start = cycle;
+    while (peek(
+        bank, row, half
+    ) !== good) begin
+      @(negedge clk);
+      if (cycle - start > TICK) $fatal(1, "bank %0d row %0d not scrubbed within a tick", bank, row);
+    end
+  endtask
+
+  task automatic test_single_bit();
+    logic [CODE_BITS-1:0] good;
+    int corr_before;
+    int row;
+    int layer;
+
+    // data bit and check bit in the inactive bank, data bit in the active bank
+    for (int i = 0; i < 3; i++) begin
+      bit bank = (i == 2);
+      bit half = (i == 1);
+      int bitpos = (i == 1) ? CODE_BITS - 3 : $urandom_range(255);
+      row = $urandom_range(ROWS - 1);
+      good = peek(bank, row, half);
+      corr_before = corr_events;
+      flip(bank, row, half, bitpos);
+      wait_restored(bank, row, half, good);
+      if (corr_events == corr_before) $fatal(1, "corrected error not reported");
+      if (bank != active_bank) host_check(bank, row, half);
+    end
+
+    // a load reads through a flipped bit before the scrubber reaches it
+    layer = 2;
+    row   = block_base(layer) + 5;
+    while (scrub_ptr(1) != (row + 3) % ROWS) @(negedge clk);
+    good = peek(1, row, 1);
+    flip(1, row, 1, 77);
+    load_corr_row  = row;
+    load_corr_seen = 0;
+    load_layer(layer);
+    while (ws_ld_busy || expected_rows.size() != 0) @(negedge clk);
+    load_corr_row = -1;
+    if (load_corr_seen != 1) $fatal(1, "load of a flipped word did not report a correction");
+    wait_restored(1, row, 1, good);
+    $display("single-bit errors corrected and written back");
+  endtask
+
+  task automatic test_race();
+    logic [CODE_BITS-1:0] good;
+    int row;
+    for (int variant = 0; variant < 2; variant++) begin
+      row  = 40 + variant;
+      good = peek(0, row, 0);
+      flip(0, row, 0, 11);
+
+      // the host write lands between the scrub read and its write-back
+      if (variant == 0) while (!scrub_read_of(0, row)) @(negedge clk);
+      else while (!scrub_grant_of(0, row)) @(negedge clk);
+      bank_req   <= 1'b1;
+      bank_we    <= 1'b1;
+      bank_sel   <= 1'b0;
+      bank_row   <= row[8:0];
+      bank_half  <= 1'b0;
+      bank_wdata <= ~image[0][row][0];
+      image[0][row][0] = ~image[0][row][0];
+      @(negedge clk);
+      bank_req <= 1'b0;
+      while (!ws_bank_ack) @(negedge clk);
+      repeat (2 * TICK) @(negedge clk);
+      if (peek(0, row, 0) === good) $fatal(1, "scrub write-back overwrote the host write");
+      host_check(0, row, 0);
+    end
+    $display("host write beats the scrub write-back");
+  endtask
+
+  task automatic test_double_bit();
+    int uncorr_before = uncorr_events;
+    int start = cycle;
+    int row = 300;
+    logic [255:0] data;
+    logic err;
+    flip(0, row, 1, 20);
+    flip(0, row, 1, 200);
+    while (uncorr_events == uncorr_before) begin
+      @(negedge clk);
+      if (cycle - start > TICK) $fatal(1, "double-bit error not flagged within a tick");
+    end
+    host_cmd(1'b0, 0, row, 1, '0, data, err);
+    if (err || data !== (image[0][row][1] ^ (256'd1 << 20) ^ (256'd1 << 200)))
+      $fatal(1, "double-bit word not passed as read");
+    host_write(0, row, 1, random_word());
+    host_check(0, row, 1);
+    $display("double-bit error flagged");
+  endtask
+
+  initial begin
+    rst_n         = 1'b0;
+    live          = 1'b0;
+    active_bank   = 1'b0;
+    bank_req      = 1'b0;
+    bank_we       = 1'b0;
+    bank_sel      = 1'b0;
+    bank_row      = '0;
+    bank_half     = 1'b0;
+    bank_wdata    = '0;
+    ld_start      = 1'b0;
+    ld_layer      = '0;
+    wk_start      = 1'b0;
+    wk_bank       = 1'b0;
+    corr_events   = 0;
+    uncorr_events = 0;
+    done_events   = 0;
+    rows_checked  = 0;
+    load_corr_row = -1;
+    pass_watch    = 1'b0;
+    foreach (regs[i]) regs[i] = '0;
+    foreach (image[b, r, h]) image[b][r][h] = '0;
+    void'($urandom(1));
+
+    crc_self_test();
+    test_init();
+    test_host();
+    test_tick();
+    test_restart();
+    test_single_bit();
+    test_race();
+    test_double_bit();
+    if (rows_checked == 0) $fatal(1, "no load rows checked");
+    $display("%0d load rows checked, %0d corrected and %0d uncorrected events", rows_checked,
+             corr_events, uncorr_events);
+    $display("PASS wstore");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,237 @@
+// Weight bank with its port arbiter, init pass and scrubber.
+module gq_wstore_bank (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         ld_req,
+    input  wire [  8:0] ld_row,
+    input  wire         hs_req,
+    input  wire         hs_we,
+    input  wire         hs_half,
+    input  wire [  8:0] hs_row,
+    input  wire [255:0] hs_wdata,
+    input  wire         wk_req,
+    input  wire [  8:0] wk_row,
+    output wire         ws_hs_gnt,
+    output wire         ws_wk_gnt,
+    output wire [511:0] ws_rd_data,
+    output wire         ws_corr,
+    output wire         ws_uncorr,
+    output wire         ws_init_done
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, each unit uses a few
+  `include "gq_defs.vh"
+  `include "gq_secded.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CHECK_W = gq_secded_r(GQ_WORD_W);
+  localparam CODE_W = GQ_WORD_W + CHECK_W;
+  localparam [GQ_ROW_ADDR_W-1:0] LAST_ROW = {GQ_ROW_ADDR_W{1'b1}};
+
+  // INIT PASS
+  reg                     ws_init_q;
+  reg [GQ_ROW_ADDR_W-1:0] ws_init_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ws_init_q     <= 1'b1;
+      ws_init_row_q <= {GQ_ROW_ADDR_W{1'b0}};
+    end else if (ws_init_q) begin
+      ws_init_row_q <= ws_init_row_q + 1'b1;
+      if (ws_init_row_q == LAST_ROW) ws_init_q <= 1'b0;
+    end
+  end
+
+  assign ws_init_done = !ws_init_q;
+
+  // SCRUB STATE
+  reg                      ws_sc_wb_q;  // write-back pending
+  reg  [GQ_ROW_ADDR_W-1:0] ws_sc_wb_row_q;
+  reg  [              1:0] ws_sc_wb_mask_q;
+  reg  [              1:0] ws_sc_wb_dirty_q;
+  reg  [     GQ_ROW_W-1:0] ws_sc_wb_data_q;
+  reg  [GQ_ROW_ADDR_W-1:0] ws_sc_ptr_q;
+  wire [              1:0] ws_sc_wb_en;
+  wire                     ws_sc_req;
+
+  assign ws_sc_wb_en = ws_sc_wb_mask_q & ~ws_sc_wb_dirty_q;
+  assign ws_sc_req   = !ws_sc_wb_q || |ws_sc_wb_en;
+
+  // PORT ARBITER
+  // Loads come first and are never held off. The host is refused on the
+  // active bank before it gets here, so on that bank the walk follows loads.
+  wire ws_free;
+  wire ws_ld_gnt;
+  wire ws_sc_gnt;
+  wire ws_hs_wr;
+  wire ws_sc_wr;
+
+  assign ws_free   = !ws_init_q;
+  assign ws_ld_gnt = ws_free && ld_req;
+  assign ws_hs_gnt = ws_free && !ld_req && hs_req;
+  assign ws_wk_gnt = ws_free && !ld_req && !hs_req && wk_req;
+  assign ws_sc_gnt = ws_free && !ld_req && !hs_req && !wk_req && ws_sc_req;
+  assign ws_hs_wr  = ws_hs_gnt && hs_we;
+  assign ws_sc_wr  = ws_sc_gnt && ws_sc_wb_q;
+
+  // RAM CONTROL
+  reg [GQ_ROW_ADDR_W-1:0] ws_addr;
+  reg [              1:0] ws_en;
+  reg                     ws_we;
+  reg [     GQ_ROW_W-1:0] ws_wdata;
+
+  always @* begin
+    ws_addr  = ws_sc_wb_q ? ws_sc_wb_row_q : ws_sc_ptr_q;
+    ws_en    = 2'b00;
+    ws_we    = 1'b0;
+    ws_wdata = ws_sc_wb_data_q;
+    if (ws_init_q) begin
+      ws_addr  = ws_init_row_q;
+      ws_en    = 2'b11;
+      ws_we    = 1'b1;
+      ws_wdata = {GQ_ROW_W{1'b0}};
+    end else if (ws_ld_gnt) begin
+      ws_addr = ld_row;
+      ws_en   = 2'b11;
+    end else if (ws_hs_gnt) begin
+      ws_addr  = hs_row;
+      ws_en    = hs_we ? {hs_half, !hs_half} : 2'b11;
+      ws_we    = hs_we;
+      ws_wdata = {hs_wdata, hs_wdata};
+    end else if (ws_wk_gnt) begin
+      ws_addr = wk_row;
+      ws_en   = 2'b11;
+    end else if (ws_sc_gnt) begin
+      ws_en = ws_sc_wb_q ? ws_sc_wb_en : 2'b11;
+      ws_we = ws_sc_wb_q;
+    end
+  end
+
+  // MEMORIES
+  wire [CODE_W-1:0] ws_code                                   [0:1];
+  wire [CODE_W-1:0] ws_rd_code                                [0:1];
+  wire [       1:0] ws_dec_corr;
+  wire [       1:0] ws_dec_uncorr;
+  wire [       1:0] ws_dec_vld;
+  reg               ws_rd_s1;  // read data on the RAM outputs
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ws_rd_s1 <= 1'b0;
+    else ws_rd_s1 <= |ws_en && !ws_we;
+  end
+
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      gq_secded_enc #(
+          .K(GQ_WORD_W)
+      ) u_enc (
+          .data(ws_wdata[half*GQ_WORD_W+:GQ_WORD_W]),
+          .code(ws_code[half])
+      );
+
+      gq_ram_sp #(
+          .DEPTH(GQ_BANK_ROWS),
+          .WIDTH(CODE_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (ws_en[half]),
+          .we   (ws_we),
+          .addr (ws_addr),
+          .wdata(ws_code[half]),
+          .rdata(ws_rd_code[half])
+      );
+
+      gq_secded_dec #(
+          .K   (GQ_WORD_W),
+          .PIPE(1)
+      ) u_dec (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .in_vld (ws_rd_s1),
+          .code   (ws_rd_code[half]),
+          .out_vld(ws_dec_vld[half]),
+          .data   (ws_rd_data[half*GQ_WORD_W+:GQ_WORD_W]),
+          .corr   (ws_dec_corr[half]),
+          .uncorr (ws_dec_uncorr[half])
+      );
+    end
+  endgenerate
+
+  assign ws_corr   = |ws_dec_corr;
+  assign ws_uncorr = |ws_dec_uncorr;
+
+  // SCRUB READ PIPE
+  reg                      ws_sc_s1;
+  reg  [GQ_ROW_ADDR_W-1:0] ws_sc_row_s1;
+  reg                      ws_sc_s2;
+  reg  [GQ_ROW_ADDR_W-1:0] ws_sc_row_s2;
+  reg                      ws_hw_s1;  // host write in the previous cycle
+  reg  [GQ_ROW_ADDR_W-1:0] ws_hw_row_s1;
+  reg  [              1:0] ws_hw_mask_s1;
+
+  wire                     ws_sc_rd_gnt;
+  wire                     ws_sc_fix;
+  wire [              1:0] ws_hw_mask;
+  wire [              1:0] ws_hw_hit_now;
+  wire [              1:0] ws_hw_hit_last;
+
+  assign ws_sc_rd_gnt   = ws_sc_gnt && !ws_sc_wb_q;
+  assign ws_sc_fix      = ws_sc_s2 && |ws_dec_corr;
+  assign ws_hw_mask     = {hs_half, !hs_half};
+  assign ws_hw_hit_now  = (ws_hs_wr && hs_row == ws_sc_row_s2) ? ws_hw_mask : 2'b00;
+  assign ws_hw_hit_last = (ws_hw_s1 && ws_hw_row_s1 == ws_sc_row_s2) ? ws_hw_mask_s1 : 2'b00;
+
+  // A corrected row rewinds the read pointer to the row after it and drops
+  // the reads still in flight, so the single write-back buffer never overflows.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ws_sc_s1      <= 1'b0;
+      ws_sc_s2      <= 1'b0;
+      ws_sc_ptr_q   <= {GQ_ROW_ADDR_W{1'b0}};
+      ws_hw_s1      <= 1'b0;
+      ws_hw_row_s1  <= {GQ_ROW_ADDR_W{1'b0}};
+      ws_hw_mask_s1 <= 2'b00;
+    end else begin
+      ws_sc_s1      <= ws_sc_rd_gnt && !ws_sc_fix;
+      ws_sc_s2      <= ws_sc_s1 && !ws_sc_fix;
+      ws_hw_s1      <= ws_hs_wr;
+      ws_hw_row_s1  <= hs_row;
+      ws_hw_mask_s1 <= ws_hw_mask;
+      if (ws_sc_fix) ws_sc_ptr_q <= ws_sc_row_s2 + 1'b1;
+      else if (ws_sc_rd_gnt) ws_sc_ptr_q <= ws_sc_ptr_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    ws_sc_row_s1 <= ws_sc_ptr_q;
+    ws_sc_row_s2 <= ws_sc_row_s1;
+  end
+
+  // WRITE-BACK BUFFER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ws_sc_wb_q       <= 1'b0;
+      ws_sc_wb_row_q   <= {GQ_ROW_ADDR_W{1'b0}};
+      ws_sc_wb_mask_q  <= 2'b00;
+      ws_sc_wb_dirty_q <= 2'b00;
+    end else if (ws_sc_fix) begin
+      ws_sc_wb_q       <= 1'b1;
+      ws_sc_wb_row_q   <= ws_sc_row_s2;
+      ws_sc_wb_mask_q  <= ws_dec_corr;
+      ws_sc_wb_dirty_q <= ws_hw_hit_now | ws_hw_hit_last;
+    end else if (ws_sc_wb_q) begin
+      if (ws_sc_wr || ws_sc_wb_en == 2'b00) ws_sc_wb_q <= 1'b0;
+      if (ws_hs_wr && hs_row == ws_sc_wb_row_q) ws_sc_wb_dirty_q <= ws_sc_wb_dirty_q | ws_hw_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ws_sc_fix) ws_sc_wb_data_q <= ws_rd_data;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // valid is implied by the grant pipes
+  wire ws_unused_vld = &ws_dec_vld;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
