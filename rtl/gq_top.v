@@ -57,8 +57,10 @@ module gq_top #(
     output wire                 irq
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most are not used here
   `include "gq_defs.vh"
   `include "gq_derived.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam NF = N_CAV * GQ_N_FEAT;
 

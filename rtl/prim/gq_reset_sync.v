@@ -7,7 +7,11 @@ module gq_reset_sync (
 
   localparam STAGES = 3;
 
+  // The last stage is the reset of the block, so the chain is both flopped
+  // and used as an asynchronous reset by design.
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sync_q <= {STAGES{1'b0}};
