@@ -1,0 +1,206 @@
+// One post-mortem record-word memory with its init pass and scrubber.
+module gq_pm_mem (
+    clk,
+    rst_n,
+    op_rd,
+    op_wr,
+    op_addr,
+    op_code,
+    pm_mem_rd_vld,
+    pm_mem_rd_data,
+    pm_mem_rd_uncorr,
+    pm_mem_corr,
+    pm_mem_uncorr,
+    pm_mem_init_done
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most are not used here
+  `include "gq_defs.vh"
+  `include "gq_secded.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam K = GQ_WORD_W;
+  localparam CODE_W = K + gq_secded_r(K);
+  localparam ADDR_W = GQ_PM_ADDR_W;
+  localparam DEPTH_END = GQ_PM_DEPTH - 1;
+  localparam [ADDR_W-1:0] LAST_ADDR = DEPTH_END[ADDR_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire op_rd;
+  input wire op_wr;
+  input wire [ADDR_W-1:0] op_addr;
+  input wire [CODE_W-1:0] op_code;
+  output wire pm_mem_rd_vld;
+  output wire [K-1:0] pm_mem_rd_data;
+  output wire pm_mem_rd_uncorr;
+  output wire pm_mem_corr;
+  output wire pm_mem_uncorr;
+  output wire pm_mem_init_done;
+
+  // INIT PASS
+  // A record write pauses the pass. Records come far apart, so the pass
+  // address always stays ahead of the record pointer and never clears a
+  // record.
+  reg              pm_init_q;
+  reg [ADDR_W-1:0] pm_init_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_init_q      <= 1'b1;
+      pm_init_addr_q <= {ADDR_W{1'b0}};
+    end else if (pm_init_q && !op_wr) begin
+      pm_init_addr_q <= pm_init_addr_q + 1'b1;
+      if (pm_init_addr_q == LAST_ADDR) pm_init_q <= 1'b0;
+    end
+  end
+
+  assign pm_mem_init_done = !pm_init_q;
+
+  // PORT ARBITRATION
+  // Record writes and drain reads own the port. A pending write-back takes
+  // the next free cycle and scrub reads fill the others.
+  reg               pm_wb_q;
+  reg  [ADDR_W-1:0] pm_wb_addr_q;
+  reg  [CODE_W-1:0] pm_wb_code_q;
+  reg  [ADDR_W-1:0] pm_sc_ptr_q;
+  wire              pm_wb_load;
+  wire              pm_free;
+  wire              pm_init_go;
+  wire              pm_wb_go;
+  wire              pm_sc_go;
+
+  assign pm_init_go = pm_init_q && !op_wr;
+  assign pm_free    = !pm_init_q && !op_rd && !op_wr;
+  assign pm_wb_go   = pm_free && pm_wb_q;
+  assign pm_sc_go   = pm_free && !pm_wb_q && !pm_wb_load;
+
+  // RAM PORT
+  wire              pm_ram_en;
+  wire              pm_ram_we;
+  wire [ADDR_W-1:0] pm_ram_addr;
+  wire [CODE_W-1:0] pm_ram_wdata;
+  wire [CODE_W-1:0] pm_ram_rdata;
+
+  assign pm_ram_en = pm_init_go || op_rd || op_wr || pm_wb_go || pm_sc_go;
+  assign pm_ram_we = pm_init_go || op_wr || pm_wb_go;
+  assign pm_ram_addr = (op_rd || op_wr) ? op_addr :
+      pm_init_go ? pm_init_addr_q : pm_wb_go ? pm_wb_addr_q : pm_sc_ptr_q;
+  assign pm_ram_wdata = op_wr ? op_code : pm_init_go ? {CODE_W{1'b0}} : pm_wb_code_q;
+
+  gq_ram_sp #(
+      .DEPTH(GQ_PM_DEPTH),
+      .WIDTH(CODE_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (pm_ram_en),
+      .we   (pm_ram_we),
+      .addr (pm_ram_addr),
+      .wdata(pm_ram_wdata),
+      .rdata(pm_ram_rdata)
+  );
+
+  // READ PIPE
+  reg              pm_rd_s1;
+  reg              pm_op_s1;
+  reg              pm_scrub_s1;
+  reg [ADDR_W-1:0] pm_addr_s1;
+  reg              pm_op_s2;
+  reg              pm_scrub_s2;
+  reg              pm_dirty_s2;
+  reg [ADDR_W-1:0] pm_addr_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_rd_s1    <= 1'b0;
+      pm_op_s1    <= 1'b0;
+      pm_scrub_s1 <= 1'b0;
+      pm_addr_s1  <= {ADDR_W{1'b0}};
+      pm_op_s2    <= 1'b0;
+      pm_scrub_s2 <= 1'b0;
+      pm_dirty_s2 <= 1'b0;
+      pm_addr_s2  <= {ADDR_W{1'b0}};
+    end else begin
+      pm_rd_s1    <= op_rd || pm_sc_go;
+      pm_op_s1    <= op_rd;
+      pm_scrub_s1 <= pm_sc_go;
+      pm_addr_s1  <= pm_ram_addr;
+      pm_op_s2    <= pm_op_s1;
+      pm_scrub_s2 <= pm_scrub_s1 && !pm_wb_load;
+      pm_dirty_s2 <= op_wr && op_addr == pm_addr_s1;
+      pm_addr_s2  <= pm_addr_s1;
+    end
+  end
+
+  // DECODE
+  wire         pm_dec_vld;
+  wire [K-1:0] pm_dec_data;
+  wire         pm_dec_corr;
+  wire         pm_dec_uncorr;
+  wire         pm_live_s2;
+
+  gq_secded_dec #(
+      .K   (K),
+      .PIPE(1)
+  ) u_dec (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .in_vld (pm_rd_s1),
+      .code   (pm_ram_rdata),
+      .out_vld(pm_dec_vld),
+      .data   (pm_dec_data),
+      .corr   (pm_dec_corr),
+      .uncorr (pm_dec_uncorr)
+  );
+
+  assign pm_live_s2       = pm_dec_vld && (pm_op_s2 || pm_scrub_s2);
+  assign pm_mem_rd_vld    = pm_dec_vld && pm_op_s2;
+  assign pm_mem_rd_data   = pm_dec_data & {K{pm_mem_rd_vld}};
+  assign pm_mem_rd_uncorr = pm_mem_rd_vld && pm_dec_uncorr;
+  assign pm_mem_corr      = pm_live_s2 && pm_dec_corr;
+  assign pm_mem_uncorr    = pm_live_s2 && pm_dec_uncorr;
+
+  // WRITE-BACK
+  // A record write to the scrubbed word after its read cancels the
+  // write-back, so the record wins. Scrub reads issued behind a corrected
+  // word are dropped and the pointer rewinds to them.
+  wire [CODE_W-1:0] pm_wb_code;
+
+  assign
+      pm_wb_load = pm_scrub_s2 && pm_dec_corr && !pm_dirty_s2 && !(op_wr && op_addr == pm_addr_s2);
+
+  gq_secded_enc #(
+      .K(K)
+  ) u_wb_enc (
+      .data(pm_dec_data),
+      .code(pm_wb_code)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_wb_q      <= 1'b0;
+      pm_wb_addr_q <= {ADDR_W{1'b0}};
+    end else if (pm_wb_load) begin
+      pm_wb_q      <= 1'b1;
+      pm_wb_addr_q <= pm_addr_s2;
+    end else if (pm_wb_go || (op_wr && op_addr == pm_wb_addr_q)) begin
+      pm_wb_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pm_wb_load) pm_wb_code_q <= pm_wb_code;
+  end
+
+  // SCRUB POINTER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_sc_ptr_q <= {ADDR_W{1'b0}};
+    end else if (pm_wb_load) begin
+      pm_sc_ptr_q <= pm_addr_s2 + 1'b1;
+    end else if (pm_sc_go) begin
+      pm_sc_ptr_q <= pm_sc_ptr_q + 1'b1;
+    end
+  end
+
+endmodule
