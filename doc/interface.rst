@@ -631,9 +631,11 @@ With ``PM_CTRL.CAPTURE`` set, the first trip record pushed while the buffer is
 not frozen starts the post-trigger count. After ``PM_POST`` more tick records
 the buffer freezes, no further records are written, ``PM_STATUS.FROZEN`` is
 set and ``IRQ_STATUS.PM_FROZEN`` is raised. With ``PM_POST`` of 0 it freezes
-at once. A trip while frozen, draining or counting increments
-``MISSED_CAPTURE``. Writing ``PM_CTRL.UNFREEZE`` when no drain runs ends the
-freeze.
+at once. A tick record written in the cycle of the trip counts as written
+before it. A trip while frozen, draining or counting increments
+``MISSED_CAPTURE``. Writing ``PM_CTRL.UNFREEZE`` while frozen and no drain
+runs ends the freeze. It is ignored while counting, and clearing ``CAPTURE``
+does not stop a count in progress.
 
 Drain
 ~~~~~
@@ -655,8 +657,11 @@ beat   header content
 4-15   zero
 =====  ==========================================================================
 
-In beat 3 of each record (word 0 bits 255:192), bits 63:61 are replaced by
-the uncorrectable flags of words 0, 1 and 2 as read. The drain finishes when
+In beat 3 of each record (word 0 bits 255:192), bit 63 is replaced by the
+uncorrectable flag of word 0 as read, bit 62 by that of word 1 and bit 61 by
+that of word 2. ``DMA_STATUS`` bits 5:4 keep the latest error response and a
+new start clears them. After an error response, bursts whose address or data
+have already started are completed. The drain finishes when
 every response has arrived, then sets ``DMA_STATUS.DONE`` and
 ``IRQ_STATUS.DMA_DONE``. An error response stops new bursts, waits for the
 outstanding responses, then sets ``DMA_STATUS.ERROR`` with the response code
