@@ -25,6 +25,8 @@ TOP_CFILES :=
 TOP_VFLAGS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
+FORMAL_JOBS :=
+include $(wildcard dv/formal/formal.mk)
 
 # SIMULATION
 SIM_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
@@ -183,8 +185,13 @@ format-check:
 	    || { echo "not formatted or not parsed: $$file"; failed=1; }; \
 	done; [ $$failed -eq 0 ]
 
+# FORMAL
+formal:
+	$(if $(FORMAL_JOBS),,@echo "formal: no proof jobs defined" >&2; exit 1)
+	@$(MAKE) --no-print-directory -k formal-jobs
+
 # NOT BUILT YET
-coverage formal mutants synth pnr model:
+coverage mutants synth pnr:
 	@echo "make $@: not built yet" >&2; exit 1
 
 all: lint test elab
