@@ -1,0 +1,886 @@
+/* verilator lint_off UNUSEDSIGNAL */  // integer indices are wider than the arrays they select
+module tb_gq_hist #(
+    parameter int    N_CAV     = 8,
+    parameter int    N_CH      = 32,
+    parameter int    N_LAYERS  = 6,
+    parameter string TEST_NAME = "hist"  // name on the PASS line
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gq_defs.vh"
+  `include "gq_derived.vh"
+  `include "gq_net.vh"
+  `include "gq_secded.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int CODE_W = ACT_VEC_W + gq_secded_r(ACT_VEC_W);
+  localparam int TAG_W = GQ_LAYER_W + CAV_W;
+  localparam int K = ACT_VEC_W;
+  localparam int N_EVAL = RF_TICKS + (1 << N_LAYERS) + 8;
+  localparam int WATCHDOG_CYCLES = N_EVAL * 2500 + 20000;
+  localparam int WS_INIT_CYCLES = 700;
+  localparam int PRE_MARGIN = 160;  // boundary to an idle engine
+  localparam int SEED = 32'h4157_0001;
+
+  // Evaluations with planted events, counted from 0.
+  localparam int E_TOUCH = 3;
+  localparam int E_SINGLE_A = 5;
+  localparam int E_DOUBLE_HIGH = 6;
+  localparam int E_DISABLE = 8;
+  localparam int E_ENABLE = 9;
+  localparam int E_SCRUB = 10;
+  localparam int E_BANK = 2;
+  localparam int E_DEADLINE = 11;
+  localparam int E_TOUCH_AT_END = 13;
+  localparam int E_SINGLE_B = (1 << N_LAYERS) + 2;
+  localparam int E_DOUBLE_LOW = (1 << N_LAYERS) + 4;
+  localparam int E_RACE = 20;  // first of RACE_EVALS with scrub races
+  localparam int RACE_EVALS = 40;
+
+  logic clk;
+  /* verilator lint_off SYNCASYNCNET */  // checkers sample the reset in disable iff
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  // CLOCK AND WATCHDOG
+  int   cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WATCHDOG_CYCLES) $fatal(1, "watchdog expired after %0d cycles", cycle);
+  end
+
+  // HARNESS NETS, NAMED AS IN THE ENGINE
+  logic                      trig;
+  logic                      trig_slot;
+  logic [         N_CAV-1:0] trig_valid;
+  logic                      net_feat_rd;
+  logic                      net_feat_slot;
+  logic [         CAV_W-1:0] net_feat_cav;
+  logic [     GQ_FEAT_W-1:0] feat_data;
+  logic                      net_feat_release;
+  logic                      net_feat_vld;
+  logic [         CAV_W-1:0] net_feat_use_cav;
+  logic [     GQ_FEAT_W-1:0] net_feat_use;
+  logic [         N_CAV-1:0] cfg_cav_en;
+  logic [         N_CAV-1:0] cfg_touch;
+  logic [    GQ_LIMIT_W-1:0] cfg_deadline;
+  logic                      max_lat_clr;
+  logic                      bank_change;
+  logic                      sq_ld_start;
+  logic [    GQ_LAYER_W-1:0] sq_ld_layer;
+  logic                      sq_wt_flip;
+  logic                      ws_ld_busy;
+  logic                      ws_row_vld;
+  logic [    GQ_LAYER_W-1:0] ws_row_layer;
+  logic [               6:0] ws_row_idx;
+  logic                      ws_init_done;
+  logic                      hs_init_done;
+  logic                      hs_mac_vld;
+  logic                      hs_mac_first;
+  logic                      hs_mac_last;
+  logic [         TAG_W-1:0] hs_mac_tag;
+  logic [    LANE_VEC_W-1:0] hs_mac_act;
+  logic                      mc_vld;
+  logic [         TAG_W-1:0] mc_tag;
+  logic                      rq_vld;
+  logic [         TAG_W-1:0] rq_tag;
+  logic [               1:0] rq_grp;
+  logic                      rq_last;
+  logic [              63:0] rq_data;
+  logic                      hd_vld;
+  logic [         CAV_W-1:0] hd_cav;
+  logic [    GQ_SCORE_W-1:0] hd_score;
+  logic                      sq_win;
+  logic [    GQ_LAYER_W-1:0] sq_win_layer;
+  logic [         CAV_W-1:0] sq_win_cav;
+  logic                      sq_slot;
+  logic [         N_CAV-1:0] sq_valid;
+  logic                      sq_end;
+  logic                      net_dec_vld;
+  logic [         CAV_W-1:0] net_dec_cav;
+  logic [    GQ_SCORE_W-1:0] net_dec_score;
+  logic                      net_eval_done;
+  logic [         N_CAV-1:0] net_eval_valid;
+  logic [      GQ_OFS_W-1:0] net_eval_latency;
+  logic                      net_boundary;
+  logic [N_CAV*REFILL_W-1:0] net_refill_cnt;
+  logic [         N_CAV-1:0] net_refill_full;
+  logic                      net_deadline_miss;
+  logic [      GQ_OFS_W-1:0] net_max_latency;
+  logic                      net_hs_corr;
+  logic                      net_hs_uncorr;
+  logic                      net_init_done;
+
+  // DESIGN UNDER TEST
+  gq_hist #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS)
+  ) u_hist (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sq_win         (sq_win),
+      .sq_win_layer   (sq_win_layer),
+      .sq_win_cav     (sq_win_cav),
+      .sq_slot        (sq_slot),
+      .sq_valid       (sq_valid),
+      .sq_end         (sq_end),
+      .hs_feat_rd     (net_feat_rd),
+      .hs_feat_slot   (net_feat_slot),
+      .hs_feat_cav    (net_feat_cav),
+      .feat_data      (feat_data),
+      .hs_feat_release(net_feat_release),
+      .hs_feat_vld    (net_feat_vld),
+      .hs_feat_use_cav(net_feat_use_cav),
+      .hs_feat_use    (net_feat_use),
+      .rq_vld         (rq_vld),
+      .rq_tag         (rq_tag),
+      .rq_grp         (rq_grp),
+      .rq_data        (rq_data),
+      .hs_mac_vld     (hs_mac_vld),
+      .hs_mac_first   (hs_mac_first),
+      .hs_mac_last    (hs_mac_last),
+      .hs_mac_tag     (hs_mac_tag),
+      .hs_mac_act     (hs_mac_act),
+      .cfg_cav_en     (cfg_cav_en),
+      .cfg_touch      (cfg_touch),
+      .bank_change    (bank_change),
+      .hs_refill_cnt  (net_refill_cnt),
+      .hs_refill_full (net_refill_full),
+      .hs_corr        (net_hs_corr),
+      .hs_uncorr      (net_hs_uncorr),
+      .hs_init_done   (hs_init_done)
+  );
+
+  gq_seq #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trig            (trig),
+      .trig_slot       (trig_slot),
+      .trig_valid      (trig_valid),
+      .hs_init_done    (hs_init_done),
+      .ws_init_done    (ws_init_done),
+      .sq_init_done    (net_init_done),
+      .sq_win          (sq_win),
+      .sq_win_layer    (sq_win_layer),
+      .sq_win_cav      (sq_win_cav),
+      .sq_slot         (sq_slot),
+      .sq_valid        (sq_valid),
+      .sq_end          (sq_end),
+      .ws_ld_busy      (ws_ld_busy),
+      .sq_ld_start     (sq_ld_start),
+      .sq_ld_layer     (sq_ld_layer),
+      .sq_wt_flip      (sq_wt_flip),
+      .hd_vld          (hd_vld),
+      .hd_cav          (hd_cav),
+      .hd_score        (hd_score),
+      .cfg_deadline    (cfg_deadline),
+      .max_lat_clr     (max_lat_clr),
+      .sq_dec_vld      (net_dec_vld),
+      .sq_dec_cav      (net_dec_cav),
+      .sq_dec_score    (net_dec_score),
+      .sq_eval_done    (net_eval_done),
+      .sq_eval_valid   (net_eval_valid),
+      .sq_eval_latency (net_eval_latency),
+      .sq_boundary     (net_boundary),
+      .sq_deadline_miss(net_deadline_miss),
+      .sq_max_latency  (net_max_latency)
+  );
+
+  // The engine checker binds to gq_net, which this harness stands in for.
+  gq_seq_chk #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS)
+  ) u_seq_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .trig         (trig),
+      .cfg_deadline (cfg_deadline),
+      .max_lat_clr  (max_lat_clr),
+      .sq_win       (sq_win),
+      .sq_win_layer (sq_win_layer),
+      .sq_win_cav   (sq_win_cav),
+      .ws_ld_busy   (ws_ld_busy),
+      .sq_ld_start  (sq_ld_start),
+      .sq_wt_flip   (sq_wt_flip),
+      .row_vld      (ws_row_vld),
+      .row_layer    (ws_row_layer),
+      .row_idx      (ws_row_idx),
+      .mac_vld      (hs_mac_vld),
+      .mac_first    (hs_mac_first),
+      .mac_last     (hs_mac_last),
+      .mac_tag      (hs_mac_tag),
+      .mc_vld       (mc_vld),
+      .mc_tag       (mc_tag),
+      .rq_vld       (rq_vld),
+      .rq_tag       (rq_tag),
+      .rq_last      (rq_last),
+      .dec_vld      (net_dec_vld),
+      .dec_cav      (net_dec_cav),
+      .eval_done    (net_eval_done),
+      .eval_latency (net_eval_latency),
+      .boundary     (net_boundary),
+      .deadline_miss(net_deadline_miss),
+      .max_latency  (net_max_latency)
+  );
+
+  // REFERENCE HISTORY
+  // xref[l][c][u] is x_l[u] of cavity c as the specification defines it.
+  // Layer 0 holds the features used, layers 1 and up the values the
+  // requantizer model hands back.
+  logic [K-1:0] xref[N_LAYERS][N_CAV][N_EVAL];
+  logic [GQ_FEAT_W-1:0] feat_of[N_EVAL][N_CAV];
+  logic [N_CAV-1:0] mask_of[N_EVAL];
+  int eval_index;  // evaluation in progress, -1 before the first
+
+  // Expected corruption of one tap by a planted double-bit error.
+  int corrupt_eval;
+  int corrupt_layer;
+  int corrupt_cav;
+  logic [K-1:0] corrupt_mask;
+
+  function automatic logic [K-1:0] tap_value(int layer, int cav, int eval, int tap);
+    int u;
+    u = eval - tap * (1 << layer);
+    if (u < 0) return '0;
+    return xref[layer][cav][u];
+  endfunction
+
+  function automatic logic [SLICE_MAX*LANE_VEC_W-1:0] expected_v(int layer, int cav, int eval);
+    logic [SLICE_MAX*LANE_VEC_W-1:0] v;
+    logic [K-1:0] tap;
+    int cin;
+    v   = '0;
+    cin = layer == 0 ? GQ_N_FEAT : N_CH;
+    for (int k = 0; k < GQ_TAPS; k++) begin
+      tap = tap_value(layer, cav, eval, k);
+      if (k == 2 && eval == corrupt_eval && layer == corrupt_layer && cav == corrupt_cav)
+        tap = tap ^ corrupt_mask;
+      for (int i = 0; i < cin * 8; i++) v[k*cin*8+i] = tap[i];
+    end
+    return v;
+  endfunction
+
+  function automatic int used_bits(int layer);
+    return GQ_TAPS * (layer == 0 ? GQ_N_FEAT : N_CH) * 8;
+  endfunction
+
+  // RING GEOMETRY
+  // A ring over GQ_HS_PORT_WORDS words is split by cavity into two ports.
+  function automatic int ring_port(int layer, int cav);
+    int depth;
+    depth = 2 << layer;
+    if (N_CAV * depth > GQ_HS_PORT_WORDS) return cav >= GQ_HS_PORT_WORDS / depth ? 1 : 0;
+    return 0;
+  endfunction
+
+  function automatic int ring_addr(int layer, int cav, int eval);
+    int depth;
+    int local_cav;
+    depth     = 2 << layer;
+    local_cav = ring_port(layer, cav) == 1 ? cav - GQ_HS_PORT_WORDS / depth : cav;
+    return local_cav * depth + ((eval % depth) + depth) % depth;
+  endfunction
+
+  // RING ACCESS
+  // Bit flips and peeks reach the RAM models through these generated
+  // handlers, which answer requests for their own layer and port.
+  event              flip_req;
+  event              peek_req;
+  int                req_layer;
+  int                req_port;
+  int                req_addr;
+  int                req_bit;
+  logic [CODE_W-1:0] peek_word;
+
+  for (genvar l = 1; l < N_LAYERS; l++) begin : g_access
+    for (genvar p = 0; p < 2; p++) begin : g_port
+      if (p == 0 || N_CAV * (2 << l) > GQ_HS_PORT_WORDS) begin : g_on
+        always @(flip_req) begin
+          if (req_layer == l && req_port == p)
+            u_hist.g_layer[l].g_ring.g_port[p].g_mem.u_ring.u_ram.tb_flip(req_addr, req_bit);
+        end
+        always @(peek_req) begin
+          if (req_layer == l && req_port == p)
+            peek_word = u_hist.g_layer[l].g_ring.g_port[p].g_mem.u_ring.u_ram.g_array.mem[req_addr];
+        end
+      end
+    end
+  end
+
+  // Write-backs cancelled by a ring write, seen in the layer 1 ring.
+  int wb_cancels;
+  wire ring1_cancel = u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.hs_wb_q &&
+      u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.op_wr && u_hist.g_layer[1].g_ring.g_port[
+      0].g_mem.u_ring.op_addr == u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.hs_wb_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_cancels <= 0;
+    else if (ring1_cancel) wb_cancels <= wb_cancels + 1;
+  end
+
+  task automatic flip_bit(int layer, int cav, int eval, int bitpos);
+    req_layer = layer;
+    req_port  = ring_port(layer, cav);
+    req_addr  = ring_addr(layer, cav, eval);
+    req_bit   = bitpos;
+    ->flip_req;
+    #1;
+  endtask
+
+  task automatic peek(int layer, int cav, int eval, output logic [CODE_W-1:0] word);
+    req_layer = layer;
+    req_port  = ring_port(layer, cav);
+    req_addr  = ring_addr(layer, cav, eval);
+    ->peek_req;
+    #1;
+    word = peek_word;
+  endtask
+
+  // FEATURE UNIT MODEL
+  // A slot holds stale features until GQ_FE_LATENCY cycles after the
+  // reference, so an early read is caught by the pass checks.
+  logic [GQ_FEAT_W-1:0] feat_table[2][N_CAV];
+
+  always @(posedge clk) begin
+    if (net_feat_rd) feat_data <= feat_table[net_feat_slot][net_feat_cav];
+    else feat_data <= {$urandom, $urandom};
+  end
+
+  // WEIGHT STORE MODEL
+  int                    ws_count;
+  int                    ld_left;
+  int                    ld_idx;
+  logic [GQ_LAYER_W-1:0] ld_layer_q;
+  logic [           1:0] row_pipe_vld;
+  logic [GQ_LAYER_W-1:0] row_pipe_layer[2];
+  logic [           6:0] row_pipe_idx  [2];
+
+  function automatic int block_rows(logic [GQ_LAYER_W-1:0] layer);
+    if (layer == 0) return LROWS_L0;
+    if (int'(layer) >= N_LAYERS) return 1;
+    return LROWS_LN;
+  endfunction
+
+  assign ws_init_done = ws_count >= WS_INIT_CYCLES;
+  assign ws_ld_busy   = ld_left > 0;
+  assign ws_row_vld   = row_pipe_vld[1];
+  assign ws_row_layer = row_pipe_layer[1];
+  assign ws_row_idx   = row_pipe_idx[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ws_count     <= 0;
+      ld_left      <= 0;
+      ld_idx       <= 0;
+      ld_layer_q   <= '0;
+      row_pipe_vld <= '0;
+    end else begin
+      if (!ws_init_done) ws_count <= ws_count + 1;
+      row_pipe_vld      <= {row_pipe_vld[0], ld_left > 0};
+      row_pipe_layer[0] <= ld_layer_q;
+      row_pipe_idx[0]   <= 7'(ld_idx);
+      row_pipe_layer[1] <= row_pipe_layer[0];
+      row_pipe_idx[1]   <= row_pipe_idx[0];
+      if (sq_ld_start) begin
+        ld_left    <= block_rows(sq_ld_layer);
+        ld_idx     <= 0;
+        ld_layer_q <= sq_ld_layer;
+      end else if (ld_left > 0) begin
+        ld_left <= ld_left - 1;
+        ld_idx  <= ld_idx + 1;
+      end
+    end
+  end
+
+  // MAC ARRAY MODEL
+  // Collects every pass and compares it with the reference concatenation.
+  logic [SLICE_MAX*LANE_VEC_W-1:0] pass_v;
+  int pass_slice;
+  int pass_count;
+  int expect_layer;
+  int expect_cav;
+  logic [GQ_MC_LATENCY-1:0] mc_pipe_vld;
+  logic [TAG_W-1:0] mc_pipe_tag[GQ_MC_LATENCY];
+
+  assign mc_vld = mc_pipe_vld[GQ_MC_LATENCY-1];
+  assign mc_tag = mc_pipe_tag[GQ_MC_LATENCY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_slice   <= 0;
+      pass_count   <= 0;
+      expect_layer <= 0;
+      expect_cav   <= 0;
+      mc_pipe_vld  <= '0;
+    end else begin
+      automatic logic [SLICE_MAX*LANE_VEC_W-1:0] v = pass_v;
+      automatic int layer = int'(hs_mac_tag[TAG_W-1:CAV_W]);
+      automatic int cav = int'(hs_mac_tag[CAV_W-1:0]);
+
+      mc_pipe_vld    <= {mc_pipe_vld[GQ_MC_LATENCY-2:0], hs_mac_vld && hs_mac_last};
+      mc_pipe_tag[0] <= hs_mac_tag;
+      for (int i = 1; i < GQ_MC_LATENCY; i++) mc_pipe_tag[i] <= mc_pipe_tag[i-1];
+
+      if (hs_mac_vld) begin
+        v[(hs_mac_first?0 : pass_slice)*LANE_VEC_W+:LANE_VEC_W] = hs_mac_act;
+        pass_v     <= v;
+        pass_slice <= hs_mac_first ? 1 : pass_slice + 1;
+        if (hs_mac_last) begin
+          automatic logic [SLICE_MAX*LANE_VEC_W-1:0] want = expected_v(layer, cav, eval_index);
+          automatic int bits = used_bits(layer);
+          if (layer != expect_layer || cav != expect_cav)
+            $fatal(
+                1,
+                "pass of layer %0d cavity %0d, expected layer %0d cavity %0d",
+                layer,
+                cav,
+                expect_layer,
+                expect_cav
+            );
+          for (int i = 0; i < bits; i++) begin
+            if (v[i] !== want[i])
+              $fatal(
+                  1,
+                  "evaluation %0d layer %0d cavity %0d: input bit %0d is %b, expected %b",
+                  eval_index,
+                  layer,
+                  cav,
+                  i,
+                  v[i],
+                  want[i]
+              );
+          end
+          pass_count <= pass_count + 1;
+          if (cav == N_CAV - 1) begin
+            expect_cav   <= 0;
+            expect_layer <= layer == N_LAYERS - 1 ? 0 : layer + 1;
+          end else begin
+            expect_cav <= cav + 1;
+          end
+        end
+      end
+    end
+  end
+
+  // REQUANTIZER MODEL
+  // Hands back the reference activations of the next layer, one group of
+  // eight channels a cycle, GQ_RQ_LATENCY cycles after the accumulator.
+  logic [GQ_RQ_LATENCY-1:0] rq_start_vld;
+  logic [TAG_W-1:0] rq_start_tag[GQ_RQ_LATENCY];
+  int rq_left;
+  int rq_group;
+  logic [TAG_W-1:0] rq_cur_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_start_vld <= '0;
+      rq_left      <= 0;
+      rq_group     <= 0;
+      rq_vld       <= 1'b0;
+      rq_last      <= 1'b0;
+      rq_grp       <= '0;
+      rq_tag       <= '0;
+    end else begin
+      automatic logic [TAG_W-1:0] tag = rq_cur_tag;
+      automatic int group = rq_group;
+      automatic logic go = 1'b0;
+      rq_start_vld    <= {rq_start_vld[GQ_RQ_LATENCY-2:0], mc_vld};
+      rq_start_tag[0] <= mc_tag;
+      for (int i = 1; i < GQ_RQ_LATENCY; i++) rq_start_tag[i] <= rq_start_tag[i-1];
+
+      if (rq_start_vld[GQ_RQ_LATENCY-2]) begin
+        if (rq_left > 0) $fatal(1, "accumulators faster than the requantizer takes them");
+        tag   = rq_start_tag[GQ_RQ_LATENCY-2];
+        group = 0;
+        go    = 1'b1;
+      end else if (rq_left > 0) begin
+        go = 1'b1;
+      end
+
+      rq_vld <= go;
+      if (go) begin
+        automatic int layer = int'(tag[TAG_W-1:CAV_W]);
+        automatic int cav = int'(tag[CAV_W-1:0]);
+        rq_tag <= tag;
+        rq_grp <= 2'(group);
+        rq_last <= group == RQ_GROUPS - 1;
+        rq_data <= layer < N_LAYERS - 1 ?
+            xref[layer+1][cav][eval_index][group*64+:64] : {$urandom, $urandom};
+        rq_cur_tag <= tag;
+        rq_group <= group + 1;
+        rq_left <= RQ_GROUPS - 1 - group;
+      end else begin
+        rq_last <= 1'b0;
+      end
+    end
+  end
+
+  // HEAD MODEL
+  logic [GQ_HD_LATENCY-1:0] hd_pipe_vld;
+  logic [CAV_W-1:0] hd_pipe_cav[GQ_HD_LATENCY];
+
+  assign hd_vld   = hd_pipe_vld[GQ_HD_LATENCY-1];
+  assign hd_cav   = hd_pipe_cav[GQ_HD_LATENCY-1];
+  assign hd_score = 8'(hd_cav) ^ 8'h5A;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_pipe_vld <= '0;
+    end else begin
+      hd_pipe_vld <= {
+        hd_pipe_vld[GQ_HD_LATENCY-2:0],
+        rq_vld && rq_last && int'(rq_tag[TAG_W-1:CAV_W]) == N_LAYERS - 1
+      };
+      hd_pipe_cav[0] <= rq_tag[CAV_W-1:0];
+      for (int i = 1; i < GQ_HD_LATENCY; i++) hd_pipe_cav[i] <= hd_pipe_cav[i-1];
+    end
+  end
+
+  // EVALUATION TRACKING
+  // A new evaluation draws fresh activations for every layer above 0.
+  int releases;
+  int feat_uses;
+  int corr_events;
+  int uncorr_events;
+  int decisions;
+  int misses;
+  int evals_done;
+  int boundaries;
+  int lat_min;
+  int lat_max;
+  int eval_ref[N_EVAL];
+  int last_lat[N_CAV];  // latest figure of a non-held evaluation
+  logic eval_held[N_EVAL];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_index    <= -1;
+      releases      <= 0;
+      feat_uses     <= 0;
+      corr_events   <= 0;
+      uncorr_events <= 0;
+      decisions     <= 0;
+      misses        <= 0;
+      evals_done    <= 0;
+      boundaries    <= 0;
+      lat_min       <= 1 << 30;
+      lat_max       <= 0;
+    end else begin
+      if (sq_win && sq_win_layer == 0 && sq_win_cav == 0) begin
+        automatic int e = eval_index + 1;
+        if (e >= N_EVAL) $fatal(1, "more evaluations than triggers");
+        for (int l = 1; l < N_LAYERS; l++)
+        for (int c = 0; c < N_CAV; c++)
+        for (int w = 0; w < K / 32; w++) xref[l][c][e][w*32+:32] <= $urandom;
+        for (int c = 0; c < N_CAV; c++) xref[0][c][e] <= K'(mask_of[e][c] ? feat_of[e][c] : '0);
+        eval_held[e] <= cycle - eval_ref[e] > GQ_FE_LATENCY;
+        eval_index   <= e;
+      end
+
+      if (net_feat_vld) begin
+        if (net_feat_use !== xref[0][net_feat_use_cav][eval_index][GQ_FEAT_W-1:0])
+          $fatal(1, "features used for cavity %0d differ from the window", net_feat_use_cav);
+        feat_uses <= feat_uses + 1;
+      end
+      if (net_feat_release) begin
+        if (feat_uses + int'(net_feat_vld) != (eval_index + 1) * N_CAV)
+          $fatal(1, "slot released before every feature was read");
+        releases <= releases + 1;
+      end
+
+      if (net_hs_corr) corr_events <= corr_events + 1;
+      if (net_hs_uncorr) uncorr_events <= uncorr_events + 1;
+      if (net_deadline_miss) misses <= misses + 1;
+      if (net_boundary) boundaries <= boundaries + 1;
+
+      if (net_dec_vld) begin
+        automatic int latency = cycle - eval_ref[eval_index];
+        if (net_dec_score !== hd_score) $fatal(1, "decision score does not come from the head");
+        decisions <= decisions + 1;
+        if (!eval_held[eval_index]) begin
+          last_lat[net_dec_cav] <= latency;
+          if (latency < lat_min) lat_min <= latency;
+          if (latency > lat_max) lat_max <= latency;
+        end
+      end
+
+      if (net_eval_done) begin
+        if (net_eval_valid !== mask_of[eval_index])
+          $fatal(1, "evaluation %0d reports the wrong valid mask", eval_index);
+        evals_done <= evals_done + 1;
+      end
+    end
+  end
+
+  // REFILL MODEL
+  // Counts follow the refill rules. A cavity with a planted double-bit error
+  // is left out of the comparison until the evaluation that reads the word
+  // has ended, because the scrubber may find the word first.
+  int refill_model[N_CAV];
+  logic [N_CAV-1:0] refill_skip;
+  logic [N_CAV-1:0] en_q;
+  int saturated;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N_CAV; c++) refill_model[c] <= 0;
+      en_q      <= '0;
+      saturated <= 0;
+    end else begin
+      en_q <= cfg_cav_en;
+      for (int c = 0; c < N_CAV; c++) begin
+        automatic int count = refill_model[c];
+        automatic int seen = int'(net_refill_cnt[c*REFILL_W+:REFILL_W]);
+        if (!refill_skip[c]) begin
+          if (seen != count) $fatal(1, "refill of cavity %0d is %0d, expected %0d", c, seen, count);
+          if (net_refill_full[c] !== (count == RF_TICKS))
+            $fatal(1, "refill full flag of cavity %0d wrong", c);
+        end
+        if (net_eval_done)
+          count = mask_of[eval_index][c] ? (count == RF_TICKS ? count : count + 1) : 0;
+        if (cfg_touch[c] || (cfg_cav_en[c] && !en_q[c]) || bank_change) count = 0;
+        if (net_eval_done && refill_skip[c]) count = mask_of[eval_index][c] ? 1 : 0;
+        if (count == RF_TICKS && refill_model[c] != RF_TICKS) saturated <= saturated + 1;
+        refill_model[c] <= count;
+      end
+    end
+  end
+
+  // STIMULUS
+  task automatic trigger(int e);
+    logic [N_CAV-1:0] mask;
+    @(negedge clk);
+    eval_ref[e] = cycle;
+    for (int c = 0; c < N_CAV; c++) begin
+      feat_of[e][c] = {$urandom, $urandom};
+      mask[c]       = ($urandom % 100) < 85 || c == N_CAV - 1;
+    end
+    mask_of[e] = mask;
+    fork
+      begin
+        automatic int slot = e % 2;
+        automatic int eval = e;
+        repeat (GQ_FE_LATENCY) @(negedge clk);
+        for (int c = 0; c < N_CAV; c++) feat_table[slot][c] = feat_of[eval][c];
+      end
+    join_none
+    repeat (GQ_TRIG_DELAY) @(negedge clk);
+    trig       = 1'b1;
+    trig_slot  = 1'(e % 2);
+    trig_valid = mask;
+    @(negedge clk);
+    trig = 1'b0;
+  endtask
+
+  task automatic pulse_touch(int cav);
+    @(negedge clk);
+    cfg_touch[cav] = 1'b1;
+    @(negedge clk);
+    cfg_touch[cav] = 1'b0;
+  endtask
+
+  // The boundary after evaluation e - 1 is the (e + 1)th, counting the one
+  // after the init pass.
+  task automatic wait_boundary(int e);
+    wait (boundaries > e);
+    @(negedge clk);
+  endtask
+
+  // Events planted between evaluation e - 1 and evaluation e.
+  task automatic plant(int e);
+    logic [CODE_W-1:0] word_before;
+    logic [CODE_W-1:0] word_after;
+    int layer;
+    int cav;
+
+    if (e == E_BANK) begin
+      @(negedge clk);
+      bank_change = 1'b1;
+      @(negedge clk);
+      bank_change = 1'b0;
+    end
+    if (e == E_TOUCH) pulse_touch(N_CAV > 1 ? 1 : 0);
+    if (e == E_DISABLE) begin
+      @(negedge clk);
+      cfg_cav_en[0] = 1'b0;
+    end
+    if (e == E_ENABLE) begin
+      @(negedge clk);
+      cfg_cav_en[0] = 1'b1;
+    end
+
+    // Single-bit errors in the x[t-d] word of every layer.
+    if (e == E_SINGLE_A || e == E_SINGLE_B) begin
+      for (int l = 1; l < N_LAYERS; l++) flip_bit(l, l % N_CAV, e - (1 << l), (7 * l + e) % K);
+      fork
+        begin
+          automatic int before_count = corr_events;
+          @(posedge clk iff net_eval_done);
+          if (corr_events == before_count) $fatal(1, "single-bit errors raised no correction");
+        end
+      join_none
+    end
+
+    // Double-bit error in the x[t-2d] word of the deepest ring.
+    if (e == E_DOUBLE_HIGH || e == E_DOUBLE_LOW) begin
+      layer             = N_LAYERS - 1;
+      cav               = e == E_DOUBLE_HIGH ? N_CAV - 1 : 0;
+      corrupt_eval      = e;
+      corrupt_layer     = layer;
+      corrupt_cav       = cav;
+      corrupt_mask      = '0;
+      corrupt_mask[3]   = 1'b1;
+      corrupt_mask[K-5] = 1'b1;
+      refill_skip[cav]  = 1'b1;
+      flip_bit(layer, cav, e - (2 << layer), 3);
+      flip_bit(layer, cav, e - (2 << layer), K - 5);
+      fork
+        begin
+          automatic int before_count = uncorr_events;
+          automatic int skip_cav = cav;
+          @(posedge clk iff net_eval_done);
+          @(negedge clk);
+          refill_skip[skip_cav] = 1'b0;
+          if (uncorr_events == before_count) $fatal(1, "double-bit error raised no flag");
+        end
+      join_none
+    end
+
+    // Single-bit errors in the layer 1 words this evaluation overwrites,
+    // planted at varying points just before layer 1 starts, so that scrub
+    // corrections meet ring writes of the same word.
+    if (e >= E_RACE && e < E_RACE + RACE_EVALS) begin
+      fork
+        begin
+          automatic int eval = e;
+          @(posedge clk iff (sq_win && sq_win_layer == 0 && sq_win_cav == 0));
+          repeat (eval % 24) @(negedge clk);
+          for (int c = 0; c < N_CAV; c++) flip_bit(1, c, eval, (eval * 5 + c) % K);
+        end
+      join_none
+    end
+
+    // Scrubber write-back of a word that no window touches for a while.
+    if (e == E_SCRUB) begin
+      layer = N_LAYERS - 1;
+      cav   = N_CAV / 2;
+      peek(layer, cav, e + (1 << layer) / 2, word_before);
+      flip_bit(layer, cav, e + (1 << layer) / 2, K / 2);
+      peek(layer, cav, e + (1 << layer) / 2, word_after);
+      if (word_after == word_before) $fatal(1, "bit flip did not reach the ring memory");
+      fork
+        begin
+          automatic logic [CODE_W-1:0] word;
+          automatic int waited = 0;
+          do begin
+            repeat (20) @(negedge clk);
+            waited += 20;
+            peek(layer, cav, e + (1 << layer) / 2, word);
+          end while (word != word_before && waited < 3000);
+          if (word != word_before) $fatal(1, "scrubber did not repair the word within 3000 cycles");
+          $display("scrub repaired layer %0d cavity %0d within %0d cycles", layer, cav, waited);
+        end
+      join_none
+    end
+  endtask
+
+  initial begin
+    rst_n         = 1'b0;
+    trig          = 1'b0;
+    trig_slot     = 1'b0;
+    trig_valid    = '0;
+    cfg_cav_en    = '1;
+    cfg_touch     = '0;
+    cfg_deadline  = GQ_DEADLINE_RST;
+    max_lat_clr   = 1'b0;
+    bank_change   = 1'b0;
+    refill_skip   = '0;
+    corrupt_eval  = -1;
+    corrupt_layer = 0;
+    corrupt_cav   = 0;
+    corrupt_mask  = '0;
+    for (int s = 0; s < 2; s++)
+    for (int c = 0; c < N_CAV; c++) feat_table[s][c] = {$urandom(SEED), $urandom};
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Two triggers during the init pass, both held.
+    repeat (20) @(negedge clk);
+    trigger(0);
+    repeat (200) @(negedge clk);
+    trigger(1);
+
+    for (int e = 2; e < N_EVAL; e++) begin
+      if (e % 9 == 4) begin
+        // Held trigger, issued while the previous evaluation runs.
+        @(posedge clk iff (sq_win && sq_win_layer == 0 && sq_win_cav == 0));
+        repeat (100) @(negedge clk);
+      end else begin
+        wait_boundary(e);
+        plant(e);
+        repeat (PRE_MARGIN) @(negedge clk);
+      end
+
+      // A deadline equal to one cavity's figure, so that cavity is on time
+      // and every later one misses.
+      if (e == E_DEADLINE) cfg_deadline = 16'(last_lat[N_CAV/2]);
+      if (e == E_DEADLINE + 1) cfg_deadline = GQ_DEADLINE_RST;
+      if (e == E_DEADLINE + 2) begin
+        fork
+          begin
+            @(posedge clk iff net_dec_vld);
+            @(negedge clk);
+            max_lat_clr = 1'b1;
+            repeat (20) @(negedge clk);
+            max_lat_clr = 1'b0;
+          end
+        join_none
+      end
+      if (e == E_TOUCH_AT_END + 1) begin
+        fork
+          begin
+            @(posedge clk iff (net_dec_vld && net_dec_cav == CAV_W'(N_CAV - 1)));
+            @(negedge clk);
+            cfg_touch[0] = 1'b1;
+            @(negedge clk);
+            cfg_touch[0] = 1'b0;
+          end
+        join_none
+      end
+      trigger(e);
+    end
+
+    wait (evals_done == N_EVAL);
+    repeat (50) @(negedge clk);
+
+    if (net_init_done !== 1'b1) $fatal(1, "init done never rose");
+    if (decisions != N_EVAL * N_CAV)
+      $fatal(1, "%0d decisions, expected %0d", decisions, N_EVAL * N_CAV);
+    if (releases != N_EVAL) $fatal(1, "%0d slot releases, expected %0d", releases, N_EVAL);
+    if (misses == 0) $fatal(1, "no deadline miss was raised");
+    if (wb_cancels == 0) $fatal(1, "no scrub write-back was cancelled by a ring write");
+    if (saturated == 0) $fatal(1, "no refill count reached %0d", RF_TICKS);
+    $display("evaluations %0d, passes %0d, corrections %0d, uncorrectable %0d, misses %0d", N_EVAL,
+             pass_count, corr_events, uncorr_events, misses);
+    $display("write-backs cancelled by ring writes in layer 1: %0d", wb_cancels);
+    $display(
+        "decision latency from the reference: %0d to %0d cycles (N_CAV %0d N_CH %0d N_LAYERS %0d)",
+        lat_min, lat_max, N_CAV, N_CH, N_LAYERS);
+    $display("PASS %s", TEST_NAME);
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,27 @@
+HIST_FILES := rtl/prim/gq_ram_sp.v rtl/prim/gq_secded_enc.v rtl/prim/gq_secded_dec.v \
+  rtl/net/gq_hist_ring.v rtl/net/gq_refill.v rtl/net/gq_hist.v rtl/net/gq_seq.v \
+  dv/checkers/gq_secded_dec_chk.sv dv/checkers/gq_hist_chk.sv dv/checkers/gq_seq_chk.sv \
+  dv/unit/hist/tb_gq_hist.sv
+
+# Verilator reports the SECDED functions of the decoder as hiding those of
+# the encoder once several rings instantiate them, so VARHIDDEN is off.
+HIST_VFLAGS := -Wno-VARHIDDEN
+
+UNIT_TESTS += hist
+hist_TOP    := tb_gq_hist
+hist_FILES  := $(HIST_FILES)
+hist_CFILES :=
+hist_VFLAGS := $(HIST_VFLAGS)
+
+UNIT_TESTS += hist8
+hist8_TOP    := tb_gq_hist
+hist8_FILES  := $(HIST_FILES)
+hist8_CFILES :=
+hist8_VFLAGS := $(HIST_VFLAGS) -GN_LAYERS=8 -GTEST_NAME=\"hist8\"
+
+UNIT_TESTS += hist_small
+hist_small_TOP    := tb_gq_hist
+hist_small_FILES  := $(HIST_FILES)
+hist_small_CFILES :=
+hist_small_VFLAGS := $(HIST_VFLAGS) -GN_CAV=1 -GN_CH=16 -GN_LAYERS=4 \
+  -GTEST_NAME=\"hist_small\"

@@ -1,0 +1,394 @@
+// Static per-tick schedule of the network engine with its deadline monitor.
+module gq_seq (
+    clk,
+    rst_n,
+    trig,
+    trig_slot,
+    trig_valid,
+    hs_init_done,
+    ws_init_done,
+    sq_init_done,
+    sq_win,
+    sq_win_layer,
+    sq_win_cav,
+    sq_slot,
+    sq_valid,
+    sq_end,
+    ws_ld_busy,
+    sq_ld_start,
+    sq_ld_layer,
+    sq_wt_flip,
+    hd_vld,
+    hd_cav,
+    hd_score,
+    cfg_deadline,
+    max_lat_clr,
+    sq_dec_vld,
+    sq_dec_cav,
+    sq_dec_score,
+    sq_eval_done,
+    sq_eval_valid,
+    sq_eval_latency,
+    sq_boundary,
+    sq_deadline_miss,
+    sq_max_latency
+);
+
+  parameter N_CAV = 8;
+  parameter N_CH = 32;
+  parameter N_LAYERS = 6;
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most are not used here
+  `include "gq_defs.vh"
+  `include "gq_derived.vh"
+  `include "gq_net.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  function integer max2(input integer a, input integer b);
+    max2 = a > b ? a : b;
+  endfunction
+
+  // SCHEDULE
+  // Offsets count from the first feature read of the evaluation. A window
+  // opens every P cycles per cavity, the MAC pass follows GQ_HS_MAC_DELAY
+  // cycles later, and a layer starts only when the previous layer's outputs
+  // for its first cavity are in the buffer, the previous layer has left the
+  // array, and its weights have loaded. One idle cycle separates the last MAC
+  // cycle of a layer from the weight flip.
+  localparam FLIP_GAP = 1;
+  localparam P0 = max2(SLICES_L0, RQ_GROUPS);
+  localparam PN = max2(SLICES_LN, RQ_GROUPS);
+  localparam RQ_SPAN = GQ_MC_LATENCY + GQ_RQ_LATENCY + RQ_GROUPS;
+  localparam S1 = max2(
+      GQ_HS_MAC_DELAY + SLICES_L0 - 1 + RQ_SPAN, (N_CAV - 1) * P0 + SLICES_L0 + FLIP_GAP
+  );
+  localparam LD_OFS = max2(0, RQ_SPAN - 2 - GQ_LD_LATENCY - WROWS_LN);
+  localparam T_LAYER = max2(
+      max2(
+          (N_CAV - 1) * PN + SLICES_LN + FLIP_GAP, GQ_HS_MAC_DELAY + SLICES_LN - 1 + RQ_SPAN
+      ),
+      LD_OFS + GQ_LD_LATENCY + LROWS_LN + 1
+  );
+  localparam S_LAST = S1 + (N_LAYERS - 2) * T_LAYER;
+  localparam DEC_LAST = S_LAST + GQ_HS_MAC_DELAY + (N_CAV - 1) * PN + SLICES_LN - 1 + RQ_SPAN - 1 +
+      GQ_HD_LATENCY;
+  localparam DEC_REL = DEC_LAST - S_LAST;
+  localparam LEN_MAX = max2(max2(S1, T_LAYER), DEC_REL + 2);
+  localparam CYC_W = $clog2(LEN_MAX + 1);
+  localparam STEP_W = $clog2(PN + 1);
+  localparam WCAV_W = CAV_W + 1;
+  localparam PRE_W = $clog2(GQ_LD_LATENCY + LROWS_LN + 1);
+
+  localparam S1_END = S1 - 1;
+  localparam T_END = T_LAYER - 1;
+  localparam BOUND_REL = DEC_REL + 1;
+  localparam FLIP_REL = GQ_HS_MAC_DELAY - 1;
+  localparam LOAD_REL = GQ_HS_MAC_DELAY + LD_OFS;
+  localparam P0_END = P0 - 1;
+  localparam PN_END = PN - 1;
+
+  localparam [CYC_W-1:0] C_S1_END = S1_END[CYC_W-1:0];
+  localparam [CYC_W-1:0] C_T_END = T_END[CYC_W-1:0];
+  localparam [CYC_W-1:0] C_DEC = DEC_REL[CYC_W-1:0];  // last decision
+  localparam [CYC_W-1:0] C_BOUND = BOUND_REL[CYC_W-1:0];
+  localparam [CYC_W-1:0] C_FLIP = FLIP_REL[CYC_W-1:0];
+  localparam [CYC_W-1:0] C_LOAD = LOAD_REL[CYC_W-1:0];
+  localparam [STEP_W-1:0] C_P0_END = P0_END[STEP_W-1:0];
+  localparam [STEP_W-1:0] C_PN_END = PN_END[STEP_W-1:0];
+
+  localparam LAYER_END = N_LAYERS - 1;
+  localparam PRE_L0 = GQ_LD_LATENCY + LROWS_L0 - 1;
+  localparam PRE_L1 = GQ_LD_LATENCY + LROWS_LN - 1;
+  localparam AGE_NEW = GQ_TRIG_DELAY + 1;
+  localparam AGE_START = GQ_FE_LATENCY - 1;
+
+  localparam [WCAV_W-1:0] C_NCAV = N_CAV[WCAV_W-1:0];
+  localparam [GQ_LAYER_W-1:0] C_LAST_LAYER = LAYER_END[GQ_LAYER_W-1:0];
+  localparam [GQ_LAYER_W-1:0] C_HEAD = N_LAYERS[GQ_LAYER_W-1:0];
+  localparam [PRE_W-1:0] C_PRE_WAIT = 2;
+  localparam [PRE_W-1:0] C_PRE_L0 = PRE_L0[PRE_W-1:0];
+  localparam [PRE_W-1:0] C_PRE_L1 = PRE_L1[PRE_W-1:0];
+  localparam [PRE_W-1:0] C_PRE_HEAD = GQ_LD_LATENCY[PRE_W-1:0];
+  localparam [GQ_OFS_W-1:0] C_AGE_NEW = AGE_NEW[GQ_OFS_W-1:0];
+  localparam [GQ_OFS_W-1:0] C_AGE_START = AGE_START[GQ_OFS_W-1:0];
+  localparam [GQ_OFS_W-1:0] C_AGE_MAX = {GQ_OFS_W{1'b1}};
+
+  // STATES
+  localparam [1:0] ST_INIT = 2'd0;
+  localparam [1:0] ST_PRE = 2'd1;
+  localparam [1:0] ST_IDLE = 2'd2;
+  localparam [1:0] ST_RUN = 2'd3;
+
+  // PRELOAD STEPS
+  localparam [2:0] PR_LOAD0 = 3'd0;
+  localparam [2:0] PR_FLIP0 = 3'd1;
+  localparam [2:0] PR_LOAD1 = 3'd2;
+  localparam [2:0] PR_HEAD = 3'd3;
+  localparam [2:0] PR_DONE = 3'd4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire trig;
+  input wire trig_slot;
+  input wire [N_CAV-1:0] trig_valid;
+  input wire hs_init_done;
+  input wire ws_init_done;
+  output reg sq_init_done;
+  output wire sq_win;
+  output wire [GQ_LAYER_W-1:0] sq_win_layer;
+  output wire [CAV_W-1:0] sq_win_cav;
+  output wire sq_slot;
+  output wire [N_CAV-1:0] sq_valid;
+  output wire sq_end;
+  input wire ws_ld_busy;
+  output wire sq_ld_start;
+  output wire [GQ_LAYER_W-1:0] sq_ld_layer;
+  output wire sq_wt_flip;
+  input wire hd_vld;
+  input wire [CAV_W-1:0] hd_cav;
+  input wire [GQ_SCORE_W-1:0] hd_score;
+  input wire [GQ_LIMIT_W-1:0] cfg_deadline;
+  input wire max_lat_clr;
+  output wire sq_dec_vld;
+  output wire [CAV_W-1:0] sq_dec_cav;
+  output wire [GQ_SCORE_W-1:0] sq_dec_score;
+  output reg sq_eval_done;
+  output wire [N_CAV-1:0] sq_eval_valid;
+  output reg [GQ_OFS_W-1:0] sq_eval_latency;
+  output reg sq_boundary;
+  output reg sq_deadline_miss;
+  output reg [GQ_OFS_W-1:0] sq_max_latency;
+
+  // INIT DONE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sq_init_done <= 1'b0;
+    else sq_init_done <= hs_init_done && ws_init_done;
+  end
+
+  // TRIGGER QUEUE
+  // Entry 0 is the oldest. Ages count cycles since the reference cycle. Two
+  // entries cover every case the two window buffers allow.
+  reg                 sq_tq0_q;
+  reg                 sq_tq1_q;
+  reg                 sq_tq0_slot_q;
+  reg                 sq_tq1_slot_q;
+  reg  [   N_CAV-1:0] sq_tq0_mask_q;
+  reg  [   N_CAV-1:0] sq_tq1_mask_q;
+  reg  [GQ_OFS_W-1:0] sq_tq0_age_q;
+  reg  [GQ_OFS_W-1:0] sq_tq1_age_q;
+  reg  [         1:0] sq_state_q;
+  wire                sq_start;
+  wire [GQ_OFS_W-1:0] sq_tq0_age;
+  wire [GQ_OFS_W-1:0] sq_tq1_age;
+
+  assign sq_tq0_age = sq_tq0_age_q == C_AGE_MAX ? C_AGE_MAX : sq_tq0_age_q + 1'b1;
+  assign sq_tq1_age = sq_tq1_age_q == C_AGE_MAX ? C_AGE_MAX : sq_tq1_age_q + 1'b1;
+  assign sq_start   = sq_state_q == ST_IDLE && sq_tq0_q && sq_tq0_age_q >= C_AGE_START;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_tq0_q      <= 1'b0;
+      sq_tq1_q      <= 1'b0;
+      sq_tq0_slot_q <= 1'b0;
+      sq_tq1_slot_q <= 1'b0;
+      sq_tq0_mask_q <= {N_CAV{1'b0}};
+      sq_tq1_mask_q <= {N_CAV{1'b0}};
+      sq_tq0_age_q  <= {GQ_OFS_W{1'b0}};
+      sq_tq1_age_q  <= {GQ_OFS_W{1'b0}};
+    end else begin
+      sq_tq0_age_q <= sq_tq0_age;
+      sq_tq1_age_q <= sq_tq1_age;
+
+      if (sq_start) begin
+        sq_tq0_q      <= sq_tq1_q || trig;
+        sq_tq0_slot_q <= sq_tq1_q ? sq_tq1_slot_q : trig_slot;
+        sq_tq0_mask_q <= sq_tq1_q ? sq_tq1_mask_q : trig_valid;
+        sq_tq0_age_q  <= sq_tq1_q ? sq_tq1_age : C_AGE_NEW;
+        sq_tq1_q      <= sq_tq1_q && trig;
+        sq_tq1_slot_q <= trig_slot;
+        sq_tq1_mask_q <= trig_valid;
+        sq_tq1_age_q  <= C_AGE_NEW;
+      end else if (trig && !sq_tq0_q) begin
+        sq_tq0_q      <= 1'b1;
+        sq_tq0_slot_q <= trig_slot;
+        sq_tq0_mask_q <= trig_valid;
+        sq_tq0_age_q  <= C_AGE_NEW;
+      end else if (trig && !sq_tq1_q) begin
+        sq_tq1_q      <= 1'b1;
+        sq_tq1_slot_q <= trig_slot;
+        sq_tq1_mask_q <= trig_valid;
+        sq_tq1_age_q  <= C_AGE_NEW;
+      end
+    end
+  end
+
+  // STATE
+  reg  [           2:0] sq_pre_q;
+  reg  [     PRE_W-1:0] sq_pre_tmr_q;
+  reg  [GQ_LAYER_W-1:0] sq_layer_q;
+  reg  [     CYC_W-1:0] sq_lcyc_q;
+  reg  [    STEP_W-1:0] sq_step_q;
+  reg  [    WCAV_W-1:0] sq_wcav_q;
+  wire                  sq_run;
+  wire                  sq_layer0;
+  wire                  sq_last_layer;
+  wire [     CYC_W-1:0] sq_layer_end;
+  wire                  sq_step_end;
+  wire                  sq_pre_ld;
+  wire                  sq_pre_flip;
+  wire [GQ_LAYER_W-1:0] sq_pre_layer;
+  wire                  sq_done_next;
+  wire                  sq_bound_next;
+
+  assign sq_run = sq_state_q == ST_RUN;
+  assign sq_layer0 = sq_layer_q == {GQ_LAYER_W{1'b0}};
+  assign sq_last_layer = sq_layer_q == C_LAST_LAYER;
+  assign sq_layer_end = sq_layer0 ? C_S1_END : sq_last_layer ? C_BOUND : C_T_END;
+  assign sq_step_end = sq_step_q == (sq_layer0 ? C_P0_END : C_PN_END);
+  assign sq_done_next = sq_run && sq_last_layer && sq_lcyc_q == C_DEC;
+  assign sq_bound_next = (sq_state_q == ST_INIT && sq_init_done) ||
+      (sq_run && sq_last_layer && sq_lcyc_q == C_BOUND);
+
+  // Preload layer 0, flip it into the array, then load layer 1 and the head.
+  assign sq_pre_ld = sq_state_q == ST_PRE && sq_pre_tmr_q == {PRE_W{1'b0}} && !ws_ld_busy &&
+      (sq_pre_q == PR_LOAD0 || sq_pre_q == PR_LOAD1 || sq_pre_q == PR_HEAD);
+  assign
+      sq_pre_flip = sq_state_q == ST_PRE && sq_pre_tmr_q == {PRE_W{1'b0}} && sq_pre_q == PR_FLIP0;
+  assign sq_pre_layer = sq_pre_q == PR_LOAD0 ? {GQ_LAYER_W{1'b0}} :
+      sq_pre_q == PR_LOAD1 ? {{(GQ_LAYER_W - 1) {1'b0}}, 1'b1} : C_HEAD;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_state_q   <= ST_INIT;
+      sq_pre_q     <= PR_LOAD0;
+      sq_pre_tmr_q <= {PRE_W{1'b0}};
+      sq_layer_q   <= {GQ_LAYER_W{1'b0}};
+      sq_lcyc_q    <= {CYC_W{1'b0}};
+      sq_step_q    <= {STEP_W{1'b0}};
+      sq_wcav_q    <= {WCAV_W{1'b0}};
+    end else begin
+      if (sq_pre_tmr_q != {PRE_W{1'b0}}) sq_pre_tmr_q <= sq_pre_tmr_q - 1'b1;
+
+      case (sq_state_q)
+        ST_INIT: begin
+          if (sq_init_done) begin
+            sq_state_q   <= ST_PRE;
+            sq_pre_q     <= PR_LOAD0;
+            sq_pre_tmr_q <= C_PRE_WAIT;
+          end
+        end
+
+        ST_PRE: begin
+          if (sq_pre_ld) begin
+            sq_pre_q <= sq_pre_q + 1'b1;
+            sq_pre_tmr_q <= sq_pre_q == PR_LOAD0 ? C_PRE_L0 :
+                sq_pre_q == PR_LOAD1 ? C_PRE_L1 : C_PRE_HEAD;
+          end else if (sq_pre_flip) begin
+            sq_pre_q <= PR_LOAD1;
+          end else if (sq_pre_q == PR_DONE && sq_pre_tmr_q == {PRE_W{1'b0}}) begin
+            sq_state_q <= ST_IDLE;
+          end
+        end
+
+        ST_IDLE: begin
+          if (sq_start) begin
+            sq_state_q <= ST_RUN;
+            sq_layer_q <= {GQ_LAYER_W{1'b0}};
+            sq_lcyc_q  <= {CYC_W{1'b0}};
+            sq_step_q  <= {STEP_W{1'b0}};
+            sq_wcav_q  <= {WCAV_W{1'b0}};
+          end
+        end
+
+        default: begin
+          if (sq_lcyc_q == sq_layer_end) begin
+            sq_lcyc_q <= {CYC_W{1'b0}};
+            sq_step_q <= {STEP_W{1'b0}};
+            sq_wcav_q <= {WCAV_W{1'b0}};
+            if (sq_last_layer) begin
+              sq_state_q   <= ST_PRE;
+              sq_pre_q     <= PR_LOAD0;
+              sq_pre_tmr_q <= C_PRE_WAIT;
+            end else begin
+              sq_layer_q <= sq_layer_q + 1'b1;
+            end
+          end else begin
+            sq_lcyc_q <= sq_lcyc_q + 1'b1;
+            if (sq_step_end) begin
+              sq_step_q <= {STEP_W{1'b0}};
+              if (sq_wcav_q != C_NCAV) sq_wcav_q <= sq_wcav_q + 1'b1;
+            end else begin
+              sq_step_q <= sq_step_q + 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // WINDOWS, LOADS AND FLIPS
+  wire sq_run_ld;
+
+  assign sq_win       = sq_run && sq_step_q == {STEP_W{1'b0}} && sq_wcav_q != C_NCAV;
+  assign sq_win_layer = sq_layer_q;
+  assign sq_win_cav   = sq_wcav_q[CAV_W-1:0];
+  assign sq_run_ld    = sq_run && !sq_layer0 && !sq_last_layer && sq_lcyc_q == C_LOAD;
+  assign sq_ld_start  = sq_pre_ld || sq_run_ld;
+  assign sq_ld_layer  = sq_run ? sq_layer_q + 1'b1 : sq_pre_layer;
+  assign sq_wt_flip   = sq_pre_flip || (sq_run && !sq_layer0 && sq_lcyc_q == C_FLIP);
+
+  // EVALUATION
+  reg                sq_slot_q;
+  reg [   N_CAV-1:0] sq_valid_q;
+  reg [GQ_OFS_W-1:0] sq_lat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_slot_q    <= 1'b0;
+      sq_valid_q   <= {N_CAV{1'b0}};
+      sq_lat_q     <= {GQ_OFS_W{1'b0}};
+      sq_eval_done <= 1'b0;
+      sq_boundary  <= 1'b0;
+    end else begin
+      if (sq_start) begin
+        sq_slot_q  <= sq_tq0_slot_q;
+        sq_valid_q <= sq_tq0_mask_q;
+        sq_lat_q   <= sq_tq0_age;
+      end else if (sq_lat_q != C_AGE_MAX) begin
+        sq_lat_q <= sq_lat_q + 1'b1;
+      end
+      sq_eval_done <= sq_done_next;
+      sq_boundary  <= sq_bound_next;
+    end
+  end
+
+  assign sq_slot       = sq_slot_q;
+  assign sq_valid      = sq_valid_q;
+  assign sq_end        = sq_eval_done;
+  assign sq_eval_valid = sq_valid_q;
+
+  // DECISIONS
+  assign sq_dec_vld    = hd_vld;
+  assign sq_dec_cav    = hd_cav;
+  assign sq_dec_score  = hd_score;
+
+  // DEADLINE MONITOR
+  // The latency counter runs from the reference cycle, so a decision's
+  // figure is the counter value in its strobe cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_deadline_miss <= 1'b0;
+      sq_max_latency   <= {GQ_OFS_W{1'b0}};
+      sq_eval_latency  <= {GQ_OFS_W{1'b0}};
+    end else begin
+      sq_deadline_miss <= hd_vld && sq_lat_q > cfg_deadline;
+
+      if (max_lat_clr) sq_max_latency <= hd_vld ? sq_lat_q : {GQ_OFS_W{1'b0}};
+      else if (hd_vld && sq_lat_q > sq_max_latency) sq_max_latency <= sq_lat_q;
+
+      if (sq_start) sq_eval_latency <= {GQ_OFS_W{1'b0}};
+      else if (hd_vld && sq_lat_q > sq_eval_latency) sq_eval_latency <= sq_lat_q;
+    end
+  end
+
+endmodule
