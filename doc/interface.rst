@@ -704,7 +704,8 @@ Registers
 
 Access types are RO (read only, writes ignored), RW, WO (reads 0), W1C
 (write one to clear) and WC (any write clears). A write takes effect at the
-edge that completes it. Every access completes in the cycle after the setup
+edge that completes it. A read returns the state of the cycle before the
+completing cycle. Every access completes in the cycle after the setup
 phase except ``BANK_CMD``. A write with ``pstrb`` other than 0xF and every
 access to an unused offset (including registers of cavities ``N_CAV`` and
 above) completes with ``pslverr`` and no effect, and reads 0. Counters are 32
@@ -742,7 +743,7 @@ offset   name                  access  reset       fields
 0x06C    ``MAX_LATENCY``       RO/WC   0           15:0 largest decision latency
 0x070    ``IRQ_STATUS``        W1C     0           latched events
 0x074    ``IRQ_ENABLE``        RW      0           ``irq`` is the OR of status AND enable
-0x078    ``IRQ_RAW``           RO      0           current level of each source, see below
+0x078    ``IRQ_RAW``           RO      0x21        current level of each source, see below
 0x07C    ``MODULE_FAULT``      W1C     0           0 FRAME
 =======  ====================  ======  ==========  ==================================================
 
@@ -752,7 +753,8 @@ waiting for the boundary, 5 pending target, and for the latest swap that took
 effect 8 digest matched, 9 refill complete, 10 no cause pending, 11 same bank,
 12 armed by it, and 23:16 the number of swaps taken, wrapping.
 
-``IRQ_STATUS`` bits: 0 TRIP (a record pushed), 1 STREAM (a stream fault), 2
+``IRQ_STATUS`` bits: 0 TRIP (a trip latch rose, whether or not its record
+fitted in the FIFO), 1 STREAM (a stream fault), 2
 ECC_CORR, 3 ECC_UNCORR, 4 DEADLINE, 5 DISARM (the armed flag fell), 6 SWAP
 (a swap took effect), 7 PM_FROZEN, 8 DMA_DONE, 9 DMA_ERR, 10 FIFO_OVF.
 ``IRQ_RAW`` gives, for the same bits, 0 any trip latched, 1 any
@@ -774,7 +776,8 @@ offset   name                  access  reset  fields
 
 A ``BANK_CMD`` write holds ``pready`` low until the bank has done the
 command, at most 40 cycles after the init pass. A command to the active bank,
-or with both or neither bits set, completes with ``pslverr`` and no effect. A
+or with both or neither bits set, completes with ``pslverr``, sets
+``BANK_STATUS.REFUSED`` and has no other effect. A
 refused write to the active bank is a protected write. A write to the
 inactive bank stores the word with fresh check bits.
 

@@ -14,8 +14,11 @@ export SYNTH_SLANG_ARGS   = -f rtl/build_$(GQ_BUILD).f
 export SDC_FILE           = syn/constraint.sdc
 
 # SYNTHESIS
-export SYNTH_ARGS     = -noabc
-export ADDER_MAP_FILE =
+# Hierarchical synthesis keeps the modules marked keep_hierarchy, so the
+# decision, permit and TMR copies are not merged into one set of flops.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
 
 # CORNERS
 export CORNER       = WC
