@@ -704,8 +704,8 @@ Registers
 
 Access types are RO (read only, writes ignored), RW, WO (reads 0), W1C
 (write one to clear) and WC (any write clears). A write takes effect at the
-edge that completes it. A read returns the state of the cycle before the
-completing cycle. Every access completes in the cycle after the setup
+edge that completes it. A read returns the register as it stands in the
+completing cycle, so an event in that same cycle is not yet visible. Every access completes in the cycle after the setup
 phase except ``BANK_CMD``. A write with ``pstrb`` other than 0xF and every
 access to an unused offset (including registers of cavities ``N_CAV`` and
 above) completes with ``pslverr`` and no effect, and reads 0. Counters are 32
