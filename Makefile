@@ -27,6 +27,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
 FORMAL_JOBS :=
 include $(wildcard dv/formal/formal.mk)
+include $(wildcard dv/mutants/mutants.mk)
 
 # SIMULATION
 SIM_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
@@ -191,7 +192,7 @@ formal:
 	@$(MAKE) --no-print-directory -k formal-jobs
 
 # NOT BUILT YET
-coverage mutants synth pnr:
+coverage synth pnr:
 	@echo "make $@: not built yet" >&2; exit 1
 
 all: lint test elab

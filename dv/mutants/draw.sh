@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Draws the mutant table. The draw is made once, and the table is committed
-# before any mutant runs.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -42,7 +40,7 @@ owner() {
       if (!hit) next
       score = rtl * 2 + (synth && !defined)
       if (best == "" || score < best) { best = score; pick = $1 "\t" $2 } }
-    END { print (pick == "" ? "" : pick) }' <<< "$tests"
+    END { print pick }' <<< "$tests"
 }
 
 # CANDIDATE LINES

@@ -3,6 +3,7 @@ module tb_gq_regs;
   parameter int N_CAV = 8;
   parameter int N_CH = 32;
   parameter int N_LAYERS = 6;
+  parameter string TEST_NAME = "regs";  // name on the PASS line
 
   /* verilator lint_off UNUSEDPARAM */  // shared widths, the testbench uses a few
   `include "gq_defs.vh"
@@ -1308,7 +1309,7 @@ module tb_gq_regs;
     test_reset_mid_transfer();
     test_traffic(1000);
 
-    $display("PASS regs");
+    $display("PASS %s", TEST_NAME);
     $finish;
   end
   /* verilator lint_on UNUSEDSIGNAL */

@@ -12,4 +12,4 @@ UNIT_TESTS += regs_small
 regs_small_TOP    := tb_gq_regs
 regs_small_FILES  := $(REGS_FILES)
 regs_small_CFILES := $(REGS_CFILES)
-regs_small_VFLAGS := -Idv/model -GN_CAV=3 -GN_CH=16 -GN_LAYERS=4
+regs_small_VFLAGS := -Idv/model -GN_CAV=3 -GN_CH=16 -GN_LAYERS=4 -GTEST_NAME=\"regs_small\"
