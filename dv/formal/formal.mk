@@ -1,4 +1,4 @@
-FORMAL_JOBS += arm vote
+FORMAL_JOBS += arm vote seq
 
 # Each job runs its prove and cover tasks. A failed, undecided or missing
 # result leaves sby with a non-zero code and fails the target.
