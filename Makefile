@@ -191,8 +191,10 @@ formal:
 	$(if $(FORMAL_JOBS),,@echo "formal: no proof jobs defined" >&2; exit 1)
 	@$(MAKE) --no-print-directory -k formal-jobs
 
+include syn/syn.mk
+
 # NOT BUILT YET
-coverage synth pnr:
+coverage:
 	@echo "make $@: not built yet" >&2; exit 1
 
 all: lint test elab
