@@ -1,0 +1,426 @@
+class gq_env;
+  virtual gq_tb_if   vif;
+  int                n_cav;
+  int                n_ch;
+  int                n_layers;
+  int                rf;
+  int                all_cav;
+  string             build_name;
+  string             cases_dir;
+  string             records_dir;
+
+  gq_scoreboard      sb;
+  gq_apb_master      apb;
+  gq_stream_driver   stream;
+  gq_timing_receiver timing;
+  gq_axi_memory      memory;
+  gq_permit_monitor  permits;
+  gq_image           image;
+  int                active_bank;
+
+  localparam int TICK = 1332;
+
+  function new(virtual gq_tb_if vif, int n_cav, int n_ch, int n_layers);
+    this.vif = vif;
+    this.n_cav = n_cav;
+    this.n_ch = n_ch;
+    this.n_layers = n_layers;
+    rf = (1 << (n_layers + 1)) - 1;
+    all_cav = (1 << n_cav) - 1;
+    if (n_cav == 8 && n_ch == 32 && n_layers == 6) build_name = "default";
+    else if (n_cav == 1 && n_ch == 16 && n_layers == 4) build_name = "small";
+    else if (n_cav == 8 && n_ch == 32 && n_layers == 8) build_name = "large";
+    else build_name = "";
+    cases_dir   = "dv/tests/cases";
+    records_dir = "build/top/records";
+    void'($value$plusargs("cases=%s", cases_dir));
+    void'($value$plusargs("records=%s", records_dir));
+
+    sb = new(vif, n_cav, n_ch, n_layers);
+    apb = new(vif, sb);
+    sb.apb = apb;
+    stream = new(vif, sb, n_cav);
+    timing = new(vif, sb);
+    memory = new(vif);
+    permits = new(vif, sb, n_cav);
+    sb.monitor = permits;
+  endfunction
+
+  task start();
+    vif.s_axis_tvalid <= 0;
+    vif.s_axis_tlast  <= 0;
+    vif.s_axis_tdata  <= 0;
+    apb.idle();
+    vif.paddr  <= 0;
+    vif.pwdata <= 0;
+    vif.pprot  <= 0;
+    fork
+      sb.run();
+      sb.run_score_checks();
+      stream.run();
+      timing.run();
+      memory.run();
+    join_none
+  endtask
+
+  function bit load_image();
+    if (build_name == "") begin
+      gq_log::error($sformatf("no weight set for the build %0d/%0d/%0d", n_cav, n_ch, n_layers));
+      return 0;
+    end
+    image = new({"weights_", build_name});
+    return image.load(cases_dir);
+  endfunction
+
+  function gq_record load_record(string name);
+    gq_record rec = new(name);
+    if (!rec.load(records_dir)) return null;
+    return rec;
+  endfunction
+
+  // RESET
+  // The release goes high after a rising edge, so the block leaves reset three edges later.
+  // With traffic set, an APB read of ID and a stream packet start in the first cycle after
+  // reset, and both must be accepted at its closing edge.
+  task reset(int hold = 4, bit traffic = 0);
+    longint release_cycle;
+    longint first;
+    vif.first_cycle = 64'h4000_0000_0000_0000;
+    @(posedge vif.clk);
+    vif.rst_n <= 0;
+    sb.enter_reset();
+    stream.hold = traffic;
+    apb.lock.get(1);
+    repeat (hold) @(posedge vif.clk);
+    vif.rst_n <= 1;
+    @(negedge vif.clk);
+    release_cycle = vif.cycle;
+    first = release_cycle + 3;
+    vif.first_cycle = first;
+    sb.reset_model(first);
+    active_bank = 0;
+    if (traffic) begin
+      fork
+        first_cycle_read(first);
+        first_cycle_packet(first);
+      join
+    end
+    apb.lock.put(1);
+    stream.hold = 0;
+    while (!vif.active()) @(negedge vif.clk);
+    gq_log::info($sformatf("reset released, first cycle after reset %0d", first));
+  endtask
+
+  // The setup phase is the first cycle after reset, and the access completes in the next
+  // cycle with no wait state.
+  task first_cycle_read(longint first);
+    int waits = 0;
+    repeat (3) @(posedge vif.clk);
+    vif.psel <= 1;
+    vif.penable <= 0;
+    vif.pwrite <= 0;
+    vif.paddr <= 12'(gq_regs::ID);
+    vif.pstrb <= 0;
+    @(negedge vif.clk);
+    if (vif.cycle != first)
+      gq_log::error($sformatf("APB setup in cycle %0d, not %0d", vif.cycle, first));
+    @(posedge vif.clk);
+    vif.penable <= 1;
+    forever begin
+      @(negedge vif.clk);
+      if (vif.pready === 1'b1 || waits > 100) break;
+      waits++;
+    end
+    if (waits != 0)
+      gq_log::error($sformatf(
+                    "APB access set up in the first cycle after reset took %0d wait states", waits
+                    ));
+    sb.post_read(gq_regs::ID, vif.prdata, vif.pslverr, vif.cycle);
+    @(posedge vif.clk);
+    apb.idle();
+  endtask
+
+  task first_cycle_packet(longint first);
+    longint accepted;
+    repeat (2) @(negedge vif.clk);
+    stream.send_packet_now(0, 0, accepted);
+    if (accepted != first)
+      gq_log::error(
+          $sformatf(
+          "stream beat of the first cycle after reset (%0d) accepted in %0d", first, accepted));
+  endtask
+
+  // REGISTER ACCESS
+  // Writes that change how samples are taken land after the decisions of the latest
+  // evaluation and at least 56 cycles after the latest sample, with the stream paused. The
+  // interface specification does not order such a write against a sample in the block's
+  // pipeline, and the model counts the refill increment of an evaluation at its trigger.
+  task write(int addr, int data);
+    if (stream.running && vif.active() && changes_samples(addr)) begin
+      forever begin
+        while (vif.cycle <= sb.last_ref_cycle + sb.deadline + 16) @(negedge vif.clk);
+        stream.pause = 1;
+        while (vif.cycle < stream.last_sample + 56) @(negedge vif.clk);
+        if (vif.cycle > sb.last_ref_cycle + sb.deadline + 16) break;
+        stream.pause = 0;
+      end
+    end
+    apb.write(addr, data);
+    stream.pause = 0;
+  endtask
+
+  function bit changes_samples(int addr);
+    return addr == gq_regs::CAV_EN || (addr >= gq_regs::norm_off(0, 0) && addr < gq_regs::bs_pd(0));
+  endfunction
+
+  task read(int addr, output int data);
+    apb.read_value(addr, data);
+  endtask
+
+  // Waits until the model has not changed the register for its settle time, then reads it.
+  task read_settled(int addr, output int data);
+    while (sb.settle_until.exists(
+        addr & 'hFFC
+    ) && vif.cycle <= sb.settle_until[addr&'hFFC] + 2)
+      @(negedge vif.clk);
+    apb.read_value(addr, data);
+  endtask
+
+  task wait_cycles(int n);
+    repeat (n) @(negedge vif.clk);
+  endtask
+
+  task wait_init();
+    int value;
+    repeat (200) begin
+      read(gq_regs::STATUS, value);
+      if ((value & gq_regs::field("STATUS_INIT_DONE")) != 0) return;
+      wait_cycles(20);
+    end
+    gq_log::error("STATUS.INIT_DONE never rose");
+  endtask
+
+  // CONFIGURATION
+  task write_regs_file();
+    foreach (image.reg_offset[k]) write(image.reg_offset[k], image.reg_value[k]);
+  endtask
+
+  task write_calibration(gq_record rec);
+    if (!rec.have_calib) return;
+    for (int c = 0; c < n_cav && c < rec.cavities; c++) begin
+      write(gq_regs::cal_kf(c), rec.cal_kf(c));
+      write(gq_regs::cal_kr(c), rec.cal_kr(c));
+      write(gq_regs::cal_ku(c), rec.cal_ku(c));
+      write(gq_regs::phi_ref(c), rec.cal_phi(c));
+    end
+  endtask
+
+  task load_bank(int bank, gq_image source);
+    int keys[$];
+    int previous[8];
+    bit first = 1;
+    foreach (source.words[key]) keys.push_back(key);
+    foreach (keys[n]) begin
+      int key = keys[n];
+      write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, key / 2, key % 2));
+      for (int k = 0; k < 8; k++)
+      if (first || source.words[key][k] != previous[k])
+        write(gq_regs::bank_data(k), source.words[key][k]);
+      write(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_WRITE"));
+      previous = source.words[key];
+      first = 0;
+    end
+    gq_log::info($sformatf("bank %0d loaded with %s (%0d words)", bank, source.name, keys.size()));
+  endtask
+
+  task read_bank_word(int bank, int row, int half);
+    int value;
+    write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, row, half));
+    write(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_READ"));
+    for (int k = 0; k < 8; k++) read(gq_regs::bank_data(k), value);
+    read(gq_regs::BANK_STATUS, value);
+  endtask
+
+  // DIGEST must cover what the model holds, so the writes before it are flushed first.
+  task write_digest(int bank, output int digest);
+    wait_cycles(3);
+    digest = gqm_digest(bank);
+    write(gq_regs::DIGEST, digest);
+  endtask
+
+  // Steady configuration of the build's weight set, with the record's calibration.
+  task configure(gq_record rec, int enable_mask);
+    write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    write_regs_file();
+    if (rec != null) write_calibration(rec);
+    write(gq_regs::CAV_EN, enable_mask);
+  endtask
+
+  // SWAPS AND ARMING
+  task swap(int bank, output bit armed);
+    int seen = sb.swaps_seen;
+    int value;
+    longint deadline;
+    write(gq_regs::SWAP, bank);
+    deadline = vif.cycle + 40 * TICK;
+    while (sb.swaps_seen == seen && vif.cycle < deadline) @(negedge vif.clk);
+    armed = 0;
+    if (sb.swaps_seen == seen) begin
+      gq_log::error($sformatf("swap to bank %0d did not take effect within 40 ticks", bank));
+      return;
+    end
+    write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_SWAP"));
+    active_bank = bank;
+    armed = sb.last_swap_armed;
+    wait_cycles(2);
+    read(gq_regs::ARM_STATUS, value);
+    read(gq_regs::STATUS, value);
+    read(gq_regs::DISARM_CAUSE, value);
+  endtask
+
+  task arm(output bit armed);
+    write(gq_regs::DISARM_CAUSE, 'h3F);
+    swap(active_bank, armed);
+  endtask
+
+  task clear_trips(int mask);
+    write(gq_regs::CLEAR_KEY, gq_regs::field("CLEAR_KEY_VALUE"));
+    write(gq_regs::CLEAR_MASK, mask);
+  endtask
+
+  // WAITING ON THE MODEL
+  task wait_evals(int count, int ticks_limit = 0);
+    longint deadline = vif.cycle +
+        longint'(ticks_limit > 0 ? ticks_limit : count - sb.evals_seen + 4) * TICK;
+    while (sb.evals_seen < count && vif.cycle < deadline) @(negedge vif.clk);
+    if (sb.evals_seen < count)
+      gq_log::error($sformatf("only %0d of %0d evaluations arrived", sb.evals_seen, count));
+  endtask
+
+  function bit refill_complete(int mask);
+    for (int c = 0; c < n_cav; c++) if (mask[c] && gqm_refill(c) != rf) return 0;
+    return 1;
+  endfunction
+
+  task wait_refill(int mask);
+    longint deadline = vif.cycle + longint'(rf + 8) * TICK;
+    while (!refill_complete(mask) && vif.cycle < deadline) @(negedge vif.clk);
+    if (!refill_complete(mask)) gq_log::error("refill did not complete");
+  endtask
+
+  task wait_model_trips(int count, int ticks_limit);
+    longint deadline = vif.cycle + longint'(ticks_limit) * TICK;
+    while (sb.trips_seen < count && vif.cycle < deadline) @(negedge vif.clk);
+  endtask
+
+  // Reads the oldest trip record, checks it against the model and pops it.
+  task pop_trip(output int rec[5]);
+    int value, expected, mask;
+    longint done;
+    bit error;
+    read_settled(gq_regs::TRIP_FIFO_STAT, value);
+    for (int n = 0; n < 5; n++) begin
+      apb.read(gq_regs::trip_rec(n), rec[n], error, done);
+      void'(gqm_apb_read(gq_regs::trip_rec(n), done, expected, mask));
+      if (n == 4) check_offset(rec, expected);
+    end
+    write(gq_regs::TRIP_POP, 0);
+  endtask
+
+  // The block may set a latch later than the model's event, by at most the latency bound.
+  function void check_offset(int rec[5], int expected);
+    int cause = (rec[0] >> 4) & 7;
+    int bound = cause[1] ? 48 : cause[0] ? sb.deadline + 8 : 16;
+    int offset = rec[4] & 'hFFFF;
+    int model_offset = expected & 'hFFFF;
+    if (offset < model_offset || offset > model_offset + bound) begin
+      if (offset < model_offset && offset < bound) return;  // a tick fell in between
+      gq_log::error($sformatf(
+                    "trip record cycle offset %0d, model event at offset %0d, bound %0d",
+                    offset,
+                    model_offset,
+                    bound
+                    ));
+    end
+  endfunction
+
+  // STREAM CONTROL
+  task stop_stream_at_window();
+    int k = stream.next_k + 1;
+    while ((stream.seq_base + k) % 8 != 0) k++;
+    stream.stop_k = k;
+    while (stream.next_k < k && stream.running) @(negedge vif.clk);
+    stream.running = 0;
+  endtask
+
+  task start_traffic(gq_record rec, int first_tick_offset = 200);
+    stream.set_record(rec);
+    stream.start(vif.cycle + 20);
+    timing.start(vif.cycle + first_tick_offset);
+  endtask
+
+  // END OF TEST
+  // The stream stops at a window boundary, every evaluation is checked, every trip record
+  // left in the FIFO is read and popped, and the registers are swept once the model has
+  // settled.
+  task finish();
+    int value;
+    longint limit;
+    stop_stream_at_window();
+    limit = vif.cycle + sb.deadline + 200;
+    while ((sb.check_index.size() > 0) && vif.cycle < limit) @(negedge vif.clk);
+    if (sb.check_index.size() > 0)
+      gq_log::error($sformatf("%0d evaluations left unchecked", sb.check_index.size()));
+    while (sb.fifo_trips.size() > 0) begin
+      int rec[5];
+      pop_trip(rec);
+      wait_cycles(2);
+    end
+    sweep();
+    read(gq_regs::MAX_LATENCY, value);
+    gq_log::info($sformatf("MAX_LATENCY %0d, DEADLINE %0d", value & 'hFFFF, sb.deadline));
+    if ((value & 'hFFFF) > sb.deadline)
+      gq_log::error($sformatf("MAX_LATENCY %0d exceeds DEADLINE %0d", value & 'hFFFF, sb.deadline));
+  endtask
+
+  task sweep();
+    int value;
+    int addrs[$] = {
+      gq_regs::ID,
+      gq_regs::BUILD,
+      gq_regs::SCRATCH,
+      gq_regs::STATUS,
+      gq_regs::CAV_EN,
+      gq_regs::POLICY,
+      gq_regs::STALE_LIMIT,
+      gq_regs::SKEW_LIMIT,
+      gq_regs::DEADLINE,
+      gq_regs::DIGEST,
+      gq_regs::ARM_STATUS,
+      gq_regs::DISARM_CAUSE,
+      gq_regs::TRIP_HI,
+      gq_regs::TRIP_LO,
+      gq_regs::PERSIST,
+      gq_regs::TRIP_STATUS,
+      gq_regs::TRIP_FIFO_STAT,
+      gq_regs::IRQ_STATUS,
+      gq_regs::IRQ_ENABLE,
+      gq_regs::IRQ_RAW,
+      gq_regs::MODULE_FAULT,
+      gq_regs::BANK_ADDR,
+      gq_regs::BANK_STATUS,
+      gq_regs::PM_CTRL,
+      gq_regs::PM_POST
+    };
+    foreach (gq_regs::counters[k]) addrs.push_back(gq_regs::counters[k]);
+    for (int n = 0; n < 5; n++) addrs.push_back(gq_regs::trip_rec(n));
+    for (int c = 0; c < n_cav; c++) begin
+      addrs.push_back(gq_regs::fault_cav(c));
+      addrs.push_back(gq_regs::sat_cav(c));
+      addrs.push_back(gq_regs::fault_cause(c));
+      addrs.push_back(gq_regs::refill(c));
+      addrs.push_back(gq_regs::score(c));
+    end
+    foreach (addrs[k]) read_settled(addrs[k], value);
+  endtask
+endclass

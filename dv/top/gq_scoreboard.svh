@@ -1,0 +1,566 @@
+typedef class gq_apb_master;
+typedef class gq_permit_monitor;
+
+class gq_scoreboard;
+  virtual gq_tb_if  vif;
+  gq_apb_master     apb;
+  gq_permit_monitor monitor;
+  int               n_cav;
+  int               n_ch;
+  int               n_layers;
+  int               rf;
+
+  // MODEL EPOCH
+  bit               model_live;
+  longint           epoch_cycle;
+  int               resets;
+  gq_event          pending           [$];
+  int               arrivals;
+  string            model_error_seen;
+
+  // SHADOWS OF WRITTEN REGISTERS
+  int               cav_en;
+  int               deadline;
+  int               irq_enable;
+  bit               swap_pending;
+  int               swap_target;
+  int               swaps_seen;
+  bit               last_swap_armed;
+  longint           last_swap_cycle;
+
+  // EVALUATIONS
+  int               evals_seen;
+  longint           last_ref_cycle;
+  int               evals_checked;
+  int               score_compares;
+  int               score_errors;
+  int               check_index       [$];
+  longint           check_due         [$];
+  bit               score_checks;
+  longint           tick_cycles       [$];
+
+  // TRIPS AND EXPECTED PERMITS
+  int               trips_seen;
+  int               fifo_trips        [$];  // model trips held in the trip FIFO, oldest first
+  int               trips_by_cause    [3];
+  int               samples_seen;
+  int               backstop_hits;
+  bit               exp_up            [8];
+  longint           exp_cycle         [8];
+  int               exp_bound         [8];
+  int               exp_cause         [8];
+  longint           record_cycle      [8];
+  int               record_cause      [8];
+
+  // SETTLING OF EVENT-DRIVEN REGISTERS
+  int               watched           [$];
+  int               snapshot[int];
+  longint           settle_until[int];
+  longint           last_snapshot;
+  int               reads_checked;
+  int               reads_unsettled;
+  int               writes_checked;
+
+  localparam int SAMPLE_SETTLE = 128;
+  localparam int NET_TARGET = 800;
+  localparam int BACKSTOP_TARGET = 48;
+  localparam int CONFIG_BOUND = 16;  // pins after a clear, an enable change or a policy trip
+
+  function new(virtual gq_tb_if vif, int n_cav, int n_ch, int n_layers);
+    this.vif = vif;
+    this.n_cav = n_cav;
+    this.n_ch = n_ch;
+    this.n_layers = n_layers;
+    rf = (1 << (n_layers + 1)) - 1;
+    score_checks = 1;
+  endfunction
+
+  // RESET
+  function void reset_model(longint first_cycle);
+    pending.delete();
+    gqm_reset(n_cav, n_ch, n_layers, first_cycle);
+    model_live  = 1;
+    epoch_cycle = first_cycle;
+    resets++;
+    cav_en = 0;
+    deadline = 784;
+    irq_enable = 0;
+    swap_pending = 0;
+    evals_seen = 0;
+    last_ref_cycle = first_cycle;
+    trips_seen = 0;
+    fifo_trips.delete();
+    check_index.delete();
+    check_due.delete();
+    tick_cycles.delete();
+    for (int c = 0; c < 8; c++) begin
+      exp_up[c] = 0;
+      exp_cycle[c] = first_cycle;
+      exp_bound[c] = CONFIG_BOUND;
+      exp_cause[c] = 0;
+      record_cycle[c] = -1;
+      record_cause[c] = 0;
+    end
+    build_watch_list();
+    snapshot.delete();
+    settle_until.delete();
+    foreach (watched[k]) begin
+      int value, mask;
+      void'(gqm_apb_read(watched[k], first_cycle, value, mask));
+      snapshot[watched[k]] = value;
+    end
+    last_snapshot = first_cycle;
+  endfunction
+
+  // Stop feeding the model while the block is in reset.
+  function void enter_reset();
+    model_live = 0;
+    pending.delete();
+    check_index.delete();
+    check_due.delete();
+    resets++;
+  endfunction
+
+  function void build_watch_list();
+    watched = {
+      gq_regs::STATUS,
+      gq_regs::ARM_STATUS,
+      gq_regs::DISARM_CAUSE,
+      gq_regs::TRIP_STATUS,
+      gq_regs::TRIP_FIFO_STAT,
+      gq_regs::IRQ_STATUS,
+      gq_regs::IRQ_RAW,
+      gq_regs::MODULE_FAULT,
+      gq_regs::TRIP_COUNT,
+      gq_regs::FAULT_GAP,
+      gq_regs::FAULT_ORDER,
+      gq_regs::FAULT_STALE,
+      gq_regs::FAULT_FRAME,
+      gq_regs::DROPPED
+    };
+    for (int n = 0; n < 5; n++) watched.push_back(gq_regs::trip_rec(n));
+    for (int c = 0; c < n_cav; c++) begin
+      watched.push_back(gq_regs::fault_cav(c));
+      watched.push_back(gq_regs::sat_cav(c));
+      watched.push_back(gq_regs::fault_cause(c));
+    end
+  endfunction
+
+  // EVENT INPUT
+  function void post(gq_event ev);
+    if (!model_live || ev.cycle < epoch_cycle) return;
+    ev.order = arrivals++;
+    pending.push_back(ev);
+  endfunction
+
+  function void post_read(int addr, int data, bit pslverr, longint cycle);
+    gq_event ev = new(EV_READ, cycle);
+    ev.addr = addr;
+    ev.data = data;
+    ev.pslverr = pslverr;
+    post(ev);
+  endfunction
+
+  function void post_write(int addr, int data, bit [3:0] strb, bit pslverr, longint cycle);
+    gq_event ev = new(EV_WRITE, cycle);
+    ev.addr = addr;
+    ev.data = data;
+    ev.strb = strb;
+    ev.pslverr = pslverr;
+    post(ev);
+  endfunction
+
+  function void post_sample(longint cycle, int cav, int seq, int iq[6]);
+    gq_event ev = new(EV_SAMPLE, cycle);
+    ev.cav = cav;
+    ev.seq = seq;
+    ev.iq  = iq;
+    post(ev);
+  endfunction
+
+  function void post_frame_fault(longint cycle);
+    gq_event ev = new(EV_FRAME, cycle);
+    post(ev);
+  endfunction
+
+  function void post_tick(longint cycle, longint tm_time);
+    gq_event ev = new(EV_TICK, cycle);
+    ev.tm_time = tm_time;
+    post(ev);
+  endfunction
+
+  function void post_swap(longint cycle);
+    gq_event ev = new(EV_SWAP, cycle);
+    post(ev);
+  endfunction
+
+  // FLUSH
+  // Runs at every falling edge and takes the events of the cycles before it, so that the
+  // events of one cycle are complete whatever the order of the agents.
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      flush(vif.cycle - 1);
+      if (monitor != null) monitor.sample();
+    end
+  endtask
+
+  function void flush(longint upto);
+    gq_event batch[$];
+    gq_event keep[$];
+    bit new_eval;
+
+    if (!model_live || upto < epoch_cycle) return;
+    foreach (pending[k]) begin
+      if (pending[k].cycle <= upto) batch.push_back(pending[k]);
+      else keep.push_back(pending[k]);
+    end
+    pending = keep;
+    for (int i = 1; i < batch.size(); i++) begin
+      gq_event ev = batch[i];
+      int j = i - 1;
+      while (j >= 0 && ev.precedes(
+          batch[j]
+      )) begin
+        batch[j+1] = batch[j];
+        j--;
+      end
+      batch[j+1] = ev;
+    end
+    foreach (batch[k]) process(batch[k]);
+
+    gqm_advance(upto);
+    new_eval = collect_evaluations();
+    collect_trips();
+    update_permits(upto);
+    if (batch.size() > 0 || new_eval || upto - last_snapshot >= 32) take_snapshot(upto, new_eval);
+    if (model_error_seen == "") begin
+      string message = gqm_error();
+      if (message != "") begin
+        model_error_seen = message;
+        gq_log::error($sformatf("model reports a misuse: %s", message));
+      end
+    end
+  endfunction
+
+  function void process(gq_event ev);
+    case (ev.kind)
+      EV_READ:  check_read(ev);
+      EV_WRITE: apply_write(ev);
+      EV_SAMPLE: begin
+        int hit = gqm_sample(
+            ev.cycle, ev.cav, ev.seq, ev.iq[0], ev.iq[1], ev.iq[2], ev.iq[3], ev.iq[4], ev.iq[5]
+        );
+        samples_seen++;
+        if (hit > 0) backstop_hits++;
+        if (hit < 0)
+          gq_log::debug($sformatf(
+                        "sample of cavity %0d seq %0d at %0d dropped", ev.cav, ev.seq, ev.cycle));
+      end
+      EV_FRAME: gqm_frame_fault(ev.cycle);
+      EV_TICK: begin
+        gqm_tick(ev.cycle, ev.tm_time);
+        tick_cycles.push_back(ev.cycle);
+        if (tick_cycles.size() > 64) void'(tick_cycles.pop_front());
+      end
+      EV_SWAP: begin
+        if (!swap_pending) begin
+          gq_log::error("irq rose for a swap, but no swap was requested");
+        end else begin
+          last_swap_armed = gqm_swap_effect(ev.cycle) != 0;
+          last_swap_cycle = ev.cycle;
+          swap_pending = 0;
+          swaps_seen++;
+          gq_log::info($sformatf(
+                       "swap to bank %0d took effect at cycle %0d, model armed %0d",
+                       swap_target,
+                       ev.cycle,
+                       last_swap_armed
+                       ));
+        end
+      end
+      default:  ;
+    endcase
+  endfunction
+
+  function void check_read(gq_event ev);
+    int expected, mask, error;
+    int addr = ev.addr & 'hFFC;
+
+    error = gqm_apb_read(ev.addr, ev.cycle, expected, mask);
+    reads_checked++;
+    if (ev.pslverr != (error != 0)) begin
+      gq_log::error($sformatf("read of 0x%03x: pslverr %0d, expected %0d", addr, ev.pslverr, error
+                    ));
+    end else if (((ev.data ^ expected) & mask) != 0) begin
+      if (addr == gq_regs::trip_rec(
+              0
+          ) && fifo_trips.size() > 0 && ((ev.data ^ expected) & ~32'h00FF_0000) == 0 &&
+              record_score_allowed(
+              fifo_trips[0], ev.data >> 16
+          )) begin
+        gq_log::debug("trip record carries the score of the previous decision");
+      end else if (settle_until.exists(addr) && ev.cycle <= settle_until[addr]) begin
+        reads_unsettled++;
+        gq_log::note($sformatf(
+                     "read of 0x%03x while it settles: 0x%08x, model 0x%08x mask 0x%08x",
+                     addr,
+                     ev.data,
+                     expected,
+                     mask
+                     ));
+      end else begin
+        gq_log::error($sformatf(
+                      "read of 0x%03x: 0x%08x, expected 0x%08x under mask 0x%08x",
+                      addr,
+                      ev.data,
+                      expected,
+                      mask
+                      ));
+      end
+    end
+  endfunction
+
+  function void apply_write(gq_event ev);
+    int addr = ev.addr & 'hFFC;
+    int error;
+
+    writes_checked++;
+    if (ev.strb != 4'hF) begin
+      if (!ev.pslverr)
+        gq_log::error($sformatf(
+                      "write to 0x%03x with pstrb 0x%h completed without pslverr", addr, ev.strb));
+      return;
+    end
+    error = gqm_apb_write(ev.addr, ev.data, ev.cycle);
+    gq_log::debug($sformatf("write 0x%08x to 0x%03x in cycle %0d", ev.data, addr, ev.cycle));
+    if (ev.pslverr != (error != 0))
+      gq_log::error(
+          $sformatf(
+          "write of 0x%08x to 0x%03x: pslverr %0d, expected %0d", ev.data, addr, ev.pslverr, error
+          ));
+    if (error != 0) return;
+    if (addr == gq_regs::CAV_EN) cav_en = ev.data & ((1 << n_cav) - 1);
+    else if (addr == gq_regs::TRIP_POP && fifo_trips.size() > 0) void'(fifo_trips.pop_front());
+    else if (addr == gq_regs::DEADLINE) deadline = ev.data & 'hFFFF;
+    else if (addr == gq_regs::IRQ_ENABLE) irq_enable = ev.data & 'h7FF;
+    else if (addr == gq_regs::SWAP) begin
+      swap_pending = 1;
+      swap_target  = ev.data & 1;
+    end
+  endfunction
+
+  // MODEL RESULTS
+  function bit collect_evaluations();
+    int count = gqm_eval_count();
+    bit found = 0;
+    while (evals_seen < count) begin
+      longint ref_cycle;
+      longint features[8];
+      int scores[8];
+      int valid, flags;
+      void'(gqm_eval_get(evals_seen, ref_cycle, valid, features, scores, flags));
+      last_ref_cycle = ref_cycle;
+      check_index.push_back(evals_seen);
+      check_due.push_back(ref_cycle + deadline + 16);
+      gq_log::debug(
+          $sformatf(
+          "evaluation %0d at %0d valid 0x%02x flags 0x%x", evals_seen, ref_cycle, valid, flags));
+      evals_seen++;
+      found = 1;
+    end
+    return found;
+  endfunction
+
+  function void collect_trips();
+    int count = gqm_trip_count();
+    while (trips_seen < count) begin
+      int rec[5];
+      longint cycle;
+      int lost = gqm_trip_get(trips_seen, rec, cycle);
+      int cav = rec[0] & 7;
+      int cause = (rec[0] >> 4) & 7;
+      record_cycle[cav] = cycle;
+      record_cause[cav] = cause;
+      if (lost == 0) fifo_trips.push_back(trips_seen);
+      for (int b = 0; b < 3; b++) if (cause[b]) trips_by_cause[b]++;
+      gq_log::info($sformatf(
+                   "model trip %0d: cavity %0d cause %0b at cycle %0d%s",
+                   trips_seen,
+                   cav,
+                   cause,
+                   cycle,
+                   lost != 0 ? ", lost to a full FIFO" : ""
+                   ));
+      trips_seen++;
+    end
+  endfunction
+
+  function int bound_of(int cause);
+    if (cause[1]) return BACKSTOP_TARGET;
+    if (cause[0]) return NET_TARGET;
+    return CONFIG_BOUND;
+  endfunction
+
+  function void update_permits(longint upto);
+    int status = gqm_trip_status();
+    for (int c = 0; c < n_cav; c++) begin
+      bit up = cav_en[c] && !status[c];
+      if (up == exp_up[c]) continue;
+      exp_up[c] = up;
+      if (!up && cav_en[c] && record_cycle[c] >= exp_cycle[c]) begin
+        exp_cycle[c] = record_cycle[c];
+        exp_cause[c] = record_cause[c];
+      end else begin
+        exp_cycle[c] = upto;
+        exp_cause[c] = 0;
+      end
+      exp_bound[c] = bound_of(exp_cause[c]);
+    end
+  endfunction
+
+  function void take_snapshot(longint upto, bit new_eval);
+    foreach (watched[k]) begin
+      int value, mask;
+      void'(gqm_apb_read(watched[k], upto, value, mask));
+      if (value != snapshot[watched[k]]) begin
+        snapshot[watched[k]] = value;
+        settle_until[watched[k]] = upto + (new_eval ? deadline + 16 : SAMPLE_SETTLE);
+      end
+    end
+    last_snapshot = upto;
+  endfunction
+
+  // The latest cycle at which any watched register changed in the model may still differ
+  // from the block.
+  function longint settled_after();
+    longint latest = 0;
+    foreach (settle_until[addr]) if (settle_until[addr] > latest) latest = settle_until[addr];
+    return latest;
+  endfunction
+
+  // SCORES
+  // SCORE[c] and EVAL_COUNT are read once the deadline of each evaluation has passed.
+  task run_score_checks();
+    forever begin
+      @(negedge vif.clk);
+      if (!score_checks || check_index.size() == 0 || vif.cycle < check_due[0]) continue;
+      check_scores();
+    end
+  endtask
+
+  task check_scores();
+    int index = check_index.pop_front();
+    longint due = check_due.pop_front();
+    int epoch = resets;
+    longint ref_cycle, next_ref;
+    longint features[8];
+    int scores[8];
+    int valid, flags, value;
+    longint done;
+    bit error;
+    bit bad = 0;
+
+    void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+    if (next_reference(index, next_ref) && next_ref <= vif.cycle + 8) begin
+      score_errors++;
+      gq_log::error($sformatf(
+                    "scores of evaluation %0d could not be read before the next trigger", index));
+      return;
+    end
+    apb.read(gq_regs::EVAL_COUNT, value, error, done);
+    for (int c = 0; c < n_cav; c++) begin
+      apb.read(gq_regs::score(c), value, error, done);
+      if (resets != epoch) return;
+      score_compares++;
+      if (value[31:8] != 0 || value[7:0] != scores[c][7:0]) begin
+        bad = 1;
+        score_errors++;
+        gq_log::error($sformatf(
+                      "evaluation %0d cavity %0d: SCORE 0x%02x, model %0d (valid 0x%02x, features %016x)"
+                          ,
+                      index,
+                      c,
+                      value,
+                      scores[c],
+                      valid,
+                      features[c]
+                      ));
+      end
+    end
+    if (next_reference(index, next_ref) && next_ref <= done) begin
+      score_errors++;
+      gq_log::error($sformatf("scores of evaluation %0d were read after the next trigger", index));
+      return;
+    end
+    evals_checked++;
+    if (!bad)
+      gq_log::debug(
+          $sformatf(
+          "evaluation %0d scores match (ref %0d, due %0d): %p", index, ref_cycle, due, scores));
+  endtask
+
+  function bit next_reference(int index, output longint next_ref);
+    longint features[8];
+    int scores[8];
+    int valid, flags;
+    next_ref = 0;
+    if (gqm_eval_count() <= index + 1) return 0;
+    void'(gqm_eval_get(index + 1, next_ref, valid, features, scores, flags));
+    return 1;
+  endfunction
+
+  // The model takes every decision at the trigger reference cycle, while the block may take
+  // it up to DEADLINE cycles later. A trip in between may therefore carry the cavity's score
+  // from the evaluation before.
+  function bit record_score_allowed(int trip, int score);
+    int rec[5];
+    longint cycle, ref_cycle;
+    longint features[8];
+    int scores[8];
+    int valid, flags;
+    int index;
+    void'(gqm_trip_get(trip, rec, cycle));
+    for (index = evals_seen - 1; index >= 0; index--) begin
+      void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+      if (ref_cycle <= cycle) break;
+    end
+    if (index < 0 || cycle > ref_cycle + deadline) return 0;
+    if (index == 0) return (score & 'hFF) == 0;
+    void'(gqm_eval_get(index - 1, ref_cycle, valid, features, scores, flags));
+    return (score & 'hFF) == (scores[rec[0]&7] & 'hFF);
+  endfunction
+
+  function int tick_between(longint after, longint last);
+    foreach (tick_cycles[k]) if (tick_cycles[k] > after && tick_cycles[k] <= last) return 1;
+    return 0;
+  endfunction
+
+  function void report();
+    gq_log::info($sformatf(
+                 "SCORES %0d evaluations checked, %0d scores compared, %0d mismatches, %0d evaluations in the model"
+                     ,
+                 evals_checked,
+                 score_compares,
+                 score_errors,
+                 evals_seen
+                 ));
+    gq_log::info($sformatf(
+                 "MODEL %0d samples, %0d backstop hits, %0d trips (net %0d, backstop %0d, policy %0d), %0d swaps"
+                     ,
+                 samples_seen,
+                 backstop_hits,
+                 trips_seen,
+                 trips_by_cause[0],
+                 trips_by_cause[1],
+                 trips_by_cause[2],
+                 swaps_seen
+                 ));
+    gq_log::info($sformatf(
+                 "REGISTERS %0d reads checked, %0d read while settling, %0d writes",
+                 reads_checked,
+                 reads_unsettled,
+                 writes_checked
+                 ));
+  endfunction
+endclass

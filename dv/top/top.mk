@@ -1,0 +1,37 @@
+ifndef MODEL_CFILES
+include dv/model/model.mk
+endif
+ifndef ENVELOPE_BIN
+include dv/model/envelope/envelope.mk
+endif
+
+TOP_TESTS += default:smoke default:e2e_quench default:reset_traffic default:swap_inflight \
+  default:dma_backpressure default:dr_swap_no_digest default:dr_bank_change_no_arm \
+  default:dr_window_edge default:dr_lost_sample default:dr_disabled_streams default:dr_spread \
+  default:dr_refill_high_scores default:dr_dead_cavity default:dr_norm_write default:dr_phase180 \
+  default:dr_gap_backstop default:dr_permit_rule default:stream_faults
+TOP_TESTS += small:smoke small:e2e_quench
+TOP_TESTS += large:smoke large:e2e_quench large:dr_large_latency
+
+TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_tb_pkg.sv dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
+TOP_CFILES += $(MODEL_CFILES) dv/top/gq_regs_dpi.c
+# The raw reset reaches both the synchronizer's asynchronous clear and the flops of the
+# checker bound to it, which lint reports as a net used both ways.
+TOP_VFLAGS += -Idv/top -Idv/model -Wno-SYNCASYNCNET
+
+# STIMULUS RECORDS
+# Each scenario file holds the envelope model's arguments. The records are generated, never
+# committed, and every top-level binary waits for them.
+TOP_SCENARIOS := $(wildcard dv/tests/cases/*.scenario)
+TOP_RECORDS := $(patsubst dv/tests/cases/%.scenario,build/top/records/%.txt,$(TOP_SCENARIOS))
+
+build/top/records/%.txt: dv/tests/cases/%.scenario $(ENVELOPE_BIN)
+	@mkdir -p $(@D)
+	$(ENVELOPE_BIN) $$(grep -v '^#' $<) --out $@.part --events $(@D)/$*.events --calib $(@D)/$*.calib
+	mv $@.part $@
+
+$(foreach build,default small large,$(eval build/top/$(build)/Vtb_top: $(TOP_RECORDS)))
+
+top-records: $(TOP_RECORDS)
+
+.PHONY: top-records
