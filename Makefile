@@ -10,7 +10,9 @@ YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
 BUILDS := default small large
-JOBS ?= 2
+# Two tests at a time, four on a machine with eight cores or more. Each
+# Verilator build uses two threads of its own.
+JOBS ?= $(shell [ $$(nproc 2>/dev/null || echo 2) -ge 8 ] && echo 4 || echo 2)
 TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with

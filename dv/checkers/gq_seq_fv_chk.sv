@@ -1,0 +1,170 @@
+module gq_seq_fv_chk #(
+    parameter int N_CAV    = 8,
+    parameter int N_CH     = 32,
+    parameter int N_LAYERS = 6,
+    parameter int CW       = (N_CAV > 1) ? $clog2(N_CAV) : 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             trig,
+    input logic             trig_slot,
+    input logic [N_CAV-1:0] trig_valid,
+    input logic             sq_win,
+    input logic [      3:0] sq_win_layer,
+    input logic [   CW-1:0] sq_win_cav,
+    input logic             sq_slot,
+    input logic [N_CAV-1:0] sq_valid,
+    input logic             dec_vld,
+    input logic [   CW-1:0] dec_cav,
+    input logic             eval_done
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gq_defs.vh"
+  `include "gq_derived.vh"
+  `include "gq_net.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Window to decision of the same cavity in the last layer, from the
+  // declared unit latencies.
+  localparam int PIPE_LAT = GQ_HS_MAC_DELAY + SLICES_LN - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY +
+      RQ_GROUPS - 1 + GQ_HD_LATENCY;
+
+  // A trigger that arrives during the init pass (at most 1,024 cycles) waits
+  // for it, so its evaluation starts within that plus the DEADLINE reset value.
+  localparam int START_BOUND = 1024 + int'(GQ_DEADLINE_RST);
+
+  localparam int QUEUE = 3;
+
+  logic eval_start;
+
+  assign eval_start = sq_win && sq_win_layer == 0 && sq_win_cav == 0;
+
+  // WAITING TRIGGERS
+  // Entry 0 is the oldest trigger whose evaluation has not started.
+  logic [QUEUE-1:0] wait_vld;
+  int               wait_age  [QUEUE];
+  logic [QUEUE-1:0] wait_slot;
+  logic [N_CAV-1:0] wait_mask [QUEUE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_vld  <= '0;
+      wait_age  <= '{default: 0};
+      wait_slot <= '0;
+      wait_mask <= '{default: '0};
+    end else begin
+      automatic logic [QUEUE-1:0] vld = wait_vld;
+      automatic int age[QUEUE] = wait_age;
+      automatic logic [QUEUE-1:0] slot = wait_slot;
+      automatic logic [N_CAV-1:0] mask[QUEUE] = wait_mask;
+      automatic int fill = 0;
+
+      for (int k = 0; k < QUEUE; k++) age[k] = age[k] + 1;
+
+      if (eval_start) begin
+        for (int k = 0; k < QUEUE - 1; k++) begin
+          vld[k]  = vld[k+1];
+          age[k]  = age[k+1];
+          slot[k] = slot[k+1];
+          mask[k] = mask[k+1];
+        end
+        vld[QUEUE-1] = 1'b0;
+      end
+
+      while (fill < QUEUE && vld[fill]) fill++;
+      if (trig && fill < QUEUE) begin
+        vld[fill]  = 1'b1;
+        age[fill]  = GQ_TRIG_DELAY + 1;
+        slot[fill] = trig_slot;
+        mask[fill] = trig_valid;
+      end
+
+      wait_vld  <= vld;
+      wait_age  <= age;
+      wait_slot <= slot;
+      wait_mask <= mask;
+    end
+  end
+
+  a_start_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_vld[0] |-> wait_age[0] <= START_BOUND);
+
+  a_start_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> wait_vld[0] &&
+                   sq_slot == wait_slot[0] && sq_valid == wait_mask[0]);
+
+  // WINDOW ORDER
+  // Windows run layer by layer and, within a layer, in cavity order.
+  logic [ 3:0] next_layer;
+  logic [CW:0] next_cav;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_layer <= '0;
+      next_cav   <= '0;
+    end else if (sq_win) begin
+      if (int'(sq_win_cav) == N_CAV - 1) begin
+        next_layer <= sq_win_layer + 1'b1;
+        next_cav   <= '0;
+      end else begin
+        next_layer <= sq_win_layer;
+        next_cav   <= {1'b0, sq_win_cav} + 1'b1;
+      end
+    end
+  end
+
+  a_window_order :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_win &&
+                   !eval_start |-> sq_win_layer == next_layer && {1'b0, sq_win_cav} == next_cav);
+
+  a_window_layer :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_win |-> int'(sq_win_layer) < N_LAYERS);
+
+  a_windows_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   eval_done |-> int'(next_layer) == N_LAYERS && next_cav == 0);
+
+  // DECISION PIPELINE
+  // Every decision follows its cavity's last-layer window by PIPE_LAT.
+  int due[N_CAV];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due <= '{default: 0};
+    end else begin
+      for (int c = 0; c < N_CAV; c++) begin
+        if (sq_win && int'(sq_win_layer) == N_LAYERS - 1 && int'(sq_win_cav) == c)
+          due[c] <= PIPE_LAT;
+        else if (due[c] > 0) due[c] <= due[c] - 1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < N_CAV; c++) begin : g_cav
+    a_decision_when_due :
+    assert property (
+        @(posedge clk) disable iff (!rst_n) (dec_vld && int'(dec_cav) == c) == (due[c] == 1));
+  end
+
+endmodule
+
+bind gq_seq gq_seq_fv_chk #(
+    .N_CAV   (N_CAV),
+    .N_CH    (N_CH),
+    .N_LAYERS(N_LAYERS)
+) u_seq_fv_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .trig        (trig),
+    .trig_slot   (trig_slot),
+    .trig_valid  (trig_valid),
+    .sq_win      (sq_win),
+    .sq_win_layer(sq_win_layer),
+    .sq_win_cav  (sq_win_cav),
+    .sq_slot     (sq_slot),
+    .sq_valid    (sq_valid),
+    .dec_vld     (sq_dec_vld),
+    .dec_cav     (sq_dec_cav),
+    .eval_done   (sq_eval_done)
+);

@@ -1,0 +1,489 @@
+module gq_seq_fv (
+    input logic          clk,
+    input logic          trig,
+    input logic          trig_slot,
+    input logic [   1:0] trig_valid,
+    input logic          hs_init_done,
+    input logic          ws_init_done,
+    input logic [  15:0] cfg_deadline,
+    input logic          max_lat_clr,
+    input logic [ 127:0] mac_act,
+    input logic [2047:0] mac_wt,
+    input logic [ 511:0] bias,
+    input logic [ 511:0] mult,
+    input logic [  95:0] shift,
+    input logic [ 127:0] hw,
+    input logic [  31:0] hbias,
+    input logic [  31:0] hmult,
+    input logic [   5:0] hshift
+);
+
+  localparam int N_CAV = 2;
+  localparam int N_CH = 16;
+  localparam int N_LAYERS = 4;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gq_defs.vh"
+  `include "gq_derived.vh"
+  `include "gq_net.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int TAG_W = GQ_LAYER_W + CAV_W;
+  localparam int AGE_W = 12;
+  localparam int AGE_MAX = (1 << AGE_W) - 1;
+
+  // Window to decision of the same cavity in the last layer, from the
+  // declared unit latencies: MAC pass, array, requantizer groups and head.
+  localparam int PIPE_LAT = GQ_HS_MAC_DELAY + SLICES_LN - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY +
+      RQ_GROUPS - 1 + GQ_HD_LATENCY;
+
+  // Limits taken from the specification: the init pass takes at most 1,024
+  // cycles, and DEADLINE resets to the decision bound after the reference.
+  localparam int INIT_MAX = 1024;
+  localparam int DEC_BOUND = GQ_DEADLINE_RST;
+  localparam int START_BOUND = INIT_MAX + DEC_BOUND;
+
+  // One window of eight samples per tick, and a trigger held back by the
+  // skew limit at most GQ_SKEW_RST cycles behind its window.
+  localparam int MIN_GAP = GQ_TICK_CYCLES - GQ_SKEW_RST;
+
+  // RESET
+  logic rst_n;
+  logic started;
+
+  initial started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  assign rst_n = started;
+
+  // SEQUENCER
+  logic                  sq_init_done;
+  logic                  sq_win;
+  logic [GQ_LAYER_W-1:0] sq_win_layer;
+  logic [     CAV_W-1:0] sq_win_cav;
+  logic                  sq_slot;
+  logic [     N_CAV-1:0] sq_valid;
+  logic                  sq_end;
+  logic                  ws_ld_busy;
+  logic                  sq_ld_start;
+  logic [GQ_LAYER_W-1:0] sq_ld_layer;
+  logic                  sq_wt_flip;
+  logic                  hd_vld;
+  logic [     CAV_W-1:0] hd_cav;
+  logic [GQ_SCORE_W-1:0] hd_score;
+  logic                  sq_dec_vld;
+  logic [     CAV_W-1:0] sq_dec_cav;
+  logic [GQ_SCORE_W-1:0] sq_dec_score;
+  logic                  sq_eval_done;
+  logic [     N_CAV-1:0] sq_eval_valid;
+  logic [  GQ_OFS_W-1:0] sq_eval_latency;
+  logic                  sq_boundary;
+  logic                  sq_deadline_miss;
+  logic [  GQ_OFS_W-1:0] sq_max_latency;
+
+  gq_seq #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trig            (trig),
+      .trig_slot       (trig_slot),
+      .trig_valid      (trig_valid),
+      .hs_init_done    (hs_init_done),
+      .ws_init_done    (ws_init_done),
+      .sq_init_done    (sq_init_done),
+      .sq_win          (sq_win),
+      .sq_win_layer    (sq_win_layer),
+      .sq_win_cav      (sq_win_cav),
+      .sq_slot         (sq_slot),
+      .sq_valid        (sq_valid),
+      .sq_end          (sq_end),
+      .ws_ld_busy      (ws_ld_busy),
+      .sq_ld_start     (sq_ld_start),
+      .sq_ld_layer     (sq_ld_layer),
+      .sq_wt_flip      (sq_wt_flip),
+      .hd_vld          (hd_vld),
+      .hd_cav          (hd_cav),
+      .hd_score        (hd_score),
+      .cfg_deadline    (cfg_deadline),
+      .max_lat_clr     (max_lat_clr),
+      .sq_dec_vld      (sq_dec_vld),
+      .sq_dec_cav      (sq_dec_cav),
+      .sq_dec_score    (sq_dec_score),
+      .sq_eval_done    (sq_eval_done),
+      .sq_eval_valid   (sq_eval_valid),
+      .sq_eval_latency (sq_eval_latency),
+      .sq_boundary     (sq_boundary),
+      .sq_deadline_miss(sq_deadline_miss),
+      .sq_max_latency  (sq_max_latency)
+  );
+
+  // WEIGHT STORE LOADS
+  // A load keeps the store busy for one cycle per row of its block.
+  logic [6:0] ld_rows_left;
+  logic [6:0] ld_rows;
+
+  assign ld_rows = sq_ld_layer == 0 ? 7'(LROWS_L0) :
+      int'(sq_ld_layer) < N_LAYERS ? 7'(LROWS_LN) : 7'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ld_rows_left <= '0;
+    else if (sq_ld_start) ld_rows_left <= ld_rows;
+    else if (ld_rows_left != 0) ld_rows_left <= ld_rows_left - 1'b1;
+  end
+
+  assign ws_ld_busy = ld_rows_left != 0;
+
+  // HISTORY MAC FEED
+  // A window becomes a MAC pass GQ_HS_MAC_DELAY cycles later, one slice a
+  // cycle, with the window's layer and cavity as the tag.
+  logic             win_d1;
+  logic             win_d2;
+  logic [TAG_W-1:0] win_tag_d1;
+  logic [TAG_W-1:0] win_tag_d2;
+  logic             pass_busy;
+  logic [      1:0] pass_slice;
+  logic [TAG_W-1:0] pass_tag;
+  logic             feed_go;
+  logic [      1:0] feed_slice;
+  logic [TAG_W-1:0] feed_tag;
+  logic             feed_last;
+  logic             mac_vld;
+  logic             mac_first;
+  logic             mac_last;
+  logic [TAG_W-1:0] mac_tag;
+
+  assign feed_go = win_d2 || pass_busy;
+  assign feed_slice = win_d2 ? 2'd0 : pass_slice;
+  assign feed_tag = win_d2 ? win_tag_d2 : pass_tag;
+  assign feed_last = int'(feed_slice) == (feed_tag[TAG_W-1:CAV_W] == 0 ? SLICES_L0 : SLICES_LN) - 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_d1     <= 1'b0;
+      win_d2     <= 1'b0;
+      win_tag_d1 <= '0;
+      win_tag_d2 <= '0;
+      pass_busy  <= 1'b0;
+      pass_slice <= '0;
+      pass_tag   <= '0;
+      mac_vld    <= 1'b0;
+      mac_first  <= 1'b0;
+      mac_last   <= 1'b0;
+      mac_tag    <= '0;
+    end else begin
+      win_d1     <= sq_win;
+      win_d2     <= win_d1;
+      win_tag_d1 <= {sq_win_layer, sq_win_cav};
+      win_tag_d2 <= win_tag_d1;
+      pass_busy  <= feed_go && !feed_last;
+      pass_slice <= feed_slice + 1'b1;
+      pass_tag   <= feed_tag;
+      mac_vld    <= feed_go;
+      mac_first  <= win_d2;
+      mac_last   <= feed_go && feed_last;
+      mac_tag    <= feed_tag;
+    end
+  end
+
+  // MAC ARRAY, REQUANTIZER AND HEAD
+  logic                            mc_vld;
+  logic [               TAG_W-1:0] mc_tag;
+  logic [       N_CH*GQ_ACC_W-1:0] mc_acc;
+  logic                            rq_csel;
+  logic                            rq_vld;
+  logic [               TAG_W-1:0] rq_tag;
+  logic [                     1:0] rq_grp;
+  logic                            rq_last;
+  logic [GQ_RQ_LANES*GQ_ACT_W-1:0] rq_data;
+
+  gq_mac_array #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS)
+  ) u_mac (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mac_vld  (mac_vld),
+      .mac_first(mac_first),
+      .mac_last (mac_last),
+      .mac_tag  (mac_tag),
+      .mac_act  (mac_act),
+      .mac_wt   (mac_wt),
+      .mc_vld   (mc_vld),
+      .mc_tag   (mc_tag),
+      .mc_acc   (mc_acc)
+  );
+
+  gq_requant #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS)
+  ) u_requant (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .acc_vld(mc_vld),
+      .acc_tag(mc_tag),
+      .acc    (mc_acc),
+      .rq_csel(rq_csel),
+      .bias   (bias),
+      .mult   (mult),
+      .shift  (shift),
+      .rq_vld (rq_vld),
+      .rq_tag (rq_tag),
+      .rq_grp (rq_grp),
+      .rq_last(rq_last),
+      .rq_data(rq_data)
+  );
+
+  gq_head #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS)
+  ) u_head (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rq_vld  (rq_vld),
+      .rq_tag  (rq_tag),
+      .rq_grp  (rq_grp),
+      .rq_last (rq_last),
+      .rq_data (rq_data),
+      .hw      (hw),
+      .hbias   (hbias),
+      .hmult   (hmult),
+      .hshift  (hshift),
+      .hd_vld  (hd_vld),
+      .hd_cav  (hd_cav),
+      .hd_score(hd_score)
+  );
+
+  // The requantizer drops the rest of a vector when the next one arrives
+  // before its last group has left, so vectors must be RQ_GROUPS apart.
+  logic [2:0] acc_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) acc_gap <= 3'd7;
+    else if (mc_vld) acc_gap <= 3'd1;
+    else if (acc_gap != 3'd7) acc_gap <= acc_gap + 1'b1;
+  end
+
+  // INIT PASS
+  // Both init-done inputs rise once and finish within INIT_MAX cycles.
+  logic             hs_init_prev;
+  logic             ws_init_prev;
+  logic [AGE_W-1:0] since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hs_init_prev <= 1'b0;
+      ws_init_prev <= 1'b0;
+      since_reset  <= '0;
+    end else begin
+      hs_init_prev <= hs_init_done;
+      ws_init_prev <= ws_init_done;
+      if (since_reset != AGE_W'(AGE_MAX)) since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!hs_init_prev || hs_init_done);
+      assume (!ws_init_prev || ws_init_done);
+      assume (int'(since_reset) < INIT_MAX || (hs_init_done && ws_init_done));
+    end
+  end
+
+  // TRIGGER ARRIVALS
+  logic [AGE_W-1:0] trig_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) trig_gap <= AGE_W'(AGE_MAX);
+    else if (trig) trig_gap <= AGE_W'(1);
+    else if (trig_gap != AGE_W'(AGE_MAX)) trig_gap <= trig_gap + 1'b1;
+  end
+
+  // WAITING TRIGGERS
+  // Entry 0 is the oldest trigger whose evaluation has not started. Ages
+  // count cycles since the reference cycle.
+  logic [      2:0] wait_vld;
+  logic [AGE_W-1:0] wait_age   [3];
+  logic [      2:0] wait_slot;
+  logic [N_CAV-1:0] wait_mask  [3];
+  logic [      2:0] wait_late;
+  logic             eval_start;
+
+  assign eval_start = sq_win && sq_win_layer == 0 && sq_win_cav == 0;
+
+`ifdef GQ_FV_SPACED
+  // Triggers come one per window at 2 MS/s, and the skew limit can delay
+  // one of them by at most its reset value.
+  always_comb begin
+    if (rst_n) assume (!trig || int'(trig_gap) >= MIN_GAP);
+  end
+`else
+  // The two window buffers hold back the closing beat of a third window, so
+  // a trigger never finds two others still waiting.
+  always_comb begin
+    if (rst_n) assume (!trig || !wait_vld[1]);
+  end
+`endif
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_vld  <= '0;
+      wait_age  <= '{default: '0};
+      wait_slot <= '0;
+      wait_mask <= '{default: '0};
+      wait_late <= '0;
+    end else begin
+      automatic logic [2:0] vld = wait_vld;
+      automatic logic [AGE_W-1:0] age[3] = wait_age;
+      automatic logic [2:0] slot = wait_slot;
+      automatic logic [N_CAV-1:0] mask[3] = wait_mask;
+      automatic logic [2:0] late = wait_late;
+      automatic int fill;
+
+      for (int k = 0; k < 3; k++) begin
+        if (age[k] != AGE_W'(AGE_MAX)) age[k] = age[k] + 1'b1;
+      end
+
+      if (eval_start) begin
+        for (int k = 0; k < 2; k++) begin
+          vld[k]  = vld[k+1];
+          age[k]  = age[k+1];
+          slot[k] = slot[k+1];
+          mask[k] = mask[k+1];
+          late[k] = late[k+1];
+        end
+        vld[2] = 1'b0;
+      end
+
+      fill = vld[0] ? (vld[1] ? 2 : 1) : 0;
+      if (trig) begin
+        vld[fill]  = 1'b1;
+        age[fill]  = AGE_W'(GQ_TRIG_DELAY + 1);
+        slot[fill] = trig_slot;
+        mask[fill] = trig_valid;
+        late[fill] = sq_init_done;
+      end
+
+      wait_vld  <= vld;
+      wait_age  <= age;
+      wait_slot <= slot;
+      wait_mask <= mask;
+      wait_late <= late;
+    end
+  end
+
+  // EVALUATION
+  logic                  in_eval;
+  logic [     AGE_W-1:0] eval_age;
+  logic                  eval_timed;
+  logic [GQ_LAYER_W-1:0] next_layer;
+  logic [     CAV_W-1:0] next_win_cav;
+  logic [           1:0] next_dec;
+  logic                  last_dec_q;
+  logic                  done_q;
+  logic                  init_boundary;
+  logic                  any_eval;
+  logic [           4:0] due           [N_CAV];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_eval       <= 1'b0;
+      eval_age      <= '0;
+      eval_timed    <= 1'b0;
+      next_layer    <= '0;
+      next_win_cav  <= '0;
+      next_dec      <= '0;
+      last_dec_q    <= 1'b0;
+      done_q        <= 1'b0;
+      init_boundary <= 1'b0;
+      any_eval      <= 1'b0;
+      due           <= '{default: '0};
+    end else begin
+      if (eval_age != AGE_W'(AGE_MAX)) eval_age <= eval_age + 1'b1;
+
+      if (eval_start) begin
+        in_eval    <= 1'b1;
+        any_eval   <= 1'b1;
+        eval_age   <= wait_age[0] + 1'b1;
+        eval_timed <= wait_late[0];
+        next_dec   <= '0;
+      end else if (sq_eval_done) begin
+        in_eval <= 1'b0;
+      end
+
+      if (sq_win) begin
+        if (int'(sq_win_cav) == N_CAV - 1) begin
+          next_win_cav <= '0;
+          next_layer   <= sq_win_layer + 1'b1;
+        end else begin
+          next_win_cav <= sq_win_cav + 1'b1;
+          next_layer   <= sq_win_layer;
+        end
+      end
+
+      if (sq_dec_vld) next_dec <= next_dec + 1'b1;
+
+      for (int c = 0; c < N_CAV; c++) begin
+        if (sq_win && int'(sq_win_layer) == N_LAYERS - 1 && int'(sq_win_cav) == c)
+          due[c] <= 5'(PIPE_LAT);
+        else if (due[c] != 0) due[c] <= due[c] - 1'b1;
+      end
+
+      last_dec_q <= sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1;
+      done_q     <= sq_eval_done;
+      if (sq_boundary && !done_q) init_boundary <= 1'b1;
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_n) begin
+      // nothing lost, nothing invented, in arrival order
+      assert (!wait_vld[0] || int'(wait_age[0]) <= START_BOUND);
+      assert (!(trig && wait_vld[2]));
+      assert (!eval_start || wait_vld[0]);
+      assert (!eval_start || !in_eval);
+      assert (!eval_start || int'(wait_age[0]) >= GQ_FE_LATENCY);
+      assert (!eval_start || (sq_slot == wait_slot[0] && sq_valid == wait_mask[0]));
+
+      // every window of the evaluation, layer by layer, in cavity order
+      assert (!sq_win || in_eval || eval_start);
+      assert (!sq_win || eval_start || (sq_win_layer == next_layer && sq_win_cav == next_win_cav));
+      assert (!sq_win || int'(sq_win_layer) < N_LAYERS);
+
+      // one decision per cavity, in cavity order, within the bound
+      assert (!sq_dec_vld || in_eval);
+      assert (!sq_dec_vld || (int'(next_dec) < N_CAV && sq_dec_cav == next_dec[CAV_W-1:0]));
+      assert (!(sq_dec_vld && eval_timed) || int'(eval_age) <= DEC_BOUND);
+      for (int c = 0; c < N_CAV; c++) begin
+        assert ((sq_dec_vld && int'(sq_dec_cav) == c) == (due[c] == 5'd1));
+      end
+
+      // done after the last decision, then the boundary
+      assert (sq_eval_done == last_dec_q);
+      assert (!sq_eval_done ||
+              (in_eval && int'(next_dec) == N_CAV && int'(next_layer) == N_LAYERS));
+      assert (!done_q || sq_boundary);
+      assert (!sq_boundary || done_q || (!init_boundary && !any_eval));
+
+      // abstraction limits
+      assert (!(sq_ld_start && ws_ld_busy));
+      assert (!(win_d2 && pass_busy));
+      assert (!mc_vld || int'(acc_gap) >= RQ_GROUPS);
+    end
+  end
+
+  // COVER
+  always_comb begin
+    if (rst_n) begin
+      cover (sq_eval_done && eval_timed);
+      cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1 && any_eval && init_boundary);
+      cover (trig && wait_vld[0] && in_eval);
+    end
+  end
+
+endmodule
