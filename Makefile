@@ -195,9 +195,6 @@ formal:
 
 include syn/syn.mk
 
-# NOT BUILT YET
-coverage:
-	@echo "make $@: not built yet" >&2; exit 1
 
 all: lint test elab
 
@@ -209,3 +206,6 @@ FORCE:
 .PHONY: all test lint elab format format-check clean coverage formal mutants synth pnr model \
   FORCE \
   $(foreach entry,$(TEST_ENTRIES),test-$(call entry_id,$(entry)))
+
+# The coverage rules use the test helpers above, so they are read last.
+include $(wildcard dv/coverage/coverage.mk)
