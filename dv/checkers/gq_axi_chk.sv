@@ -32,8 +32,19 @@ module gq_axi_chk #(
   localparam logic [ADDR_W-1:0] PAGE_BYTES = 4096;
 
   // RESET STATE
+  // A reset that starts low from random initial state gives the simulator no
+  // falling edge, so the flops take their reset value only at the first clock
+  // edge. The check starts at the second edge for that reason.
+  bit settled;
+
+  initial begin
+    settled = 1'b0;
+    repeat (2) @(posedge clk);
+    settled = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && settled) begin
       a_reset_quiet :
       assert (!awvalid && !wvalid && !bready)
       else $error("write master drives a handshake in reset");

@@ -29,8 +29,18 @@ module gq_ingest_chk #(
   assign bus_win  = bus_seq[15:3];
   assign slot_win = bus_win[0] ? held_win1 : held_win0;
 
+  // A reset that starts low from random initial state gives the simulator no
+  // falling edge, so the check starts at the second clock edge.
+  bit settled;
+
+  initial begin
+    settled = 1'b0;
+    repeat (2) @(posedge clk);
+    settled = 1'b1;
+  end
+
   always @(posedge clk) begin
-    if (!rst_n) a_ready_in_reset : assert (!s_axis_tready);
+    if (!rst_n && settled) a_ready_in_reset : assert (!s_axis_tready);
   end
 
   a_ready_drops_two_ahead :

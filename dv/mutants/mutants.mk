@@ -1,5 +1,5 @@
 # Units whose own tests pass, by the unit column of the mutant table
-MUTANT_UNITS := secded front ctrl mac wstore pm
+MUTANT_UNITS := secded ram front ctrl mac wstore pm hist regs
 
 # Lint warnings of a mutant are left in its build log rather than stopping
 # the build, because a mutant that only trips -Wall still has to be caught by
