@@ -38,6 +38,7 @@ class gq_scoreboard;
   longint           check_due         [$];
   bit               score_checks;
   longint           tick_cycles       [$];
+  longint           tick_times        [$];
 
   // TRIPS AND EXPECTED PERMITS
   int               trips_seen;
@@ -93,6 +94,7 @@ class gq_scoreboard;
     check_index.delete();
     check_due.delete();
     tick_cycles.delete();
+    tick_times.delete();
     for (int c = 0; c < 8; c++) begin
       exp_up[c] = 0;
       exp_cycle[c] = first_cycle;
@@ -261,7 +263,7 @@ class gq_scoreboard;
       EV_TICK: begin
         gqm_tick(ev.cycle, ev.tm_time);
         tick_cycles.push_back(ev.cycle);
-        if (tick_cycles.size() > 64) void'(tick_cycles.pop_front());
+        tick_times.push_back(ev.tm_time);
       end
       EV_SWAP: begin
         if (!swap_pending) begin
@@ -293,13 +295,8 @@ class gq_scoreboard;
       gq_log::error($sformatf("read of 0x%03x: pslverr %0d, expected %0d", addr, ev.pslverr, error
                     ));
     end else if (((ev.data ^ expected) & mask) != 0) begin
-      if (addr == gq_regs::trip_rec(
-              0
-          ) && fifo_trips.size() > 0 && ((ev.data ^ expected) & ~32'h00FF_0000) == 0 &&
-              record_score_allowed(
-              fifo_trips[0], ev.data >> 16
-          )) begin
-        gq_log::debug("trip record carries the score of the previous decision");
+      if (record_freedom(addr, ev.data, expected)) begin
+        gq_log::debug($sformatf("read of 0x%03x within the block's timing freedom", addr));
       end else if (settle_until.exists(addr) && ev.cycle <= settle_until[addr]) begin
         reads_unsettled++;
         gq_log::note($sformatf(
@@ -510,6 +507,33 @@ class gq_scoreboard;
     return 1;
   endfunction
 
+  // The oldest trip record may differ from the model where the block's timing is free.
+  function bit record_freedom(int addr, int seen, int expected);
+    if (fifo_trips.size() == 0) return 0;
+    if (addr == gq_regs::trip_rec(0))
+      return ((seen ^ expected) & ~32'h00FF_0000) == 0 && record_score_allowed(
+          fifo_trips[0], seen >> 16
+      );
+    if (addr == gq_regs::trip_rec(2)) return seen == int'(record_tick_time(fifo_trips[0]));
+    if (addr == gq_regs::trip_rec(3)) return seen == int'(record_tick_time(fifo_trips[0]) >> 32);
+    return 0;
+  endfunction
+
+  // The model forgets ticks after 64 of them, so the testbench keeps its own list. A tick
+  // between a trip's event and the latest cycle the block may set the latch gives the
+  // timestamp that the record may carry instead, or -1 when there is none.
+  function longint record_tick_time(int trip);
+    int rec[5];
+    longint cycle;
+    longint last;
+    void'(gqm_trip_get(trip, rec, cycle));
+    last = cycle + bound_of((rec[0] >> 4) & 7);
+    foreach (tick_cycles[k]) begin
+      if (tick_cycles[k] > cycle && tick_cycles[k] <= last) return tick_times[k];
+    end
+    return -1;
+  endfunction
+
   // The model takes every decision at the trigger reference cycle, while the block may take
   // it up to DEADLINE cycles later. A trip in between may therefore carry the cavity's score
   // from the evaluation before.
@@ -531,10 +555,6 @@ class gq_scoreboard;
     return (score & 'hFF) == (scores[rec[0]&7] & 'hFF);
   endfunction
 
-  function int tick_between(longint after, longint last);
-    foreach (tick_cycles[k]) if (tick_cycles[k] > after && tick_cycles[k] <= last) return 1;
-    return 0;
-  endfunction
 
   function void report();
     gq_log::info($sformatf(

@@ -506,15 +506,23 @@ class gq_tests;
       longint unsigned beat1 = env.memory.read64(base + 8);
       longint unsigned beat2 = env.memory.read64(base + 16);
       longint unsigned beat3 = env.memory.read64(base + 24);
-      bit ticked = env.sb.tick_between(trip_cycle, trip_cycle + 48) != 0;
-      bit score_ok = beat1[31:0] == 32'(rec[0]) ||
-          (((beat1[31:0] ^ 32'(rec[0])) & ~32'h00FF_0000) == 0 && env.sb.record_score_allowed(
-          capture_trip, int'(beat1[23:16])
+      longint unsigned ticked = 64'(env.sb.record_tick_time(capture_trip));
+      int seen[5] = '{
+          int'(beat1[31:0]),
+          int'(beat1[63:32]),
+          int'(beat2[31:0]),
+          int'(beat2[63:32]),
+          int'(beat3[31:0])
+      };
+      bit score_ok = seen[0] == rec[0] ||
+          (((seen[0] ^ rec[0]) & ~32'h00FF_0000) == 0 && env.sb.record_score_allowed(
+          capture_trip, seen[0] >> 16
       ));
-      if (!score_ok || beat1[63:32] != 32'(rec[1]) ||
-          (!ticked && beat2 != {32'(rec[3]), 32'(rec[2])}) || beat3[63:32] != 32'(post))
+      bit time_ok = beat2 == {32'(rec[3]), 32'(rec[2])} || beat2 == ticked;
+      if (!score_ok || !time_ok || seen[1] != rec[1] || beat3[63:32] != 32'(post))
         gq_log::error($sformatf(
                       "drain header beats 1 to 3 are %016x %016x %016x", beat1, beat2, beat3));
+      env.check_offset(seen, rec[4]);
     end
     for (int b = 4; b < 16; b++)
     if (env.memory.read64(base + 8 * b) != 0)
@@ -613,28 +621,27 @@ class gq_tests;
     env.finish();
   endtask
 
-  // Every window's last sample lands within six cycles of a tick strobe, either side.
+  // From the third window after bring-up on, every window's last sample lands within six
+  // cycles of a tick strobe, either side. Window w closes 1,180 cycles after the anchor plus
+  // 1,332 w plus its shift.
   task dr_window_edge();
     gq_record rec = env.load_record(record_name("steady"));
     int windows = 40;
+    int first;
     longint close_offset;
     if (rec == null) return;
-    env.reset();
-    env.wait_init();
-    env.configure(rec, all_cav);
-    env.load_bank(1, env.image);
-    env.stream.set_record(rec);
-    for (int w = 0; w < windows + 8; w++) env.stream.window_shift[w] = w % 13 - 6;
-    env.stream.start(vif.cycle + 20);
+    bring_up(rec, all_cav);
+    first = env.stream.window_of(env.stream.next_k) + 3;
+    for (int w = first; w < first + windows + 8; w++) env.stream.window_shift[w] = w % 13 - 6;
     close_offset = (longint'(7) * 333) / 2 + 2 * n_cav - 1;
-    env.timing.start(env.stream.anchor + close_offset + env.TICK);
-    env.clear_trips(all_cav);
-    env.wait_evals(windows);
+    env.timing.next_tick = env.stream.anchor + close_offset +
+        longint'(first - env.stream.window_of(0)) * env.TICK;
+    env.wait_evals(env.sb.evals_seen + windows);
     expect_register(gq_regs::FAULT_STALE, -1, 0, "stale faults");
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_STREAM"), 0, "stream cause");
     for (int c = 0; c < n_cav; c++) expect_register(gq_regs::fault_cause(c), -1, 0, "fault cause");
     env.finish();
-    expect_at_least("evaluations checked", env.sb.evals_checked, windows - 4);
+    expect_at_least("evaluations checked", env.sb.evals_checked, windows);
   endtask
 
   task dr_lost_sample();
