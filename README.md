@@ -112,8 +112,8 @@ requirements' figures.
 
 | quantity | target | measured | run |
 |---|---|---|---|
-| network decision to permit drop at the pins, default build | at most 800 cycles after the trigger reference | 583 worst over the default tests (decision latency `MAX_LATENCY` 577) | `make test` (`default.*`, `LATENCY` line of each log) |
-| network decision latency, large build (8, 32, 8) | at most 800 at the pins | 771 to the decision strobe, 777 with the permit path, in the unit test; the top-level `large.dr_large_latency` result is in the test summary | `make test-hist8`, `make test-large.dr_large_latency` |
+| network decision to permit drop at the pins, default build | at most 800 cycles after the trigger reference | 581, the worst over the 18 default tests | `make test` (`LATENCY` line of each `build/top/default/*/run.log`) |
+| network decision to permit drop at the pins, large build (8, 32, 8) | at most 800 | 773 with all eight cavities tripping in one evaluation | `make test-large.dr_large_latency` |
 | network decision latency, small build | at most 800 at the pins | 115 to the decision strobe | `make test-hist_small` |
 | backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 28 to 31 | `make test` (`default.dr_gap_backstop`, `default.dr_permit_rule`, `default.dma_backpressure`) |
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
