@@ -42,6 +42,9 @@ package gq_tb_pkg;
   `include "gq_dry_run.svh"
   `include "gq_env.svh"
   `include "gq_tests.svh"
+  `include "gq_tests_feature.svh"
+  `include "gq_tests_ctrl.svh"
+  `include "gq_tests_upset.svh"
 endpackage
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */

@@ -16,7 +16,7 @@ class gq_tests;
     rf = env.rf;
   endfunction
 
-  task run(string name);
+  virtual task run(string name);
     case (name)
       "smoke": smoke();
       "e2e_quench": e2e_quench();
