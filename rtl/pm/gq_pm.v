@@ -75,7 +75,7 @@ module gq_pm (
   localparam HDR_OLDEST_LSB = 48;
   localparam HDR_FIELD_W = 16;
   localparam [HDR_FIELD_W-1:0] HDR_DEPTH = GQ_PM_DEPTH;
-  localparam [7:0] HDR_NCAV = N_CAV;
+  localparam [7:0] HDR_NCAV = N_CAV[7:0];
 
   // drain read queue
   localparam RDQ_DEPTH = 4;
