@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the test weight sets of the three shipped builds into dv/tests/cases/."""
+"""Writes the test weight sets of the shipped builds into dv/tests/cases/."""
 
 import argparse
 import pathlib
@@ -11,6 +11,10 @@ BUILDS = {
     "default": (8, 32, 6, 101),
     "small": (1, 16, 4, 102),
     "large": (8, 32, 8, 103),
+    "c3_16_8": (3, 16, 8, 104),
+    "c5_32_5": (5, 32, 5, 105),
+    "c2_16_7": (2, 16, 7, 106),
+    "c8_16_6": (8, 16, 6, 107),
 }
 
 N_FEAT = 8

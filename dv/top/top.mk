@@ -13,6 +13,15 @@ TOP_TESTS += default:smoke default:e2e_quench default:reset_traffic default:swap
 TOP_TESTS += small:smoke small:e2e_quench
 TOP_TESTS += large:smoke large:e2e_quench large:dr_large_latency
 
+# BUILD MATRIX
+# Together with the three builds above these cover every layer count from 4 to 8, both
+# channel counts at 8 layers, and 1, 2, 3, 5 and 8 cavities.
+MATRIX_TESTS := smoke e2e_quench stream_faults swap_inflight seu_sram dbe_deep_history
+TOP_TESTS += $(addprefix c3_16_8:,$(MATRIX_TESTS))
+TOP_TESTS += $(addprefix c5_32_5:,$(MATRIX_TESTS))
+TOP_TESTS += $(addprefix c2_16_7:,$(MATRIX_TESTS))
+TOP_TESTS += $(addprefix c8_16_6:,$(MATRIX_TESTS))
+
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_tb_pkg.sv dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
 TOP_CFILES += $(MODEL_CFILES) dv/top/gq_regs_dpi.c
 # The raw reset reaches both the synchronizer's asynchronous clear and the flops of the
@@ -29,8 +38,6 @@ build/top/records/%.txt: dv/tests/cases/%.scenario $(ENVELOPE_BIN)
 	@mkdir -p $(@D)
 	$(ENVELOPE_BIN) $$(grep -v '^#' $<) --out $@.part --events $(@D)/$*.events --calib $(@D)/$*.calib
 	mv $@.part $@
-
-$(foreach build,default small large,$(eval build/top/$(build)/Vtb_top: $(TOP_RECORDS)))
 
 top-records: $(TOP_RECORDS)
 
