@@ -13,5 +13,5 @@ build/mut/tests.tsv: FORCE
 	  '$(strip $($(name)_VFLAGS) $($(name)_FILES) $($(name)_CFILES))';) } > $@
 
 mutants: build/mut/tests.tsv
-	@MUTANT_SIM_FLAGS='$(SIM_FLAGS) $(MUTANT_FLAGS)' MUTANT_RUN_FLAGS='$(RUN_FLAGS) +verilator+seed+1' \
+	@MUTANT_SIM_FLAGS='$(SIM_BASE_FLAGS) $(MUTANT_FLAGS)' MUTANT_RUN_FLAGS='$(RUN_FLAGS) +verilator+seed+1' \
 	  MUTANT_JOBS=$(JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $(MUTANT_UNITS)

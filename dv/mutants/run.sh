@@ -15,17 +15,24 @@ limit=${MUTANT_TIMEOUT:-900}
 # ONE RUN
 # $1 id, $2 test, and for a mutant $3 file, $4 line, $5 old text, $6 new text
 run_one() {
-  local id=$1 test=$2 dir=$out/$1 top args flags word result code
+  local id=$1 test=$2 dir=$out/$1 top args flags word result code at
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
 
+  # The table's line wins. Text that has moved is taken at its new line only when it occurs
+  # exactly once in the file, since other designers keep editing the RTL.
   if [ $# -gt 2 ]; then
+    at=$4
     if ! awk -v n="$4" -v old="$5" 'FNR == n && index($0, old) { found = 1 } END { exit !found }' "$dir/$3"; then
-      echo GONE > "$dir/result"
-      return
+      at=$(awk -v old="$5" 'index($0, old) { count++; line = FNR } END { if (count == 1) print line }' "$dir/$3")
+      if [ -z "$at" ]; then
+        echo GONE > "$dir/result"
+        return
+      fi
+      echo "$at" > "$dir/relocated"
     fi
-    awk -v n="$4" -v old="$5" -v new="$6" 'FNR == n {
+    awk -v n="$at" -v old="$5" -v new="$6" 'FNR == n {
         at = index($0, old); $0 = substr($0, 1, at - 1) new substr($0, at + length(old)) }
       { print }' "$dir/$3" > "$dir/mutant.v"
     mv "$dir/mutant.v" "$dir/$3"
@@ -109,8 +116,9 @@ done <<< "$selected" | xargs -0 -n 6 -P "$jobs" "$script" --one
 
 # SUMMARY
 failed=0
+moved=0
 {
-  printf '%-5s %-8s %-34s %-8s %-10s %s\n' ID UNIT FILE KIND TEST RESULT
+  printf '%-5s %-8s %-38s %-8s %-10s %s\n' ID UNIT FILE KIND TEST RESULT
   while IFS=$'\t' read -r id unit file line old new kind test; do
     if [ "$test" = - ] || ! cut -f1 "$tests" | grep -qx "$test"; then
       result=NOTEST
@@ -129,9 +137,15 @@ failed=0
         fi
         ;;
     esac
-    printf '%-5s %-8s %-34s %-8s %-10s %s\n' "$id" "$unit" "$file:$line" "$kind" "$test" "$result"
+    where=$file:$line
+    if [ -f "$out/$id/relocated" ]; then
+      where="$where>$(cat "$out/$id/relocated")"
+      moved=$((moved + 1))
+    fi
+    printf '%-5s %-8s %-38s %-8s %-10s %s\n' "$id" "$unit" "$where" "$kind" "$test" "$result"
   done <<< "$selected"
-  echo "$failed rows neither killed nor waived"
+  echo "$moved rows applied at a new line (old>new), $failed rows neither killed nor waived"
+  echo "GONE and NOBUILD rows leave the table, with a note for a GONE row."
 } > "$out/summary.txt"
 cat "$out/summary.txt"
 [ $failed -eq 0 ]

@@ -980,6 +980,46 @@ module tb_gq_front;
     end
   endtask
 
+  // Cavity c's sample of this period gets a Pd exactly on BS_PD (offset 0) or one above it
+  // (offset 1). The model gives Pd from the cavity's own history, and the Pd and Pr
+  // thresholds are put out of reach for the period.
+  task automatic threshold_period(int seq, int c, int offset);
+    logic [63:0] first_beat;
+    logic [63:0] second_beat;
+    int iq[6];
+    int vals[8];
+    bit disc;
+    int order[N_CAV];
+    first_beat = {
+      seq[15:0], c[7:0], 8'h00, 16'(-22000 - int'($urandom % 8000)), 16'($urandom % 3000)
+    };
+    second_beat = make_beat1();
+    iq[0] = sext16(first_beat[31:16]);
+    iq[1] = sext16(first_beat[15:0]);
+    iq[2] = sext16(second_beat[63:48]);
+    iq[3] = sext16(second_beat[47:32]);
+    iq[4] = sext16(second_beat[31:16]);
+    iq[5] = sext16(second_beat[15:0]);
+    disc = !tb_have[c] || seq != ((tb_prev_seq[c] + 1) & 16'hFFFF);
+    dpi_sample_values(iq, int'(cfg16(cal_kf, c)), int'(cfg16(cal_kr, c)), int'(cfg16(cal_ku, c)),
+                      int'(cfg16(phi_ref, c)), !disc, tb_prev_a[c], tb_prev_e[c], vals);
+    bs_pd[c*32+:32] = 32'(vals[6] - offset);
+    bs_d[c*32+:32]  = 32'h7FFF_FFFF;
+    bs_pr[c*32+:32] = 32'hFFFF_FFFF;
+
+    for (int k = 0; k < N_CAV; k++) order[k] = k;
+    order.shuffle();
+    for (int k = 0; k < N_CAV; k++) begin
+      if (order[k] == c) begin
+        send_beat(first_beat, 1'b0);
+        send_beat(second_beat, 1'b1);
+        idle(6);
+      end else begin
+        send_sample(order[k], seq & 16'hFFFF, 6);
+      end
+    end
+  endtask
+
   task automatic drain(int cycles);
     idle(cycles);
     if (exp_smp.size() != 0 || exp_hit.size() != 0 || exp_ing.size() != 0)
@@ -1008,6 +1048,10 @@ module tb_gq_front;
 
   // SCENARIOS
   int seq;
+  int hits_before;
+  logic [N_CAV*32-1:0] saved_pd;
+  logic [N_CAV*32-1:0] saved_d;
+  logic [N_CAV*32-1:0] saved_pr;
 
   initial begin
     void'($urandom(1));
@@ -1129,6 +1173,30 @@ module tb_gq_front;
     touch[1] = 1'b0;
     for (int n = 0; n < 20; n++) period(seq + n, 6);
     seq += 20;
+    drain(200);
+
+    // Pd on the backstop threshold, which must not hit, then one above it
+    saved_pd = bs_pd;
+    saved_d  = bs_d;
+    saved_pr = bs_pr;
+    for (int n = 0; n < 4; n++) begin
+      hits_before = hits_seen;
+      threshold_period(seq, 2, n % 2);
+      seq++;
+      drain(200);
+      if (hits_seen - hits_before != n % 2)
+        $fatal(
+            1,
+            "%0d backstop hits with Pd %s BS_PD",
+            hits_seen - hits_before,
+            n % 2 ? "one above" : "equal to"
+        );
+    end
+    bs_pd = saved_pd;
+    bs_d  = saved_d;
+    bs_pr = saved_pr;
+    for (int n = 0; n < 8; n++) period(seq + n, 6);
+    seq += 8;
     drain(200);
 
     // full beat rate: TREADY stays high while the buffers are freed in time

@@ -1,4 +1,7 @@
-module tb_gq_pm;
+module tb_gq_pm #(
+    parameter int    N_CAV     = 8,
+    parameter string TEST_NAME = "pm"  // name on the PASS line
+);
 
   // Helpers take int arguments and use the low bits.
   /* verilator lint_off WIDTHTRUNC */
@@ -6,7 +9,7 @@ module tb_gq_pm;
   /* verilator lint_off BLKSEQ */  // the memory model keeps its queues in blocking variables
   /* verilator lint_off UNUSEDSIGNAL */  // integer indices are wider than the arrays they select
 
-  localparam int N_CAV = 8;
+  localparam logic [7:0] CAV_MASK = 8'((1 << N_CAV) - 1);
   localparam int SLOTS = 512;
   localparam int WORDS = 3;
   localparam int BURST = 16;
@@ -217,13 +220,15 @@ module tb_gq_pm;
       value[79:64]   = tm_offset;
       value[80]      = armed;
       value[81]      = active_bank;
-      value[95:88]   = vt_trip;
-      value[103:96]  = eval_valid;
-      value[111:104] = bs_level;
+      value[95:88]   = vt_trip & CAV_MASK;
+      value[103:96]  = eval_valid & CAV_MASK;
+      value[111:104] = bs_level & CAV_MASK;
       value[127:112] = eval_latency;
       for (int c = 0; c < N_CAV; c++) value[128+8*c+:8] = ref_score[c];
     end else begin
-      for (int c = 0; c < 4; c++) value[64*c+:64] = ref_feat[4*(word-1)+c];
+      for (int c = 0; c < 4; c++) begin
+        if (4 * (word - 1) + c < N_CAV) value[64*c+:64] = ref_feat[4*(word-1)+c];
+      end
     end
     return value;
   endfunction
@@ -870,7 +875,7 @@ module tb_gq_pm;
 
     $display("%0d evaluations, %0d missed captures, %0d freezes, %0d corrected, %0d uncorrectable",
              evals, seen_missed, seen_freezes, seen_corr, seen_uncorr);
-    $display("PASS pm");
+    $display("PASS %s", TEST_NAME);
     $finish;
   end
 

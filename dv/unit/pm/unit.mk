@@ -7,3 +7,10 @@ pm_FILES  := rtl/prim/gq_ram_sp.v rtl/prim/gq_secded_enc.v rtl/prim/gq_secded_de
   dv/checkers/gq_pm_chk.sv dv/checkers/gq_axi_chk.sv dv/unit/pm/tb_gq_pm.sv
 pm_CFILES :=
 pm_VFLAGS := -Wno-VARHIDDEN
+
+# Three cavities leave the upper feature slots of word 1 and all of word 2 unused.
+UNIT_TESTS += pm_small
+pm_small_TOP    := tb_gq_pm
+pm_small_FILES  := $(pm_FILES)
+pm_small_CFILES :=
+pm_small_VFLAGS := $(pm_VFLAGS) -GN_CAV=3 -GTEST_NAME=\"pm_small\"
