@@ -9,7 +9,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-BUILDS := default small large
+BUILDS := default small large c3_16_8 c5_32_5 c2_16_7 c8_16_6
 # Two tests at a time, four on a machine with eight cores or more. Each
 # Verilator build uses two threads of its own.
 JOBS ?= $(shell [ $$(nproc 2>/dev/null || echo 2) -ge 8 ] && echo 4 || echo 2)
@@ -32,8 +32,12 @@ include $(wildcard dv/formal/formal.mk)
 include $(wildcard dv/mutants/mutants.mk)
 
 # SIMULATION
-SIM_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
+# Test binaries carry line and user coverage, so make coverage merges the data of the test
+# runs and needs no builds of its own. Mutant builds leave the counters out.
+SIM_BASE_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
   -Irtl/include -CFLAGS -O1 -j 2
+COV_VFLAGS := --coverage-line --coverage-user
+SIM_FLAGS := $(SIM_BASE_FLAGS) $(COV_VFLAGS)
 RUN_FLAGS := +verilator+rand+reset+2
 
 # A top test is build:test or build:test:seed, with seed 1 by default.
@@ -68,7 +72,9 @@ if [ ! -x $(1) ]; then \
   result="FAIL no binary, build failed"; \
 else \
   code=0; \
-  timeout $(TEST_TIMEOUT) $(1) $(RUN_FLAGS) $(3) > $(2)/run.log 2>&1 || code=$$?; \
+  rm -f $(2)/coverage.dat; \
+  timeout $(TEST_TIMEOUT) $(1) $(RUN_FLAGS) $(3) +verilator+coverage+file+$(2)/coverage.dat \
+    > $(2)/run.log 2>&1 || code=$$?; \
   if [ $$code -eq 124 ]; then result="FAIL timeout"; \
   elif [ $$code -ne 0 ]; then result="FAIL exit $$code"; \
   elif grep -qE '^%(Error|Fatal)' $(2)/run.log; then result="FAIL error in log"; \
@@ -109,7 +115,7 @@ $(foreach name,$(UNIT_TESTS),$(eval $(call unit_rules,$(name))))
 
 # The build file sets N_CAV, N_CH and N_LAYERS on tb_top, which passes them on.
 define top_build_rules
-build/top/$(1)/Vtb_top: rtl/gq_top.f FORCE
+build/top/$(1)/Vtb_top: rtl/gq_top.f $$(TOP_RECORDS) FORCE
 	@$$(call verilate,$$@,tb_top,-f rtl/build_$(1).f $$(TOP_VFLAGS) $$(TOP_FILES) $$(TOP_CFILES))
 endef
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rules,$(build))))
