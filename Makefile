@@ -36,7 +36,11 @@ include $(wildcard dv/mutants/mutants.mk)
 # runs and needs no builds of its own. Mutant builds leave the counters out.
 SIM_BASE_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
   -Irtl/include -CFLAGS -O1 -j 2
-COV_VFLAGS := --coverage-line --coverage-user
+# A top-level build needs several GB, so at most TOP_LANES of them run at once, and each takes
+# a share of the cores.
+TOP_LANES ?= 2
+TOP_BUILD_JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$((n > 2 * $(TOP_LANES) ? n / $(TOP_LANES) : 2)))
+COV_VFLAGS := --coverage-line --coverage-user dv/coverage/testbench.vlt
 SIM_FLAGS := $(SIM_BASE_FLAGS) $(COV_VFLAGS)
 RUN_FLAGS := +verilator+rand+reset+2
 
@@ -113,12 +117,16 @@ build/unit/$(1)/status: build/unit/$(1)/V$$($(1)_TOP) FORCE
 endef
 $(foreach name,$(UNIT_TESTS),$(eval $(call unit_rules,$(name))))
 
-# The build file sets N_CAV, N_CH and N_LAYERS on tb_top, which passes them on.
+# The build file sets N_CAV, N_CH and N_LAYERS on tb_top, which passes them on. Builds wait
+# for the lock of their lane, which is their place in TOP_BUILDS modulo TOP_LANES.
 define top_build_rules
 build/top/$(1)/Vtb_top: rtl/gq_top.f $$(TOP_RECORDS) FORCE
-	@$$(call verilate,$$@,tb_top,-f rtl/build_$(1).f $$(TOP_VFLAGS) $$(TOP_FILES) $$(TOP_CFILES))
+	@mkdir -p build/top; exec 9> build/top/.lane$(2); flock 9; \
+	  $$(call verilate,$$@,tb_top,--build-jobs $$(TOP_BUILD_JOBS) -f rtl/build_$(1).f $$(TOP_VFLAGS) \
+	  $$(TOP_FILES) $$(TOP_CFILES))
 endef
-$(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rules,$(build))))
+$(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rules,$(build),$(shell echo $$(( \
+  $$(printf '%s\n' $(TOP_BUILDS) | grep -nx $(build) | cut -d: -f1) % $(TOP_LANES) ))))))
 
 define top_test_rules
 $(call top_dir,$(1))/status: build/top/$(call top_field,$(1),1)/Vtb_top FORCE
@@ -155,7 +163,7 @@ LINT_TARGETS := $(strip $(foreach build,$(BUILDS),lint-verilator-$(build) lint-s
   $(if $(CHECKERS),$(addprefix lint-checkers-,$(BUILDS))))
 
 lint: rtl/gq_top.f
-	@$(MAKE) --no-print-directory -k $(LINT_TARGETS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_TARGETS)
 
 # The RTL is held to Verilog-2005, and only the checkers may use SystemVerilog.
 lint-verilator-%: rtl/build_%.f rtl/gq_top.f
@@ -169,7 +177,7 @@ lint-checkers-%: rtl/build_%.f rtl/gq_top.f
 
 # ELABORATION
 elab: rtl/gq_top.f syn/fakeram_stubs.v
-	@$(MAKE) --no-print-directory -k $(addprefix elab-,$(BUILDS))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix elab-,$(BUILDS))
 
 elab-%: rtl/build_%.f rtl/gq_top.f syn/fakeram_stubs.v syn/elab.ys
 	@mkdir -p build/elab/$*
