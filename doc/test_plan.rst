@@ -151,6 +151,174 @@ Unit tests
    * - ``wstore``
      - Weight banks, host port, layer loads, CRC walk and scrub passes.
 
+Upset injection points
+----------------------
+
+Upsets are planted by hierarchical calls from the testbench. Every memory sits
+behind ``gq_ram_sp``, whose task ``tb_flip(address, bitpos)`` inverts one bit
+of one word in the simulation array. Every voted register is a ``gq_tmr_reg``,
+and each of its copies ``u_copy_a``, ``u_copy_b`` and ``u_copy_c`` has the task
+``tb_upset(bitpos)``. The decision and permit copies are plain flops and are
+written directly. Paths below are relative to ``tb_top.dut``, and ``c`` is a
+cavity.
+
+In a memory word the data bits are the low bits and the check bits sit above
+them: bits 63:0 and 71:64 in a 72-bit word, 127:0 and 136:128 in a 137-bit
+word, 255:0 and 265:256 in a 266-bit word. Ring words use 266 bits in the
+builds with 32 channels and 137 bits in the small build.
+
+.. list-table:: Memories
+   :header-rows: 1
+   :widths: 20 40 18 22
+
+   * - memory
+     - instance
+     - words
+     - address
+   * - weight bank ``b``, half ``h``
+     - ``u_net.u_wstore.g_bank[b].u_bank.g_half[h].u_ram``
+     - 512 of 266 bits
+     - image row. Half ``h`` holds row bits ``256h+255`` to ``256h``. Rows
+       from ``IMAGE_ROWS`` (283, 57, 389) up are unused.
+   * - layer-0 ring, slot ``s`` (0 or 1)
+     - ``u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].u_ram``
+     - 8 of 72 bits (2 in the small build)
+     - ``c``. Word 1 of the small build is unused.
+   * - ring of layer ``l``, 1 to ``N_LAYERS`` - 1
+     - ``u_net.u_hist.g_layer[l].g_ring.g_port[0].g_mem.u_ring.u_ram``
+     - ``N_CAV`` * 2^(l+1)
+     - ``c`` * 2^(l+1) + ``s``, with ``s`` below 2^(l+1)
+   * - ring of layer 7 in the large build, cavities 0 to 3
+     - ``u_net.u_hist.g_layer[7].g_ring.g_port[0].g_mem.u_ring.u_ram``
+     - 1024
+     - ``c`` * 256 + ``s``
+   * - ring of layer 7 in the large build, cavities 4 to 7
+     - ``u_net.u_hist.g_layer[7].g_ring.g_port[1].g_mem.u_ring.u_ram``
+     - 1024
+     - (``c`` - 4) * 256 + ``s``
+   * - post-mortem word ``w`` (0 to 2)
+     - ``u_pm.g_word[w].u_mem.u_ram``
+     - 512 of 266 bits
+     - record slot
+
+Layers 1 to 6 of the large build have one port each, like every layer of the
+default and small builds. A ring word of slot ``s`` in layer ``l`` (layer 0
+included) holds the layer input of the latest evaluation ``t`` with ``t`` mod
+2^(l+1) equal to ``s``, where ``t`` counts evaluations since reset. It is read
+by the evaluations ``t`` + 2^l and ``t`` + 2^(l+1) and then overwritten, so a
+flip in a live word reaches a score within 2^(l+1) evaluations unless the
+scrubber corrects it first. Every memory is also read by its scrubber, so a
+flip in a word that the schedule never reads is still counted.
+
+.. list-table:: Voted registers (``gq_tmr_reg``)
+   :header-rows: 1
+   :widths: 42 10 48
+
+   * - instance
+     - bits
+     - contents
+   * - ``u_arm.u_armed``
+     - 1
+     - armed flag
+   * - ``u_arm.u_active_bank``
+     - 1
+     - active bank
+   * - ``u_arm.u_control``
+     - 4
+     - swap control: pending, target, walking, ready (bits 0 to 3)
+   * - ``u_arm.u_cause``
+     - 6
+     - ``DISARM_CAUSE``
+   * - ``u_arm.u_crc_result``
+     - 32
+     - digest of the latest finished walk
+   * - ``u_arm.u_outcome``
+     - 5
+     - swap outcome, ``ARM_STATUS`` bits 12:8
+   * - ``u_net.u_hist.u_refill.u_enable``
+     - ``N_CAV``
+     - cavity enables of the previous cycle (enable edge)
+   * - ``u_net.u_hist.u_refill.g_cav[c].u_count``
+     - ``N_LAYERS`` + 1
+     - refill count of cavity ``c``
+   * - ``u_regs.u_clear_win``
+     - 7
+     - clear-key window, cycles left
+   * - ``u_regs.u_cfg.u_scratch``, ``u_digest``
+     - 32
+     - ``SCRATCH``, ``DIGEST``
+   * - ``u_regs.u_cfg.u_cav_en``
+     - ``N_CAV``
+     - ``CAV_EN``
+   * - ``u_regs.u_cfg.u_policy``, ``u_bank_sel``, ``u_pm_capture``
+     - 1
+     - ``POLICY.DROP``, ``BANK_ADDR`` bit 16, ``PM_CTRL.CAPTURE``
+   * - ``u_regs.u_cfg.u_stale_limit``, ``u_skew_limit``, ``u_deadline``
+     - 16
+     - ``STALE_LIMIT``, ``SKEW_LIMIT``, ``DEADLINE``
+   * - ``u_regs.u_cfg.u_trip_hi``, ``u_trip_lo``, ``u_persist``
+     - 8
+     - ``TRIP_HI``, ``TRIP_LO``, ``PERSIST``
+   * - ``u_regs.u_cfg.u_irq_enable``
+     - 11
+     - ``IRQ_ENABLE``
+   * - ``u_regs.u_cfg.u_bank_word``
+     - 10
+     - ``BANK_ADDR`` bits 9:0, word and row
+   * - ``u_regs.u_cfg.g_bank_data[k].u_data``, ``k`` 0 to 7
+     - 32
+     - bank port data words
+   * - ``u_regs.u_cfg.u_pm_post``
+     - 9
+     - ``PM_POST``
+   * - ``u_regs.u_cfg.u_dma_lo``
+     - 25
+     - ``DMA_ADDR_LO`` bits 31:7
+   * - ``u_regs.u_cfg.u_dma_hi``
+     - 32
+     - ``DMA_ADDR_HI``
+   * - ``u_regs.u_cfg.g_cav[c].g_feat[j].u_off``
+     - 32
+     - offset of feature ``j``
+   * - ``u_regs.u_cfg.g_cav[c].g_feat[j].u_scl``
+     - 22
+     - scale and shift of feature ``j``
+   * - ``u_regs.u_cfg.g_cav[c].g_cal[k].u_cal``, ``k`` 0 to 3
+     - 16
+     - ``CAL`` words
+   * - ``u_regs.u_cfg.g_cav[c].g_bs[k].u_bs``, ``k`` 0 to 2
+     - 32
+     - ``BS_PD``, ``BS_D``, ``BS_PR``
+
+.. list-table:: Decision and permit copies (plain flops, ``k`` 0 to 2)
+   :header-rows: 1
+   :widths: 42 10 48
+
+   * - register
+     - bits
+     - contents
+   * - ``u_decide<k>.g_cav[c].cnt_r``
+     - 8
+     - persistence count
+   * - ``u_decide<k>.g_cav[c].trip_r``
+     - 1
+     - trip latch
+   * - ``u_decide<k>.g_cav[c].cause_r``
+     - 3
+     - trip cause: ``NET``, ``BACKSTOP``, ``POLICY`` (bits 0 to 2)
+   * - ``u_permit<k>.phase_r``
+     - 3
+     - permit phase counter
+   * - ``u_permit<k>.pmt_cav``
+     - ``N_CAV``
+     - permit pins of copy ``k``
+   * - ``u_permit<k>.pmt_sum``
+     - 1
+     - summary permit pin of copy ``k``
+
+The pin flops ``pmt_cav`` and ``pmt_sum`` are not voted. Each drives its own
+output copy, and the external interlock votes the three copies.
+
 Cover points
 ------------
 
