@@ -156,8 +156,32 @@ module gq_arm_fv (
       assert (!(ready && arm_crc_result == digest) || walk_ok);
       assert (!walk_live || walking && !arm_wk_start);
       assert (!(walking && !arm_wk_start) || walk_live);
+    end
+  end
+
+  // COVER
+  // Each antecedent of the properties must be reachable, or a proof of them
+  // says nothing.
+  logic armed_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_prev <= 1'b0;
+    else armed_prev <= arm_armed;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (arm_swap_done && arm_armed && !armed_prev);
       cover (arm_armed && arm_status[23:16] == 8'd2);
+      cover (arm_armed && prot_wr);
+      cover (arm_armed && ev_uncorr && !prot_wr);
+      cover (arm_armed && ev_deadline && !prot_wr);
+      cover (arm_armed && ev_stream && !prot_wr);
+      cover (arm_armed && pending && bank_wr && bank_wr_bank == target);
+      cover (arm_disarm);
+      cover (arm_swap_done && armed_prev && !arm_armed && !prot_prev);
       cover (arm_swap_done && !arm_armed && arm_status[8]);
+      cover (arm_bank_change);
     end
   end
 

@@ -179,14 +179,40 @@ module gq_vote_fv (
           assert (real_cause[k] == ref_cause);
         end
       end
-      cover (ref_pins != '0 && bad_trip != ref_trip);
-      cover (ref_trip != '0 && pins[0] == '0 && bad_trip == '0);
-      cover (faulty == 2'd1 && bad_trip != real_trip[1] && bad_cnt != real_cnt[1]);
       assert (vt_trip == ref_trip);
       assert (vt_cnt == ref_cnt);
       assert (vt_cause == ref_cause);
       assert (pins[0] == ref_pins && pins[1] == ref_pins && pins[2] == ref_pins);
       assert (sum == {3{ref_sum}});
+    end
+  end
+
+  // COVER
+  // Trips of cavity 0 by each cause after a clear, with the faulty copy
+  // voting against them, and clears that the faulty copy tries to hold off.
+  logic [N_CAV-1:0] ref_trip_prev;
+  logic             trip_rise;
+  logic             trip_fall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_trip_prev <= '1;
+    else ref_trip_prev <= ref_trip;
+  end
+
+  assign trip_rise = ref_trip[0] && !ref_trip_prev[0];
+  assign trip_fall = !ref_trip[0] && ref_trip_prev[0];
+
+  always_comb begin
+    if (rst_n) begin
+      cover (trip_fall);
+      cover (trip_fall && bad_trip[0]);
+      cover (trip_rise && ref_cause[2:0] == 3'b001);
+      cover (trip_rise && ref_cause[2:0] == 3'b010);
+      cover (trip_rise && ref_cause[2:0] == 3'b100);
+      cover (trip_rise && ref_cause[2:0] == 3'b001 && !bad_trip[0]);
+      cover (ref_pins[0] && !ref_trip[0] && bad_trip[0]);
+      cover (ref_trip[0] && ref_trip_prev[0] && ref_cause[2:0] == 3'b001 && !bad_trip[0]);
+      cover (faulty == 2'd1 && bad_trip != real_trip[1] && bad_cnt != real_cnt[1]);
     end
   end
 
