@@ -983,13 +983,15 @@ module tb_gq_front;
   // Cavity c's sample of this period gets a Pd exactly on BS_PD (offset 0) or one above it
   // (offset 1). The model gives Pd from the cavity's own history, and the Pd and Pr
   // thresholds are put out of reach for the period.
-  task automatic threshold_period(int seq, int c, int offset);
+  task automatic threshold_period(int seq_any, int c, int offset);
     logic [63:0] first_beat;
     logic [63:0] second_beat;
     int iq[6];
     int vals[8];
     bit disc;
     int order[N_CAV];
+    int seq;
+    seq = seq_any & 16'hFFFF;
     first_beat = {
       seq[15:0], c[7:0], 8'h00, 16'(-22000 - int'($urandom % 8000)), 16'($urandom % 3000)
     };
@@ -1015,7 +1017,7 @@ module tb_gq_front;
         send_beat(second_beat, 1'b1);
         idle(6);
       end else begin
-        send_sample(order[k], seq & 16'hFFFF, 6);
+        send_sample(order[k], seq, 6);
       end
     end
   endtask
