@@ -43,6 +43,7 @@ run_one() {
   IFS=$'\t' read -r _ top args < <(awk -F'\t' -v t="$test" '$1 == t' "$tests")
   flags=()
   for word in $MUTANT_SIM_FLAGS $args; do
+    word=${word//'\"'/'"'}
     case $word in
       rtl/*) flags+=("$dir/$word") ;;
       -Irtl/*) flags+=("-I$dir/${word#-I}") ;;
