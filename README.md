@@ -89,21 +89,44 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
 The test command, which `.ci/run` calls after installing what it needs, is:
 
 ```
-make lint test elab formal
+make lint test elab formal coverage mutants model-float model-onnx
 ```
 
 | target | what it does |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the three builds, and the checkers with slang |
-| `test` | every unit test and the top-level tests of the three builds, with assertions on and random initial state |
+| `lint` | Verilator `-Wall` and slang on every build, and the checkers with slang |
+| `test` | every unit test and the top-level tests of every build, with assertions on, random initial state and coverage counters |
 | `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `formal` | the proofs `arm`, `vote` and `seq` |
-| `mutants` | the mutant rows of the units listed in `dv/mutants/mutants.mk` (fails today, outside CI, see known issues) |
+| `coverage` | merges the coverage data that the `make test` runs left, runs any test without a result first, and checks lines, branches and the test plan's cover points |
+| `mutants` | the rows of `dv/mutants/mutants.tsv` whose unit is listed in `dv/mutants/mutants.mk`, each applied to a copy of `rtl/` and run against its unit test |
+| `model-float`, `model-onnx` | the scores of the default weight set against the float64 NumPy model and against onnxruntime |
+| `model-selftest` | reference model self-test, outside CI |
 | `synth`, `pnr`, `gl-reset` | sign-off flow on ASAP7, outside CI |
-| `coverage` | line, branch and cover-point coverage (fails today, see known issues) |
-| `model-selftest`, `model-float`, `model-onnx` | reference model checks, outside CI |
 
-`make test-<name>` runs one test, for example `make test-default.e2e_quench`.
+The top-level tests run on seven builds. Each build has its own file list,
+weight set and Verilator binary, which all of its tests share.
+
+| build | cavities | channels | layers | file list |
+|---|---|---|---|---|
+| `default` | 8 | 32 | 6 | `rtl/build_default.f` |
+| `small` | 1 | 16 | 4 | `rtl/build_small.f` |
+| `large` | 8 | 32 | 8 | `rtl/build_large.f` |
+| `c3_16_8` | 3 | 16 | 8 | `rtl/build_c3_16_8.f` |
+| `c5_32_5` | 5 | 32 | 5 | `rtl/build_c5_32_5.f` |
+| `c2_16_7` | 2 | 16 | 7 | `rtl/build_c2_16_7.f` |
+| `c8_16_6` | 8 | 16 | 6 | `rtl/build_c8_16_6.f` |
+
+`make test-<name>` runs one test, for example `make test-default.e2e_quench`
+or `make test-c3_16_8.smoke`. `make coverage` after `make test` reuses its
+runs, so the data of an older RTL is merged until `make clean` or a new `make
+test` removes it.
+
+CI time has not been measured since the four new builds, coverage, the
+mutants and the model checks joined the test command. The last timed run, of
+`make lint test elab formal` with three builds, took about 25 minutes on eight
+cores. At most two top-level builds run at once (`TOP_LANES`), each with half
+of the cores, because one build needs several GB.
 
 ## Measured results
 
