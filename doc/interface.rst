@@ -699,6 +699,107 @@ trip during capture capture not restarted               ``MISSED_CAPTURE``     n
 DMA error response  drain stops                         ``DMA_STATUS.ERROR``   no
 ==================  ==================================  =====================  =======
 
+Single upsets
+-------------
+
+Every SRAM word carries its own SECDED code, the layer-0 ring included (two
+memories of 72-bit words, one per slot, addressed by cavity). The state that
+decides whether the network may trip, whether a clear is accepted and what
+the permits show is held in three copies, each in its own preserved instance,
+and every copy reloads the vote each cycle, so an upset copy is outvoted at
+once and repaired at the next edge:
+
+* the armed flag, the active bank, the swap control, ``DISARM_CAUSE``, the
+  digest of the latest walk and the swap outcome bits of ``ARM_STATUS``,
+* the walk's bank and its done pulse,
+* every cavity's refill count and the enable edge that restarts it,
+* the clear-key window,
+* the configuration registers, the decision state and the permit phase.
+
+The permit pin flops are one per output copy and are voted by the external
+interlock. The CRC accumulator, state and result of the walk are single
+flops. A flip there changes the walk's result, which then differs from
+``DIGEST`` and leaves the block disarmed. It can arm only if the image
+already fails the digest and the flip turns that wrong result into exactly
+``DIGEST``. A flip in the pulses that start a walk or report a bank change
+restarts the walk or the refill counts, which can delay arming but never
+arm.
+
+Every other flop is single. The table lists, by unit, each group in which
+one upset can change a score, a decision or an evaluation, and what covers
+it. ``RF`` is the receptive field (127 evaluations in the default build).
+Persistence covers a corrupted score only in part. A single high score
+cannot raise the alarm while the count is 0 and ``PERSIST`` is 2 or more,
+but it completes an alarm that genuine scores have nearly reached, and a
+single score below ``TRIP_LO`` returns the count to 0 and delays a genuine
+trip by up to ``PERSIST`` evaluations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 38 34
+
+   * - flop group
+     - what one upset can change
+     - cover
+   * - feature front end: CORDIC, per-sample values, window accumulators,
+       INT8 mappers, window buffer
+     - the features of one window of one cavity. They are stored in the
+       layer-0 ring, so the cavity's scores can change for up to ``RF``
+       evaluations
+     - not covered, persistence in part
+   * - backstop compare stage and the per-sample values feeding it
+     - one sample's hit of one cavity, either raised or lost
+     - a raised hit trips, which is fail-safe. A lost hit is not covered,
+       and the next sample of the cavity trips if the condition lasts
+   * - activation buffers, tap registers, ring write code and MAC feed
+       (``gq_hist``)
+     - one layer input of one cavity in one evaluation. The current
+       activation and the write code also go into the ring, so the error
+       reaches the cavity's scores for up to ``RF`` evaluations
+     - not covered, persistence in part
+   * - MAC products, adder trees and accumulators, requantizer pipeline
+     - one layer output of one cavity in one evaluation, stored in the next
+       ring unless it is the last layer
+     - one-tick lifetime for the last layer, otherwise as the row above
+   * - head pipeline and the sequencer's decision register
+     - one score of one cavity in one evaluation
+     - one-tick lifetime, persistence in part
+   * - weight register set, head constants and the layer load path behind
+       the bank decoders
+     - one layer of every cavity in one evaluation, the set being reloaded
+       for every layer of every evaluation. Errors below the last layer are
+       stored in the rings
+     - not covered. The digest covers the banks, not the register set
+   * - sequencer schedule, trigger queue and latency counters
+     - windows, decisions or the evaluation of one trigger can be skipped,
+       repeated, sent to the wrong cavity or stalled
+     - a decision later than ``DEADLINE`` raises a deadline miss, which
+       disarms. A misrouted decision is not covered. Neither case has been
+       simulated
+   * - ingest: framing, sequence and window tracking, stream timers
+     - a stream fault raised or lost, or one window marked valid or invalid
+       wrongly
+     - a raised fault disarms, which is fail-safe. A lost fault or a wrong
+       window is not covered
+   * - event pulses on their way to the arm monitor and the counters
+       (uncorrectable ECC, deadline miss, stream fault)
+     - one event raised or lost
+     - a raised event disarms. A lost event needs the upset in the cycle of
+       the event, so it takes two faults
+   * - APB request registers (address, write data, strobes)
+     - the register or the value of one write in progress
+     - a protected write disarms and its changed value fails the digest at
+       the next swap. A changed ``CLEAR_MASK`` value inside an open window
+       can clear another cavity whose conditions are gone, which is not
+       covered
+   * - counters, sticky status bits, interrupt status, swap count
+     - a count, a status bit or one interrupt
+     - reporting only, no effect on scores, permits or arming
+   * - trip record capture and FIFO, timebase, post-mortem capture
+       registers, DMA
+     - the content or timestamp of a trip or tick record, or the drain
+     - reporting only, no effect on scores, permits or arming
+
 Registers
 ---------
 

@@ -127,7 +127,13 @@ Unit tests
        backstop against the C model. Stream faults of every kind.
    * - ``hist``, ``hist8``, ``hist_small``
      - History rings, refill counts and sequencer against a reference
-       history, for the default, 8-layer and small builds.
+       history, for the default, 8-layer and small builds. Layer-0 cases:
+       single-bit errors in both slots read in the cycle of the window
+       (taps corrected, one correction counted), a double-bit error read by
+       the window (data used as read, flagged, owner's refill restarted), an
+       idle single-bit error repaired and counted by the scrubber, an idle
+       double-bit error flagged by the scrubber with the refill restarted
+       before the evaluation, and scrub races with ring writes.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``pm``
@@ -145,7 +151,9 @@ Unit tests
      - Encoder and decoder at every data width, with single-bit and
        double-bit errors.
    * - ``tmr``
-     - Voted registers and single-copy upsets.
+     - Voted registers and single-copy upsets. The checker ``gq_tmr_chk``,
+       bound to every ``gq_tmr_reg``, asserts the majority and the repair
+       of disagreeing copies at the next edge.
    * - ``wregs``
      - Double-buffered layer register loads.
    * - ``wstore``

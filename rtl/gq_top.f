@@ -18,6 +18,7 @@ rtl/net/gq_crc_walk.v
 rtl/net/gq_head.v
 rtl/net/gq_hist.v
 rtl/net/gq_hist_ring.v
+rtl/net/gq_hist_ring0.v
 rtl/net/gq_mac_array.v
 rtl/net/gq_mac_row.v
 rtl/net/gq_net.v

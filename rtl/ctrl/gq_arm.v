@@ -76,10 +76,10 @@ module gq_arm (
   output wire arm_active_bank;
   output reg arm_bank_change;
   output reg arm_wk_start;
-  output reg arm_wk_bank;
-  output reg [GQ_CAUSE_W-1:0] arm_cause;
+  output wire arm_wk_bank;
+  output wire [GQ_CAUSE_W-1:0] arm_cause;
   output wire [STATUS_W-1:0] arm_status;
-  output reg [CRC_W-1:0] arm_crc_result;
+  output wire [CRC_W-1:0] arm_crc_result;
   output reg arm_swap_done;
   output reg arm_disarm;
 
@@ -203,35 +203,72 @@ module gq_arm (
     cause_set[GQ_CAUSE_SWAP] = swap_take && !digest_match;
   end
 
+  // VOTED CAUSES, DIGEST AND OUTCOME
+  // A flip in any of these could let a swap arm, so each is voted like the
+  // armed flag itself.
+  localparam [GQ_CAUSE_W-1:0] CAUSE_RST = {{(GQ_CAUSE_W - 1) {1'b0}}, 1'b1} << GQ_CAUSE_RESET;
+
+  wire [GQ_CAUSE_W-1:0] cause_d;
+  reg  [      OC_W-1:0] outcome_d;
+  wire [      OC_W-1:0] outcome_q;
+
+  assign cause_d = (arm_cause & ~cause_clr) | cause_set;
+
+  always @(*) begin
+    outcome_d            = {OC_W{1'b0}};
+    outcome_d[OC_DIGEST] = digest_match;
+    outcome_d[OC_REFILL] = refill_done;
+    outcome_d[OC_CAUSE]  = no_cause;
+    outcome_d[OC_SAME]   = same_bank;
+    outcome_d[OC_ARMED]  = arm_result && !disarm_event;
+  end
+
+  gq_tmr_reg #(
+      .W  (GQ_CAUSE_W),
+      .RST(CAUSE_RST)
+  ) u_cause (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (cause_d),
+      .q    (arm_cause)
+  );
+
+  gq_tmr_reg #(
+      .W  (CRC_W),
+      .RST({CRC_W{1'b0}})
+  ) u_crc_result (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (done_take),
+      .d    (wk_crc),
+      .q    (arm_crc_result)
+  );
+
+  gq_tmr_reg #(
+      .W  (OC_W),
+      .RST({OC_W{1'b0}})
+  ) u_outcome (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (swap_take),
+      .d    (outcome_d),
+      .q    (outcome_q)
+  );
+
   // STATUS AND PULSES
-  reg [OC_W-1:0] outcome_q;
   reg [SWAPS_W-1:0] swaps_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arm_cause       <= {{(GQ_CAUSE_W - 1) {1'b0}}, 1'b1} << GQ_CAUSE_RESET;
-      arm_crc_result  <= {CRC_W{1'b0}};
-      outcome_q       <= {OC_W{1'b0}};
       swaps_q         <= {SWAPS_W{1'b0}};
       arm_wk_start    <= 1'b0;
-      arm_wk_bank     <= 1'b0;
       arm_swap_done   <= 1'b0;
       arm_bank_change <= 1'b0;
       arm_disarm      <= 1'b0;
     end else begin
-      arm_cause    <= (arm_cause & ~cause_clr) | cause_set;
       arm_wk_start <= restart;
-      if (restart) arm_wk_bank <= new_target;
-      if (done_take) arm_crc_result <= wk_crc;
-
-      if (swap_take) begin
-        outcome_q[OC_DIGEST] <= digest_match;
-        outcome_q[OC_REFILL] <= refill_done;
-        outcome_q[OC_CAUSE]  <= no_cause;
-        outcome_q[OC_SAME]   <= same_bank;
-        outcome_q[OC_ARMED]  <= arm_result && !disarm_event;
-        swaps_q              <= swaps_q + 1'b1;
-      end
+      if (swap_take) swaps_q <= swaps_q + 1'b1;
       arm_swap_done   <= swap_take;
       arm_bank_change <= swap_take && !same_bank;
       arm_disarm      <= armed_q && !armed_d;
@@ -253,6 +290,9 @@ module gq_arm (
     status[GQ_ARM_SWAPS_LSB+:SWAPS_W] = swaps_q;
   end
 
+  // The walk samples its bank with arm_wk_start, when the voted target
+  // already holds the new value.
+  assign arm_wk_bank     = target_q;
   assign arm_status      = status;
   assign arm_armed       = armed_q;
   assign arm_active_bank = active_bank_q;

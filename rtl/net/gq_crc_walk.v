@@ -37,13 +37,13 @@ module gq_crc_walk #(
   localparam [1:0] ST_DONE = 2'd3;
 
   reg  [              1:0] ws_state_q;
-  reg                      ws_bank_q;
+  wire                     ws_bank_q;
   reg  [GQ_ROW_ADDR_W-1:0] ws_row_q;
   reg                      ws_rows_issued_q;
   reg  [    CRC_REG_W-1:0] ws_reg_q;
   reg                      ws_regs_issued_q;
   reg  [        CRC_W-1:0] ws_crc_q;
-  reg                      ws_done_q;
+  wire                     ws_done_q;
   reg  [        CRC_W-1:0] ws_result_q;
 
   // ROW READS
@@ -130,25 +130,20 @@ module gq_crc_walk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ws_state_q       <= ST_IDLE;
-      ws_bank_q        <= 1'b0;
       ws_row_q         <= {GQ_ROW_ADDR_W{1'b0}};
       ws_rows_issued_q <= 1'b0;
       ws_reg_q         <= {CRC_REG_W{1'b0}};
       ws_regs_issued_q <= 1'b0;
       ws_crc_q         <= CRC_INIT;
-      ws_done_q        <= 1'b0;
       ws_result_q      <= {CRC_W{1'b0}};
     end else if (wk_start) begin
       ws_state_q       <= ST_ROWS;
-      ws_bank_q        <= wk_bank;
       ws_row_q         <= {GQ_ROW_ADDR_W{1'b0}};
       ws_rows_issued_q <= 1'b0;
       ws_reg_q         <= {CRC_REG_W{1'b0}};
       ws_regs_issued_q <= 1'b0;
       ws_crc_q         <= CRC_INIT;
-      ws_done_q        <= 1'b0;
     end else begin
-      ws_done_q <= 1'b0;
 
       if (ws_rd_gnt) begin
         ws_row_q <= ws_row_q + 1'b1;
@@ -168,13 +163,41 @@ module gq_crc_walk #(
         ST_REGS: if (ws_regs_drained) ws_state_q <= ST_DONE;
         ST_DONE: begin
           ws_state_q  <= ST_IDLE;
-          ws_done_q   <= 1'b1;
           ws_result_q <= ~ws_crc_q;
         end
         default: ws_state_q <= ST_IDLE;
       endcase
     end
   end
+
+  // VOTED BANK AND DONE
+  // A stray done would hand the arm monitor the result of an earlier walk,
+  // and a stray bank bit would walk the other bank, so both are voted.
+  wire ws_done_d;
+
+  assign ws_done_d = !wk_start && ws_state_q == ST_DONE;
+
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b0)
+  ) u_done (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (ws_done_d),
+      .q    (ws_done_q)
+  );
+
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b0)
+  ) u_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (wk_start),
+      .d    (wk_bank),
+      .q    (ws_bank_q)
+  );
 
   assign ws_wk_done = ws_done_q;
   assign ws_wk_crc  = ws_result_q;

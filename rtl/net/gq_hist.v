@@ -179,22 +179,18 @@ module gq_hist (
   end
 
   // LAYER 0 RING
-  // Two 64-bit words per cavity in flops, reset to zero.
-  reg  [2*N_CAV*GQ_FEAT_W-1:0] hs_ring0_q;
-  wire [                  0:0] hs_slot0_b;
-  wire [                  0:0] hs_slot0_a;
-  wire [        GQ_FEAT_W-1:0] hs_ring0_a;
-  wire [        GQ_FEAT_W-1:0] hs_ring0_b;
+  // Slot t mod 2 holds x[t-2] and the other slot x[t-1]. Both are read at
+  // the window and x[t] replaces x[t-2] in the next cycle.
+  wire                   hs_slot0_b;
+  wire [2*GQ_FEAT_W-1:0] hs_ring0_data;
+  wire [  GQ_FEAT_W-1:0] hs_ring0_a;
+  wire [  GQ_FEAT_W-1:0] hs_ring0_b;
 
   assign hs_slot0_b = hs_t_q[0];
-  assign hs_slot0_a = ~hs_t_q[0];
-  assign hs_ring0_a = hs_ring0_q[{hs_ev1_cav_q, hs_slot0_a}*GQ_FEAT_W+:GQ_FEAT_W];
-  assign hs_ring0_b = hs_ring0_q[{hs_ev1_cav_q, hs_slot0_b}*GQ_FEAT_W+:GQ_FEAT_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hs_ring0_q <= {(2 * N_CAV * GQ_FEAT_W) {1'b0}};
-    else if (hs_ev1_l0) hs_ring0_q[{hs_ev1_cav_q, hs_slot0_b}*GQ_FEAT_W+:GQ_FEAT_W] <= hs_x0;
-  end
+  assign hs_ring0_a = hs_slot0_b ? hs_ring0_data[GQ_FEAT_W-1:0] :
+      hs_ring0_data[2*GQ_FEAT_W-1:GQ_FEAT_W];
+  assign hs_ring0_b = hs_slot0_b ? hs_ring0_data[2*GQ_FEAT_W-1:GQ_FEAT_W] :
+      hs_ring0_data[GQ_FEAT_W-1:0];
 
   // ACTIVATION BUFFERS
   // Layer l reads buffer l mod 2 and its outputs fill the other one. The last
@@ -265,12 +261,30 @@ module gq_hist (
   genvar port;
   generate
     for (layer = 0; layer < N_LAYERS; layer = layer + 1) begin : g_layer
-      if (layer == 0) begin : g_flops
-        assign hs_rg_corr[1:0]               = 2'b00;
-        assign hs_rg_uncorr[1:0]             = 2'b00;
-        assign hs_rg_init[1:0]               = 2'b11;
-        assign hs_rg_data[2*K-1:0]           = {(2 * K) {1'b0}};
-        assign hs_rg_uncorr_cav[2*N_CAV-1:0] = {(2 * N_CAV) {1'b0}};
+      if (layer == 0) begin : g_ring0
+        gq_hist_ring0 #(
+            .N_CAV   (N_CAV),
+            .N_CH    (N_CH),
+            .N_LAYERS(N_LAYERS)
+        ) u_ring (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .op_rd        (hs_ev0_l0),
+            .op_rd_cav    (sq_win_cav),
+            .op_wr        (hs_ev1_l0),
+            .op_wr_cav    (hs_ev1_cav_q),
+            .op_wr_slot   (hs_slot0_b),
+            .op_data      (hs_x0),
+            .hs_rd_data   (hs_ring0_data),
+            .hs_corr      (hs_rg_corr[1:0]),
+            .hs_uncorr    (hs_rg_uncorr[1:0]),
+            .hs_uncorr_cav(hs_rg_uncorr_cav[2*N_CAV-1:0]),
+            .hs_init_done (hs_rg_init[0])
+        );
+
+        // The layer-0 ring never drives the shared read data.
+        assign hs_rg_init[1]       = 1'b1;
+        assign hs_rg_data[2*K-1:0] = {(2 * K) {1'b0}};
       end else begin : g_ring
         localparam SLOT_W = layer + 1;
         localparam WORDS = N_CAV << SLOT_W;

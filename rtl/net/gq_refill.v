@@ -35,34 +35,49 @@ module gq_refill (
   output wire [N_CAV-1:0] rf_full;
 
   // ENABLE EDGE
-  reg [N_CAV-1:0] rf_en_q;
+  wire [N_CAV-1:0] rf_en_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rf_en_q <= {N_CAV{1'b0}};
-    else rf_en_q <= cfg_cav_en;
-  end
+  gq_tmr_reg #(
+      .W  (N_CAV),
+      .RST({N_CAV{1'b0}})
+  ) u_enable (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (cfg_cav_en),
+      .q    (rf_en_q)
+  );
 
   // COUNTS
-  // A restart in the cycle of an increase wins.
+  // The counts are voted because one of them can complete the refill check
+  // of a swap. A restart in the cycle of an increase wins.
   genvar cav;
   generate
     for (cav = 0; cav < N_CAV; cav = cav + 1) begin : g_cav
-      reg  [REFILL_W-1:0] rf_cnt_q;
+      wire [REFILL_W-1:0] rf_cnt_q;
+      reg  [REFILL_W-1:0] rf_cnt_d;
       wire                restart;
 
       assign restart = cfg_touch[cav] || (cfg_cav_en[cav] && !rf_en_q[cav]) || bank_change ||
           uncorr_cav[cav];
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rf_cnt_q <= {REFILL_W{1'b0}};
-        end else if (restart) begin
-          rf_cnt_q <= {REFILL_W{1'b0}};
-        end else if (eval_end) begin
-          if (!eval_valid[cav]) rf_cnt_q <= {REFILL_W{1'b0}};
-          else if (rf_cnt_q != RF_FULL) rf_cnt_q <= rf_cnt_q + 1'b1;
-        end
+      always @(*) begin
+        rf_cnt_d = rf_cnt_q;
+        if (restart) rf_cnt_d = {REFILL_W{1'b0}};
+        else if (eval_end && !eval_valid[cav]) rf_cnt_d = {REFILL_W{1'b0}};
+        else if (eval_end && rf_cnt_q != RF_FULL) rf_cnt_d = rf_cnt_q + 1'b1;
       end
+
+      gq_tmr_reg #(
+          .W  (REFILL_W),
+          .RST({REFILL_W{1'b0}})
+      ) u_count (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .we   (1'b1),
+          .d    (rf_cnt_d),
+          .q    (rf_cnt_q)
+      );
 
       assign rf_cnt[cav*REFILL_W+:REFILL_W] = rf_cnt_q;
       assign rf_full[cav] = rf_cnt_q == RF_FULL;

@@ -380,8 +380,10 @@ module gq_regs (
 
   // AUTHORIZED CLEAR
   // The window counts down from the key write. A mask write in the 64th
-  // cycle after the key is still inside it.
-  reg  [CLEAR_W-1:0] rg_clear_win_q;
+  // cycle after the key is still inside it. The count is voted because one
+  // flipped bit would otherwise open a window without a key.
+  wire [CLEAR_W-1:0] rg_clear_win_q;
+  reg  [CLEAR_W-1:0] rg_clear_win_d;
   wire               rg_key_wr;
   wire               rg_mask_wr;
 
@@ -390,13 +392,23 @@ module gq_regs (
   assign rg_clear_vld  = rg_mask_wr && rg_clear_win_q != {CLEAR_W{1'b0}};
   assign rg_clear_mask = {N_CAV{rg_clear_vld}} & rg_wdata_q[N_CAV-1:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rg_clear_win_q <= {CLEAR_W{1'b0}};
-    else if (rg_key_wr)
-      rg_clear_win_q <= (rg_wdata_q == GQ_CLEAR_KEY) ? CLEAR_OPEN : {CLEAR_W{1'b0}};
-    else if (rg_mask_wr) rg_clear_win_q <= {CLEAR_W{1'b0}};
-    else if (rg_clear_win_q != {CLEAR_W{1'b0}}) rg_clear_win_q <= rg_clear_win_q - 1'b1;
+  always @(*) begin
+    rg_clear_win_d = rg_clear_win_q;
+    if (rg_key_wr) rg_clear_win_d = (rg_wdata_q == GQ_CLEAR_KEY) ? CLEAR_OPEN : {CLEAR_W{1'b0}};
+    else if (rg_mask_wr) rg_clear_win_d = {CLEAR_W{1'b0}};
+    else if (rg_clear_win_q != {CLEAR_W{1'b0}}) rg_clear_win_d = rg_clear_win_q - 1'b1;
   end
+
+  gq_tmr_reg #(
+      .W  (CLEAR_W),
+      .RST({CLEAR_W{1'b0}})
+  ) u_clear_win (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (rg_clear_win_d),
+      .q    (rg_clear_win_q)
+  );
 
   // CONFIGURATION
   wire [GQ_IRQ_W-1:0] rg_irq_enable;

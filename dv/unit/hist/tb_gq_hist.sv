@@ -34,6 +34,10 @@ module tb_gq_hist #(
   localparam int E_TOUCH_AT_END = 13;
   localparam int E_SINGLE_B = (1 << N_LAYERS) + 2;
   localparam int E_DOUBLE_LOW = (1 << N_LAYERS) + 4;
+  localparam int E_L0_SINGLE = 7;
+  localparam int E_L0_DOUBLE = 15;
+  localparam int E_L0_SCRUB = 16;
+  localparam int E_L0_SCRUB_DOUBLE = 17;
   localparam int E_RACE = 20;  // first of RACE_EVALS with scrub races
   localparam int RACE_EVALS = 40;
 
@@ -277,18 +281,21 @@ module tb_gq_hist #(
 
   // RING GEOMETRY
   // A ring over GQ_HS_PORT_WORDS words is split by cavity into two ports.
-  function automatic int ring_port(int layer, int cav);
+  function automatic int ring_port(int layer, int cav, int eval);
     int depth;
+    if (layer == 0) return ((eval % 2) + 2) % 2;
     depth = 2 << layer;
     if (N_CAV * depth > GQ_HS_PORT_WORDS) return cav >= GQ_HS_PORT_WORDS / depth ? 1 : 0;
     return 0;
   endfunction
 
+  // The layer-0 ring keeps one memory per slot, addressed by cavity.
   function automatic int ring_addr(int layer, int cav, int eval);
     int depth;
     int local_cav;
+    if (layer == 0) return cav;
     depth     = 2 << layer;
-    local_cav = ring_port(layer, cav) == 1 ? cav - GQ_HS_PORT_WORDS / depth : cav;
+    local_cav = ring_port(layer, cav, eval) == 1 ? cav - GQ_HS_PORT_WORDS / depth : cav;
     return local_cav * depth + ((eval % depth) + depth) % depth;
   endfunction
 
@@ -302,6 +309,7 @@ module tb_gq_hist #(
   int                req_addr;
   int                req_bit;
   logic [CODE_W-1:0] peek_word;
+  logic [CODE_W-1:0] peek_word0;  // layer 0
 
   for (genvar l = 1; l < N_LAYERS; l++) begin : g_access
     for (genvar p = 0; p < 2; p++) begin : g_port
@@ -318,6 +326,19 @@ module tb_gq_hist #(
     end
   end
 
+  always @(flip_req) begin
+    if (req_layer == 0 && req_port == 0)
+      u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.tb_flip(req_addr, req_bit);
+    if (req_layer == 0 && req_port == 1)
+      u_hist.g_layer[0].g_ring0.u_ring.g_slot[1].u_ram.tb_flip(req_addr, req_bit);
+  end
+  always @(peek_req) begin
+    if (req_layer == 0 && req_port == 0)
+      peek_word0 = CODE_W'(u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem[req_addr]);
+    if (req_layer == 0 && req_port == 1)
+      peek_word0 = CODE_W'(u_hist.g_layer[0].g_ring0.u_ring.g_slot[1].u_ram.g_array.mem[req_addr]);
+  end
+
   // Write-backs cancelled by a ring write, seen in the layer 1 ring.
   int wb_cancels;
   wire ring1_cancel = u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.hs_wb_q &&
@@ -329,9 +350,29 @@ module tb_gq_hist #(
     else if (ring1_cancel) wb_cancels <= wb_cancels + 1;
   end
 
+  // The same for the two slots of the layer-0 ring.
+  int l0_cancels;
+  wire [1:0] ring0_cancel;
+
+  for (genvar s = 0; s < 2; s++) begin : g_l0_cancel
+    assign ring0_cancel[s] = u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].wb_q && u_hist.g_layer[
+        0].g_ring0.u_ring.g_slot[s].wr && u_hist.g_layer[0].g_ring0.u_ring.op_wr_cav ==
+        u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].wb_addr_q;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) l0_cancels <= 0;
+    else l0_cancels <= l0_cancels + $countones(ring0_cancel);
+  end
+
+  // Scrub corrections and flags of the layer-0 ring, for the attribution of
+  // planted errors to this ring.
+  wire [1:0] ring0_corr = u_hist.g_layer[0].g_ring0.u_ring.hs_corr;
+  wire [1:0] ring0_uncorr = u_hist.g_layer[0].g_ring0.u_ring.hs_uncorr;
+
   task automatic flip_bit(int layer, int cav, int eval, int bitpos);
     req_layer = layer;
-    req_port  = ring_port(layer, cav);
+    req_port  = ring_port(layer, cav, eval);
     req_addr  = ring_addr(layer, cav, eval);
     req_bit   = bitpos;
     ->flip_req;
@@ -340,11 +381,11 @@ module tb_gq_hist #(
 
   task automatic peek(int layer, int cav, int eval, output logic [CODE_W-1:0] word);
     req_layer = layer;
-    req_port  = ring_port(layer, cav);
+    req_port  = ring_port(layer, cav, eval);
     req_addr  = ring_addr(layer, cav, eval);
     ->peek_req;
     #1;
-    word = peek_word;
+    word = layer == 0 ? peek_word0 : peek_word;
   endtask
 
   // FEATURE UNIT MODEL
@@ -697,6 +738,11 @@ module tb_gq_hist #(
     @(negedge clk);
   endtask
 
+  // The negedge inside the layer-0 window of a cavity, before its read.
+  task automatic wait_l0_window(int cav);
+    do @(negedge clk); while (!(sq_win && sq_win_layer == 0 && int'(sq_win_cav) == cav));
+  endtask
+
   // Events planted between evaluation e - 1 and evaluation e.
   task automatic plant(int e);
     logic [CODE_W-1:0] word_before;
@@ -757,6 +803,124 @@ module tb_gq_hist #(
       join_none
     end
 
+    // Single-bit errors in both layer-0 words of one cavity, planted in the
+    // cycle of its window so that the schedule read finds them before the
+    // scrubber does. The pass checks prove the taps corrected, and the
+    // correction must be counted.
+    if (e == E_L0_SINGLE) begin
+      fork
+        begin
+          automatic int eval = e;
+          automatic int l0_cav = N_CAV - 1;
+          automatic int before_count;
+          wait_l0_window(l0_cav);
+          flip_bit(0, l0_cav, eval - 1, 11);
+          flip_bit(0, l0_cav, eval - 2, 70);
+          before_count = corr_events;
+          @(negedge clk);
+          if (ring0_corr !== 2'b11)
+            $fatal(1, "layer-0 read of two single-bit errors gave corrections %b", ring0_corr);
+          repeat (2) @(negedge clk);
+          if (corr_events != before_count + 1)
+            $fatal(
+                1,
+                "layer-0 corrections counted %0d times, expected once",
+                corr_events - before_count
+            );
+        end
+      join_none
+    end
+
+    // Double-bit error in the layer-0 x[t-2] word of one cavity, planted in
+    // the cycle of its window. The word is used as read and flagged, and the
+    // cavity's refill restarts.
+    if (e == E_L0_DOUBLE) begin
+      cav              = N_CAV - 1;
+      corrupt_eval     = e;
+      corrupt_layer    = 0;
+      corrupt_cav      = cav;
+      corrupt_mask     = '0;
+      corrupt_mask[5]  = 1'b1;
+      corrupt_mask[58] = 1'b1;
+      refill_skip[cav] = 1'b1;
+      fork
+        begin
+          automatic int eval = e;
+          automatic int l0_cav = cav;
+          automatic int before_count;
+          wait_l0_window(l0_cav);
+          flip_bit(0, l0_cav, eval - 2, 5);
+          flip_bit(0, l0_cav, eval - 2, 58);
+          before_count = uncorr_events;
+          @(negedge clk);
+          if (ring0_uncorr[eval%2] !== 1'b1) $fatal(1, "layer-0 double-bit error not flagged");
+          repeat (2) @(negedge clk);
+          if (uncorr_events != before_count + 1)
+            $fatal(1, "layer-0 double-bit error counted %0d times", uncorr_events - before_count);
+          @(posedge clk iff net_eval_done);
+          @(negedge clk);
+          refill_skip[l0_cav] = 1'b0;
+        end
+      join_none
+    end
+
+    // Single-bit error in an idle layer-0 word, which the scrubber must
+    // count and write back before the next evaluation.
+    if (e == E_L0_SCRUB) begin
+      cav = N_CAV / 2;
+      peek(0, cav, e - 1, word_before);
+      fork
+        begin
+          automatic logic [CODE_W-1:0] original = word_before;
+          automatic logic [CODE_W-1:0] word;
+          automatic int l0_cav = cav;
+          automatic int eval = e;
+          automatic int before_count = corr_events;
+          automatic int waited = 0;
+          flip_bit(0, l0_cav, eval - 1, 40);
+          peek(0, l0_cav, eval - 1, word);
+          if (word == original) $fatal(1, "bit flip did not reach the layer-0 memory");
+          do begin
+            @(negedge clk);
+            waited++;
+            peek(0, l0_cav, eval - 1, word);
+          end while (word != original && waited < PRE_MARGIN - 10);
+          if (word != original) $fatal(1, "scrubber did not repair the layer-0 word");
+          if (corr_events <= before_count) $fatal(1, "layer-0 scrub correction not counted");
+          $display("scrub repaired layer 0 cavity %0d within %0d cycles", l0_cav, waited);
+        end
+      join_none
+    end
+
+    // Double-bit error in an idle layer-0 word. The scrubber flags it and
+    // restarts the owner's refill before the evaluation, which then uses the
+    // word as read.
+    if (e == E_L0_SCRUB_DOUBLE) begin
+      cav              = 0;
+      corrupt_eval     = e;
+      corrupt_layer    = 0;
+      corrupt_cav      = cav;
+      corrupt_mask     = '0;
+      corrupt_mask[17] = 1'b1;
+      corrupt_mask[33] = 1'b1;
+      refill_skip[cav] = 1'b1;
+      fork
+        begin
+          automatic int l0_cav = cav;
+          automatic int before_count = uncorr_events;
+          flip_bit(0, l0_cav, e - 2, 17);
+          flip_bit(0, l0_cav, e - 2, 33);
+          repeat (PRE_MARGIN - 10) @(negedge clk);
+          if (uncorr_events <= before_count) $fatal(1, "scrubber did not flag the layer-0 word");
+          if (net_refill_cnt[l0_cav*REFILL_W+:REFILL_W] != '0)
+            $fatal(1, "layer-0 double-bit error left the refill of cavity %0d running", l0_cav);
+          @(posedge clk iff net_eval_done);
+          @(negedge clk);
+          refill_skip[l0_cav] = 1'b0;
+        end
+      join_none
+    end
+
     // Single-bit errors in the layer 1 words this evaluation overwrites,
     // planted at varying points just before layer 1 starts, so that scrub
     // corrections meet ring writes of the same word.
@@ -767,6 +931,7 @@ module tb_gq_hist #(
           @(posedge clk iff (sq_win && sq_win_layer == 0 && sq_win_cav == 0));
           repeat (eval % 24) @(negedge clk);
           for (int c = 0; c < N_CAV; c++) flip_bit(1, c, eval, (eval * 5 + c) % K);
+          for (int c = 0; c < N_CAV; c++) flip_bit(0, c, eval, (eval * 3 + c) % 72);
         end
       join_none
     end
@@ -871,10 +1036,12 @@ module tb_gq_hist #(
     if (releases != N_EVAL) $fatal(1, "%0d slot releases, expected %0d", releases, N_EVAL);
     if (misses == 0) $fatal(1, "no deadline miss was raised");
     if (wb_cancels == 0) $fatal(1, "no scrub write-back was cancelled by a ring write");
+    if (l0_cancels == 0) $fatal(1, "no layer-0 write-back was cancelled by a ring write");
     if (saturated == 0) $fatal(1, "no refill count reached %0d", RF_TICKS);
     $display("evaluations %0d, passes %0d, corrections %0d, uncorrectable %0d, misses %0d", N_EVAL,
              pass_count, corr_events, uncorr_events, misses);
-    $display("write-backs cancelled by ring writes in layer 1: %0d", wb_cancels);
+    $display("write-backs cancelled by ring writes in layer 1: %0d, in layer 0: %0d", wb_cancels,
+             l0_cancels);
     $display(
         "decision latency from the reference: %0d to %0d cycles (N_CAV %0d N_CH %0d N_LAYERS %0d)",
         lat_min, lat_max, N_CAV, N_CH, N_LAYERS);
