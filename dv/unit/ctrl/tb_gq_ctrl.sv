@@ -934,22 +934,34 @@ module tb_gq_ctrl;
   endtask
 
   task automatic upset_arm(int copy);
+    // Bits of the disarm causes, walk digest and swap outcome vary with the
+    // upset count.
+    automatic int copy_bit = upsets % 6;
     check_copies = 0;
     case (copy)
       0: begin
         u_arm.u_armed.u_copy_a.tb_upset(0);
         u_arm.u_active_bank.u_copy_a.tb_upset(0);
         u_arm.u_control.u_copy_a.tb_upset(3);
+        u_arm.u_cause.u_copy_a.tb_upset(copy_bit);
+        u_arm.u_crc_result.u_copy_a.tb_upset(copy_bit * 5);
+        u_arm.u_outcome.u_copy_a.tb_upset(copy_bit % 5);
       end
       1: begin
         u_arm.u_armed.u_copy_b.tb_upset(0);
         u_arm.u_active_bank.u_copy_b.tb_upset(0);
         u_arm.u_control.u_copy_b.tb_upset(3);
+        u_arm.u_cause.u_copy_b.tb_upset(copy_bit);
+        u_arm.u_crc_result.u_copy_b.tb_upset(copy_bit * 5);
+        u_arm.u_outcome.u_copy_b.tb_upset(copy_bit % 5);
       end
       default: begin
         u_arm.u_armed.u_copy_c.tb_upset(0);
         u_arm.u_active_bank.u_copy_c.tb_upset(0);
         u_arm.u_control.u_copy_c.tb_upset(3);
+        u_arm.u_cause.u_copy_c.tb_upset(copy_bit);
+        u_arm.u_crc_result.u_copy_c.tb_upset(copy_bit * 5);
+        u_arm.u_outcome.u_copy_c.tb_upset(copy_bit % 5);
       end
     endcase
     upsets++;
@@ -958,6 +970,9 @@ module tb_gq_ctrl;
     if (u_arm.u_armed.u_copy_a.q !== u_arm.u_armed.u_copy_b.q ||
         u_arm.u_armed.u_copy_b.q !== u_arm.u_armed.u_copy_c.q)
       $fatal(1, "cycle %0d: armed copy %0d not repaired", cycle, copy);
+    if (u_arm.u_cause.u_copy_a.q !== u_arm.u_cause.u_copy_c.q || u_arm.u_crc_result.u_copy_a.q !==
+        u_arm.u_crc_result.u_copy_c.q || u_arm.u_outcome.u_copy_b.q !== u_arm.u_outcome.u_copy_c.q)
+      $fatal(1, "cycle %0d: cause, digest or outcome copy %0d not repaired", cycle, copy);
   endtask
 
   // DIRECTED TESTS
