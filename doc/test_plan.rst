@@ -243,6 +243,12 @@ flip in a word that the schedule never reads is still counted.
    * - ``u_arm.u_outcome``
      - 5
      - swap outcome, ``ARM_STATUS`` bits 12:8
+   * - ``u_net.u_wstore.u_walk.u_bank``
+     - 1
+     - bank of the digest walk in progress
+   * - ``u_net.u_wstore.u_walk.u_done``
+     - 1
+     - done pulse of the digest walk
    * - ``u_net.u_hist.u_refill.u_enable``
      - ``N_CAV``
      - cavity enables of the previous cycle (enable edge)

@@ -738,6 +738,8 @@ module tb_gq_hist #(
     @(negedge clk);
   endtask
 
+  int l0_lead;
+
   // The negedge inside the layer-0 window of a cavity, before its read.
   task automatic wait_l0_window(int cav);
     do @(negedge clk); while (!(sq_win && sq_win_layer == 0 && int'(sq_win_cav) == cav));
@@ -921,6 +923,31 @@ module tb_gq_hist #(
       join_none
     end
 
+    // Cycles from a plant to the layer-0 window of cavity 0, measured once
+    // with the engine idle, for the timed layer-0 races below.
+    if (e == E_RACE - 1) begin
+      fork
+        begin
+          automatic int start = cycle;
+          wait_l0_window(0);
+          l0_lead = cycle - start;
+        end
+      join_none
+    end
+
+    // Single-bit error in the layer-0 word that the window of cavity 0 reads
+    // and then overwrites, planted one to three cycles before the window, so
+    // that a scrub correction of it meets the ring write.
+    if (e >= E_RACE && e < E_RACE + RACE_EVALS && l0_lead > 3) begin
+      fork
+        begin
+          automatic int eval = e;
+          repeat (l0_lead - 1 - eval % 3) @(negedge clk);
+          flip_bit(0, 0, eval - 2, (eval * 7) % 72);
+        end
+      join_none
+    end
+
     // Single-bit errors in the layer 1 words this evaluation overwrites,
     // planted at varying points just before layer 1 starts, so that scrub
     // corrections meet ring writes of the same word.
@@ -971,6 +998,7 @@ module tb_gq_hist #(
     max_lat_clr   = 1'b0;
     bank_change   = 1'b0;
     refill_skip   = '0;
+    l0_lead       = 0;
     corrupt_eval  = -1;
     corrupt_layer = 0;
     corrupt_cav   = 0;
