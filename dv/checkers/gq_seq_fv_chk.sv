@@ -6,6 +6,7 @@ module gq_seq_fv_chk #(
 ) (
     input logic             clk,
     input logic             rst_n,
+    input logic             init_done,
     input logic             trig,
     input logic             trig_slot,
     input logic [N_CAV-1:0] trig_valid,
@@ -40,12 +41,17 @@ module gq_seq_fv_chk #(
 
   assign eval_start = sq_win && sq_win_layer == 0 && sq_win_cav == 0;
 
+  // A trigger that arrives after the init pass has the DEADLINE reset value
+  // from its reference cycle to the last decision of its evaluation.
+  localparam int DEC_BOUND = int'(GQ_DEADLINE_RST);
+
   // WAITING TRIGGERS
   // Entry 0 is the oldest trigger whose evaluation has not started.
   logic [QUEUE-1:0] wait_vld;
   int               wait_age  [QUEUE];
   logic [QUEUE-1:0] wait_slot;
   logic [N_CAV-1:0] wait_mask [QUEUE];
+  logic [QUEUE-1:0] wait_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,11 +59,13 @@ module gq_seq_fv_chk #(
       wait_age  <= '{default: 0};
       wait_slot <= '0;
       wait_mask <= '{default: '0};
+      wait_late <= '0;
     end else begin
       automatic logic [QUEUE-1:0] vld = wait_vld;
       automatic int age[QUEUE] = wait_age;
       automatic logic [QUEUE-1:0] slot = wait_slot;
       automatic logic [N_CAV-1:0] mask[QUEUE] = wait_mask;
+      automatic logic [QUEUE-1:0] late = wait_late;
       automatic int fill = 0;
 
       for (int k = 0; k < QUEUE; k++) age[k] = age[k] + 1;
@@ -68,6 +76,7 @@ module gq_seq_fv_chk #(
           age[k]  = age[k+1];
           slot[k] = slot[k+1];
           mask[k] = mask[k+1];
+          late[k] = late[k+1];
         end
         vld[QUEUE-1] = 1'b0;
       end
@@ -78,12 +87,14 @@ module gq_seq_fv_chk #(
         age[fill]  = GQ_TRIG_DELAY + 1;
         slot[fill] = trig_slot;
         mask[fill] = trig_valid;
+        late[fill] = init_done;
       end
 
       wait_vld  <= vld;
       wait_age  <= age;
       wait_slot <= slot;
       wait_mask <= mask;
+      wait_late <= late;
     end
   end
 
@@ -93,6 +104,35 @@ module gq_seq_fv_chk #(
   a_start_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> wait_vld[0] &&
                    sq_slot == wait_slot[0] && sq_valid == wait_mask[0]);
+
+  // RUNNING EVALUATION
+  logic in_eval;
+  logic eval_timed;
+  int   eval_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_eval    <= 1'b0;
+      eval_timed <= 1'b0;
+      eval_age   <= 0;
+    end else begin
+      eval_age <= eval_age + 1;
+      if (eval_start) begin
+        in_eval    <= 1'b1;
+        eval_timed <= wait_late[0];
+        eval_age   <= wait_age[0] + 1;
+      end else if (eval_done) begin
+        in_eval <= 1'b0;
+      end
+    end
+  end
+
+  a_window_in_eval :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_win |-> in_eval || eval_start);
+
+  a_decision_bound_timed :
+  assert property (
+      @(posedge clk) disable iff (!rst_n) dec_vld && eval_timed |-> eval_age <= DEC_BOUND);
 
   // WINDOW ORDER
   // Windows run layer by layer and, within a layer, in cavity order.
@@ -156,6 +196,7 @@ bind gq_seq gq_seq_fv_chk #(
 ) u_seq_fv_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .init_done   (sq_init_done),
     .trig        (trig),
     .trig_slot   (trig_slot),
     .trig_valid  (trig_valid),

@@ -2,7 +2,7 @@ FORMAL_JOBS += arm vote seq
 
 arm_TASKS  := prove cover
 vote_TASKS := prove cover
-seq_TASKS  := prove burst
+seq_TASKS  := prove cover
 
 # sby exits non-zero on a failed, undecided or unreached result. A task also
 # counts only when its own log ends in a pass, so a task that did not run or

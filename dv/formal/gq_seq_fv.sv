@@ -43,10 +43,6 @@ module gq_seq_fv (
   localparam int DEC_BOUND = GQ_DEADLINE_RST;
   localparam int START_BOUND = INIT_MAX + DEC_BOUND;
 
-  // One window of eight samples per tick, and a trigger held back by the
-  // skew limit at most GQ_SKEW_RST cycles behind its window.
-  localparam int MIN_GAP = GQ_TICK_CYCLES - GQ_SKEW_RST;
-
   // RESET
   logic rst_n;
   logic started;
@@ -269,7 +265,9 @@ module gq_seq_fv (
   end
 
   // INIT PASS
-  // Both init-done inputs rise once and finish within INIT_MAX cycles.
+  // Both init-done inputs rise once and finish within INIT_MAX cycles. The
+  // cover build ends the pass at once, because the sequencer only waits for
+  // it, and a short pass brings the later evaluations within reach.
   logic             hs_init_prev;
   logic             ws_init_prev;
   logic [AGE_W-1:0] since_reset;
@@ -291,21 +289,16 @@ module gq_seq_fv (
       assume (!hs_init_prev || hs_init_done);
       assume (!ws_init_prev || ws_init_done);
       assume (int'(since_reset) < INIT_MAX || (hs_init_done && ws_init_done));
+`ifdef GQ_FV_COVER
+      assume (hs_init_done && ws_init_done);
+`endif
     end
   end
 
   // TRIGGER ARRIVALS
-  logic [AGE_W-1:0] trig_gap;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) trig_gap <= AGE_W'(AGE_MAX);
-    else if (trig) trig_gap <= AGE_W'(1);
-    else if (trig_gap != AGE_W'(AGE_MAX)) trig_gap <= trig_gap + 1'b1;
-  end
-
-  // WAITING TRIGGERS
-  // Entry 0 is the oldest trigger whose evaluation has not started. Ages
-  // count cycles since the reference cycle.
+  // The two window buffers hold back the closing beat of a third window, so
+  // a trigger never finds two others still waiting. Triggers one window
+  // apart at 2 MS/s are a special case.
   logic [      2:0] wait_vld;
   logic [AGE_W-1:0] wait_age   [3];
   logic [      2:0] wait_slot;
@@ -313,21 +306,21 @@ module gq_seq_fv (
   logic [      2:0] wait_late;
   logic             eval_start;
 
-  assign eval_start = sq_win && sq_win_layer == 0 && sq_win_cav == 0;
-
-`ifdef GQ_FV_SPACED
-  // Triggers come one per window at 2 MS/s, and the skew limit can delay
-  // one of them by at most its reset value.
-  always_comb begin
-    if (rst_n) assume (!trig || int'(trig_gap) >= MIN_GAP);
-  end
-`else
-  // The two window buffers hold back the closing beat of a third window, so
-  // a trigger never finds two others still waiting.
   always_comb begin
     if (rst_n) assume (!trig || !wait_vld[1]);
   end
+
+`ifdef GQ_FV_COVER
+  // The cover build sends a trigger whenever the rule above allows one.
+  always_comb begin
+    if (rst_n) assume (trig || wait_vld[1]);
+  end
 `endif
+
+  // WAITING TRIGGERS
+  // Entry 0 is the oldest trigger whose evaluation has not started. Ages
+  // count cycles since the reference cycle.
+  assign eval_start = sq_win && sq_win_layer == 0 && sq_win_cav == 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,6 +380,7 @@ module gq_seq_fv (
   logic                  done_q;
   logic                  init_boundary;
   logic                  any_eval;
+  logic [           1:0] evals;
   logic [           4:0] due           [N_CAV];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,6 +395,7 @@ module gq_seq_fv (
       done_q        <= 1'b0;
       init_boundary <= 1'b0;
       any_eval      <= 1'b0;
+      evals         <= '0;
       due           <= '{default: '0};
     end else begin
       if (eval_age != AGE_W'(AGE_MAX)) eval_age <= eval_age + 1'b1;
@@ -411,6 +406,7 @@ module gq_seq_fv (
         eval_age   <= wait_age[0] + 1'b1;
         eval_timed <= wait_late[0];
         next_dec   <= '0;
+        if (evals != 2'd3) evals <= evals + 1'b1;
       end else if (sq_eval_done) begin
         in_eval <= 1'b0;
       end
@@ -439,6 +435,7 @@ module gq_seq_fv (
     end
   end
 
+`ifndef GQ_FV_COVER
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
@@ -477,13 +474,227 @@ module gq_seq_fv (
     end
   end
 
+  // STRENGTHENING
+  // Induction needs the wrapper's records tied to the sequencer's own state.
+  // These invariants are proved like the properties, so none of them narrows
+  // what is proved.
+  localparam int ST_INIT = 0;
+  localparam int ST_PRE = 1;
+  localparam int ST_IDLE = 2;
+  localparam int ST_RUN = 3;
+  localparam int PR_LOAD0 = 0;
+  localparam int PR_FLIP0 = 1;
+  localparam int PR_LOAD1 = 2;
+  localparam int PR_HEAD = 3;
+  localparam int PR_DONE = 4;
+
+  // schedule lengths of the sequencer
+  function automatic int max2(input int a, input int b);
+    return a > b ? a : b;
+  endfunction
+
+  localparam int P0 = max2(SLICES_L0, RQ_GROUPS);
+  localparam int PN = max2(SLICES_LN, RQ_GROUPS);
+  localparam int RQ_SPAN = GQ_MC_LATENCY + GQ_RQ_LATENCY + RQ_GROUPS;
+  localparam int S1 = max2(
+      GQ_HS_MAC_DELAY + SLICES_L0 - 1 + RQ_SPAN, (N_CAV - 1) * P0 + SLICES_L0 + 1
+  );
+  localparam int LD_OFS = max2(0, RQ_SPAN - 2 - GQ_LD_LATENCY - WROWS_LN);
+  localparam int T_LAYER = max2(
+      max2(
+          (N_CAV - 1) * PN + SLICES_LN + 1, GQ_HS_MAC_DELAY + SLICES_LN - 1 + RQ_SPAN
+      ),
+      LD_OFS + GQ_LD_LATENCY + LROWS_LN + 1
+  );
+  localparam int DEC_REL = GQ_HS_MAC_DELAY + (N_CAV - 1) * PN + SLICES_LN - 1 + RQ_SPAN - 1 +
+      GQ_HD_LATENCY;
+  localparam int BOUND_REL = DEC_REL + 1;
+  localparam int RUN_LEN = S1 + (N_LAYERS - 2) * T_LAYER + BOUND_REL + 1;
+  localparam int DEC_ELAPSED = S1 + (N_LAYERS - 2) * T_LAYER + DEC_REL;
+
+  // Preload steps, each bounding the cycles spent in the preload so far
+  // together with its timer and the rows still loading.
+  localparam int ROWS_MAX = LROWS_L0 > LROWS_LN ? LROWS_L0 : LROWS_LN;
+  localparam int PRE_LOAD0 = 2 + ROWS_MAX;
+  localparam int PRE_FLIP0 = PRE_LOAD0 + 1 + GQ_LD_LATENCY + LROWS_L0 - 1;
+  localparam int PRE_LOAD1 = PRE_FLIP0 + 1;
+  localparam int PRE_HEAD = PRE_LOAD1 + 1 + GQ_LD_LATENCY + LROWS_LN - 1;
+  localparam int PRE_MAX = PRE_HEAD + 1 + GQ_LD_LATENCY;
+
+  // Cycles from one evaluation start to the next at the earliest. SLACK
+  // covers the wait for a trigger's features.
+  localparam int SLACK = GQ_FE_LATENCY;
+  localparam int NEXT_START = RUN_LEN + PRE_MAX + 2 + SLACK;
+
+  int   state;
+  int   layer;
+  int   lcyc;
+  int   pre_step;
+  int   pre_timer;
+  int   rows;
+  logic lag;
+  int   elapsed;
+  int   to_start;
+  int   pre_time;
+
+  assign state = int'(u_seq.sq_state_q);
+  assign layer = int'(u_seq.sq_layer_q);
+  assign lcyc = int'(u_seq.sq_lcyc_q);
+  assign pre_step = int'(u_seq.sq_pre_q);
+  assign pre_timer = int'(u_seq.sq_pre_tmr_q);
+  assign rows = int'(ld_rows_left);
+  assign lag = state == ST_RUN && layer == 0 && lcyc == 0;
+  assign elapsed = layer == 0 ? lcyc : S1 + (layer - 1) * T_LAYER + lcyc;
+
+  // Window cavity and step follow the layer cycle until every window of the
+  // layer has opened. The step phase after that opens nothing.
+  logic steps_ok;
+
+  always_comb begin
+    automatic int period = layer == 0 ? P0 : PN;
+    automatic int wcav = int'(u_seq.sq_wcav_q);
+    automatic int step = int'(u_seq.sq_step_q);
+    steps_ok = step < period && wcav <= N_CAV &&
+        (wcav < N_CAV ? lcyc == wcav * period + step : lcyc >= N_CAV * period);
+  end
+
+  logic [7:0] pre_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pre_cycles <= '0;
+    else if (state != ST_PRE) pre_cycles <= '0;
+    else if (pre_cycles != 8'hff) pre_cycles <= pre_cycles + 1'b1;
+  end
+
+  assign pre_time = int'(pre_cycles);
+
+  // Upper bound on the cycles until the oldest waiting trigger starts.
+  always_comb begin
+    case (state)
+      ST_INIT:
+      to_start = u_seq.sq_init_done ? PRE_MAX + 3 + SLACK :
+          INIT_MAX + 2 - int'(since_reset) + PRE_MAX + 2 + SLACK;
+      ST_PRE: to_start = PRE_MAX - pre_time + 2 + SLACK;
+      ST_IDLE:
+      to_start = 1 +
+          (int'(wait_age[0]) < GQ_FE_LATENCY - 1 ? GQ_FE_LATENCY - 1 - int'(wait_age[0]) : 0);
+      default: to_start = RUN_LEN - elapsed + PRE_MAX + 2 + SLACK;
+    endcase
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // init pass
+      assert (u_seq.sq_init_done == (hs_init_prev && ws_init_prev));
+      assert (int'(since_reset) <= INIT_MAX || (hs_init_prev && ws_init_prev));
+      assert (state != ST_INIT || int'(since_reset) <= INIT_MAX + 1);
+      assert (state == ST_INIT || u_seq.sq_init_done);
+      assert (state != ST_INIT || (!any_eval && !init_boundary && !in_eval));
+      assert (!any_eval || init_boundary);
+      assert (state == ST_INIT || init_boundary ||
+              (state == ST_PRE && pre_time == 0 && sq_boundary && !done_q));
+
+      // sequencer counters
+      assert (rows <= ROWS_MAX);
+      assert (state != ST_IDLE || rows == 0);
+      assert (state != ST_RUN || layer < N_LAYERS);
+      assert (state != ST_RUN ||
+              lcyc <= (layer == 0 ? S1 - 1 : layer == N_LAYERS - 1 ? BOUND_REL : T_LAYER - 1));
+      assert (state != ST_RUN || steps_ok);
+
+      // preload steps
+      assert (state != ST_PRE || pre_step <= PR_DONE);
+      assert (!(state == ST_PRE && pre_step == PR_LOAD0) ||
+              pre_time + pre_timer + rows <= PRE_LOAD0);
+      assert (!(state == ST_PRE && pre_step == PR_FLIP0) ||
+              (pre_time + pre_timer <= PRE_FLIP0 && rows <= pre_timer));
+      assert (!(state == ST_PRE && pre_step == PR_LOAD1) ||
+              (pre_time <= PRE_LOAD1 && pre_timer == 0 && rows == 0));
+      assert (!(state == ST_PRE && pre_step == PR_HEAD) ||
+              (pre_time + pre_timer <= PRE_HEAD && rows <= pre_timer));
+      assert (!(state == ST_PRE && pre_step == PR_DONE) ||
+              (pre_time + pre_timer <= PRE_MAX && rows <= pre_timer));
+
+      // waiting triggers against the sequencer queue, one cycle behind at a start
+      assert (!wait_vld[2]);
+      assert (!wait_vld[1] || wait_vld[0]);
+      if (lag) begin
+        assert (wait_vld[0] && wait_vld[1] == u_seq.sq_tq0_q && !u_seq.sq_tq1_q);
+        assert (int'(wait_age[0]) == int'(u_seq.sq_lat_q));
+        assert (!wait_vld[1] ||
+                (wait_slot[1] == u_seq.sq_tq0_slot_q && wait_mask[1] == u_seq.sq_tq0_mask_q &&
+                 int'(wait_age[1]) == int'(u_seq.sq_tq0_age_q)));
+      end else begin
+        assert (wait_vld[0] == u_seq.sq_tq0_q && wait_vld[1] == u_seq.sq_tq1_q);
+        assert (!wait_vld[0] ||
+                (wait_slot[0] == u_seq.sq_tq0_slot_q && wait_mask[0] == u_seq.sq_tq0_mask_q &&
+                 int'(wait_age[0]) == int'(u_seq.sq_tq0_age_q)));
+        assert (!wait_vld[1] ||
+                (wait_slot[1] == u_seq.sq_tq1_slot_q && wait_mask[1] == u_seq.sq_tq1_mask_q &&
+                 int'(wait_age[1]) == int'(u_seq.sq_tq1_age_q)));
+      end
+      assert (!(wait_vld[0] && wait_late[0]) || u_seq.sq_init_done);
+      assert (!(wait_vld[1] && wait_late[1]) || u_seq.sq_init_done);
+
+      // the running evaluation
+      assert (in_eval == (state == ST_RUN && !lag));
+      assert (!in_eval || int'(eval_age) == int'(u_seq.sq_lat_q));
+      assert (!in_eval || int'(eval_age) <= START_BOUND + elapsed);
+      assert (!in_eval || (sq_slot == u_seq.sq_slot_q && sq_valid == u_seq.sq_valid_q));
+      if (in_eval) begin
+        automatic int wcav = int'(u_seq.sq_wcav_q);
+        automatic int step = int'(u_seq.sq_step_q);
+        if (wcav == N_CAV || (wcav == N_CAV - 1 && step != 0))
+          assert (int'(next_layer) == layer + 1 && next_win_cav == '0);
+          else if (step == 0)
+            assert (int'(next_layer) == layer && int'(next_win_cav) == wcav);
+            else assert (int'(next_layer) == layer && int'(next_win_cav) == wcav + 1);
+      end
+      for (int c = 0; c < N_CAV; c++) begin
+        if (state == ST_RUN && layer == N_LAYERS - 1 && lcyc > c * PN && lcyc <= c * PN + PIPE_LAT)
+          assert (int'(due[c]) == PIPE_LAT - (lcyc - c * PN - 1));
+          else assert (due[c] == '0);
+      end
+      if (in_eval) begin
+        automatic int decided = 0;
+        for (int c = 0; c < N_CAV; c++) begin
+          if (layer == N_LAYERS - 1 && lcyc > c * PN + PIPE_LAT) decided++;
+        end
+        assert (int'(next_dec) == decided);
+      end
+
+      // time left for the waiting triggers and the running evaluation
+      assert (!(wait_vld[0] && !lag) || int'(wait_age[0]) + to_start <= START_BOUND);
+      assert (!(wait_vld[1] && !lag) || int'(wait_age[1]) + to_start + NEXT_START <= START_BOUND);
+      assert (!(wait_vld[1] && lag) || int'(wait_age[1]) + NEXT_START <= START_BOUND);
+      assert (!(wait_vld[0] && wait_late[0] && !lag) ||
+              int'(wait_age[0]) + to_start + DEC_ELAPSED <= DEC_BOUND);
+      assert (!(wait_vld[1] && wait_late[1] && !lag) ||
+              int'(wait_age[1]) + to_start + NEXT_START + DEC_ELAPSED <= DEC_BOUND);
+      assert (!(wait_vld[1] && wait_late[1] && lag) ||
+              int'(wait_age[1]) + NEXT_START + DEC_ELAPSED <= DEC_BOUND);
+      assert (!(lag && wait_late[0]) || int'(wait_age[0]) + DEC_ELAPSED <= DEC_BOUND);
+      assert (!(in_eval && eval_timed && elapsed <= DEC_ELAPSED) ||
+              int'(eval_age) + DEC_ELAPSED - elapsed <= DEC_BOUND);
+    end
+  end
+
+`else
   // COVER
   always_comb begin
     if (rst_n) begin
-      cover (sq_eval_done && eval_timed);
-      cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1 && any_eval && init_boundary);
-      cover (trig && wait_vld[0] && in_eval);
+      cover (trig && !sq_init_done);
+      cover (sq_dec_vld && sq_dec_cav == '0);
+      cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1);
+      cover (sq_boundary && done_q);
+      cover (trig && in_eval);
+      cover (wait_vld[1]);
+      cover (eval_start && evals == 2'd1);
+      cover (sq_dec_vld && sq_dec_cav == '0 && evals == 2'd2);
+      cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1 && evals == 2'd2 && eval_timed);
+      cover (sq_boundary && done_q && evals == 2'd2);
     end
   end
+`endif
 
 endmodule

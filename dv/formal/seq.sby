@@ -1,19 +1,19 @@
 [tasks]
 prove
-burst
+cover
 
 [options]
-prove: mode bmc
-prove: depth 130
-burst: mode bmc
-burst: depth 130
+prove: mode prove
+prove: depth 24
+cover: mode cover
+cover: depth 250
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-prove: read_slang -DGQ_FV_SPACED -I include gq_seq.v gq_mac_row.v gq_mac_array.v gq_requant_lane.v gq_requant.v gq_head.v gq_seq_fv.sv --top gq_seq_fv
-burst: read_slang -I include gq_seq.v gq_mac_row.v gq_mac_array.v gq_requant_lane.v gq_requant.v gq_head.v gq_seq_fv.sv --top gq_seq_fv
+prove: read_slang -I include gq_seq.v gq_mac_row.v gq_mac_array.v gq_requant_lane.v gq_requant.v gq_head.v gq_seq_fv.sv --top gq_seq_fv
+cover: read_slang -DGQ_FV_COVER -I include gq_seq.v gq_mac_row.v gq_mac_array.v gq_requant_lane.v gq_requant.v gq_head.v gq_seq_fv.sv --top gq_seq_fv
 prep -top gq_seq_fv
 
 [files]
