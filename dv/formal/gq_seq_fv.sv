@@ -435,7 +435,6 @@ module gq_seq_fv (
     end
   end
 
-`ifndef GQ_FV_COVER
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
@@ -474,6 +473,7 @@ module gq_seq_fv (
     end
   end
 
+`ifndef GQ_FV_COVER
   // STRENGTHENING
   // Induction needs the wrapper's records tied to the sequencer's own state.
   // These invariants are proved like the properties, so none of them narrows
