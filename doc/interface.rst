@@ -306,16 +306,42 @@ value      definition                                                           
 ``Pf``     ``min(fI^2 + fQ^2, 2^31 - 1)``                                         u31
 ``Pr``     ``min(rI^2 + rQ^2, 2^31 - 1)``                                         u31
 ``dE``     ``E[n] - E[n-1]``, or 0 at a discontinuity                             s32
-``Pd``     ``sat((KF[c] * Pf - KR[c] * Pr - KU[c] * dE) >>> 16, 32)``              s32
+``Pd``     ``sat((KF[c] * Pf - KR[c] * Pr - KU[c] * dE) >>> 20, 32)``              s32
 ``D``      ``A[n-1] - A[n]``, or 0 at a discontinuity                             s17
 =========  =====================================================================  =========
 
-``KF``, ``KR`` and ``KU`` are unsigned 16-bit calibration values and the
-products are exact. A discontinuity is the first sample of the cavity after
+``KF``, ``KR`` and ``KU`` are unsigned 32-bit calibration values with 20
+fraction bits (u12.20), and the products and their sum are exact. A discontinuity is the first sample of the cavity after
 reset or after the cavity is enabled, and every sample whose sequence number
 is not the previous sample's plus one, so after a gap ``D`` and ``dE`` never
 span two sample periods. The previous sample is the cavity's last sample that
 went to the backstop.
+
+Energy balance
+~~~~~~~~~~~~~~
+
+``Pd`` is the power dissipated in the cavity wall, the forward power less the
+reflected power and the rise of the stored energy. For a cavity whose
+forward, reflected and probe signals give an energy balance
+``kf Pf - kr Pr - ku dE`` in counts per sample period, the registers are
+
+``KF = round(g kf 2^20)``, ``KR = round(g kr 2^20)``, ``KU = round(g ku 2^20)``
+
+with one gain ``g`` for the cavity. The energy constant ``ku`` is the stored
+energy in units of one sample period of forward power, about 2,000 to 13,000
+for loaded half bandwidths of 100 Hz down to 16 Hz, so ``KU`` needs the 12
+integer bits. We use ``g = 1/32``, which keeps the collapse of a 16 Hz cavity
+at full field inside the s32 range of ``Pd`` and gives ``KF`` and ``KR`` 15
+significant bits.
+
+Per sample, ``Pd`` is dominated by probe noise through ``KU * dE``. Because
+``dE`` sums to the change of the stored energy, the mean over many samples
+converges. With a correct calibration, a cavity held at constant field (with
+microphonics and Lorentz-force detuning) has a mean ``Pd`` over every 128
+consecutive samples within one eighth of the mean of
+``(KF * Pf) >>> 20`` over the same samples. A quench raises ``Pd`` well above
+that, to several times the forward term during the collapse, which is what
+``BS_PD`` is set against.
 
 Window features
 ~~~~~~~~~~~~~~~
@@ -849,9 +875,9 @@ offset                         reset       fields
 =============================  ==========  ======================================
 ``0x400 + 64c + 8j``           0           ``NORM_OFF[c][j]``, s32
 ``0x404 + 64c + 8j``           0x1         ``NORM_SCL[c][j]``: 15:0 scale s16, 21:16 shift
-``0x800 + 16c``                0           ``CAL_KF[c]``, 15:0
-``0x804 + 16c``                0           ``CAL_KR[c]``, 15:0
-``0x808 + 16c``                0           ``CAL_KU[c]``, 15:0
+``0x800 + 16c``                0           ``CAL_KF[c]``, u12.20
+``0x804 + 16c``                0           ``CAL_KR[c]``, u12.20
+``0x808 + 16c``                0           ``CAL_KU[c]``, u12.20
 ``0x80C + 16c``                0           ``PHI_REF[c]``, 15:0 angle
 ``0x880 + 16c``                0x7FFFFFFF  ``BS_PD[c]``, s32
 ``0x884 + 16c``                0x7FFFFFFF  ``BS_D[c]``, s32

@@ -106,6 +106,15 @@ Top-level tests
      - default
      - Case 16. Backstop trips accepted in every phase of the permit toggle
        drop the permit within the budget.
+   * - ``pd_residual``
+     - default
+     - The energy balance on the quench record with the envelope model's
+       calibration. Every 128-sample mean of the model's ``Pd`` of a steady
+       cavity stays within the specification's bound and the collapse lifts
+       it above four times the forward term. With ``BS_PD`` of each steady
+       cavity at its largest ``Pd`` the block must not trip it, and with the
+       quench cavity's ``BS_PD`` at three times its largest steady ``Pd`` the
+       first sample above it must drop the permit within the backstop budget.
 
 Unit tests
 ----------

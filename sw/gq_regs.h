@@ -170,6 +170,11 @@
 #define GQ_NORM_SCL_VALUE(scale, shift) \
   (((uint32_t)(uint16_t)(scale)) | (((uint32_t)(shift) & 0x3Fu) << 16))
 
+/* CAL_KF, CAL_KR and CAL_KU are unsigned with 20 fraction bits */
+#define GQ_CAL_FRACTION_BITS        20u
+#define GQ_CAL_ONE                  (1u << GQ_CAL_FRACTION_BITS)
+#define GQ_PHI_REF_MASK             0xFFFFu
+
 #define GQ_DMA_HEADER_BEATS         16u
 #define GQ_DMA_RECORD_BEATS         12u
 #define GQ_PM_RECORDS               512u

@@ -6,7 +6,15 @@ import sys
 
 import numpy as np
 
-BUILDS = {"default": (8, 32, 6), "small": (1, 16, 4), "large": (8, 32, 8)}
+BUILDS = {
+    "default": (8, 32, 6),
+    "small": (1, 16, 4),
+    "large": (8, 32, 8),
+    "c3_16_8": (3, 16, 8),
+    "c5_32_5": (5, 32, 5),
+    "c2_16_7": (2, 16, 7),
+    "c8_16_6": (8, 16, 6),
+}
 N_FEAT = 8
 TAPS = 3
 MAC_N = 256
@@ -60,10 +68,14 @@ def parse_image(image, n_ch, n_layers):
 
 
 def read_cli(path, n_cav):
-    """Valid masks, scores [t, cav] and features [t, cav, j] of gq_cli output."""
+    """Scores [t, cav], features [t, cav, j] and the record's cavity count of
+    gq_cli output."""
     scores = []
     features = []
+    cavities = n_cav
     for line in open(path):
+        if line.startswith("# cavities "):
+            cavities = min(int(line.split()[2]), n_cav)
         if not line.startswith("E "):
             continue
         fields = line.split()
@@ -72,7 +84,7 @@ def read_cli(path, n_cav):
         features.append([[((value >> (8 * j)) & 0xFF) for j in range(N_FEAT)] for value in packed])
     features = np.array(features, dtype=np.int64)
     features = np.where(features >= 128, features - 256, features)
-    return np.array(scores, dtype=np.int64), features
+    return np.array(scores, dtype=np.int64), features, cavities
 
 
 def dilated_vector(x, layer):
@@ -97,40 +109,52 @@ def float_scores(features, layers, head):
     return np.clip(total * (mult / 2.0**shift), -128.0, 127.0)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default="default", choices=BUILDS)
-    parser.add_argument("--weights", required=True, help="weight image text file")
-    parser.add_argument("--cavities", type=int, help="cavities of the record (default all of the build)")
-    parser.add_argument("--list", type=int, default=20, help="misses to list")
-    parser.add_argument("cli_output", help="output of gq_cli for the same weights")
-    arguments = parser.parse_args()
-
-    n_cav, n_ch, n_layers = BUILDS[arguments.build]
-    cavities = arguments.cavities or n_cav
-    layers, head = parse_image(read_image(arguments.weights), n_ch, n_layers)
-    scores, features = read_cli(arguments.cli_output, n_cav)
+def check(path, layers, head, n_cav, listed):
+    """Fraction of ticks of one gq_cli output within the tolerance on every
+    cavity of the record, or None when it holds no evaluation."""
+    scores, features, cavities = read_cli(path, n_cav)
     if scores.size == 0:
-        print("float_model: no evaluations in", arguments.cli_output)
-        return 1
-
+        print(f"{path}: no evaluations")
+        return None
     reference = float_scores(features, layers, head)[:, :cavities]
     difference = np.abs(scores[:, :cavities] - reference)
     tick_ok = (difference <= TOLERANCE).all(axis=1)
     fraction = tick_ok.mean()
-    print(f"ticks {len(tick_ok)}, cavities {cavities}, within {TOLERANCE} LSB on every cavity: {fraction:.5f}")
-    print(f"cavity scores within {TOLERANCE} LSB: {(difference <= TOLERANCE).mean():.5f}, "
-          f"largest difference {difference.max():.3f} LSB, mean {difference.mean():.4f} LSB")
+    print(f"{path}: ticks {len(tick_ok)}, cavities {cavities}, within {TOLERANCE} LSB on every cavity "
+          f"{fraction:.5f}, largest difference {difference.max():.3f} LSB, mean {difference.mean():.4f} LSB")
     misses = np.flatnonzero(~tick_ok)
-    for t in misses[: arguments.list]:
+    for t in misses[:listed]:
         cav = int(np.argmax(difference[t]))
         print(f"miss: evaluation {t} cavity {cav} score {scores[t, cav]} float {reference[t, cav]:.3f}")
-    if len(misses) > arguments.list:
-        print(f"miss: {len(misses) - arguments.list} more")
-    if fraction < REQUIRED_FRACTION:
-        print(f"FAIL fewer than {REQUIRED_FRACTION:.0%} of ticks within {TOLERANCE} LSB")
+    if len(misses) > listed:
+        print(f"miss: {len(misses) - listed} more")
+    return fraction
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="default", choices=BUILDS)
+    parser.add_argument("--weights", required=True, help="weight image text file")
+    parser.add_argument("--list", type=int, default=20, help="misses to list per record")
+    parser.add_argument("cli_output", nargs="+", help="outputs of gq_cli for the same weights, one per record")
+    arguments = parser.parse_args()
+
+    n_cav, n_ch, n_layers = BUILDS[arguments.build]
+    layers, head = parse_image(read_image(arguments.weights), n_ch, n_layers)
+    failed = 0
+    worst = 1.0
+    for path in arguments.cli_output:
+        fraction = check(path, layers, head, n_cav, arguments.list)
+        if fraction is None or fraction < REQUIRED_FRACTION:
+            failed += 1
+        else:
+            worst = min(worst, fraction)
+    if failed:
+        print(f"FAIL float_model {arguments.build}: {failed} of {len(arguments.cli_output)} records below "
+              f"{REQUIRED_FRACTION:.0%} of ticks within {TOLERANCE} LSB, or empty")
         return 1
-    print("PASS float_model")
+    print(f"PASS float_model {arguments.build}: {len(arguments.cli_output)} records, worst {worst:.5f} of ticks "
+          f"within {TOLERANCE} LSB")
     return 0
 
 

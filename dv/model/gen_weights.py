@@ -29,17 +29,18 @@ NORM = [
     (0, 1, 6),            # mean phi
     (150000000, 1, 22),   # mean Pf
     (150000000, 1, 22),   # mean Pr
-    (0, 1, 7),            # mean Pd
+    (0, 1, 16),           # mean Pd
     (0, 4, 0),            # mean D
     (0, 1, 0),            # phi change
-    (20000, 1, 9),        # peak Pd
+    (10240000, 1, 18),    # peak Pd
 ]
 
-# KF = KR = 4 and KU = 4 ku put Pd in units of Pf / 16384 (see gq_cli.c).
-# ku = 5000 is a typical envelope cavity, and testbenches that run an envelope
-# record write its own values and recompute the digest.
-CAL = (4, 4, 20000, 0)
-BACKSTOP = (500000, 600, 0x7FFFFFFF)
+# KF = KR = 1/32 and KU = ku / 32 in u12.20 put Pd in units of 32 counts of
+# power, as the envelope model's calibration files do. ku = 5000 is a typical
+# envelope cavity, and testbenches that run an envelope record write its own
+# values and recompute the digest.
+CAL = (32768, 32768, 5000 * 32768, 0)
+BACKSTOP = (256000000, 600, 0x7FFFFFFF)
 TRIP_HI = 100
 TRIP_LO = 80
 PERSIST = 4

@@ -146,6 +146,10 @@ void gq_sample_values(const struct gq_calibration *cal, const int16_t iq[6],
     int32_t probe_angle;
     int32_t forward_amplitude;
     int32_t forward_angle;
+    int64_t forward;
+    int64_t reflected;
+    int64_t stored;
+    int64_t low_mask;
     int64_t balance;
 
     gq_cordic(iq[0], iq[1], &out->a, &probe_angle);
@@ -163,8 +167,16 @@ void gq_sample_values(const struct gq_calibration *cal, const int16_t iq[6],
         out->d = 0;
     }
 
-    balance = (int64_t)cal->kf * out->pf - (int64_t)cal->kr * out->pr - (int64_t)cal->ku * out->de;
-    out->pd = (int32_t)gq_sat(gq_floor_shift(balance, 16), 32);
+    /* Each product fits 64 bits but their sum may not, so the parts above
+       and below the shift are summed apart. */
+    forward = (int64_t)cal->kf * out->pf;
+    reflected = (int64_t)cal->kr * out->pr;
+    stored = (int64_t)cal->ku * out->de;
+    low_mask = (INT64_C(1) << GQ_PD_SHIFT) - 1;
+    balance = gq_floor_shift(forward, GQ_PD_SHIFT) - gq_floor_shift(reflected, GQ_PD_SHIFT) -
+              gq_floor_shift(stored, GQ_PD_SHIFT);
+    balance += gq_floor_shift((forward & low_mask) - (reflected & low_mask) - (stored & low_mask), GQ_PD_SHIFT);
+    out->pd = (int32_t)gq_sat(balance, 32);
 }
 
 /* WINDOW FEATURES */

@@ -45,10 +45,13 @@ struct gq_sample_values {
     int32_t d;   /* s17 */
 };
 
+/* KF, KR and KU are u12.20, so Pd is the balance in units of 2^-20 */
+#define GQ_PD_SHIFT 20
+
 struct gq_calibration {
-    uint16_t kf;
-    uint16_t kr;
-    uint16_t ku;
+    uint32_t kf;
+    uint32_t kr;
+    uint32_t ku;
     uint16_t phi_ref;
 };
 

@@ -19,6 +19,7 @@ struct options {
     const char *record;
     int stats;
     int raw;
+    int features;
     int quiet;
 };
 
@@ -106,9 +107,7 @@ static int read_regs(const char *path, long long *cycle, uint32_t *digest, int *
     return 0;
 }
 
-/* The envelope model gives kf, kr and ku as ratios. KF = KR = 4 and
-   KU = 4 ku keep every cavity's Pd in one unit (Pf / 16384) and fit ku up
-   to 16383 in 16 bits. */
+/* The envelope model writes the register values after its own constants. */
 static int read_calib(const char *path, long long *cycle)
 {
     FILE *file = fopen(path, "r");
@@ -120,28 +119,23 @@ static int read_calib(const char *path, long long *cycle)
     }
     while (fgets(line, sizeof(line), file)) {
         int cav;
-        double kf;
-        double kr;
-        double ku;
-        double phase;
-        double bandwidth;
-        long phi_ref;
+        double ratio[5];
+        unsigned long value[4];
+        int k;
 
         if (line[0] == '#' || line[0] == '\n')
             continue;
-        if (sscanf(line, "%d %lf %lf %lf %lf %lf", &cav, &kf, &kr, &ku, &phase, &bandwidth) != 6 ||
-            kf * 4.0 > 65535.0 || kr * 4.0 > 65535.0 || ku * 4.0 > 65535.0) {
+        if (sscanf(line, "%d %lf %lf %lf %lf %lf %lu %lu %lu %lu", &cav, &ratio[0], &ratio[1], &ratio[2],
+                   &ratio[3], &ratio[4], &value[0], &value[1], &value[2], &value[3]) != 10 ||
+            value[0] > 0xFFFFFFFFul || value[1] > 0xFFFFFFFFul || value[2] > 0xFFFFFFFFul || value[3] > 0xFFFFul) {
             fprintf(stderr, "gq_cli: %s: bad line: %s", path, line);
             fclose(file);
             return -1;
         }
         if (cav < 0 || cav >= config.n_cav)
             continue;
-        phi_ref = lround(phase / 360.0 * 65536.0);
-        gqm_apb_write(GQ_R_CAL0 + 16 * cav, (int)lround(kf * 4.0), *cycle += 2);
-        gqm_apb_write(GQ_R_CAL0 + 16 * cav + 4, (int)lround(kr * 4.0), *cycle += 2);
-        gqm_apb_write(GQ_R_CAL0 + 16 * cav + 8, (int)lround(ku * 4.0), *cycle += 2);
-        gqm_apb_write(GQ_R_CAL0 + 16 * cav + 12, (int)(phi_ref & 0xFFFF), *cycle += 2);
+        for (k = 0; k < 4; k++)
+            gqm_apb_write(GQ_R_CAL0 + 16 * cav + 4 * k, (int)(uint32_t)value[k], *cycle += 2);
     }
     fclose(file);
     return 0;
@@ -169,6 +163,8 @@ static struct gq_sample_values raw_window[GQ_MAX_CAV][8];
 static struct gq_sample_values raw_previous[GQ_MAX_CAV];
 static int raw_have_previous[GQ_MAX_CAV];
 
+static int print_features;
+
 static void raw_sample(struct raw_stats *raw, int cav, long sample, const int *iq_in)
 {
     int16_t iq[6];
@@ -185,6 +181,9 @@ static void raw_sample(struct raw_stats *raw, int cav, long sample, const int *i
         int j;
 
         gq_window_features(raw_window[cav], features);
+        if (print_features)
+            printf("F %ld %d %d %d %d %d %d %d %d %d\n", sample >> 3, cav, features[0], features[1], features[2],
+                   features[3], features[4], features[5], features[6], features[7]);
         for (j = 0; j < GQ_N_FEAT; j++) {
             if (raw->count == 0 || features[j] < raw->low[j])
                 raw->low[j] = features[j];
@@ -197,10 +196,36 @@ static void raw_sample(struct raw_stats *raw, int cav, long sample, const int *i
     }
 }
 
+/* BUILDS */
+
+static const struct {
+    const char *name;
+    int n_cav;
+    int n_ch;
+    int n_layers;
+} builds[] = {
+    {"default", 8, 32, 6}, {"small", 1, 16, 4},   {"large", 8, 32, 8},   {"c3_16_8", 3, 16, 8},
+    {"c5_32_5", 5, 32, 5}, {"c2_16_7", 2, 16, 7}, {"c8_16_6", 8, 16, 6},
+};
+
+static int build_sizes(const char *name, int *n_cav, int *n_ch, int *n_layers)
+{
+    unsigned k;
+
+    for (k = 0; k < sizeof(builds) / sizeof(builds[0]); k++)
+        if (!strcmp(name, builds[k].name)) {
+            *n_cav = builds[k].n_cav;
+            *n_ch = builds[k].n_ch;
+            *n_layers = builds[k].n_layers;
+            return 0;
+        }
+    return -1;
+}
+
 static void usage(void)
 {
-    fprintf(stderr, "usage: gq_cli --build default|small|large --weights FILE [--regs FILE]\n"
-                    "              [--calib FILE] [--stats] [--raw] [--quiet] RECORD\n");
+    fprintf(stderr, "usage: gq_cli --build NAME --weights FILE [--regs FILE]\n"
+                    "              [--calib FILE] [--stats] [--raw] [--features] [--quiet] RECORD\n");
 }
 
 static int parse_options(int argc, char **argv, struct options *options)
@@ -216,6 +241,8 @@ static int parse_options(int argc, char **argv, struct options *options)
             options->stats = 1;
         else if (!strcmp(argv[i], "--raw"))
             options->raw = 1;
+        else if (!strcmp(argv[i], "--features"))
+            options->features = options->raw = 1;
         else if (!strcmp(argv[i], "--quiet"))
             options->quiet = 1;
         else if (argv[i][0] == '-' && argv[i][1] == '-' && !argument)
@@ -265,16 +292,11 @@ int main(int argc, char **argv)
         usage();
         return 2;
     }
-    if (!strcmp(options.build, "default")) {
-        n_cav = 8, n_ch = 32, n_layers = 6;
-    } else if (!strcmp(options.build, "small")) {
-        n_cav = 1, n_ch = 16, n_layers = 4;
-    } else if (!strcmp(options.build, "large")) {
-        n_cav = 8, n_ch = 32, n_layers = 8;
-    } else {
+    if (build_sizes(options.build, &n_cav, &n_ch, &n_layers)) {
         usage();
         return 2;
     }
+    print_features = options.features;
     gq_net_config(&config, n_cav, n_ch, n_layers);
     words = read_weights(options.weights);
     if (words < 0)
@@ -327,6 +349,7 @@ int main(int argc, char **argv)
         return 2;
     }
     cavities = record_cavities < n_cav ? record_cavities : n_cav;
+    printf("# cavities %d\n", cavities);
     for (row = 0; row < cavities; row++) {
         int value[4];
         int mask;
@@ -334,9 +357,9 @@ int main(int argc, char **argv)
 
         for (k = 0; k < 4; k++)
             gqm_apb_read(GQ_R_CAL0 + 16 * row + 4 * k, cycle += 2, &value[k], &mask);
-        raw_cal[row].kf = (uint16_t)value[0];
-        raw_cal[row].kr = (uint16_t)value[1];
-        raw_cal[row].ku = (uint16_t)value[2];
+        raw_cal[row].kf = (uint32_t)value[0];
+        raw_cal[row].kr = (uint32_t)value[1];
+        raw_cal[row].ku = (uint32_t)value[2];
         raw_cal[row].phi_ref = (uint16_t)value[3];
     }
     gqm_apb_write(GQ_R_CAV_EN, (1 << cavities) - 1, cycle += 2);

@@ -53,9 +53,9 @@ void dpi_sample_values(const int *iq, int kf, int kr, int ku, int phi_ref, int h
     int16_t samples[6];
     int k;
 
-    cal.kf = (uint16_t)kf;
-    cal.kr = (uint16_t)kr;
-    cal.ku = (uint16_t)ku;
+    cal.kf = (uint32_t)kf;
+    cal.kr = (uint32_t)kr;
+    cal.ku = (uint32_t)ku;
     cal.phi_ref = (uint16_t)phi_ref;
     for (k = 0; k < 6; k++)
         samples[k] = (int16_t)iq[k];

@@ -793,7 +793,7 @@ static int calibration_cavity(int addr, int *is_norm_or_cal, uint32_t **reg, uin
         cav = (addr - GQ_R_CAL0) / 16;
         *is_norm_or_cal = 1;
         *reg = &model->cal[cav][(addr & 15) / 4];
-        *mask = 0xFFFFu;
+        *mask = (addr & 15) == 12 ? 0xFFFFu : 0xFFFFFFFFu;
     } else if (addr >= GQ_R_BS0 && addr < GQ_R_BS0 + 16 * GQ_MAX_CAV && (addr & 15) != 12) {
         cav = (addr - GQ_R_BS0) / 16;
         *reg = &model->bs[cav][(addr & 15) / 4];
@@ -1140,9 +1140,9 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
     iq[3] = (int16_t)fq;
     iq[4] = (int16_t)ri;
     iq[5] = (int16_t)rq;
-    cal.kf = (uint16_t)model->cal[cav][0];
-    cal.kr = (uint16_t)model->cal[cav][1];
-    cal.ku = (uint16_t)model->cal[cav][2];
+    cal.kf = model->cal[cav][0];
+    cal.kr = model->cal[cav][1];
+    cal.ku = model->cal[cav][2];
     cal.phi_ref = (uint16_t)model->cal[cav][3];
     continuous = stream->have_previous && number == (uint16_t)(stream->previous_seq + 1);
     gq_sample_values(&cal, iq, continuous ? &stream->previous : NULL, &values);

@@ -379,16 +379,16 @@ static void test_sample_values(void)
         int32_t forward_amplitude;
         int32_t forward_angle;
         double e;
-        double balance;
-        double expected_pd;
+        __int128 balance;
+        __int128 expected_pd;
 
         for (k = 0; k < 6; k++)
             iq[k] = (int16_t)test_random_bits(16);
         if (trial == 0)
             iq[0] = iq[1] = -32768;
-        cal.kf = (uint16_t)test_random();
-        cal.kr = (uint16_t)test_random();
-        cal.ku = (uint16_t)test_random();
+        cal.kf = (uint32_t)test_random_bits(trial & 2 ? 32 : 17);
+        cal.kr = (uint32_t)test_random_bits(trial & 2 ? 32 : 17);
+        cal.ku = (uint32_t)test_random_bits(trial & 4 ? 32 : 30);
         cal.phi_ref = (uint16_t)test_random();
         previous.a = (int32_t)(test_random() % 65536);
         previous.e = (int32_t)(test_random() & 0x7FFFFFFF);
@@ -412,12 +412,15 @@ static void test_sample_values(void)
         } else {
             test_check(current.de == 0 && current.d == 0, "sample at a discontinuity");
         }
-        balance = (double)cal.kf * current.pf - (double)cal.kr * current.pr - (double)cal.ku * current.de;
-        expected_pd = floor(balance / 65536.0);
-        if (expected_pd > 2147483647.0)
-            expected_pd = 2147483647.0;
-        if (expected_pd < -2147483648.0)
-            expected_pd = -2147483648.0;
+        /* 128-bit sum, floor division by 2^20 written out */
+        balance = (__int128)cal.kf * current.pf - (__int128)cal.kr * current.pr - (__int128)cal.ku * current.de;
+        expected_pd = balance / (1 << 20);
+        if (balance < 0 && expected_pd * (1 << 20) != balance)
+            expected_pd -= 1;
+        if (expected_pd > INT32_MAX)
+            expected_pd = INT32_MAX;
+        if (expected_pd < INT32_MIN)
+            expected_pd = INT32_MIN;
         test_check(current.pd == (int32_t)expected_pd, "sample dissipated power");
     }
 }

@@ -10,6 +10,10 @@ class gq_record;
   real   kr[8];
   real   ku[8];
   real   phase_deg[8];
+  int    reg_kf[8];
+  int    reg_kr[8];
+  int    reg_ku[8];
+  int    reg_phi[8];
   int    event_cavity[$];
   int    event_precursor[$];
   int    event_collapse[$];
@@ -74,19 +78,23 @@ class gq_record;
     return 1;
   endfunction
 
-  // Lines are "cavity kf kr ku probe_forward_deg half_bandwidth_hz".
+  // Lines are "cavity kf kr ku probe_forward_deg half_bandwidth_hz CAL_KF CAL_KR CAL_KU PHI_REF".
   function void load_calib(string path);
     string line;
     int file = $fopen(path, "r");
     int c;
     real a, b, u, p, h;
+    longint unsigned rf, rr, ru, rp;
 
     if (file == 0) return;
     while ($fgets(
         line, file
     ) > 0) begin
       if (line.len() == 0 || line.getc(0) == "#") continue;
-      if ($sscanf(line, "%d %f %f %f %f %f", c, a, b, u, p, h) != 6 || c < 0 || c > 7) begin
+      if ($sscanf(
+              line, "%d %f %f %f %f %f %d %d %d %d", c, a, b, u, p, h, rf, rr, ru, rp
+          ) != 10 || c < 0 || c > 7 || rf > 'hFFFF_FFFF || rr > 'hFFFF_FFFF || ru > 'hFFFF_FFFF ||
+              rp > 'hFFFF) begin
         gq_log::error($sformatf("calibration %s has a bad line: %s", path, line));
         continue;
       end
@@ -94,6 +102,10 @@ class gq_record;
       kr[c] = b;
       ku[c] = u;
       phase_deg[c] = p;
+      reg_kf[c] = int'(rf);
+      reg_kr[c] = int'(rr);
+      reg_ku[c] = int'(ru);
+      reg_phi[c] = int'(rp);
     end
     $fclose(file);
     have_calib = 1;
@@ -122,23 +134,21 @@ class gq_record;
   endfunction
 
   // CALIBRATION REGISTERS
-  // The envelope constants in register units, as the model's command-line driver writes
-  // them: KF = 4 kf, KR = 4 kr, KU = 4 ku and PHI_REF from the probe-forward angle.
+  // The values the envelope model wrote for the block's registers.
   function int cal_kf(int c);
-    return $rtoi(kf[c] * 4.0 + 0.5);
+    return reg_kf[c];
   endfunction
 
   function int cal_kr(int c);
-    return $rtoi(kr[c] * 4.0 + 0.5);
+    return reg_kr[c];
   endfunction
 
   function int cal_ku(int c);
-    return $rtoi(ku[c] * 4.0 + 0.5);
+    return reg_ku[c];
   endfunction
 
   function int cal_phi(int c);
-    real angle = phase_deg[c] / 360.0 * 65536.0;
-    return (angle < 0 ? -$rtoi(-angle + 0.5) : $rtoi(angle + 0.5)) & 'hFFFF;
+    return reg_phi[c];
   endfunction
 
   function int value(int k, int c, int j);

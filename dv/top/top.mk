@@ -9,7 +9,8 @@ TOP_TESTS += default:smoke default:e2e_quench default:reset_traffic default:swap
   default:dma_backpressure default:dr_swap_no_digest default:dr_bank_change_no_arm \
   default:dr_window_edge default:dr_lost_sample default:dr_disabled_streams default:dr_spread \
   default:dr_refill_high_scores default:dr_dead_cavity default:dr_norm_write default:dr_phase180 \
-  default:dr_gap_backstop default:dr_permit_rule default:stream_faults
+  default:dr_gap_backstop default:dr_permit_rule default:stream_faults \
+  default:pd_residual
 TOP_TESTS += small:smoke small:e2e_quench
 TOP_TESTS += large:smoke large:e2e_quench large:dr_large_latency
 

@@ -37,11 +37,12 @@ module gq_sample_calc (
   localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
   localparam SQ_W = 2 * GQ_IQ_W;
   localparam E_W = GQ_PWR_W - 1;  // powers are clamped to 2^31 - 1
-  localparam HALF_W = GQ_CAL_W;
-  localparam PART_W = GQ_PWR_W + 3;
-  localparam TOTAL_W = PART_W + 1;
+  localparam HALF_W = GQ_CAL_W / 2;
+  localparam MID_W = 2 * HALF_W + 5;  // products, partial sums and the upper part
+  localparam LOW_SHIFT = GQ_PD_SHIFT - HALF_W;  // shift still due after the split
+  localparam UP_KEEP = GQ_PWR_W - HALF_W + LOW_SHIFT;  // upper bits that reach Pd
   localparam CORDIC_LAT = GQ_CORDIC_ITER + 4;
-  localparam POWER_END = 7;  // stage that holds Pd
+  localparam POWER_END = 8;  // stage that holds Pd
   localparam LAST = CORDIC_LAT + 2;  // output stage
   localparam TAG_W = 6 + CAV_W;
 
@@ -235,70 +236,100 @@ module gq_sample_calc (
   end
 
   // PARTIAL PRODUCTS
-  // Each 16 x 32 product is split at bit 16 into two 16 x 16 products.
+  // Each 32 x 32 product is split into four 16 x 16 products, with the high
+  // half of dE signed. The products are held sign-extended to the sum width.
   wire [CAV_W-1:0] cav_s3;
-  wire [2*HALF_W-1:0] kf_s3;
-  wire [2*HALF_W-1:0] kr_s3;
-  wire signed [HALF_W:0] ku_signed_s3;
+  wire [GQ_CAL_W-1:0] kf_s3;
+  wire [GQ_CAL_W-1:0] kr_s3;
+  wire [GQ_CAL_W-1:0] ku_s3;
+  wire signed [HALF_W:0] kf_hi_s3;
+  wire signed [HALF_W:0] kf_lo_s3;
+  wire signed [HALF_W:0] kr_hi_s3;
+  wire signed [HALF_W:0] kr_lo_s3;
+  wire signed [HALF_W:0] ku_hi_s3;
+  wire signed [HALF_W:0] ku_lo_s3;
+  wire signed [HALF_W:0] pf_hi_s3;
+  wire signed [HALF_W:0] pf_lo_s3;
+  wire signed [HALF_W:0] pr_hi_s3;
+  wire signed [HALF_W:0] pr_lo_s3;
   wire signed [HALF_W:0] de_hi_s3;
-  wire signed [2*HALF_W+1:0] ku_de_hi_s3;
-  reg [2*HALF_W-1:0] fe_kf_lo_s4;
-  reg [2*HALF_W-1:0] fe_kf_hi_s4;
-  reg [2*HALF_W-1:0] fe_kr_lo_s4;
-  reg [2*HALF_W-1:0] fe_kr_hi_s4;
-  reg [2*HALF_W-1:0] fe_ku_lo_s4;
-  reg [2*HALF_W+1:0] fe_ku_hi_s4;
+  wire signed [HALF_W:0] de_lo_s3;
+  reg signed [MID_W-1:0] fe_kf_hh_s4;
+  reg signed [MID_W-1:0] fe_kf_hl_s4;
+  reg signed [MID_W-1:0] fe_kf_lh_s4;
+  reg signed [MID_W-1:0] fe_kf_ll_s4;
+  reg signed [MID_W-1:0] fe_kr_hh_s4;
+  reg signed [MID_W-1:0] fe_kr_hl_s4;
+  reg signed [MID_W-1:0] fe_kr_lh_s4;
+  reg signed [MID_W-1:0] fe_kr_ll_s4;
+  reg signed [MID_W-1:0] fe_ku_hh_s4;
+  reg signed [MID_W-1:0] fe_ku_hl_s4;
+  reg signed [MID_W-1:0] fe_ku_lh_s4;
+  reg signed [MID_W-1:0] fe_ku_ll_s4;
 
-  assign cav_s3 = fe_tag_q[3][T_CAV+:CAV_W];
-  assign kf_s3 = {{HALF_W{1'b0}}, kf_view[cav_s3]};
-  assign kr_s3 = {{HALF_W{1'b0}}, kr_view[cav_s3]};
-  assign ku_signed_s3 = $signed({1'b0, ku_view[cav_s3]});
+  assign cav_s3   = fe_tag_q[3][T_CAV+:CAV_W];
+  assign kf_s3    = kf_view[cav_s3];
+  assign kr_s3    = kr_view[cav_s3];
+  assign ku_s3    = ku_view[cav_s3];
+  assign kf_hi_s3 = $signed({1'b0, kf_s3[GQ_CAL_W-1:HALF_W]});
+  assign kf_lo_s3 = $signed({1'b0, kf_s3[HALF_W-1:0]});
+  assign kr_hi_s3 = $signed({1'b0, kr_s3[GQ_CAL_W-1:HALF_W]});
+  assign kr_lo_s3 = $signed({1'b0, kr_s3[HALF_W-1:0]});
+  assign ku_hi_s3 = $signed({1'b0, ku_s3[GQ_CAL_W-1:HALF_W]});
+  assign ku_lo_s3 = $signed({1'b0, ku_s3[HALF_W-1:0]});
+  assign pf_hi_s3 = $signed({2'b00, fe_pf_s3[E_W-1:HALF_W]});
+  assign pf_lo_s3 = $signed({1'b0, fe_pf_s3[HALF_W-1:0]});
+  assign pr_hi_s3 = $signed({2'b00, fe_pr_s3[E_W-1:HALF_W]});
+  assign pr_lo_s3 = $signed({1'b0, fe_pr_s3[HALF_W-1:0]});
   assign de_hi_s3 = $signed({fe_de_s3[GQ_PWR_W-1], fe_de_s3[GQ_PWR_W-1:HALF_W]});
-  assign ku_de_hi_s3 = ku_signed_s3 * de_hi_s3;
+  assign de_lo_s3 = $signed({1'b0, fe_de_s3[HALF_W-1:0]});
 
   always @(posedge clk) begin
-    fe_kf_lo_s4 <= kf_s3 * {{HALF_W{1'b0}}, fe_pf_s3[HALF_W-1:0]};
-    fe_kf_hi_s4 <= kf_s3 * {{(HALF_W + 1) {1'b0}}, fe_pf_s3[E_W-1:HALF_W]};
-    fe_kr_lo_s4 <= kr_s3 * {{HALF_W{1'b0}}, fe_pr_s3[HALF_W-1:0]};
-    fe_kr_hi_s4 <= kr_s3 * {{(HALF_W + 1) {1'b0}}, fe_pr_s3[E_W-1:HALF_W]};
-    fe_ku_lo_s4 <= {{HALF_W{1'b0}}, ku_view[cav_s3]} * {{HALF_W{1'b0}}, fe_de_s3[HALF_W-1:0]};
-    fe_ku_hi_s4 <= $unsigned(ku_de_hi_s3);
+    fe_kf_hh_s4 <= kf_hi_s3 * pf_hi_s3;
+    fe_kf_hl_s4 <= kf_hi_s3 * pf_lo_s3;
+    fe_kf_lh_s4 <= kf_lo_s3 * pf_hi_s3;
+    fe_kf_ll_s4 <= kf_lo_s3 * pf_lo_s3;
+    fe_kr_hh_s4 <= kr_hi_s3 * pr_hi_s3;
+    fe_kr_hl_s4 <= kr_hi_s3 * pr_lo_s3;
+    fe_kr_lh_s4 <= kr_lo_s3 * pr_hi_s3;
+    fe_kr_ll_s4 <= kr_lo_s3 * pr_lo_s3;
+    fe_ku_hh_s4 <= ku_hi_s3 * de_hi_s3;
+    fe_ku_hl_s4 <= ku_hi_s3 * de_lo_s3;
+    fe_ku_lh_s4 <= ku_lo_s3 * de_hi_s3;
+    fe_ku_ll_s4 <= ku_lo_s3 * de_lo_s3;
   end
 
-  // PARTIAL SUMS
-  reg signed  [PART_W-1:0] fe_lo_sum_s5;
-  reg signed  [PART_W-1:0] fe_hi_sum_s5;
-  wire signed [PART_W-1:0] kf_lo_ext;
-  wire signed [PART_W-1:0] kf_hi_ext;
-  wire signed [PART_W-1:0] kr_lo_ext;
-  wire signed [PART_W-1:0] kr_hi_ext;
-  wire signed [PART_W-1:0] ku_lo_ext;
-  wire signed [PART_W-1:0] ku_hi_ext;
-
-  assign kf_lo_ext = $signed({{(PART_W - 2 * HALF_W) {1'b0}}, fe_kf_lo_s4});
-  assign kf_hi_ext = $signed({{(PART_W - 2 * HALF_W) {1'b0}}, fe_kf_hi_s4});
-  assign kr_lo_ext = $signed({{(PART_W - 2 * HALF_W) {1'b0}}, fe_kr_lo_s4});
-  assign kr_hi_ext = $signed({{(PART_W - 2 * HALF_W) {1'b0}}, fe_kr_hi_s4});
-  assign ku_lo_ext = $signed({{(PART_W - 2 * HALF_W) {1'b0}}, fe_ku_lo_s4});
-  assign ku_hi_ext = $signed({{(PART_W - 2 * HALF_W - 2) {fe_ku_hi_s4[2*HALF_W+1]}}, fe_ku_hi_s4});
+  // PARTIAL SUMS BY WEIGHT
+  reg signed [MID_W-1:0] fe_hh_s5;
+  reg signed [MID_W-1:0] fe_mid_fr_s5;
+  reg signed [MID_W-1:0] fe_mid_u_s5;
+  reg signed [MID_W-1:0] fe_ll_s5;
 
   always @(posedge clk) begin
-    fe_lo_sum_s5 <= kf_lo_ext - kr_lo_ext - ku_lo_ext;
-    fe_hi_sum_s5 <= kf_hi_ext - kr_hi_ext - ku_hi_ext;
+    fe_hh_s5 <= fe_kf_hh_s4 - fe_kr_hh_s4 - fe_ku_hh_s4;
+    fe_mid_fr_s5 <= fe_kf_hl_s4 + fe_kf_lh_s4 - fe_kr_hl_s4 - fe_kr_lh_s4;
+    fe_mid_u_s5 <= fe_ku_hl_s4 + fe_ku_lh_s4;
+    fe_ll_s5 <= fe_kf_ll_s4 - fe_kr_ll_s4 - fe_ku_ll_s4;
   end
 
-  // TOTAL SHIFTED BY 16
-  reg signed  [TOTAL_W-1:0] fe_total_s6;
-  wire signed [TOTAL_W-1:0] hi_ext;
-  wire signed [TOTAL_W-1:0] lo_shifted;
-
-  assign hi_ext = $signed({fe_hi_sum_s5[PART_W-1], fe_hi_sum_s5});
-  assign lo_shifted = $signed(
-      {{(HALF_W + 1) {fe_lo_sum_s5[PART_W-1]}}, fe_lo_sum_s5[PART_W-1:HALF_W]}
-  );
+  // MIDDLE WEIGHT WITH THE LOW CARRY
+  reg signed [MID_W-1:0] fe_hh_s6;
+  reg signed [MID_W-1:0] fe_mid_s6;
 
   always @(posedge clk) begin
-    fe_total_s6 <= hi_ext + lo_shifted;
+    fe_hh_s6  <= fe_hh_s5;
+    fe_mid_s6 <= fe_mid_fr_s5 - fe_mid_u_s5 + (fe_ll_s5 >>> HALF_W);
+  end
+
+  // UPPER PART OF THE BALANCE
+  // The balance shifted by 16 is {hh + (mid >>> 16), mid[15:0]}, so only the
+  // upper part needs a long carry chain.
+  reg signed [MID_W-1:0] fe_up_s7;
+  reg [HALF_W-LOW_SHIFT-1:0] fe_frac_s7;
+
+  always @(posedge clk) begin
+    fe_up_s7   <= fe_hh_s6 + (fe_mid_s6 >>> HALF_W);
+    fe_frac_s7 <= fe_mid_s6[HALF_W-1:LOW_SHIFT];
   end
 
   // SATURATION
@@ -306,12 +337,14 @@ module gq_sample_calc (
   reg [E_W-1:0] fe_pf_q[4:LAST];
   reg [E_W-1:0] fe_pr_q[4:LAST];
   wire pd_in_range;
+  wire [GQ_PWR_W-1:0] pd_exact;
 
-  assign pd_in_range = &fe_total_s6[TOTAL_W-1:GQ_PWR_W-1] || ~|fe_total_s6[TOTAL_W-1:GQ_PWR_W-1];
+  assign pd_in_range = &fe_up_s7[MID_W-1:UP_KEEP-1] || ~|fe_up_s7[MID_W-1:UP_KEEP-1];
+  assign pd_exact = {fe_up_s7[UP_KEEP-1:0], fe_frac_s7};
 
   always @(posedge clk) begin
-    if (pd_in_range) fe_pd_q[POWER_END] <= $unsigned(fe_total_s6[GQ_PWR_W-1:0]);
-    else fe_pd_q[POWER_END] <= {fe_total_s6[TOTAL_W-1], {(GQ_PWR_W - 1) {!fe_total_s6[TOTAL_W-1]}}};
+    if (pd_in_range) fe_pd_q[POWER_END] <= pd_exact;
+    else fe_pd_q[POWER_END] <= {fe_up_s7[MID_W-1], {(GQ_PWR_W - 1) {!fe_up_s7[MID_W-1]}}};
     fe_pf_q[4] <= fe_pf_s3;
     fe_pr_q[4] <= fe_pr_s3;
   end

@@ -47,7 +47,8 @@ localparam GQ_AMP_W        = 16;
 localparam GQ_PWR_W        = 32;
 localparam GQ_D_W          = 17;
 localparam GQ_RAW_W        = 32;
-localparam GQ_CAL_W        = 16;
+localparam GQ_CAL_W        = 32;      // KF KR KU, u12.20
+localparam GQ_PD_SHIFT     = 20;
 localparam GQ_SCL_W        = 16;
 localparam GQ_FSHIFT_W     = 6;
 

@@ -77,7 +77,7 @@ localparam GQ_R_SCORE0           = 12'h240;   // stride 4
 
 // PROTECTED CALIBRATION, IN DIGEST ORDER
 localparam GQ_R_NORM0            = 12'h400;   // OFF at +0, SCL at +4, stride 8 per feature, 64 per cavity
-localparam GQ_R_CAL0             = 12'h800;   // KF KR KU PHI_REF, stride 16 per cavity
+localparam GQ_R_CAL0             = 12'h800;   // KF KR KU (u12.20) PHI_REF, stride 16 per cavity
 localparam GQ_R_BS0              = 12'h880;   // PD D PR, stride 16 per cavity
 
 // FIELDS

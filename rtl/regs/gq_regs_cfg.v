@@ -68,6 +68,7 @@ module gq_regs_cfg (
   localparam NORM_FEAT_STRIDE = 2 * WORD_BYTES;
   localparam NORM_CAV_STRIDE = GQ_N_FEAT * NORM_FEAT_STRIDE;
   localparam integer CAL_WORDS = 4;
+  localparam integer CAL_GAINS = 3;  // KF KR KU, then PHI_REF
   localparam integer BS_WORDS = 3;
   localparam CAL_CAV_STRIDE = CAL_WORDS * WORD_BYTES;
   localparam PAD_W = DW - AW;
@@ -430,11 +431,13 @@ module gq_regs_cfg (
       // front-end calibration
       localparam CAL_BASE = {{PAD_W{1'b0}}, GQ_R_CAL0} + c * CAL_CAV_STRIDE;
       localparam [AW-1:0] CAL_ADDR = CAL_BASE[AW-1:0];
+      localparam PHI_BASE = CAL_BASE + CAL_GAINS * WORD_BYTES;
+      localparam [AW-1:0] PHI_ADDR = PHI_BASE[AW-1:0];
       localparam CAL_IDX = DIG_CAL + c * CAL_WORDS;
 
-      wire [GQ_CAL_W*CAL_WORDS-1:0] cal_q;
+      wire [GQ_CAL_W*CAL_GAINS-1:0] cal_q;
 
-      for (k = 0; k < CAL_WORDS; k = k + 1) begin : g_cal
+      for (k = 0; k < CAL_GAINS; k = k + 1) begin : g_cal
         localparam [AW-1:0] ADDR = CAL_ADDR + k * WORD_BYTES;
 
         gq_tmr_reg #(
@@ -448,16 +451,29 @@ module gq_regs_cfg (
             .q    (cal_q[k*GQ_CAL_W+:GQ_CAL_W])
         );
 
-        assign rg_dig_word[(CAL_IDX+k)*DW+:DW] = {
-          {(DW - GQ_CAL_W) {1'b0}}, cal_q[k*GQ_CAL_W+:GQ_CAL_W]
-        };
+        assign rg_dig_word[(CAL_IDX+k)*DW+:DW] = cal_q[k*GQ_CAL_W+:GQ_CAL_W];
         assign rg_dig_addr[(CAL_IDX+k)*AW+:AW] = ADDR;
       end
 
-      assign rg_cal_kf[c*GQ_CAL_W+:GQ_CAL_W]      = cal_q[0*GQ_CAL_W+:GQ_CAL_W];
-      assign rg_cal_kr[c*GQ_CAL_W+:GQ_CAL_W]      = cal_q[1*GQ_CAL_W+:GQ_CAL_W];
-      assign rg_cal_ku[c*GQ_CAL_W+:GQ_CAL_W]      = cal_q[2*GQ_CAL_W+:GQ_CAL_W];
-      assign rg_phi_ref[c*GQ_ANGLE_W+:GQ_ANGLE_W] = cal_q[3*GQ_CAL_W+:GQ_ANGLE_W];
+      gq_tmr_reg #(
+          .W  (GQ_ANGLE_W),
+          .RST({GQ_ANGLE_W{1'b0}})
+      ) u_phi_ref (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .we   (wr_hit(PHI_ADDR)),
+          .d    (rg_wr_data[GQ_ANGLE_W-1:0]),
+          .q    (rg_phi_ref[c*GQ_ANGLE_W+:GQ_ANGLE_W])
+      );
+
+      assign rg_dig_word[(CAL_IDX+CAL_GAINS)*DW+:DW] = {
+        {(DW - GQ_ANGLE_W) {1'b0}}, rg_phi_ref[c*GQ_ANGLE_W+:GQ_ANGLE_W]
+      };
+      assign rg_dig_addr[(CAL_IDX+CAL_GAINS)*AW+:AW] = PHI_ADDR;
+
+      assign rg_cal_kf[c*GQ_CAL_W+:GQ_CAL_W] = cal_q[0*GQ_CAL_W+:GQ_CAL_W];
+      assign rg_cal_kr[c*GQ_CAL_W+:GQ_CAL_W] = cal_q[1*GQ_CAL_W+:GQ_CAL_W];
+      assign rg_cal_ku[c*GQ_CAL_W+:GQ_CAL_W] = cal_q[2*GQ_CAL_W+:GQ_CAL_W];
 
       // backstop thresholds
       localparam BS_BASE = {{PAD_W{1'b0}}, GQ_R_BS0} + c * CAL_CAV_STRIDE;

@@ -567,6 +567,12 @@ static int write_events(const struct model *model, const char *path)
     return fclose(file) == 0 ? 0 : -1;
 }
 
+/* Register values of the block's energy balance. KF, KR and KU are u12.20,
+   and the common gain of 1/32 keeps the collapse of a 16 Hz cavity inside the
+   signed 32-bit Pd. */
+#define REG_ONE 1048576.0
+#define REG_GAIN (1.0 / 32.0)
+
 static int write_calibration(const struct model *model, const char *path)
 {
     FILE *file = fopen(path, "w");
@@ -576,14 +582,18 @@ static int write_calibration(const struct model *model, const char *path)
         fprintf(stderr, "gq_envelope: cannot write %s: %s\n", path, strerror(errno));
         return -1;
     }
-    fprintf(file, "# cavity kf kr ku probe_forward_deg half_bandwidth_hz\n");
+    fprintf(file, "# cavity kf kr ku probe_forward_deg half_bandwidth_hz CAL_KF CAL_KR CAL_KU PHI_REF\n");
     for (c = 0; c < model->config.cavities; c++) {
         const struct cavity *cavity = &model->cavity[c];
         double phase = cavity->phase_probe - cavity->phase_forward;
+        double unit = REG_GAIN * REG_ONE;
+        long phi_ref;
 
         phase = atan2(sin(phase), cos(phase));
-        fprintf(file, "%d 1.0 1.0 %.6e %.3f %.3f\n", c, cavity_ku(cavity),
-                phase * 180.0 / PI, cavity->w_half / (2.0 * PI));
+        phi_ref = lround(phase / (2.0 * PI) * 65536.0) & 0xFFFF;
+        fprintf(file, "%d 1.0 1.0 %.6e %.3f %.3f %ld %ld %ld %ld\n", c, cavity_ku(cavity),
+                phase * 180.0 / PI, cavity->w_half / (2.0 * PI), lround(unit), lround(unit),
+                lround(cavity_ku(cavity) * unit), phi_ref);
     }
     return fclose(file) == 0 ? 0 : -1;
 }

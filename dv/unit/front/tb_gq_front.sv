@@ -43,9 +43,9 @@ module tb_gq_front;
   logic [NF*32-1:0] norm_off;
   logic [NF*16-1:0] norm_scl;
   logic [NF*6-1:0] norm_shf;
-  logic [N_CAV*16-1:0] cal_kf;
-  logic [N_CAV*16-1:0] cal_kr;
-  logic [N_CAV*16-1:0] cal_ku;
+  logic [N_CAV*32-1:0] cal_kf;
+  logic [N_CAV*32-1:0] cal_kr;
+  logic [N_CAV*32-1:0] cal_ku;
   logic [N_CAV*16-1:0] phi_ref;
   logic [N_CAV*32-1:0] bs_pd;
   logic [N_CAV*32-1:0] bs_d;
@@ -531,7 +531,7 @@ module tb_gq_front;
     iq[4] = sext16(b1[31:16]);
     iq[5] = sext16(b1[15:0]);
     disc  = !tb_have[c] || seq != ((tb_prev_seq[c] + 1) & 16'hFFFF);
-    dpi_sample_values(iq, int'(cfg16(cal_kf, c)), int'(cfg16(cal_kr, c)), int'(cfg16(cal_ku, c)),
+    dpi_sample_values(iq, int'(cfg32(cal_kf, c)), int'(cfg32(cal_kr, c)), int'(cfg32(cal_ku, c)),
                       int'(cfg16(phi_ref, c)), !disc, tb_prev_a[c], tb_prev_e[c], vals);
     tb_have[c] = 1'b1;
     tb_prev_seq[c] = seq;
@@ -996,9 +996,16 @@ module tb_gq_front;
       norm_shf[f*6+:6]   = 6'($urandom % 48);
     end
     for (int c = 0; c < N_CAV; c++) begin
-      cal_kf[c*16+:16]  = 16'($urandom);
-      cal_kr[c*16+:16]  = 16'($urandom);
-      cal_ku[c*16+:16]  = 16'($urandom);
+      // half the cavities near the envelope model's range, the rest anywhere
+      if (c % 2 == 0) begin
+        cal_kf[c*32+:32] = $urandom % (1 << 17);
+        cal_kr[c*32+:32] = $urandom % (1 << 17);
+        cal_ku[c*32+:32] = $urandom % (1 << 30) >> ($urandom % 12);
+      end else begin
+        cal_kf[c*32+:32] = $urandom;
+        cal_kr[c*32+:32] = $urandom;
+        cal_ku[c*32+:32] = $urandom;
+      end
       phi_ref[c*16+:16] = 16'($urandom);
       bs_pd[c*32+:32]   = 32'h7000_0000 + ($urandom % 32'h0800_0000);
       bs_d[c*32+:32]    = 32'd30000 + ($urandom % 20000);
