@@ -1,54 +1,70 @@
 #!/usr/bin/env python3
-"""Writes the test weight sets of the three shipped builds into dv/tests/cases/."""
+"""Trains the quench network of every build on envelope model records, quantizes
+it with constants calibrated from its activations on those records, and writes
+the weight sets into dv/tests/cases/."""
 
 import argparse
+import os
 import pathlib
+import subprocess
 import zlib
+from concurrent.futures import ProcessPoolExecutor
 
-import numpy as np
+# One thread per worker, so the result does not depend on the BLAS threading.
+os.environ["OMP_NUM_THREADS"] = "1"
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
 
+import numpy as np  # noqa: E402
+
+# name: cavities, channels, layers, seed
 BUILDS = {
     "default": (8, 32, 6, 101),
     "small": (1, 16, 4, 102),
     "large": (8, 32, 8, 103),
+    "c3_16_8": (3, 16, 8, 104),
+    "c5_32_5": (5, 32, 5, 105),
+    "c2_16_7": (2, 16, 7, 106),
+    "c8_16_6": (8, 16, 6, 117),
 }
 
 N_FEAT = 8
 TAPS = 3
 MAC_N = 256
 ROW_BYTES = 64
-CALIBRATION_EVALS = 768
 CHECK_EVALS = 160
 CHECK_CAVITIES = 2
 
-# Normalization, one (offset, scale, shift) per feature and the same for every
-# cavity. The offsets sit on the steady levels that gq_cli --raw measured on an
-# envelope quench record, and each shift maps the observed spread onto INT8.
-NORM = [
-    (19000, 1, 3),        # mean A
-    (0, 1, 6),            # mean phi
-    (150000000, 1, 22),   # mean Pf
-    (150000000, 1, 22),   # mean Pr
-    (0, 1, 16),           # mean Pd
-    (0, 4, 0),            # mean D
-    (0, 1, 0),            # phi change
-    (10240000, 1, 18),    # peak Pd
+# TRAINING RECORDS
+# Seeds differ from every scenario in dv/tests/cases, so the tests run on
+# records the network has not seen. Each quench record has one quench per
+# record at a different cavity and precursor length.
+RECORD_SAMPLES = 4096
+QUENCHES = [
+    (201, 0, 3300, 400), (202, 1, 3500, 600), (203, 2, 3000, 1000), (204, 3, 3700, 400),
+    (205, 4, 3200, 800), (206, 5, 3600, 1500), (207, 6, 3400, 500), (208, 7, 3800, 1200),
+    (209, 2, 2600, 400), (210, 5, 3000, 700),
 ]
+STEADY_SEEDS = [221, 222]
 
-# KF = KR = 1/32 and KU = ku / 32 in u12.20 put Pd in units of 32 counts of
-# power, as the envelope model's calibration files do. ku = 5000 is a typical
-# envelope cavity, and testbenches that run an envelope record write its own
-# values and recompute the digest.
+# Score targets in LSB, and the part of the precursor from which a window
+# counts as a precursor window. Windows earlier in the precursor and later than
+# a few windows after the collapse carry no weight.
+SCORE_LOW = -48.0
+SCORE_HIGH = 48.0
+LABEL_FROM = 0.6
+COLLAPSE_WINDOWS = 16
+FEATURE_SPREAD = 48.0      # INT8 value of the 99.9th percentile of steady features
+ACTIVATION_TOP = 120.0     # INT8 value of the 99.99th percentile of an activation
+INPUT_SCALE = 1.0 / 64.0   # float value of one feature LSB in training
+
+# Register values outside the network. The calibration and backstop values
+# follow the envelope model's register format, and every testbench that runs a
+# record writes the record's own calibration and recomputes the digest.
 CAL = (32768, 32768, 5000 * 32768, 0)
 BACKSTOP = (256000000, 600, 0x7FFFFFFF)
-TRIP_HI = 100
-TRIP_LO = 80
+TRIP_HI = 16
+TRIP_LO = 0
 PERSIST = 4
-
-# target spread of every requantized output, in LSB of INT8
-TARGET_SPREAD = 40.0
-HEAD_SPREAD = 15.0
-
 
 def rhe(values, shift):
     """Round half to even of values / 2^shift, on int64 arrays."""
@@ -101,10 +117,16 @@ class Network:
 
 
 def scale_to_fixed(scale):
-    """Multiplier in [2^30, 2^31) and shift with mult / 2^shift = scale."""
-    shift = np.clip(np.floor(30.0 - np.log2(scale)).astype(np.int64), 0, 63)
-    mult = np.clip(np.round(scale * np.exp2(shift)), 1, 2**31 - 1).astype(np.int64)
-    return mult, shift
+    """Multiplier in [2^23, 2^24) and shift with mult / 2^shift = scale. The
+    multiplier has 24 significant bits so that the scale is exact in float32,
+    which is how QLinearConv takes it."""
+    scale = np.asarray(scale, dtype=np.float64)
+    shift = np.clip(np.floor(23.0 - np.log2(scale)).astype(np.int64), 0, 63)
+    mult = np.round(scale * np.exp2(shift)).astype(np.int64)
+    carry = mult >= 2**24
+    mult = np.where(carry, mult // 2, mult)
+    shift = np.where(carry, shift - 1, shift)
+    return np.clip(mult, 1, 2**24 - 1), shift
 
 
 def synthetic_features(rng, steps, cavities):
@@ -118,31 +140,6 @@ def synthetic_features(rng, steps, cavities):
         walk[t] = level + rng.normal(0.0, 6.0, size=(cavities, N_FEAT))
     return np.clip(np.round(walk), -128, 127).astype(np.int64)
 
-
-def make_network(rng, n_ch, n_layers):
-    network = Network(n_ch, n_layers)
-    x = synthetic_features(rng, CALIBRATION_EVALS, 8)
-    for layer in range(n_layers):
-        fan_in = TAPS * network.inputs[layer]
-        network.w.append(np.clip(np.round(rng.normal(0.0, 24.0, size=(n_ch, fan_in))), -127, 127).astype(np.int64))
-        acc = network.layer_acc(layer, x).reshape(-1, n_ch)
-        mean = acc.mean(axis=0)
-        spread = np.maximum(acc.std(axis=0), 1.0)
-        # about 40 % of the outputs are cut by the ReLU
-        bias = np.round(-mean + 0.25 * spread).astype(np.int64)
-        mult, shift = scale_to_fixed(TARGET_SPREAD / spread)
-        network.bias.append(bias)
-        network.mult.append(mult)
-        network.shift.append(shift)
-        x = requant(network.layer_acc(layer, x), bias, mult, shift, True)
-
-    network.head = np.clip(np.round(rng.normal(0.0, 24.0, size=n_ch)), -127, 127).astype(np.int64)
-    acc = x @ network.head
-    network.head_bias = int(np.round(-acc.mean()))
-    mult, shift = scale_to_fixed(np.array([HEAD_SPREAD / max(acc.std(), 1.0)]))
-    network.head_mult = int(mult[0])
-    network.head_shift = int(shift[0])
-    return network
 
 
 def image_rows(n_ch, n_layers):
@@ -189,11 +186,210 @@ def build_image(network):
     return image
 
 
-def calibration_registers(n_cav):
+
+
+# RECORDS AND FEATURES
+def run(command):
+    subprocess.run(command, check=True, stdout=subprocess.DEVNULL)
+
+
+def make_records(directory):
+    run(["make", "--no-print-directory", "build/model/gq_envelope", "build/model/gq_cli"])
+    directory.mkdir(parents=True, exist_ok=True)
+    records = []
+    for seed, cavity, collapse, precursor in QUENCHES:
+        records.append((f"quench{seed}", ["--scenario", "quench", "--quench-cavity", str(cavity),
+                                          "--quench-at", str(collapse), "--precursor", str(precursor)], seed))
+    for seed in STEADY_SEEDS:
+        records.append((f"steady{seed}", ["--scenario", "steady"], seed))
+    paths = []
+    for name, arguments, seed in records:
+        base = directory / name
+        if not (base.with_suffix(".txt")).exists():
+            run(["build/model/gq_envelope", *arguments, "--seed", str(seed), "--cavities", "8",
+                 "--samples", str(RECORD_SAMPLES), "--out", str(base) + ".txt", "--events", str(base) + ".events",
+                 "--calib", str(base) + ".calib"])
+        paths.append(base)
+    return paths
+
+
+def raw_features(base):
+    """Raw window features [window, cavity, j] of a record, from the C model."""
+    output = subprocess.run(
+        ["build/model/gq_cli", "--build", "default", "--weights", os.devnull, "--calib", str(base) + ".calib",
+         "--features", "--quiet", str(base) + ".txt"],
+        check=True, capture_output=True, text=True).stdout
+    rows = [line.split()[1:] for line in output.splitlines() if line.startswith("F ")]
+    values = np.array(rows, dtype=np.int64)
+    windows = values[:, 0].max() + 1
+    raw = np.zeros((windows, 8, N_FEAT), dtype=np.int64)
+    raw[values[:, 0], values[:, 1]] = values[:, 2:]
+    return raw[1:]
+
+
+def labels(base, windows):
+    """Score targets and loss weights [window, cavity]."""
+    target = np.full((windows, 8), SCORE_LOW)
+    weight = np.ones((windows, 8))
+    for line in open(str(base) + ".events"):
+        if line.startswith("#"):
+            continue
+        cavity, start, collapse = (int(value) for value in line.split())
+        first = (start + int(LABEL_FROM * (collapse - start))) // 8 - 1
+        last = collapse // 8 - 1 + COLLAPSE_WINDOWS
+        weight[start // 8 - 1 : first, cavity] = 0.0
+        target[first:last, cavity] = SCORE_HIGH
+        weight[last:, cavity] = 0.0
+    return target, weight
+
+
+def calibrate_norm(raw, steady):
+    """Offset, scale and shift per feature from the steady windows."""
+    norm = []
+    for j in range(N_FEAT):
+        values = raw[..., j][steady]
+        offset = int(np.round(np.median(values)))
+        spread = max(float(np.percentile(np.abs(values - offset), 99.9)), 1.0)
+        factor = FEATURE_SPREAD / spread
+        shift = int(np.clip(np.floor(14.0 - np.log2(factor)), 0, 63))
+        scale = int(np.clip(np.round(factor * 2.0**shift), 1, 32767))
+        norm.append((offset, scale, shift))
+    return norm
+
+
+def map_features(raw, norm):
+    offset = np.array([n[0] for n in norm], dtype=np.int64)
+    scale = np.array([n[1] for n in norm], dtype=np.int64)
+    shift = np.array([n[2] for n in norm], dtype=np.int64)
+    return np.clip(rhe((raw - offset) * scale, shift), -128, 127)
+
+
+# FLOAT NETWORK
+def dilated(x, dilation):
+    steps = x.shape[0]
+    padded = np.concatenate([np.zeros((2 * dilation,) + x.shape[1:]), x])
+    return np.concatenate([padded[2 * dilation - tap * dilation : 2 * dilation - tap * dilation + steps]
+                           for tap in range(TAPS)], axis=2)
+
+
+def dilated_back(grad, dilation, inputs):
+    steps = grad.shape[0]
+    padded = np.zeros((steps + 2 * dilation,) + grad.shape[1:2] + (inputs,))
+    for tap in range(TAPS):
+        padded[2 * dilation - tap * dilation : 2 * dilation - tap * dilation + steps] += \
+            grad[..., tap * inputs : (tap + 1) * inputs]
+    return padded[2 * dilation :]
+
+
+class FloatNetwork:
+    def __init__(self, rng, n_ch, n_layers):
+        self.inputs = [N_FEAT] + [n_ch] * (n_layers - 1)
+        self.params = []
+        for layer in range(n_layers):
+            fan_in = TAPS * self.inputs[layer]
+            self.params.append(rng.normal(0.0, np.sqrt(2.0 / fan_in), size=(n_ch, fan_in)))
+            self.params.append(np.full(n_ch, 0.01))
+        self.params.append(rng.normal(0.0, np.sqrt(1.0 / n_ch), size=n_ch))
+        self.params.append(np.zeros(1))
+        self.n_layers = n_layers
+
+    def forward(self, x):
+        cache = []
+        for layer in range(self.n_layers):
+            weights, bias = self.params[2 * layer], self.params[2 * layer + 1]
+            vector = dilated(x, 1 << layer)
+            z = vector @ weights.T + bias
+            cache.append((vector, z))
+            x = np.maximum(z, 0.0)
+        score = x @ self.params[-2] + self.params[-1][0]
+        return score, x, cache
+
+    def gradients(self, x, target, weight, decay):
+        score, last, cache = self.forward(x)
+        error = score - target
+        total = weight.sum()
+        loss = float((weight * error**2).sum() / total)
+        grad_score = 2.0 * weight * error / total
+        grads = [None] * len(self.params)
+        grads[-2] = np.einsum("tbc,tb->c", last, grad_score)
+        grads[-1] = np.array([grad_score.sum()])
+        grad = grad_score[..., None] * self.params[-2]
+        for layer in reversed(range(self.n_layers)):
+            vector, z = cache[layer]
+            weights = self.params[2 * layer]
+            grad = grad * (z > 0.0)
+            grads[2 * layer] = np.einsum("tbo,tbk->ok", grad, vector) + 2.0 * decay * weights
+            grads[2 * layer + 1] = grad.sum(axis=(0, 1))
+            if layer > 0:
+                grad = dilated_back(grad @ weights, 1 << layer, self.inputs[layer])
+        return loss, grads
+
+
+def train(network, x, target, weight, rng, steps=400, batch=16, rate=3e-3, decay=1e-4):
+    moment = [np.zeros_like(p) for p in network.params]
+    square = [np.zeros_like(p) for p in network.params]
+    for step in range(1, steps + 1):
+        pick = rng.choice(x.shape[1], size=min(batch, x.shape[1]), replace=False)
+        loss, grads = network.gradients(x[:, pick], target[:, pick], weight[:, pick], decay)
+        for k, grad in enumerate(grads):
+            moment[k] = 0.9 * moment[k] + 0.1 * grad
+            square[k] = 0.999 * square[k] + 0.001 * grad**2
+            network.params[k] -= rate * (moment[k] / (1 - 0.9**step)) / (np.sqrt(square[k] / (1 - 0.999**step)) + 1e-8)
+    return loss
+
+
+# QUANTIZATION
+def quantize(float_network, features, n_ch, n_layers):
+    """Per-channel INT8 weights, with each output's scale calibrated from its
+    float activations on the records and folded into the next layer."""
+    network = Network(n_ch, n_layers)
+    x = features.astype(np.float64)
+    input_scale = np.full(N_FEAT, INPUT_SCALE)
+    for layer in range(n_layers):
+        weights, bias = float_network.params[2 * layer], float_network.params[2 * layer + 1]
+        folded = weights * np.tile(input_scale, TAPS)[None, :]
+        weight_scale = np.maximum(np.abs(folded).max(axis=1), 1e-12) / 127.0
+        quantized = np.clip(np.round(folded / weight_scale[:, None]), -127, 127).astype(np.int64)
+        acc = dilated(x, 1 << layer) @ quantized.T.astype(np.float64)
+        z = acc * weight_scale + bias
+        top = np.percentile(np.maximum(z, 0.0).reshape(-1, n_ch), 99.99, axis=0)
+        top = np.maximum(top, 1e-3 * max(top.max(), 1e-9))
+        output_scale = top / ACTIVATION_TOP
+        mult, shift = scale_to_fixed(weight_scale / output_scale)
+        network.w.append(quantized)
+        network.bias.append(np.round(bias / weight_scale).astype(np.int64))
+        network.mult.append(mult)
+        network.shift.append(shift)
+        x = np.clip((acc + network.bias[-1]) * (mult / np.exp2(shift)), 0.0, 127.0)
+        input_scale = output_scale
+    head, head_bias = float_network.params[-2], float_network.params[-1][0]
+    folded = head * input_scale
+    head_scale = max(np.abs(folded).max(), 1e-12) / 127.0
+    network.head = np.clip(np.round(folded / head_scale), -127, 127).astype(np.int64)
+    network.head_bias = int(np.round(head_bias / head_scale))
+    mult, shift = scale_to_fixed(np.array([head_scale]))
+    network.head_mult = int(mult[0])
+    network.head_shift = int(shift[0])
+    return network
+
+
+def float_run(network, features):
+    """The integer network's constants in float64 with no rounding, like float_model.py."""
+    x = features.astype(np.float64)
+    for layer in range(network.n_layers):
+        acc = dilated(x, 1 << layer) @ network.w[layer].T.astype(np.float64)
+        total = np.clip(acc + network.bias[layer], -(2.0**31), 2.0**31 - 1)
+        x = np.clip(total * (network.mult[layer] / np.exp2(network.shift[layer])), 0.0, 127.0)
+    total = np.clip(x @ network.head.astype(np.float64) + network.head_bias, -(2.0**31), 2.0**31 - 1)
+    return np.clip(total * (network.head_mult / 2.0**network.head_shift), -128.0, 127.0)
+
+
+# REGISTERS AND FILES
+def calibration_registers(n_cav, norm):
     """Protected calibration registers in digest order, as (address, value)."""
     registers = []
     for cav in range(n_cav):
-        for feature, (offset, scale, shift) in enumerate(NORM):
+        for feature, (offset, scale, shift) in enumerate(norm):
             registers.append((0x400 + 64 * cav + 8 * feature, offset & 0xFFFFFFFF))
             registers.append((0x404 + 64 * cav + 8 * feature, (shift << 16) | (scale & 0xFFFF)))
     for cav in range(n_cav):
@@ -211,13 +407,12 @@ def digest(image, registers):
     return zlib.crc32(data) & 0xFFFFFFFF
 
 
-def write_build(directory, name, n_cav, n_ch, n_layers, seed):
-    rng = np.random.default_rng(seed)
-    network = make_network(rng, n_ch, n_layers)
+def write_build(directory, name, network, norm, n_cav, seed, summary):
     image = build_image(network)
-    registers = calibration_registers(n_cav)
+    registers = calibration_registers(n_cav, norm)
     value = digest(image, registers)
-    header = f"# generated by dv/model/gen_weights.py with seed {seed} for build {name} ({n_cav}/{n_ch}/{n_layers})\n"
+    header = (f"# generated by dv/model/gen_weights.py for build {name} ({n_cav}/{network.n_ch}/{network.n_layers}), "
+              f"trained on envelope records with seed {seed}\n")
 
     with open(directory / f"weights_{name}.txt", "w") as out:
         out.write(header)
@@ -228,12 +423,14 @@ def write_build(directory, name, n_cav, n_ch, n_layers, seed):
 
     with open(directory / f"weights_{name}.regs", "w") as out:
         out.write(header)
+        out.write(f"# {summary}\n")
         for address, register in registers:
             out.write(f"{address:03x} {register:08x}\n")
         out.write(f"024 {value:08x}\n")
 
     # features and the scores of this independent integer network, for the
     # model's self-test
+    rng = np.random.default_rng(seed)
     features = synthetic_features(rng, CHECK_EVALS, CHECK_CAVITIES)
     scores = network.run(features)
     with open(directory / f"weights_{name}.check", "w") as out:
@@ -249,15 +446,59 @@ def write_build(directory, name, n_cav, n_ch, n_layers, seed):
     return value
 
 
+def make_build(arguments):
+    name, directory, cache, features, target, weight, norm = arguments
+    n_cav, n_ch, n_layers, seed = BUILDS[name]
+    rng = np.random.default_rng(seed)
+    float_network = FloatNetwork(rng, n_ch, n_layers)
+    trained = cache / f"float_{name}.npz"
+    if trained.exists():
+        float_network.params = list(np.load(trained).values())
+    else:
+        train(float_network, features * INPUT_SCALE, target, weight, rng)
+        np.savez(trained, *float_network.params)
+    score, _, _ = float_network.forward(features * INPUT_SCALE)
+    loss = float((weight * (score - target) ** 2).sum() / weight.sum())
+    network = quantize(float_network, features, n_ch, n_layers)
+    difference = np.abs(network.run(features) - float_run(network, features))
+    within = (difference <= 2).mean()
+    high = score[target > 0].mean()
+    low = score[(target < 0) & (weight > 0)].mean()
+    summary = (f"training loss {loss:.1f}, mean score {low:.1f} steady and {high:.1f} precursor, "
+               f"integer scores within 2 LSB of float64 {within:.4f}")
+    value = write_build(directory, name, network, norm, n_cav, seed, summary)
+    return f"{name}: {image_rows(n_ch, n_layers)} rows, digest 0x{value:08x}, {summary}"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases", help="output directory")
+    parser.add_argument("--records", default="build/model/train",
+                        help="directory for the training records and the trained float networks")
+    parser.add_argument("--builds", nargs="*", default=list(BUILDS), help="builds to write")
+    parser.add_argument("--jobs", type=int, default=2)
     arguments = parser.parse_args()
     directory = pathlib.Path(arguments.out)
     directory.mkdir(parents=True, exist_ok=True)
-    for name, (n_cav, n_ch, n_layers, seed) in BUILDS.items():
-        value = write_build(directory, name, n_cav, n_ch, n_layers, seed)
-        print(f"{name}: {image_rows(n_ch, n_layers)} rows, digest 0x{value:08x}")
+
+    raws, targets, weights = [], [], []
+    for base in make_records(pathlib.Path(arguments.records)):
+        raw = raw_features(base)
+        target, weight = labels(base, raw.shape[0])
+        raws.append(raw)
+        targets.append(target)
+        weights.append(weight)
+    raw = np.concatenate(raws, axis=1)
+    target = np.concatenate(targets, axis=1)
+    weight = np.concatenate(weights, axis=1)
+    norm = calibrate_norm(raw, (target < 0) & (weight > 0))
+    features = map_features(raw, norm)
+
+    jobs = [(name, directory, pathlib.Path(arguments.records), features, target, weight, norm)
+            for name in arguments.builds]
+    with ProcessPoolExecutor(max_workers=arguments.jobs) as pool:
+        for line in pool.map(make_build, jobs):
+            print(line)
 
 
 if __name__ == "__main__":

@@ -55,10 +55,33 @@ $(MODEL_SCORES): build/model/gq_cli $(MODEL_RECORD).txt $(MODEL_WEIGHTS).txt $(M
 model-stats: $(MODEL_SCORES)
 	grep '^#' $<
 
-model-float: $(MODEL_SCORES)
-	$(MODEL_PYTHON) $(MODEL_DIR)/float_model.py --build $(MODEL_BUILD) --weights $(MODEL_WEIGHTS).txt $<
+# WEIGHT SETS ON THE SCENARIO RECORDS
+# Every weight set runs on every scenario record, which the top-level rules
+# generate into build/top/records.
+MODEL_SETS := $(patsubst dv/tests/cases/weights_%.txt,%,$(wildcard dv/tests/cases/weights_*.txt))
+MODEL_CASES := $(patsubst dv/tests/cases/%.scenario,%,$(wildcard dv/tests/cases/*.scenario))
 
-model-onnx: $(MODEL_SCORES)
-	$(MODEL_PYTHON) $(MODEL_DIR)/onnx_check.py --build $(MODEL_BUILD) --weights $(MODEL_WEIGHTS).txt $<
+define model_set_rules
+build/model/runs/$(1)/%.scores: build/top/records/%.txt build/model/gq_cli dv/tests/cases/weights_$(1).txt \
+  dv/tests/cases/weights_$(1).regs
+	@mkdir -p $$(@D)
+	build/model/gq_cli --build $(1) --weights dv/tests/cases/weights_$(1).txt \
+	  --regs dv/tests/cases/weights_$(1).regs --calib build/top/records/$$*.calib $$< > $$@.part
+	mv $$@.part $$@
 
-.PHONY: model-selftest model-dpi model-cli model-stats model-float model-onnx
+model-float-$(1): $(foreach case,$(MODEL_CASES),build/model/runs/$(1)/$(case).scores)
+	$(MODEL_PYTHON) $(MODEL_DIR)/float_model.py --build $(1) --weights dv/tests/cases/weights_$(1).txt $$^
+
+model-onnx-$(1): $(foreach case,$(MODEL_CASES),build/model/runs/$(1)/$(case).scores)
+	$(MODEL_PYTHON) $(MODEL_DIR)/onnx_check.py --build $(1) --weights dv/tests/cases/weights_$(1).txt $$^
+endef
+$(foreach set,$(MODEL_SETS),$(eval $(call model_set_rules,$(set))))
+
+model-float:
+	@$(MAKE) --no-print-directory -k $(addprefix model-float-,$(MODEL_SETS))
+
+model-onnx:
+	@$(MAKE) --no-print-directory -k $(addprefix model-onnx-,$(MODEL_SETS))
+
+.PHONY: model-selftest model-dpi model-cli model-stats model-float model-onnx \
+  $(addprefix model-float-,$(MODEL_SETS)) $(addprefix model-onnx-,$(MODEL_SETS))

@@ -86,36 +86,38 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="default", choices=float_model.BUILDS)
     parser.add_argument("--weights", required=True, help="weight image text file")
-    parser.add_argument("--cavities", type=int, help="cavities of the record (default all of the build)")
     parser.add_argument("--save", help="write the ONNX model to this file")
-    parser.add_argument("cli_output", help="output of gq_cli for the same weights")
+    parser.add_argument("cli_output", nargs="+", help="outputs of gq_cli for the same weights, one per record")
     arguments = parser.parse_args()
 
     n_cav, n_ch, n_layers = float_model.BUILDS[arguments.build]
-    cavities = arguments.cavities or n_cav
     layers, head = float_model.parse_image(float_model.read_image(arguments.weights), n_ch, n_layers)
-    scores, features = float_model.read_cli(arguments.cli_output, n_cav)
-    if scores.size == 0:
-        print("FAIL onnx_check: no evaluations in", arguments.cli_output)
-        return 1
-
     model = build_model(layers, head)
     if arguments.save:
         onnx.save(model, arguments.save)
     session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
-    inputs = np.ascontiguousarray(features[:, :cavities, :].transpose(1, 2, 0)).astype(np.int8)
-    (output,) = session.run(None, {"features": inputs})
-    reference = output[:, 0, :].T.astype(np.int64)
-    difference = np.abs(scores[:, :cavities] - reference)
-    print(f"onnxruntime {onnxruntime.__version__}: {difference.size} scores, "
-          f"within {TOLERANCE} LSB {np.mean(difference <= TOLERANCE):.5f}, exact {np.mean(difference == 0):.5f}, "
-          f"largest difference {difference.max()} LSB")
-    if difference.max() > TOLERANCE:
-        for t, cav in np.argwhere(difference > TOLERANCE)[:20]:
-            print(f"miss: evaluation {t} cavity {cav} score {scores[t, cav]} onnxruntime {reference[t, cav]}")
-        print(f"FAIL onnx_check: scores differ by more than {TOLERANCE} LSB")
+    failed = 0
+    for path in arguments.cli_output:
+        scores, features, cavities = float_model.read_cli(path, n_cav)
+        if scores.size == 0:
+            print(f"{path}: no evaluations")
+            failed += 1
+            continue
+        inputs = np.ascontiguousarray(features[:, :cavities, :].transpose(1, 2, 0)).astype(np.int8)
+        (output,) = session.run(None, {"features": inputs})
+        reference = output[:, 0, :].T.astype(np.int64)
+        difference = np.abs(scores[:, :cavities] - reference)
+        print(f"{path}: onnxruntime {onnxruntime.__version__}, {difference.size} scores, "
+              f"within {TOLERANCE} LSB {np.mean(difference <= TOLERANCE):.5f}, exact {np.mean(difference == 0):.5f}, "
+              f"largest difference {difference.max()} LSB")
+        if difference.max() > TOLERANCE:
+            failed += 1
+            for t, cav in np.argwhere(difference > TOLERANCE)[:20]:
+                print(f"miss: evaluation {t} cavity {cav} score {scores[t, cav]} onnxruntime {reference[t, cav]}")
+    if failed:
+        print(f"FAIL onnx_check {arguments.build}: {failed} records with scores more than {TOLERANCE} LSB off, or empty")
         return 1
-    print("PASS onnx_check")
+    print(f"PASS onnx_check {arguments.build}: {len(arguments.cli_output)} records within {TOLERANCE} LSB")
     return 0
 
 
