@@ -157,4 +157,8 @@ void test_cases(const char *directory)
     check_build(directory, "default", 8, 32, 6);
     check_build(directory, "small", 1, 16, 4);
     check_build(directory, "large", 8, 32, 8);
+    check_build(directory, "c3_16_8", 3, 16, 8);
+    check_build(directory, "c5_32_5", 5, 32, 5);
+    check_build(directory, "c2_16_7", 2, 16, 7);
+    check_build(directory, "c8_16_6", 8, 16, 6);
 }
