@@ -74,9 +74,9 @@ module tb_gq_regs;
   logic [         NF*32-1:0] rg_norm_off;
   logic [         NF*16-1:0] rg_norm_scl;
   logic [          NF*6-1:0] rg_norm_shf;
-  logic [      N_CAV*16-1:0] rg_cal_kf;
-  logic [      N_CAV*16-1:0] rg_cal_kr;
-  logic [      N_CAV*16-1:0] rg_cal_ku;
+  logic [      N_CAV*32-1:0] rg_cal_kf;
+  logic [      N_CAV*32-1:0] rg_cal_kr;
+  logic [      N_CAV*32-1:0] rg_cal_ku;
   logic [      N_CAV*16-1:0] rg_phi_ref;
   logic [      N_CAV*32-1:0] rg_bs_pd;
   logic [      N_CAV*32-1:0] rg_bs_d;
@@ -309,7 +309,7 @@ module tb_gq_regs;
         end
         1: begin
           touch = cav;
-          mask  = 32'hFFFF;
+          mask  = word == 3 ? 32'hFFFF : 32'hFFFF_FFFF;
         end
         default: rst = 32'h7FFF_FFFF;
       endcase
@@ -724,9 +724,9 @@ module tb_gq_regs;
             rg_norm_scl[(c*8+j)*16+:16] !== scl[15:0] || rg_norm_shf[(c*8+j)*6+:6] !== scl[21:16])
           $fatal(1, "cycle %0d: normalization output of cavity %0d feature %0d", cyc, c, j);
       end
-      bad = rg_cal_kf[c*16+:16] !== ref_cfg[A_CAL0+16*c][15:0];
-      bad |= rg_cal_kr[c*16+:16] !== ref_cfg[A_CAL0+16*c+4][15:0];
-      bad |= rg_cal_ku[c*16+:16] !== ref_cfg[A_CAL0+16*c+8][15:0];
+      bad = rg_cal_kf[c*32+:32] !== ref_cfg[A_CAL0+16*c];
+      bad |= rg_cal_kr[c*32+:32] !== ref_cfg[A_CAL0+16*c+4];
+      bad |= rg_cal_ku[c*32+:32] !== ref_cfg[A_CAL0+16*c+8];
       bad |= rg_phi_ref[c*16+:16] !== ref_cfg[A_CAL0+16*c+12][15:0];
       bad |= rg_bs_pd[c*32+:32] !== ref_cfg[A_BS0+16*c];
       bad |= rg_bs_d[c*32+:32] !== ref_cfg[A_BS0+16*c+4];
