@@ -330,9 +330,10 @@ forward, reflected and probe signals give an energy balance
 with one gain ``g`` for the cavity. The energy constant ``ku`` is the stored
 energy in units of one sample period of forward power, about 2,000 to 13,000
 for loaded half bandwidths of 100 Hz down to 16 Hz, so ``KU`` needs the 12
-integer bits. We use ``g = 1/32``, which keeps the collapse of a 16 Hz cavity
-at full field inside the s32 range of ``Pd`` and gives ``KF`` and ``KR`` 15
-significant bits.
+integer bits. We use ``g = 1/32``. The largest collapse in the envelope
+model's records (2e10 counts for a 26 Hz cavity) scaled to a 16 Hz cavity
+then stays near half of the s32 range of ``Pd``, and ``KF`` and ``KR`` keep
+15 significant bits.
 
 Per sample, ``Pd`` is dominated by probe noise through ``KU * dE``. Because
 ``dE`` sums to the change of the stored energy, the mean over many samples
