@@ -578,12 +578,26 @@ The targets of the block are measured at the pins:
 Trip records
 ------------
 
-Every rising edge of a voted trip latch of an enabled cavity pushes a record
-into a 16-entry FIFO and increments ``TRIP_COUNT``. Several cavities tripping
-in one cycle push their records in cavity order over the next cycles. A push
-into a full FIFO is lost and sets ``TRIP_FIFO_STAT.OVF``. ``TRIP_REC0`` to
-``TRIP_REC4`` show the oldest record (zero when empty) and a write to
-``TRIP_POP`` removes it.
+Every rising edge of a voted trip latch of an enabled cavity pushes its own
+record into a 16-entry FIFO and increments ``TRIP_COUNT``. We call the cycle
+in which the latch is set (the cycle before it reads 1) the trip cycle. The
+record is pushed at the edge that ends the cycle after the trip cycle, so a
+read that completes two cycles after the trip cycle sees it. ``TRIP_COUNT``
+and ``IRQ_STATUS.TRIP`` change at the same edge.
+
+Records of latches that rise in the same cycle are pushed together, in cavity
+order. A ``TRIP_POP`` write that completes in the push cycle removes the
+oldest record first and so frees its entry. Records that find no free entry
+are lost and set ``TRIP_FIFO_STAT.OVF``, so when the FIFO fills the records
+of the higher cavities are the ones lost. A lost record still counts in
+``TRIP_COUNT``.
+
+A latch that is cleared and set again pushes a second record, however soon
+after the first, and the records of one cavity are always in the order of its
+edges. The earliest a cleared latch can be set again is the cycle after the
+clear, so two edges of one cavity are at least two cycles apart.
+``TRIP_REC0`` to ``TRIP_REC4`` show the oldest record (zero when empty) and
+a write to ``TRIP_POP`` removes it.
 
 =========  ======  ===================================================
 register   bits    field
@@ -591,16 +605,18 @@ register   bits    field
 REC0       2:0     cavity
 REC0       6:4     cause (bit 4 network, 5 backstop, 6 policy)
 REC0       8       armed flag in the trip cycle
-REC0       23:16   the cavity's latest score (0 before its first decision)
+REC0       23:16   the cavity's latest score, including a decision in the
+                   trip cycle (0 before its first decision)
 REC1       31:0    ``DIGEST`` in the trip cycle
-REC2       31:0    timestamp bits 31:0
-REC3       31:0    timestamp bits 63:32
-REC4       15:0    cycle offset
+REC2       31:0    timestamp bits 31:0 in the trip cycle
+REC3       31:0    timestamp bits 63:32 in the trip cycle
+REC4       15:0    cycle offset in the trip cycle
 =========  ======  ===================================================
 
 The timestamp is ``tm_time`` sampled with the latest ``tm_tick`` (0 before the
 first), and the cycle offset counts cycles since that tick, starting at 0 in
-the cycle after the tick edge and saturating at 65535.
+the cycle after the tick edge and saturating at 65535. Before the first tick
+the offset counts from the first cycle after reset, in which it is 0.
 
 Post-mortem
 -----------
@@ -628,12 +644,16 @@ Features are those the network used (zero for invalid windows). Unused bits
 are zero.
 
 With ``PM_CTRL.CAPTURE`` set, the first trip record pushed while the buffer is
-not frozen starts the post-trigger count. After ``PM_POST`` more tick records
+neither frozen nor counting starts the post-trigger count, whether or not the
+record fitted in the trip FIFO. When several records are pushed in that cycle,
+the lowest cavity's record starts the count and goes into the drain header,
+and the others belong to the same capture. After ``PM_POST`` more tick records
 the buffer freezes, no further records are written, ``PM_STATUS.FROZEN`` is
 set and ``IRQ_STATUS.PM_FROZEN`` is raised. With ``PM_POST`` of 0 it freezes
-at once. A tick record written in the cycle of the trip counts as written
-before it. A trip while frozen, draining or counting increments
-``MISSED_CAPTURE``. Writing ``PM_CTRL.UNFREEZE`` while frozen and no drain
+at once. A tick record written in the cycle in which the trip record is pushed
+counts as written before it. Every trip record pushed while frozen, draining
+or counting increments ``MISSED_CAPTURE``, so several in one cycle add
+several. Writing ``PM_CTRL.UNFREEZE`` while frozen and no drain
 runs ends the freeze. It is ignored while counting, and clearing ``CAPTURE``
 does not stop a count in progress.
 
@@ -760,7 +780,8 @@ ECC_CORR, 3 ECC_UNCORR, 4 DEADLINE, 5 DISARM (the armed flag fell), 6 SWAP
 ``IRQ_RAW`` gives, for the same bits, 0 any trip latched, 1 any
 ``FAULT_CAUSE`` or ``MODULE_FAULT`` bit set, 5 disarmed, 6 swap pending, 7
 frozen, 8 ``DMA_STATUS.DONE``, 9 ``DMA_STATUS.ERROR``, 10
-``TRIP_FIFO_STAT.OVF``, and 0 for the others.
+``TRIP_FIFO_STAT.OVF``, and 0 for the others. ``irq`` is a flop, so it
+follows ``IRQ_STATUS`` and ``IRQ_ENABLE`` one cycle later.
 
 Bank port
 ~~~~~~~~~
@@ -870,13 +891,16 @@ requests                                                    outcome
 counter increment and its clear                             the counter reads the increment (1)
 event and W1C of the same status or cause bit               the bit stays set
 trip and authorized clear of the same cavity                the trip latch stays set
-two trips of one cavity                                     one record, cause bits ORed
+two trip causes of one cavity in one cycle                  one record, cause bits ORed
+clear and re-trip of one cavity before its record is read   two records, in the order of the edges
+trip edges of several cavities in one cycle                 records pushed at one edge in cavity order,
+                                                            the highest cavities lost when room runs out
 protected write and swap taking effect                      bank changes, flag stays clear
 ``SWAP`` write while a swap is pending                      new target, walk restarts
 ``SWAP`` write in the cycle a swap takes effect             the old request takes effect, the new one is pending
 bank port write and scrub write-back of the same word       the host data win, the write-back is dropped
 bank port write to the target bank while a swap is pending  the walk restarts
-trip record push and ``TRIP_POP``                           both happen
+trip record push and ``TRIP_POP``                           both happen, the pop frees its entry first
 decision and ``MAX_LATENCY`` clear                          the new decision's figure is kept
 DMA start while capture counts or runs                      refused (``DMA_STATUS.REFUSED``)
 DMA start while a drain runs                                ignored

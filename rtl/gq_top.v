@@ -206,7 +206,6 @@ module gq_top #(
   // TIMEBASE AND TRIP RECORDS
   wire [GQ_TS_W-1:0]            tm_stamp;
   wire [GQ_OFS_W-1:0]           tm_offset;
-  wire                          tf_trip_event;
   wire [N_CAV-1:0]              tf_trip_rise;
   wire [4:0]                    tf_count;
   wire                          tf_overflow;
@@ -227,7 +226,7 @@ module gq_top #(
   wire [4*64-1:0]               pm_header;
   wire                          pm_corr;
   wire                          pm_uncorr;
-  wire                          pm_missed;
+  wire [$clog2(N_CAV+1)-1:0]    pm_missed;
   wire                          pm_freeze_event;
   wire                          dma_busy;
   wire                          dma_done_event;
@@ -696,7 +695,6 @@ module gq_top #(
       .tm_stamp     (tm_stamp),
       .tm_offset    (tm_offset),
       .pop          (rg_trip_pop),
-      .tf_trip_event(tf_trip_event),
       .tf_trip_rise (tf_trip_rise),
       .tf_count     (tf_count),
       .tf_overflow  (tf_overflow),
@@ -726,7 +724,7 @@ module gq_top #(
       .bs_level       (bs_level),
       .tm_stamp       (tm_stamp),
       .tm_offset      (tm_offset),
-      .trip_event     (tf_trip_event),
+      .trip_rise      (tf_trip_rise),
       .trip_rec       (tf_push_rec),
       .cfg_capture    (rg_pm_capture),
       .cfg_unfreeze   (rg_pm_unfreeze),

@@ -245,10 +245,10 @@ bind gq_top gq_cover_chk #(
     .vt_trip          (vt_trip),
     .vt_cause         (vt_cause),
     .tf_trip_rise     (tf_trip_rise),
-    .tf_full          (u_trip_fifo.full),
+    .tf_full          (tf_count == 5'd16),
     .tf_overflow      (tf_overflow),
     .pm_freeze_event  (pm_freeze_event),
-    .pm_missed        (pm_missed),
+    .pm_missed        (|pm_missed),
     .dma_busy         (dma_busy),
     .dma_done_event   (dma_done_event),
     .dma_err_event    (dma_err_event)

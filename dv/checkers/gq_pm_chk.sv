@@ -1,7 +1,8 @@
 module gq_pm_chk #(
     parameter int ADDR_W    = 9,
     parameter int HDR_W     = 256,
-    parameter int RDQ_DEPTH = 4
+    parameter int RDQ_DEPTH = 4,
+    parameter int MISS_W    = 4
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -12,7 +13,7 @@ module gq_pm_chk #(
     input logic              frozen,
     input logic              counting,
     input logic              freeze_event,
-    input logic              missed,
+    input logic [MISS_W-1:0] missed,
     input logic              rec_wr,
     input logic [ADDR_W-1:0] ptr,
     input logic [ADDR_W-1:0] oldest,
@@ -49,7 +50,7 @@ module gq_pm_chk #(
   ));
 
   a_missed_source :
-  assert property (@(posedge clk) disable iff (!rst_n) missed |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) missed != 0 |-> $past(
       trip_event
   ) && ($past(
       frozen
@@ -95,14 +96,15 @@ module gq_pm_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) freeze_event);
 
   c_missed :
-  cover property (@(posedge clk) disable iff (!rst_n) missed);
+  cover property (@(posedge clk) disable iff (!rst_n) missed != 0);
 
 endmodule
 
 bind gq_pm gq_pm_chk #(
     .ADDR_W   (ADDR_W),
     .HDR_W    (HDR_W),
-    .RDQ_DEPTH(RDQ_DEPTH)
+    .RDQ_DEPTH(RDQ_DEPTH),
+    .MISS_W   (MISS_W)
 ) u_pm_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -12,7 +12,6 @@ module gq_trip_fifo (
     tm_stamp,
     tm_offset,
     pop,
-    tf_trip_event,
     tf_trip_rise,
     tf_count,
     tf_overflow,
@@ -57,7 +56,6 @@ module gq_trip_fifo (
   input wire [GQ_TS_W-1:0] tm_stamp;
   input wire [GQ_OFS_W-1:0] tm_offset;
   input wire pop;
-  output wire tf_trip_event;
   output wire [N_CAV-1:0] tf_trip_rise;
   output wire [COUNT_W-1:0] tf_count;
   output wire tf_overflow;
@@ -99,66 +97,40 @@ module gq_trip_fifo (
     end
   end
 
-  // PUSH SELECT
-  reg [N_CAV-1:0] pend_q;
-  reg [N_CAV-1:0] pick;
-  reg [CAV_W-1:0] pick_cav;
-  integer k;
-
-  always @(*) begin
-    pick = {N_CAV{1'b0}};
-    pick_cav = {CAV_W{1'b0}};
-    for (k = N_CAV - 1; k >= 0; k = k - 1) begin
-      if (pend_q[k]) begin
-        pick = {N_CAV{1'b0}};
-        pick[k] = 1'b1;
-        pick_cav = k[CAV_W-1:0];
-      end
-    end
-  end
-
-  // PENDING RECORDS
-  reg [REC_W-1:0] pend_rec[0:N_CAV-1];
-  reg [GQ_SCORE_W-1:0] last_score[0:N_CAV-1];
+  // RECORDS OF THIS CYCLE
+  // Every edge gives its own record in the cycle it is seen, so a clear and
+  // re-trip never merge two edges.
+  reg  [GQ_SCORE_W-1:0] last_score [0:N_CAV-1];
+  wire [     REC_W-1:0] rise_rec   [0:N_CAV-1];
+  wire [   COUNT_W-1:0] rise_rank  [0:N_CAV-1];
+  wire [   COUNT_W-1:0] rise_total;
 
   genvar c;
   generate
     for (c = 0; c < N_CAV; c = c + 1) begin : g_cav
-      wire [GQ_TRIP_CAUSE_W-1:0] cause;
       wire [REC_CAV_W-1:0] cav_field;
-      reg [REC_W-1:0] fresh;
+      reg [REC_W-1:0] record;
 
-      assign cause = vt_cause[c*GQ_TRIP_CAUSE_W+:GQ_TRIP_CAUSE_W];
       assign cav_field = c;
 
       always @(*) begin
-        fresh = {REC_W{1'b0}};
-        fresh[REC_CAV_LSB+:REC_CAV_W] = cav_field;
-        fresh[REC_CAUSE_LSB+:GQ_TRIP_CAUSE_W] = cause;
-        fresh[REC_ARMED] = armed_prev;
-        fresh[REC_SCORE_LSB+:GQ_SCORE_W] = last_score[c];
-        fresh[REC1_LSB+:WORD_W] = digest_prev;
-        fresh[REC2_LSB+:GQ_TS_W] = stamp_prev;
-        fresh[REC4_LSB+:GQ_OFS_W] = offset_prev;
+        record = {REC_W{1'b0}};
+        record[REC_CAV_LSB+:REC_CAV_W] = cav_field;
+        record[REC_CAUSE_LSB+:GQ_TRIP_CAUSE_W] = vt_cause[c*GQ_TRIP_CAUSE_W+:GQ_TRIP_CAUSE_W];
+        record[REC_ARMED] = armed_prev;
+        record[REC_SCORE_LSB+:GQ_SCORE_W] = last_score[c];
+        record[REC1_LSB+:WORD_W] = digest_prev;
+        record[REC2_LSB+:GQ_TS_W] = stamp_prev;
+        record[REC4_LSB+:GQ_OFS_W] = offset_prev;
       end
 
-      // A second edge before the first record left merges into it, so one
-      // record is pushed with the cause bits of both.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pend_q[c]   <= 1'b0;
-          pend_rec[c] <= {REC_W{1'b0}};
-        end else if (tf_trip_rise[c]) begin
-          if (pend_q[c] && !pick[c]) begin
-            pend_rec[c][REC_CAUSE_LSB+:GQ_TRIP_CAUSE_W] <=
-                pend_rec[c][REC_CAUSE_LSB+:GQ_TRIP_CAUSE_W] | cause;
-          end else begin
-            pend_rec[c] <= fresh;
-          end
-          pend_q[c] <= 1'b1;
-        end else if (pick[c]) begin
-          pend_q[c] <= 1'b0;
-        end
+      assign rise_rec[c] = record;
+
+      // place among the edges of the cycle
+      if (c == 0) begin : g_first
+        assign rise_rank[c] = {COUNT_W{1'b0}};
+      end else begin : g_next
+        assign rise_rank[c] = rise_rank[c-1] + {{(COUNT_W - 1) {1'b0}}, tf_trip_rise[c-1]};
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -170,24 +142,60 @@ module gq_trip_fifo (
     end
   endgenerate
 
-  // FIFO
+  assign rise_total = rise_rank[N_CAV-1] + {{(COUNT_W - 1) {1'b0}}, tf_trip_rise[N_CAV-1]};
+
+  // FIRST RECORD OF THE CYCLE
+  reg [REC_W-1:0] first_rec;
+  integer k;
+
+  always @(*) begin
+    first_rec = {REC_W{1'b0}};
+    for (k = N_CAV - 1; k >= 0; k = k - 1) begin
+      if (tf_trip_rise[k]) first_rec = rise_rec[k];
+    end
+  end
+
+  // ROOM
+  // A pop in the push cycle frees its entry first. Edges past the free
+  // entries are lost, so the highest cavities of a cycle go first.
   reg [REC_W-1:0] fifo_mem[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] rd_ptr;
   reg [COUNT_W-1:0] count_q;
-  wire push_vld;
   wire pop_vld;
-  wire full;
-  wire push_take;
+  wire [COUNT_W-1:0] room;
+  wire [COUNT_W-1:0] push_total;
 
-  assign push_vld  = |pend_q;
-  assign pop_vld   = pop && count_q != {COUNT_W{1'b0}};
-  assign full      = count_q == COUNT_FULL;
-  assign push_take = push_vld && (!full || pop_vld);
+  assign pop_vld = pop && count_q != {COUNT_W{1'b0}};
+  assign room = COUNT_FULL - count_q + {{(COUNT_W - 1) {1'b0}}, pop_vld};
+  assign push_total = (rise_total > room) ? room : rise_total;
 
-  always @(posedge clk) begin
-    if (push_take) fifo_mem[wr_ptr] <= pend_rec[pick_cav];
-  end
+  // ENTRY WRITES
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+      wire [PTR_W-1:0] slot_ofs;
+      wire [COUNT_W-1:0] slot_rank;
+      reg [REC_W-1:0] slot_rec;
+      reg slot_we;
+      integer m;
+
+      assign slot_ofs  = e[PTR_W-1:0] - wr_ptr;
+      assign slot_rank = {1'b0, slot_ofs};
+
+      always @(*) begin
+        slot_rec = {REC_W{1'b0}};
+        slot_we  = slot_rank < push_total;
+        for (m = 0; m < N_CAV; m = m + 1) begin
+          if (tf_trip_rise[m] && rise_rank[m] == slot_rank) slot_rec = slot_rec | rise_rec[m];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (slot_we) fifo_mem[e] <= slot_rec;
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,18 +203,16 @@ module gq_trip_fifo (
       rd_ptr  <= {PTR_W{1'b0}};
       count_q <= {COUNT_W{1'b0}};
     end else begin
-      if (push_take) wr_ptr <= wr_ptr + 1'b1;
-      if (pop_vld) rd_ptr <= rd_ptr + 1'b1;
-      if (push_take && !pop_vld) count_q <= count_q + 1'b1;
-      else if (pop_vld && !push_take) count_q <= count_q - 1'b1;
+      wr_ptr  <= wr_ptr + push_total[PTR_W-1:0];
+      rd_ptr  <= rd_ptr + {{(PTR_W - 1) {1'b0}}, pop_vld};
+      count_q <= count_q + push_total - {{(COUNT_W - 1) {1'b0}}, pop_vld};
     end
   end
 
   // OUTPUTS
-  assign tf_trip_event = push_vld;
-  assign tf_push_rec   = pend_rec[pick_cav];
-  assign tf_overflow   = push_vld && !push_take;
-  assign tf_count      = count_q;
-  assign tf_rec        = (count_q == {COUNT_W{1'b0}}) ? {REC_W{1'b0}} : fifo_mem[rd_ptr];
+  assign tf_push_rec = first_rec;
+  assign tf_overflow = rise_total > room;
+  assign tf_count    = count_q;
+  assign tf_rec      = (count_q == {COUNT_W{1'b0}}) ? {REC_W{1'b0}} : fifo_mem[rd_ptr];
 
 endmodule

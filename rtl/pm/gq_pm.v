@@ -17,7 +17,7 @@ module gq_pm (
     bs_level,
     tm_stamp,
     tm_offset,
-    trip_event,
+    trip_rise,
     trip_rec,
     cfg_capture,
     cfg_unfreeze,
@@ -48,6 +48,7 @@ module gq_pm (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  localparam MISS_W = $clog2(N_CAV + 1);
   localparam K = GQ_WORD_W;
   localparam CODE_W = K + gq_secded_r(K);
   localparam ADDR_W = GQ_PM_ADDR_W;
@@ -100,7 +101,7 @@ module gq_pm (
   input wire [N_CAV-1:0] bs_level;
   input wire [GQ_TS_W-1:0] tm_stamp;
   input wire [GQ_OFS_W-1:0] tm_offset;
-  input wire trip_event;
+  input wire [N_CAV-1:0] trip_rise;
   input wire [REC_W-1:0] trip_rec;
   input wire cfg_capture;
   input wire cfg_unfreeze;
@@ -118,7 +119,7 @@ module gq_pm (
   output wire [31:0] pm_status;
   output wire pm_corr;
   output wire pm_uncorr;
-  output wire pm_missed;
+  output wire [MISS_W-1:0] pm_missed;
   output wire pm_freeze_event;
 
   // LATEST SCORES AND FEATURES
@@ -156,6 +157,23 @@ module gq_pm (
     end
   end
 
+  // TRIPS OF THIS CYCLE
+  // Several latches can rise in one cycle. The lowest cavity's record
+  // starts the capture, and every record of a cycle that finds the buffer
+  // frozen, counting or draining is a missed capture.
+  wire trip_event;
+  reg [MISS_W-1:0] trip_total;
+  integer k;
+
+  always @(*) begin
+    trip_total = {MISS_W{1'b0}};
+    for (k = 0; k < N_CAV; k = k + 1) begin
+      trip_total = trip_total + {{(MISS_W - 1) {1'b0}}, trip_rise[k]};
+    end
+  end
+
+  assign trip_event = |trip_rise;
+
   // CAPTURE CONTROL
   reg               pm_frozen_q;
   reg               pm_count_q;
@@ -164,7 +182,7 @@ module gq_pm (
   reg  [ADDR_W-1:0] pm_oldest_q;
   reg  [ADDR_W-1:0] pm_post_q;
   reg  [ REC_W-1:0] pm_trip_q;
-  reg               pm_missed_q;
+  reg  [MISS_W-1:0] pm_missed_q;
   reg               pm_freeze_q;
   wire              pm_take;
   wire              pm_arm;
@@ -189,11 +207,11 @@ module gq_pm (
       pm_oldest_q <= {ADDR_W{1'b0}};
       pm_post_q   <= {ADDR_W{1'b0}};
       pm_trip_q   <= {REC_W{1'b0}};
-      pm_missed_q <= 1'b0;
+      pm_missed_q <= {MISS_W{1'b0}};
       pm_freeze_q <= 1'b0;
     end else begin
       pm_ptr_q    <= pm_ptr_next;
-      pm_missed_q <= trip_event && (pm_frozen_q || pm_count_q || dma_busy);
+      pm_missed_q <= (pm_frozen_q || pm_count_q || dma_busy) ? trip_total : {MISS_W{1'b0}};
       pm_freeze_q <= pm_freeze;
 
       // A record ending in the cycle of the trip is not counted as after it.

@@ -117,6 +117,7 @@ module gq_regs (
   localparam BANK_WORDS = GQ_WORD_W / DW;
   localparam SAT_CNT_W = $clog2(GQ_N_FEAT + 1);
   localparam FIFO_COUNT_W = $clog2(GQ_TRIP_FIFO_DEPTH + 1);
+  localparam MISS_W = $clog2(N_CAV + 1);
   localparam PAD_W = DW - AW;
   localparam integer TRIP_REC_WORDS =
       ({{PAD_W{1'b0}}, GQ_R_TRIP_REC4} - {{PAD_W{1'b0}}, GQ_R_TRIP_REC0}) / WORD_BYTES + 1;
@@ -250,7 +251,7 @@ module gq_regs (
   input wire hs_uncorr;
   input wire pm_corr;
   input wire pm_uncorr;
-  input wire pm_missed;
+  input wire [MISS_W-1:0] pm_missed;
   input wire [DW-1:0] pm_status;
   input wire pm_freeze_event;
   input wire [DW-1:0] dma_status;

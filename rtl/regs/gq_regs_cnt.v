@@ -120,7 +120,7 @@ module gq_regs_cnt (
   input wire hs_uncorr;
   input wire pm_corr;
   input wire pm_uncorr;
-  input wire pm_missed;
+  input wire [POP_W-1:0] pm_missed;
   input wire [DW-1:0] pm_status;
   input wire pm_freeze_event;
   input wire [DW-1:0] dma_status;
@@ -179,7 +179,7 @@ module gq_regs_cnt (
     rg_cnt_inc[C_FAULT_ORDER*INC_W+:INC_W]      = popcount(flt_order);
     rg_cnt_inc[C_FAULT_STALE*INC_W+:INC_W]      = popcount(flt_stale);
     rg_cnt_inc[C_FAULT_FRAME*INC_W+:INC_W]      = one(flt_frame);
-    rg_cnt_inc[C_MISSED_CAPTURE*INC_W+:INC_W]   = one(pm_missed);
+    rg_cnt_inc[C_MISSED_CAPTURE*INC_W+:INC_W]   = {{(INC_W - POP_W) {1'b0}}, pm_missed};
     rg_cnt_inc[C_DROPPED*INC_W+:INC_W]          = one(drop);
     rg_cnt_inc[C_EVAL_COUNT*INC_W+:INC_W]       = one(eval_done);
     for (c = 0; c < N_CAV; c = c + 1) begin

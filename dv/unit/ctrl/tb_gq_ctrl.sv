@@ -12,7 +12,8 @@ module tb_gq_ctrl;
   localparam int CAV_W = 3;
   localparam int WATCHDOG_CYCLES = 60000;
   localparam int RANDOM_CYCLES = 30000;
-  localparam int PUSH_BOUND = N_CAV + 2;
+  localparam int PUSH_WAIT = 2;  // trip cycle to record in the FIFO
+  localparam int RETRIP_OFFSETS = 13;
 
   // Constants below are taken from the specification, not from the RTL
   // include files.
@@ -108,7 +109,6 @@ module tb_gq_ctrl;
   wire  [        2:0] permit_sum;
   wire  [       63:0] tm_stamp;
   wire  [       15:0] tm_offset;
-  wire                tf_trip_event;
   wire  [  N_CAV-1:0] tf_trip_rise;
   wire  [        4:0] tf_count;
   wire                tf_overflow;
@@ -310,7 +310,6 @@ module tb_gq_ctrl;
       .tm_stamp     (tm_stamp),
       .tm_offset    (tm_offset),
       .pop          (pop),
-      .tf_trip_event(tf_trip_event),
       .tf_trip_rise (tf_trip_rise),
       .tf_count     (tf_count),
       .tf_overflow  (tf_overflow),
@@ -346,20 +345,15 @@ module tb_gq_ctrl;
   int             r_offset;
   bit [      7:0] r_score       [N_CAV];
 
-  typedef struct {
-    bit [159:0] rec;
-    longint     made;
-  } pending_t;
-
-  pending_t         r_pend       [N_CAV] [$];
-  bit       [159:0] r_fifo       [    $];
-  int               pushes;
-  int               losses;
-  int               swaps_taken;
-  int               upsets;
-  int               armed_cycles;
-  int               net_trips;
-  int               policy_trips;
+  bit [    159:0] r_rise        [    $];  // records of the edges seen this cycle
+  bit [    159:0] r_fifo        [    $];
+  int             pushes;
+  int             losses;
+  int             swaps_taken;
+  int             upsets;
+  int             armed_cycles;
+  int             net_trips;
+  int             policy_trips;
 
   function automatic bit high_half(bit [2:0] phase);
     return phase < 4;
@@ -386,8 +380,8 @@ module tb_gq_ctrl;
       r_trip[c] = 1;
       r_tcause[c] = 0;
       r_score[c] = 0;
-      r_pend[c].delete();
     end
+    r_rise.delete();
     r_phase = 0;
     r_pin = 0;
     r_sum = 0;
@@ -450,10 +444,22 @@ module tb_gq_ctrl;
       end
     end
 
+    // The edges seen in this cycle enter the FIFO at this edge in cavity
+    // order, after the pop of the cycle.
+    if (pop && r_fifo.size() > 0) void'(r_fifo.pop_front());
+    foreach (r_rise[k]) begin
+      if (r_fifo.size() < FIFO_DEPTH) begin
+        r_fifo.push_back(r_rise[k]);
+        pushes++;
+      end else begin
+        losses++;
+      end
+    end
+    r_rise.delete();
+
     // trip records, fields from the cycle in which the latch was set
     for (int c = 0; c < N_CAV; c++) begin
       if (trip_new[c] && !r_trip[c]) begin
-        pending_t p;
         rec = '0;
         rec[2:0] = c;
         rec[6:4] = tcause_new[c];
@@ -462,11 +468,9 @@ module tb_gq_ctrl;
         rec[63:32] = digest;
         rec[127:64] = r_stamp;
         rec[143:128] = r_offset;
-        p.rec = rec;
-        p.made = cycle;
         if (tcause_new[c][0]) net_trips++;
         if (tcause_new[c][2]) policy_trips++;
-        r_pend[c].push_back(p);
+        r_rise.push_back(rec);
       end
     end
 
@@ -662,68 +666,29 @@ module tb_gq_ctrl;
   endtask
 
   // RECORD SCOREBOARD
-  // Sampled mid-cycle, when both the pending state and the pop request of the
-  // cycle are stable.
+  // Sampled mid-cycle, when the edges and the pop request of the cycle are
+  // stable.
   always @(negedge clk) begin
     if (rst_n) begin
-      int cav;
-      bit popped;
-      // a second edge merges while the first record is still pending
-      for (int c = 0; c < N_CAV; c++) begin
-        if (r_pend[c].size() == 2 && r_pend[c][1].made == cycle - 1 &&
-            !(tf_trip_event && tf_push_rec[2:0] == c)) begin
-          r_pend[c][0].rec[6:4] |= r_pend[c][1].rec[6:4];
-          void'(r_pend[c].pop_back());
-        end
-        if (r_pend[c].size() > 0 && cycle - r_pend[c][0].made > PUSH_BOUND)
-          $fatal(
-              1,
-              "cycle %0d: record of cavity %0d pending for more than %0d cycles",
-              cycle,
-              c,
-              PUSH_BOUND
-          );
-      end
-      popped = pop && r_fifo.size() > 0;
-      if (tf_trip_event) begin
-        cav = tf_push_rec[2:0];
-        if (r_pend[cav].size() == 0)
-          $fatal(
-              1,
-              "cycle %0d: record pushed for cavity %0d with no trip edge: %h",
-              cycle,
-              cav,
-              tf_push_rec
-          );
-        if (r_pend[cav][0].made >= cycle - 1)
-          $fatal(1, "cycle %0d: record of cavity %0d pushed before its edge", cycle, cav);
-        for (int c = 0; c < cav; c++)
-        if (r_pend[c].size() > 0 && r_pend[c][0].made < cycle - 1)
-          $fatal(1, "cycle %0d: cavity %0d pushed before pending cavity %0d", cycle, cav, c);
-        if (tf_push_rec !== r_pend[cav][0].rec)
-          $fatal(
-              1,
-              "cycle %0d: record of cavity %0d expected %h seen %h",
-              cycle,
-              cav,
-              r_pend[cav][0].rec,
-              tf_push_rec
-          );
-        if (r_fifo.size() == FIFO_DEPTH && !popped) begin
-          if (!tf_overflow) $fatal(1, "cycle %0d: push into a full FIFO without overflow", cycle);
-          losses++;
-        end else begin
-          if (tf_overflow) $fatal(1, "cycle %0d: overflow with room in the FIFO", cycle);
-          pushes++;
-        end
-      end else if (tf_overflow) begin
-        $fatal(1, "cycle %0d: overflow without a push", cycle);
-      end
-      if (popped) void'(r_fifo.pop_front());
-      if (tf_trip_event) begin
-        if (!tf_overflow) r_fifo.push_back(r_pend[cav][0].rec);
-        void'(r_pend[cav].pop_front());
-      end
+      bit [N_CAV-1:0] rise;
+      int room;
+      rise = 0;
+      foreach (r_rise[k]) rise[r_rise[k][2:0]] = 1;
+      room = FIFO_DEPTH - r_fifo.size() + int'(pop && r_fifo.size() > 0);
+      if (tf_trip_rise !== rise)
+        $fatal(1, "cycle %0d: trip edges expected %b seen %b", cycle, rise, tf_trip_rise);
+      if (r_rise.size() > 0 && tf_push_rec !== r_rise[0])
+        $fatal(1, "cycle %0d: first record expected %h seen %h", cycle, r_rise[0], tf_push_rec);
+      if (tf_overflow !== (r_rise.size() > room))
+        $fatal(
+            1,
+            "cycle %0d: overflow expected %0b seen %0b with %0d edges and room for %0d",
+            cycle,
+            r_rise.size() > room,
+            tf_overflow,
+            r_rise.size(),
+            room
+        );
     end
   end
 
@@ -1279,6 +1244,7 @@ module tb_gq_ctrl;
 
   task automatic test_fifo();
     int pushes_then;
+    int losses_then;
     cav_en = 8'hFF;
     refill_full = 8'hFF;
     arm_block();
@@ -1290,7 +1256,7 @@ module tb_gq_ctrl;
     // several cavities in one cycle, pushed in cavity order
     bs_hit = 8'hA5;
     tick_cycle();
-    cycles(PUSH_BOUND);
+    cycles(PUSH_WAIT);
     if (tf_count !== 4) $fatal(1, "four trips expected 4 records seen %0d", tf_count);
     if (tf_rec[2:0] !== 0) $fatal(1, "oldest record cavity expected 0 seen %0d", tf_rec[2:0]);
     clear_all();
@@ -1298,7 +1264,7 @@ module tb_gq_ctrl;
     for (int k = 0; k < 4; k++) begin
       bs_hit = 8'hFF;
       tick_cycle();
-      cycles(PUSH_BOUND);
+      cycles(PUSH_WAIT);
       clear_all();
     end
     if (tf_count !== 16) $fatal(1, "FIFO count expected 16 seen %0d", tf_count);
@@ -1306,15 +1272,127 @@ module tb_gq_ctrl;
     // push and pop together at full
     bs_hit = 8'h01;
     tick_cycle();
-    tick_cycle();
     pushes_then = pushes;
     pop = 1;
     tick_cycle();
     if (pushes != pushes_then + 1) $fatal(1, "push with pop at full did not happen");
     clear_all();
+    // three edges in one cycle with one free entry and a pop: the two lowest
+    // cavities fit and the third is lost
+    pop = 1;
+    tick_cycle();
+    if (tf_count !== 15) $fatal(1, "FIFO count expected 15 seen %0d", tf_count);
+    pushes_then = pushes;
+    losses_then = losses;
+    bs_hit = 8'h92;
+    tick_cycle();
+    pop = 1;
+    #1;
+    if (!tf_overflow) $fatal(1, "cycle %0d: no overflow with three edges and two free", cycle);
+    tick_cycle();
+    if (pushes != pushes_then + 2 || losses != losses_then + 1 || tf_count !== 16)
+      $fatal(
+          1,
+          "three edges into two free entries: pushed %0d lost %0d count %0d",
+          pushes - pushes_then,
+          losses - losses_then,
+          tf_count
+      );
+    clear_all();
     while (tf_count != 0) begin
       pop = 1;
       tick_cycle();
+    end
+  endtask
+
+  // CLEAR AND RE-TRIP
+  // Every cavity trips, one is cleared and trips again. Each edge must leave
+  // its own record, in edge order, with its own cause and time, whatever the
+  // distance between the edges. The pending window of the lower cavities'
+  // records is where the edges used to merge.
+  task automatic drain_fifo();
+    while (tf_count != 0) begin
+      pop = 1;
+      tick_cycle();
+    end
+  endtask
+
+  // Trips cavity cav by a backstop hit, or by a network decision when net is set.
+  task automatic retrip(int cav, bit net);
+    if (net) begin
+      dec_vld   = 1;
+      dec_cav   = cav;
+      dec_score = 50;
+    end else begin
+      bs_hit[cav] = 1;
+    end
+    tick_cycle();
+  endtask
+
+  task automatic check_retrip(int cav, bit net, string what);
+    bit [159:0] seen[$];
+    int mine[$];
+    cycles(PUSH_WAIT);
+    if (tf_count !== N_CAV + 1)
+      $fatal(1, "cycle %0d: %s: %0d records, expected %0d", cycle, what, tf_count, N_CAV + 1);
+    while (tf_count != 0) begin
+      seen.push_back(tf_rec);
+      pop = 1;
+      tick_cycle();
+    end
+    foreach (seen[k]) if (seen[k][2:0] == cav) mine.push_back(k);
+    if (mine.size() != 2)
+      $fatal(1, "cycle %0d: %s: %0d records of cavity %0d", cycle, what, mine.size(), cav);
+    if (seen[mine[0]][6:4] !== TRIP_BACKSTOP ||
+        seen[mine[1]][6:4] !== (net ? TRIP_NET : TRIP_BACKSTOP))
+      $fatal(
+          1, "cycle %0d: %s: causes %b then %b", cycle, what, seen[mine[0]][6:4], seen[mine[1]][6:4]
+      );
+    if (seen[mine[1]][143:128] <= seen[mine[0]][143:128])
+      $fatal(
+          1,
+          "cycle %0d: %s: offsets %0d then %0d",
+          cycle,
+          what,
+          seen[mine[0]][143:128],
+          seen[mine[1]][143:128]
+      );
+    if (net) decide(cav, -5);
+    clear_all();
+  endtask
+
+  task automatic test_retrip();
+    cav_en = 8'hFF;
+    refill_full = 8'hFF;
+    policy = 0;
+    trip_hi = 10;
+    trip_lo = 0;
+    persist = 1;
+    arm_block();
+    clear_all();
+    drain_fifo();
+    for (int cav = 0; cav < N_CAV; cav++) begin
+      for (int offset = 0; offset < RETRIP_OFFSETS; offset++) begin
+        // clear offset cycles after the latch reads set, re-trip at once
+        bs_hit = '1;
+        tick_cycle();
+        cycles(offset);
+        clear_vld  = 1;
+        clear_mask = 1 << cav;
+        tick_cycle();
+        retrip(cav, offset[0]);
+        check_retrip(cav, offset[0], $sformatf("clear at %0d, cavity %0d", offset, cav));
+
+        // clear at once, re-trip offset cycles later
+        bs_hit = '1;
+        tick_cycle();
+        clear_vld  = 1;
+        clear_mask = 1 << cav;
+        tick_cycle();
+        cycles(offset);
+        retrip(cav, !offset[0]);
+        check_retrip(cav, !offset[0], $sformatf("re-trip at %0d, cavity %0d", offset, cav));
+      end
     end
   endtask
 
@@ -1416,6 +1494,7 @@ module tb_gq_ctrl;
     test_decisions();
     test_upsets();
     test_fifo();
+    test_retrip();
     armed_cycles = 0;
     net_trips = 0;
     policy_trips = 0;

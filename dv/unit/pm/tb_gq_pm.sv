@@ -55,7 +55,7 @@ module tb_gq_pm;
   logic [  7:0] bs_level;
   logic [ 63:0] tm_stamp;
   logic [ 15:0] tm_offset;
-  logic         trip_event;
+  logic [  7:0] trip_rise;
   logic [159:0] trip_rec;
   logic         cfg_capture;
   logic         cfg_unfreeze;
@@ -74,7 +74,7 @@ module tb_gq_pm;
   logic [ 31:0] pm_status;
   logic         pm_corr;
   logic         pm_uncorr;
-  logic         pm_missed;
+  logic [  3:0] pm_missed;
   logic         pm_freeze_event;
   logic         dma_busy;
   logic [ 31:0] dma_status;
@@ -118,7 +118,7 @@ module tb_gq_pm;
       .bs_level       (bs_level),
       .tm_stamp       (tm_stamp),
       .tm_offset      (tm_offset),
-      .trip_event     (trip_event),
+      .trip_rise      (trip_rise),
       .trip_rec       (trip_rec),
       .cfg_capture    (cfg_capture),
       .cfg_unfreeze   (cfg_unfreeze),
@@ -202,7 +202,7 @@ module tb_gq_pm;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (pm_missed) seen_missed <= seen_missed + 1;
+      seen_missed <= seen_missed + int'(pm_missed);
       if (pm_freeze_event) seen_freezes <= seen_freezes + 1;
       if (pm_corr) seen_corr <= seen_corr + 1;
       if (pm_uncorr) seen_uncorr <= seen_uncorr + 1;
@@ -235,7 +235,7 @@ module tb_gq_pm;
     bit was_count;
     was_frozen = ref_frozen;
     was_count  = ref_count;
-    if (trip && (was_frozen || was_count || dma_busy)) exp_missed++;
+    if (trip && (was_frozen || was_count || dma_busy)) exp_missed += $countones(trip_rise);
     if (ev && !was_frozen) begin
       for (int w = 0; w < WORDS; w++) begin
         ref_word[ref_ptr][w] = build_word(w);
@@ -309,28 +309,35 @@ module tb_gq_pm;
     tm_stamp     = {$urandom, $urandom};
     tm_offset    = $urandom;
     if (trip_too) begin
-      trip_event = 1'b1;
+      trip_rise = random_rise();
       random_trip_rec();
     end
     model_cycle(1'b1, trip_too, 1'b0);
     @(negedge clk);
-    eval_done  = 1'b0;
-    trip_event = 1'b0;
-    tm_stamp   = {$urandom, $urandom};
-    tm_offset  = $urandom;
-    armed      = $urandom;
-    vt_trip    = $urandom;
+    eval_done = 1'b0;
+    trip_rise = '0;
+    tm_stamp  = {$urandom, $urandom};
+    tm_offset = $urandom;
+    armed     = $urandom;
+    vt_trip   = $urandom;
     evals++;
     idle($urandom_range(1, 6));
   endtask
 
+  // Several latches can rise together, and each record of a missed capture counts.
+  function automatic logic [7:0] random_rise();
+    logic [7:0] rise;
+    rise = $urandom_range(0, 3) == 0 ? 8'($urandom) : 8'(1 << $urandom_range(0, 7));
+    return rise == 0 ? 8'h80 : rise;
+  endfunction
+
   task automatic pulse_trip();
     @(negedge clk);
-    trip_event = 1'b1;
+    trip_rise = random_rise();
     random_trip_rec();
     model_cycle(1'b0, 1'b1, 1'b0);
     @(negedge clk);
-    trip_event = 1'b0;
+    trip_rise = '0;
   endtask
 
   task automatic pulse_unfreeze();
@@ -643,7 +650,7 @@ module tb_gq_pm;
 
     void'($urandom(32'h5047_0001));
     cycle = 0;
-    {dec_vld, feat_vld, eval_done, trip_event, cfg_capture, cfg_unfreeze, start} = '0;
+    {dec_vld, feat_vld, eval_done, trip_rise, cfg_capture, cfg_unfreeze, start} = '0;
     {dec_cav, dec_score, feat_cav, feat_data, eval_valid, eval_latency} = '0;
     {armed, active_bank, vt_trip, bs_level, tm_stamp, tm_offset, trip_rec} = '0;
     cfg_post = 9'd64;
