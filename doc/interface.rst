@@ -255,6 +255,14 @@ beat 0 arrives for window ``w`` while the buffer of window ``w - 2`` is still
 held, ``s_axis_tready`` is 0 until it is released. A controller that keeps to
 the 2 MS/s rate never sees this.
 
+The stall bounds the waiting triggers to two, so no trigger is lost however
+fast the stream runs. A decision that waits behind earlier evaluations is
+still measured from its own trigger reference cycle and counts as a deadline
+miss when late. The stale timers keep running while ``s_axis_tready`` is 0.
+A controller that keeps the stream ahead of the network therefore stalls for
+most of an evaluation at every window, and with the reset limits its
+cavities fault stale.
+
 Feature arithmetic
 ------------------
 

@@ -1,0 +1,428 @@
+/* verilator lint_off BLKSEQ */  // the monitors keep their expected state in blocking variables
+/* verilator lint_off WIDTHEXPAND */  // expectations are computed in int and longint
+/* verilator lint_off WIDTHTRUNC */  // same reason as above
+/* verilator lint_off UNUSEDSIGNAL */  // the sample outputs are not checked here
+/* verilator lint_off SYNCASYNCNET */  // monitors sample the reset synchronously
+module tb_gq_overrun;
+
+  localparam int N_CAV = 8;
+  localparam int CAV_W = 3;
+  localparam int N_LAYERS = 6;
+  localparam int WATCHDOG_CYCLES = 600000;
+  localparam int INIT_CYCLES = 900;  // init pass of the memories, triggers wait for it
+  localparam int RELEASE_DELAY = 2;  // last layer-0 window to the feature release
+  localparam int DECISION_DELAY = 40;  // last-layer window to the head's decision
+  localparam int RELEASE_BOUND = 64;  // evaluation start to feature release
+  localparam int TICK = 1332;
+  localparam int SAMPLE_GAP = TICK / 8;
+
+  // CLOCK, RESET AND WATCHDOG
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WATCHDOG_CYCLES) $fatal(1, "watchdog expired after %0d cycles", cycle);
+  end
+
+  // DUT SIGNALS
+  logic             s_axis_tvalid;
+  logic             s_axis_tready;
+  logic [     63:0] s_axis_tdata;
+  logic             s_axis_tlast;
+  logic [N_CAV-1:0] cav_en;
+  logic [     15:0] stale_limit;
+  logic [     15:0] skew_limit;
+  logic [     15:0] deadline;
+  logic             feat_release;
+  logic             init_done;
+  logic             ing_smp_vld;
+  logic [CAV_W-1:0] ing_smp_cav;
+  logic [     15:0] ing_smp_seq;
+  logic [     95:0] ing_smp_data;
+  logic             ing_smp_disc;
+  logic             ing_smp_inwin;
+  logic             ing_smp_first;
+  logic             ing_smp_last;
+  logic             ing_trig;
+  logic             ing_trig_slot;
+  logic [N_CAV-1:0] ing_trig_valid;
+  logic [N_CAV-1:0] ing_flt_gap;
+  logic [N_CAV-1:0] ing_flt_order;
+  logic [N_CAV-1:0] ing_flt_stale;
+  logic             ing_flt_frame;
+  logic             ing_drop;
+  logic             sq_init_done;
+  logic             sq_win;
+  logic [      3:0] sq_win_layer;
+  logic [CAV_W-1:0] sq_win_cav;
+  logic             sq_slot;
+  logic [N_CAV-1:0] sq_valid;
+  logic             sq_end;
+  logic             sq_ld_start;
+  logic [      3:0] sq_ld_layer;
+  logic             sq_wt_flip;
+  logic             hd_vld;
+  logic [CAV_W-1:0] hd_cav;
+  logic             sq_dec_vld;
+  logic [CAV_W-1:0] sq_dec_cav;
+  logic [      7:0] sq_dec_score;
+  logic             sq_eval_done;
+  logic [N_CAV-1:0] sq_eval_valid;
+  logic [     15:0] sq_eval_latency;
+  logic             sq_boundary;
+  logic             sq_deadline_miss;
+  logic [     15:0] sq_max_latency;
+
+  gq_ingest #(
+      .N_CAV(N_CAV)
+  ) u_ingest (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tlast   (s_axis_tlast),
+      .cfg_cav_en     (cav_en),
+      .cfg_stale_limit(stale_limit),
+      .cfg_skew_limit (skew_limit),
+      .cfg_touch      ('0),
+      .feat_release   (feat_release),
+      .ing_smp_vld    (ing_smp_vld),
+      .ing_smp_cav    (ing_smp_cav),
+      .ing_smp_seq    (ing_smp_seq),
+      .ing_smp_data   (ing_smp_data),
+      .ing_smp_disc   (ing_smp_disc),
+      .ing_smp_inwin  (ing_smp_inwin),
+      .ing_smp_first  (ing_smp_first),
+      .ing_smp_last   (ing_smp_last),
+      .ing_trig       (ing_trig),
+      .ing_trig_slot  (ing_trig_slot),
+      .ing_trig_valid (ing_trig_valid),
+      .ing_flt_gap    (ing_flt_gap),
+      .ing_flt_order  (ing_flt_order),
+      .ing_flt_stale  (ing_flt_stale),
+      .ing_flt_frame  (ing_flt_frame),
+      .ing_drop       (ing_drop)
+  );
+
+  gq_seq #(
+      .N_CAV   (N_CAV),
+      .N_LAYERS(N_LAYERS)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trig            (ing_trig),
+      .trig_slot       (ing_trig_slot),
+      .trig_valid      (ing_trig_valid),
+      .hs_init_done    (init_done),
+      .ws_init_done    (init_done),
+      .sq_init_done    (sq_init_done),
+      .sq_win          (sq_win),
+      .sq_win_layer    (sq_win_layer),
+      .sq_win_cav      (sq_win_cav),
+      .sq_slot         (sq_slot),
+      .sq_valid        (sq_valid),
+      .sq_end          (sq_end),
+      .ws_ld_busy      (1'b0),
+      .sq_ld_start     (sq_ld_start),
+      .sq_ld_layer     (sq_ld_layer),
+      .sq_wt_flip      (sq_wt_flip),
+      .hd_vld          (hd_vld),
+      .hd_cav          (hd_cav),
+      .hd_score        (8'h00),
+      .cfg_deadline    (deadline),
+      .max_lat_clr     (1'b0),
+      .sq_dec_vld      (sq_dec_vld),
+      .sq_dec_cav      (sq_dec_cav),
+      .sq_dec_score    (sq_dec_score),
+      .sq_eval_done    (sq_eval_done),
+      .sq_eval_valid   (sq_eval_valid),
+      .sq_eval_latency (sq_eval_latency),
+      .sq_boundary     (sq_boundary),
+      .sq_deadline_miss(sq_deadline_miss),
+      .sq_max_latency  (sq_max_latency)
+  );
+
+  // NETWORK MODEL
+  // The history rings release the window buffer after the last cavity's
+  // layer-0 window, and the head decides each cavity a fixed time after its
+  // last-layer window.
+  longint release_at[$];
+  longint decide_at [$];
+  int     decide_cav[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_at.delete();
+      decide_at.delete();
+      decide_cav.delete();
+    end else if (sq_win) begin
+      if (sq_win_layer == 0 && sq_win_cav == N_CAV - 1) release_at.push_back(cycle + RELEASE_DELAY);
+      if (sq_win_layer == N_LAYERS - 1) begin
+        decide_at.push_back(cycle + DECISION_DELAY);
+        decide_cav.push_back(sq_win_cav);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    feat_release = release_at.size() > 0 && release_at[0] == cycle;
+    if (feat_release) void'(release_at.pop_front());
+    hd_vld = decide_at.size() > 0 && decide_at[0] == cycle;
+    hd_cav = hd_vld ? decide_cav[0] : 0;
+    if (hd_vld) begin
+      void'(decide_at.pop_front());
+      void'(decide_cav.pop_front());
+    end
+  end
+
+  // STREAM DRIVER
+  typedef struct {
+    logic [63:0] data;
+    logic        last;
+    longint      not_before;
+    bit          closes;      // beat 1 of the window's last sample in stream order
+  } beat_t;
+
+  beat_t  beats        [$];
+  longint stall_cycles;
+  longint closes_sent  [$];  // acceptance cycles of window-closing beats, kept by the scoreboard
+
+  always @(negedge clk) begin
+    s_axis_tvalid = rst_n && beats.size() > 0 && beats[0].not_before <= cycle;
+    s_axis_tdata  = beats.size() > 0 ? beats[0].data : '0;
+    s_axis_tlast  = beats.size() > 0 ? beats[0].last : 1'b0;
+  end
+
+  // Queues every sample of windows first to first + count - 1 for the
+  // cavities in mask, in sequence order and cavity order. With pace set a
+  // window takes one tick, otherwise the beats are back to back.
+  task automatic send_windows(int first, int count, logic [N_CAV-1:0] mask, bit pace);
+    longint start;
+    int last_cav;
+    start = cycle + 4;
+    last_cav = 0;
+    for (int c = 0; c < N_CAV; c++) if (mask[c]) last_cav = c;
+    for (int w = first; w < first + count; w++) begin
+      for (int k = 0; k < 8; k++) begin
+        logic [15:0] seq;
+        seq = 16'(w * 8 + k);
+        for (int c = 0; c < N_CAV; c++) begin
+          beat_t b0, b1;
+          if (!mask[c]) continue;
+          b0.data = {seq, 8'(c), 8'h00, 32'(c * 1000 + k)};
+          b0.last = 1'b0;
+          b0.not_before = pace ? start + longint'((w - first) * 8 + k) * SAMPLE_GAP : 0;
+          b0.closes = 1'b0;
+          b1.data = {16'(k), 16'(c), 16'(w), 16'(k * 7)};
+          b1.last = 1'b1;
+          b1.not_before = b0.not_before;
+          b1.closes = k == 7 && c == last_cav;
+          beats.push_back(b0);
+          beats.push_back(b1);
+        end
+      end
+    end
+  endtask
+
+  // SCOREBOARD
+  // Expected values come from the stream itself: every window sent gives one
+  // trigger whose reference is the acceptance of its last closing beat, and
+  // every evaluation takes the oldest trigger. A decision later than DEADLINE
+  // cycles after its reference must raise the miss in the next cycle.
+  int     triggers;
+  int     starts;
+  int     decisions;
+  int     misses;
+  int     on_time;
+  int     max_waiting;
+  bit     check_latency;
+  longint start_cycle;
+  longint current_ref;
+  bit     miss_due;
+  longint max_seen;
+  bit     slot_q        [$];
+  int     stale_faults;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      miss_due = 0;
+    end else begin
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (beats[0].closes) closes_sent.push_back(cycle);
+        void'(beats.pop_front());
+      end else if (s_axis_tvalid) begin
+        stall_cycles++;
+      end
+
+      if (check_latency && sq_deadline_miss !== miss_due)
+        $fatal(
+            1, "cycle %0d: deadline miss expected %0b seen %0b", cycle, miss_due, sq_deadline_miss
+        );
+      miss_due = 0;
+
+      if (ing_trig) begin
+        triggers++;
+        slot_q.push_back(ing_trig_slot);
+      end
+      if (triggers - starts > max_waiting) max_waiting = triggers - starts;
+      if (triggers - starts > 2)
+        $fatal(1, "cycle %0d: %0d triggers waiting, the queue holds two", cycle, triggers - starts);
+
+      if (sq_win && sq_win_layer == 0 && sq_win_cav == 0) begin
+        starts++;
+        start_cycle = cycle;
+        if (slot_q.size() == 0) $fatal(1, "cycle %0d: evaluation without a trigger", cycle);
+        if (sq_slot !== slot_q[0])
+          $fatal(
+              1,
+              "cycle %0d: evaluation slot %0b, oldest trigger slot %0b",
+              cycle,
+              sq_slot,
+              slot_q[0]
+          );
+        void'(slot_q.pop_front());
+        if (check_latency) begin
+          if (closes_sent.size() == 0)
+            $fatal(1, "cycle %0d: evaluation before its window closed", cycle);
+          current_ref = closes_sent.pop_front();
+        end
+      end
+
+      if (feat_release && cycle - start_cycle > RELEASE_BOUND)
+        $fatal(1, "cycle %0d: release %0d cycles after the start", cycle, cycle - start_cycle);
+
+      if (hd_vld && check_latency) begin
+        longint latency;
+        latency = cycle - current_ref;
+        decisions++;
+        miss_due = latency > deadline;
+        if (miss_due) misses++;
+        else on_time++;
+        if (latency > max_seen) max_seen = latency;
+      end
+
+      stale_faults += $countones(ing_flt_stale);
+    end
+  end
+
+  // PHASES
+  task automatic do_reset();
+    rst_n = 0;
+    init_done = 0;
+    beats.delete();
+    closes_sent.delete();
+    slot_q.delete();
+    triggers = 0;
+    starts   = 0;
+    max_seen = 0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    fork
+      begin
+        repeat (INIT_CYCLES) @(posedge clk);
+        @(negedge clk);
+        init_done = 1;
+      end
+    join_none
+  endtask
+
+  task automatic wait_drained(int guard);
+    int idle;
+    idle = 0;
+    while (beats.size() > 0 || starts != triggers || idle < 2000) begin
+      @(posedge clk);
+      if (beats.size() == 0 && starts == triggers && !sq_win) idle++;
+      else idle = 0;
+      guard--;
+      if (guard == 0)
+        $fatal(
+            1,
+            "cycle %0d: stream or evaluations never drained, %0d beats left, %0d of %0d started",
+            cycle,
+            beats.size(),
+            starts,
+            triggers
+        );
+    end
+  endtask
+
+  task automatic run_phase(string name, logic [N_CAV-1:0] mask, int count, bit pace,
+                           bit expect_all);
+    longint stalls_before;
+    int misses_before;
+    int on_time_before;
+    do_reset();
+    cav_en = mask;
+    stalls_before = stall_cycles;
+    misses_before = misses;
+    on_time_before = on_time;
+    send_windows(10, count, mask, pace);
+    wait_drained(200000);
+    if (check_latency && closes_sent.size() != 0)
+      $fatal(1, "%s: %0d closed windows never evaluated", name, closes_sent.size());
+    if (expect_all && triggers != count)
+      $fatal(1, "%s: %0d windows sent, %0d triggers", name, count, triggers);
+    if (starts != triggers) $fatal(1, "%s: %0d triggers, %0d evaluations", name, triggers, starts);
+    if (check_latency && sq_max_latency != max_seen)
+      $fatal(
+          1, "%s: MAX_LATENCY %0d, largest decision latency %0d", name, sq_max_latency, max_seen
+      );
+    $display(
+        "%s: %0d windows, %0d triggers, %0d evaluations, %0d stall cycles, %0d late and %0d on time, largest latency %0d",
+        name, count, triggers, starts, stall_cycles - stalls_before, misses - misses_before,
+        on_time - on_time_before, max_seen);
+  endtask
+
+  initial begin
+    rst_n = 0;
+    s_axis_tvalid = 0;
+    s_axis_tdata = '0;
+    s_axis_tlast = 0;
+    feat_release = 0;
+    hd_vld = 0;
+    hd_cav = 0;
+    init_done = 0;
+    cav_en = '0;
+    deadline = 16'd784;
+    stall_cycles = 0;
+    misses = 0;
+    on_time = 0;
+    decisions = 0;
+    max_waiting = 0;
+    stale_faults = 0;
+
+    // Limits at their largest so that the stalls raise no stream fault and
+    // every window triggers with its last closing sample.
+    check_latency = 1;
+    stale_limit = 16'hFFFF;
+    skew_limit = 16'hFFFF;
+    run_phase("eight cavities at full rate", '1, 40, 0, 1);
+    run_phase("one cavity at full rate", 8'h01, 60, 0, 1);
+    run_phase("two cavities at full rate", 8'h81, 50, 0, 1);
+    run_phase("eight cavities at the sample rate", '1, 6, 1, 1);
+    if (max_waiting != 2) $fatal(1, "the queue never held two triggers");
+    if (stall_cycles == 0) $fatal(1, "the stream never stalled");
+    if (misses == 0 || on_time == 0) $fatal(1, "decisions were not both late and on time");
+
+    // Default limits: the stalls are longer than STALE_LIMIT, so cavities
+    // fault stale and windows are lost to the stream, but every trigger still
+    // reaches an evaluation.
+    check_latency = 0;
+    stale_limit = 16'd400;
+    skew_limit = 16'd192;
+    run_phase("eight cavities at full rate, default limits", '1, 40, 0, 0);
+    run_phase("one cavity at full rate, default limits", 8'h01, 60, 0, 0);
+    $display("stale faults with default limits %0d", stale_faults);
+    $display("PASS overrun");
+    $finish;
+  end
+
+endmodule
