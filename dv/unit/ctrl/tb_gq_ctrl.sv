@@ -1185,12 +1185,17 @@ module tb_gq_ctrl;
     clear_all();
 
     // policy drop while disarmed
-    policy  = 1;
-    prot_wr = 1;
+    // The block is already disarmed, so the policy drops at once, and a
+    // backstop hit of cavity 1 in that cycle gives its record both causes.
+    policy    = 1;
+    prot_wr   = 1;
+    bs_hit[1] = 1;
     tick_cycle();
     tick_cycle();
     if (vt_trip[3:0] !== 4'hF) $fatal(1, "policy drop expected trips 1111 seen %b", vt_trip[3:0]);
     if (vt_cause[2:0] !== TRIP_POLICY) $fatal(1, "policy cause %b", vt_cause[2:0]);
+    if (vt_cause[5:3] !== (TRIP_POLICY | TRIP_BACKSTOP))
+      $fatal(1, "policy and backstop in one cycle gave cause %b", vt_cause[5:3]);
     clear_all();
     if (vt_trip[3:0] !== 4'hF) $fatal(1, "clear accepted while policy drops");
     policy  = 0;
