@@ -121,7 +121,9 @@ Unit tests
    * - ``ctrl``
      - Arm monitor, decision copies, voter, permits, timebase and trip FIFO,
        wired as in the top level, against a cycle reference. Directed and
-       random sequences, single-copy upsets and pin drops.
+       random sequences, single-copy upsets and pin drops. Every cavity is
+       cleared and tripped again 0 to 12 cycles after a trip of all cavities,
+       and must leave two records in edge order.
    * - ``front``
      - Ingest, CORDIC, per-sample values, decimation, feature mapping and
        backstop against the C model. Stream faults of every kind.
@@ -130,6 +132,11 @@ Unit tests
        history, for the default, 8-layer and small builds.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
+   * - ``overrun``
+     - Ingest and sequencer with a model of the rings and head, fed back to
+       back windows at full AXI rate for one, two and eight cavities. No
+       trigger may be lost, and every decision later than ``DEADLINE`` after
+       its reference, taken from the stream, must be a deadline miss.
    * - ``pm``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race.
@@ -226,7 +233,7 @@ signal column names the ``gq_top`` signal that each one observes.
      - ``u_regs.rg_mask_wr``
    * - ``c_trip_fifo_full``
      - the trip FIFO holds 16 records
-     - ``u_trip_fifo.full``
+     - ``tf_count``
    * - ``c_trip_fifo_overflow``
      - a trip record lost to a full FIFO
      - ``tf_overflow``
