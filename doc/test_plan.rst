@@ -106,6 +106,15 @@ Top-level tests
      - default
      - Case 16. Backstop trips accepted in every phase of the permit toggle
        drop the permit within the budget.
+   * - ``pd_residual``
+     - default
+     - The energy balance on the quench record with the envelope model's
+       calibration. Every 128-sample mean of the model's ``Pd`` of a steady
+       cavity stays within the specification's bound and the collapse lifts
+       it above four times the forward term. With ``BS_PD`` of each steady
+       cavity at its largest ``Pd`` the block must not trip it, and with the
+       quench cavity's ``BS_PD`` at three times its largest steady ``Pd`` the
+       first sample above it must drop the permit within the backstop budget.
 
 Unit tests
 ----------
@@ -121,15 +130,28 @@ Unit tests
    * - ``ctrl``
      - Arm monitor, decision copies, voter, permits, timebase and trip FIFO,
        wired as in the top level, against a cycle reference. Directed and
-       random sequences, single-copy upsets and pin drops.
+       random sequences, single-copy upsets and pin drops. Every cavity is
+       cleared and tripped again 0 to 12 cycles after a trip of all cavities,
+       and must leave two records in edge order.
    * - ``front``
      - Ingest, CORDIC, per-sample values, decimation, feature mapping and
        backstop against the C model. Stream faults of every kind.
    * - ``hist``, ``hist8``, ``hist_small``
      - History rings, refill counts and sequencer against a reference
-       history, for the default, 8-layer and small builds.
+       history, for the default, 8-layer and small builds. Layer-0 cases:
+       single-bit errors in both slots read in the cycle of the window
+       (taps corrected, one correction counted), a double-bit error read by
+       the window (data used as read, flagged, owner's refill restarted), an
+       idle single-bit error repaired and counted by the scrubber, an idle
+       double-bit error flagged by the scrubber with the refill restarted
+       before the evaluation, and scrub races with ring writes.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
+   * - ``overrun``
+     - Ingest and sequencer with a model of the rings and head, fed back to
+       back windows at full AXI rate for one, two and eight cavities. No
+       trigger may be lost, and every decision later than ``DEADLINE`` after
+       its reference, taken from the stream, must be a deadline miss.
    * - ``pm``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race.
@@ -145,7 +167,9 @@ Unit tests
      - Encoder and decoder at every data width, with single-bit and
        double-bit errors.
    * - ``tmr``
-     - Voted registers and single-copy upsets.
+     - Voted registers and single-copy upsets. The checker ``gq_tmr_chk``,
+       bound to every ``gq_tmr_reg``, asserts the majority and the repair
+       of disagreeing copies at the next edge.
    * - ``wregs``
      - Double-buffered layer register loads.
    * - ``wstore``
@@ -235,6 +259,12 @@ flip in a word that the schedule never reads is still counted.
    * - ``u_arm.u_outcome``
      - 5
      - swap outcome, ``ARM_STATUS`` bits 12:8
+   * - ``u_net.u_wstore.u_walk.u_bank``
+     - 1
+     - bank of the digest walk in progress
+   * - ``u_net.u_wstore.u_walk.u_done``
+     - 1
+     - done pulse of the digest walk
    * - ``u_net.u_hist.u_refill.u_enable``
      - ``N_CAV``
      - cavity enables of the previous cycle (enable edge)
@@ -394,7 +424,7 @@ signal column names the ``gq_top`` signal that each one observes.
      - ``u_regs.rg_mask_wr``
    * - ``c_trip_fifo_full``
      - the trip FIFO holds 16 records
-     - ``u_trip_fifo.full``
+     - ``tf_count``
    * - ``c_trip_fifo_overflow``
      - a trip record lost to a full FIFO
      - ``tf_overflow``
