@@ -106,6 +106,87 @@ Top-level tests
      - default
      - Case 16. Backstop trips accepted in every phase of the permit toggle
        drop the permit within the budget.
+   * - ``trip_retrip``
+     - default
+     - Every cavity is cleared and tripped again, by the policy 2 to 12 cycles
+       after the clear (2 is two back-to-back APB writes) and by a backstop
+       hit on a sample accepted 0 to 12 cycles after it. Each trip edge gives
+       exactly one record, checked against the model's record for cause,
+       armed bit, digest (rewritten before every trip) and time.
+   * - ``clear_auth``
+     - default
+     - Key then mask, a wrong key, a wrong key after the right one, a mask
+       with no key, masks 64 and 65 cycles after the key, a second mask after
+       a clear, clears refused while the backstop level or the policy holds,
+       clears of a cavity that is not tripped or not enabled. Trip latches,
+       ``TRIP_COUNT`` and ``IRQ_STATUS.TRIP`` against the model. The refusal
+       while the network alarm holds is in ``disarm_causes``.
+   * - ``policy_trip``
+     - default
+     - ``POLICY.DROP`` written 300 cycles into an evaluation while disarmed
+       trips every enabled cavity, and no disabled one, with cause POLICY in
+       cavity order. Clears are refused while it holds. With the policy clear
+       and thresholds that would trip every armed decision, only a backstop
+       hit trips.
+   * - ``disarm_causes``
+     - default
+     - Armed after the refill with thresholds that make every armed decision
+       an alarm, then disarmed by a protected write, by a deadline miss (four
+       windows back to back) and by a gap fault in turn, re-armed between.
+       The flag is clear in the read after the write or after
+       ``DEADLINE_MISS`` rose and within a tick of the gap, with the cause
+       bit, ``IRQ_STATUS.DISARM`` and the ``irq`` pin. Records before carry
+       armed 1 and a backstop record after carries armed 0. Clears are
+       refused while the alarm holds.
+   * - ``deadline_miss``
+     - default
+     - ``DEADLINE`` of 16 makes every decision late. ``DEADLINE_MISS``
+       counts one miss per cavity and evaluation, with ``DISARM_CAUSE``,
+       ``IRQ_STATUS.DEADLINE`` and the ``irq`` pin, and nothing more once
+       ``DEADLINE`` is back at 784.
+   * - ``skew_release``
+     - default
+     - One cavity (3, then 0) closes its window ``SKEW_LIMIT`` + 48 cycles
+       after the others. The trigger reference is ``SKEW_LIMIT`` cycles after
+       the first close, the window is invalid with zero features, the stale
+       fault is counted and the refill restarts.
+   * - ``stream_overrun``
+     - default
+     - Twelve windows back to back at the full AXI rate. ``s_axis_tready``
+       falls, only ever on a closing beat 0. ``EVAL_COUNT`` gives one
+       evaluation per window, and the drained tick records hold every
+       evaluation against the model. Evaluations that end more than 40
+       cycles past ``DEADLINE`` must have counted misses, and none may be
+       counted for evaluations that ended in time.
+   * - ``trip_fifo``
+     - default
+     - A policy trip of every cavity in one cycle gives records in cavity
+       order. Three such trips fill the FIFO, lose eight records and set
+       ``OVF`` and ``IRQ_STATUS.FIFO_OVF``. Pops while empty, and pops 2 to
+       11 cycles after a trip of every cavity into a half-full FIFO.
+   * - ``pm_errors``
+     - default
+     - A drain start while not frozen (``REFUSED``), a trip while counting and
+       one while frozen (``MISSED_CAPTURE``), ``UNFREEZE`` while counting and
+       while frozen, ``SLVERR`` on burst 5 and ``DECERR`` on burst 200 of two
+       drains (the second starting 128 bytes below a 4 KB boundary), a full
+       drain with low address bits set, and reset with three bursts
+       outstanding followed by a new capture and drain. The memory model
+       checks the burst rules.
+   * - ``regs_access``
+     - default
+     - Reset values of every register, twice, the first time after an APB
+       write and a stream beat in the first cycle after reset. Writes to
+       read-only registers, reads and writes of unused offsets, writes with
+       partial ``pstrb`` to protected and plain registers (no effect and no
+       disarm), refused bank commands, ``IRQ_RAW``, ``IRQ_ENABLE`` and the
+       ``irq`` pin, and a W1C or WC in the cycle of a framing fault. No
+       counter can reach saturation in a simulation.
+   * - ``stale_midtick``
+     - default
+     - Each cavity in turn stops after sample 2 of a window and goes stale in
+       the middle of the tick while the others stream on. Its window alone is
+       invalid, and the fault and cause registers count it.
 
 Unit tests
 ----------

@@ -350,8 +350,11 @@ static void set_trip(int cav, uint32_t cause, long long cycle)
     decision->latch = 1;
     if (!model->deciding)
         mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
-    if (decision->cleared_cycle == cycle)
-        return; /* the clear lost, so the latch never fell */
+    /* The clear lost, so the latch never fell. A backstop hit reaches the latch some cycles
+       after its sample is accepted, so a clear in the acceptance cycle comes first and the
+       hit gives a new record. */
+    if (decision->cleared_cycle == cycle && !(cause & TRIP_BACKSTOP))
+        return;
     push_record(cav, cause, cycle);
 }
 

@@ -24,7 +24,8 @@ class gq_apb_master;
   // Signals change after the rising edge and are sampled at the falling edge, as in every
   // agent here.
   task automatic transfer(bit write, int addr, int data, bit [3:0] strb, output int rdata,
-                          output bit error, output longint done, output bit aborted);
+                          output bit error, output longint done, output bit aborted,
+                          input bit checked = 1);
     int waits = 0;
     longint start;
     lock.get(1);
@@ -74,6 +75,7 @@ class gq_apb_master;
     if (aborted) return;
 
     transfers++;
+    if (!checked) return;
     if (^vif.prdata === 1'bx && !write) gq_log::error($sformatf("read of 0x%03x returned X", addr));
     if (write) sb.post_write(addr, data, strb, error, done);
     else sb.post_read(addr, rdata, error, done);
@@ -113,6 +115,12 @@ class gq_apb_master;
   task automatic read(int addr, output int data, output bit error, output longint done);
     bit aborted;
     transfer(0, addr, 0, 4'h0, data, error, done, aborted);
+  endtask
+
+  // A read that the scoreboard does not compare, for figures the model does not hold.
+  task automatic read_unchecked(int addr, output int data, output longint done);
+    bit error, aborted;
+    transfer(0, addr, 0, 4'h0, data, error, done, aborted, 0);
   endtask
 
   task automatic read_value(int addr, output int data);

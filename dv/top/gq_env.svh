@@ -82,7 +82,7 @@ class gq_env;
   // The release goes high after a rising edge, so the block leaves reset three edges later.
   // With traffic set, an APB read of ID and a stream packet start in the first cycle after
   // reset, and both must be accepted at its closing edge.
-  task reset(int hold = 4, bit traffic = 0);
+  task reset(int hold = 4, bit traffic = 0, bit write_first = 0);
     longint release_cycle;
     longint first;
     vif.first_cycle = 64'h4000_0000_0000_0000;
@@ -101,7 +101,8 @@ class gq_env;
     active_bank = 0;
     if (traffic) begin
       fork
-        first_cycle_read(first);
+        if (write_first) first_cycle_write(first, 'hC0DE_0001);
+        else first_cycle_read(first);
         first_cycle_packet(first);
       join
     end
@@ -136,6 +137,33 @@ class gq_env;
                     "APB access set up in the first cycle after reset took %0d wait states", waits
                     ));
     sb.post_read(gq_regs::ID, vif.prdata, vif.pslverr, vif.cycle);
+    @(posedge vif.clk);
+    apb.idle();
+  endtask
+
+  task first_cycle_write(longint first, int value);
+    int waits = 0;
+    repeat (3) @(posedge vif.clk);
+    vif.psel <= 1;
+    vif.penable <= 0;
+    vif.pwrite <= 1;
+    vif.paddr <= 12'(gq_regs::SCRATCH);
+    vif.pwdata <= value;
+    vif.pstrb <= 4'hF;
+    @(negedge vif.clk);
+    if (vif.cycle != first)
+      gq_log::error($sformatf("APB setup in cycle %0d, not %0d", vif.cycle, first));
+    @(posedge vif.clk);
+    vif.penable <= 1;
+    forever begin
+      @(negedge vif.clk);
+      if (vif.pready === 1'b1 || waits > 100) break;
+      waits++;
+    end
+    if (waits != 0)
+      gq_log::error($sformatf(
+                    "APB write set up in the first cycle after reset took %0d wait states", waits));
+    sb.post_write(gq_regs::SCRATCH, value, 4'hF, vif.pslverr, vif.cycle);
     @(posedge vif.clk);
     apb.idle();
   endtask

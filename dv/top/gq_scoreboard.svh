@@ -44,6 +44,8 @@ class gq_scoreboard;
   int               trips_seen;
   int               fifo_trips        [$];  // model trips held in the trip FIFO, oldest first
   int               trips_by_cause    [3];
+  bit               every_decision_late;  // DEADLINE below the schedule, n_cav misses an evaluation
+  int               misses_posted;
   int               samples_seen;
   int               backstop_hits;
   bit               exp_up            [8];
@@ -196,6 +198,13 @@ class gq_scoreboard;
     post(ev);
   endfunction
 
+  function void post_deadline_miss(longint cycle, int count);
+    gq_event ev = new(EV_MISS, cycle);
+    ev.data = count;
+    post(ev);
+    misses_posted += count;
+  endfunction
+
   // FLUSH
   // Runs at every falling edge and takes the events of the cycles before it, so that the
   // events of one cycle are complete whatever the order of the agents.
@@ -260,6 +269,7 @@ class gq_scoreboard;
                         "sample of cavity %0d seq %0d at %0d dropped", ev.cav, ev.seq, ev.cycle));
       end
       EV_FRAME: gqm_frame_fault(ev.cycle);
+      EV_MISS: repeat (ev.data) gqm_deadline_miss(ev.cycle);
       EV_TICK: begin
         gqm_tick(ev.cycle, ev.tm_time);
         tick_cycles.push_back(ev.cycle);
@@ -360,6 +370,7 @@ class gq_scoreboard;
       last_ref_cycle = ref_cycle;
       check_index.push_back(evals_seen);
       check_due.push_back(ref_cycle + deadline + 16);
+      if (every_decision_late) post_deadline_miss(ref_cycle + deadline + 1, n_cav);
       gq_log::debug(
           $sformatf(
           "evaluation %0d at %0d valid 0x%02x flags 0x%x", evals_seen, ref_cycle, valid, flags));

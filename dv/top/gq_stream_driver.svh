@@ -20,6 +20,8 @@ class gq_stream_driver;
   int seq_base;
   int window_shift[int];
   int cavity_order[$];
+  int burst_from;  // instants from burst_from to burst_to - 1 go out at full rate
+  int burst_to;
 
   // INJECTIONS, KEYED BY 8 * k + cavity
   bit skip_at[int];
@@ -28,6 +30,7 @@ class gq_stream_driver;
   bit open_beat1_at[int];  // the sample's beat 1 without TLAST, then a closing beat
   bit bad_index_at[int];  // a packet with a cavity index beyond the build
   int stall_at[int];  // idle cycles before instant k, keyed by k
+  int delay_at[int];  // extra cycles before one sample
   longint accepted_at[int];  // beat 1 acceptance of watched samples
   int dead_from[8];
   int dead_to[8];
@@ -38,6 +41,8 @@ class gq_stream_driver;
   longint last_accept[8];
   int last_seq[8];
   bit valid_high;
+  int ready_waits;  // cycles a beat waited for s_axis_tready
+  int ready_waits_other;  // of those, cycles on a beat other than a closing beat 0
 
   function new(virtual gq_tb_if vif, gq_scoreboard sb, int n_cav);
     this.vif = vif;
@@ -48,6 +53,8 @@ class gq_stream_driver;
       dead_from[c] = -1;
       dead_to[c]   = -1;
     end
+    burst_from = -1;
+    burst_to   = -1;
   endfunction
 
   function void set_record(gq_record rec);
@@ -117,6 +124,8 @@ class gq_stream_driver;
         return;
       end
       if (vif.s_axis_tready === 1'b1) break;
+      ready_waits++;
+      if (last || data[50:48] != 3'd7) ready_waits_other++;
       @(posedge vif.clk);
     end
     accepted = vif.cycle;
@@ -202,13 +211,16 @@ class gq_stream_driver;
         continue;
       end
       k = next_k;
+      if (k == burst_to) anchor = vif.cycle + 20 - (longint'(k) * 333) / 2;
       if (stall_at.exists(k)) begin
         drop_valid();
         repeat (stall_at[k]) @(negedge vif.clk);
       end
       foreach (cavity_order[n]) begin
         int c = cavity_order[n];
-        longint when = target(k, c);
+        bit in_burst = k >= burst_from && k < burst_to;
+        longint when = in_burst ? vif.cycle : target(k, c);
+        if (delay_at.exists(8 * k + c)) when += delay_at[8*k+c];
         if (skip_at.exists(8 * k + c)) continue;
         if (k >= dead_from[c] && k < dead_to[c]) continue;
         if (vif.cycle + 1 < when) begin
@@ -220,7 +232,7 @@ class gq_stream_driver;
           break;
         end
         // Samples that a reset made late by a whole period are left out.
-        if (vif.cycle > when + 166) continue;
+        if (!in_burst && vif.cycle > when + 166) continue;
         send_cavity(k, c, aborted);
         if (aborted) break;
       end

@@ -1,11 +1,1320 @@
 class gq_tests_ctrl extends gq_tests_feature;
+  int key;
+  int digest_value;
+
   function new(gq_env env);
     super.new(env);
+    digest_value = 'h5A00_0000;
   endfunction
 
   virtual task run(string name);
+    key = gq_regs::field("CLEAR_KEY_VALUE");
     case (name)
+      "trip_retrip": trip_retrip();
+      "clear_auth": clear_auth();
+      "policy_trip": policy_trip();
+      "disarm_causes": disarm_causes();
+      "deadline_miss": deadline_miss();
+      "skew_release": skew_release();
+      "stream_overrun": stream_overrun();
+      "trip_fifo": trip_fifo();
+      "pm_errors": pm_errors();
+      "regs_access": regs_access();
+      "stale_midtick": stale_midtick();
       default: super.run(name);
     endcase
+  endtask
+
+  // TIMED ACCESS
+  // A transfer takes a setup and an access cycle, so a write that must complete in a given
+  // cycle starts at the falling edge two cycles before. Another agent can hold the port, so
+  // the caller gets the cycle the write really completed in.
+  task write_at(int addr, int data, longint wanted, output longint done);
+    int rdata;
+    bit error, aborted;
+    @(negedge vif.clk);
+    if (vif.cycle > wanted - 2)
+      gq_log::error($sformatf(
+                    "write to 0x%03x wanted in cycle %0d, asked for in cycle %0d",
+                    addr,
+                    wanted,
+                    vif.cycle
+                    ));
+    while (vif.cycle < wanted - 2) @(negedge vif.clk);
+    env.apb.transfer(1, addr, data, 4'hF, rdata, error, done, aborted);
+  endtask
+
+  // Two writes, the second completing gap cycles after the first. A gap of 2 is back to back,
+  // which the shared master never issues because it idles a cycle between transfers.
+  task write_pair(int addr1, int data1, int addr2, int data2, int gap, output longint first,
+                  output longint second);
+    int addrs[2] = '{addr1, addr2};
+    int datas[2] = '{data1, data2};
+    longint done[2];
+    env.apb.lock.get(1);
+    for (int n = 0; n < 2; n++) begin
+      if (n == 1) repeat (gap - 2) begin
+        @(posedge vif.clk);
+        env.apb.idle();
+      end
+      @(posedge vif.clk);
+      vif.psel <= 1;
+      vif.penable <= 0;
+      vif.pwrite <= 1;
+      vif.paddr <= 12'(addrs[n]);
+      vif.pwdata <= datas[n];
+      vif.pstrb <= 4'hF;
+      @(posedge vif.clk);
+      vif.penable <= 1;
+      @(negedge vif.clk);
+      if (vif.pready !== 1'b1)
+        gq_log::error($sformatf("write to 0x%03x took a wait state", addrs[n]));
+      done[n] = vif.cycle;
+      env.sb.post_write(addrs[n], datas[n], 4'hF, vif.pslverr, vif.cycle);
+    end
+    @(posedge vif.clk);
+    env.apb.idle();
+    env.apb.lock.put(1);
+    first  = done[0];
+    second = done[1];
+  endtask
+
+  task write_now(int addr, int data, output longint done);
+    int rdata;
+    bit error, aborted;
+    env.apb.transfer(1, addr, data, 4'hF, rdata, error, done, aborted);
+  endtask
+
+  task write_strobe(int addr, int data, bit [3:0] strb, output bit error);
+    int rdata;
+    bit aborted;
+    longint done;
+    env.apb.transfer(1, addr, data, strb, rdata, error, done, aborted);
+  endtask
+
+  task read_error(int addr, output int data, output bit error);
+    longint done;
+    env.apb.read(addr, data, error, done);
+  endtask
+
+  // RECORDS
+  // Pops the oldest record and holds its cavity, cause, armed flag and digest against the
+  // model's record. env.pop_trip has the scoreboard compare every word as well.
+  task pop_expect(string what);
+    int rec[5];
+    int expected[5];
+    longint cycle;
+    if (env.sb.fifo_trips.size() == 0) begin
+      gq_log::error($sformatf("%s: the model holds no record to pop", what));
+      return;
+    end
+    void'(gqm_trip_get(env.sb.fifo_trips[0], expected, cycle));
+    env.pop_trip(rec);
+    if ((rec[0] & 'h1FF) != (expected[0] & 'h1FF) || rec[1] != expected[1])
+      gq_log::error($sformatf(
+                    "%s: record 0x%08x digest 0x%08x, model 0x%08x digest 0x%08x",
+                    what,
+                    rec[0],
+                    rec[1],
+                    expected[0],
+                    expected[1]
+                    ));
+  endtask
+
+  task drain_records(string what);
+    while (env.sb.fifo_trips.size() > 0) pop_expect(what);
+    expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 0, {what, ", FIFO after popping"});
+  endtask
+
+  // Every enabled cavity latched with cause POLICY, and the policy off again.
+  task trip_by_policy(string what);
+    env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+    env.write(gq_regs::POLICY, 0);
+    drain_records(what);
+  endtask
+
+  task expect_trips(int wanted, string what);
+    expect_register(gq_regs::TRIP_STATUS, all_cav, wanted, what);
+  endtask
+
+  function int popcount(int value);
+    int count = 0;
+    for (int c = 0; c < 32; c++) if (value[c]) count++;
+    return count;
+  endfunction
+
+  // Beat 1 of cavity c in instant k, for a back-to-back schedule in the driver's cavity order.
+  function longint predicted_accept(int k, int c);
+    int position = 0;
+    foreach (env.stream.cavity_order[n]) if (env.stream.cavity_order[n] == c) position = n;
+    return env.stream.target(k, c) + 2 * position + 1;
+  endfunction
+
+  function int window_start_after(int k);
+    while ((env.stream.seq_base + k) % 8 != 0) k++;
+    return k;
+  endfunction
+
+  // The model's evaluations are checked by the scoreboard after their deadline, which a
+  // controller above 2 MS/s does not leave room for. Entries queued meanwhile are dropped.
+  task scores_off();
+    env.sb.score_checks = 0;
+  endtask
+
+  task scores_on();
+    env.sb.check_index.delete();
+    env.sb.check_due.delete();
+    env.sb.score_checks = 1;
+  endtask
+
+  // Waits until the latest evaluation has decided, whatever DEADLINE is, and the next trigger
+  // is still some 400 cycles away.
+  task wait_after_decisions();
+    longint ref_cycle;
+    longint features[8];
+    int scores[8];
+    int valid, flags;
+    void'(gqm_eval_get(env.sb.evals_seen - 1, ref_cycle, valid, features, scores, flags));
+    while (vif.cycle < ref_cycle + 900) @(negedge vif.clk);
+  endtask
+
+  // CLEAR AND RE-TRIP
+  // Part one re-trips by the policy. The clear completes in cycle X and the POLICY write in
+  // cycle X + offset, so offsets start at 2, the shortest distance of two APB writes. Part two
+  // re-trips by a backstop hit on a sample accepted offset cycles after the clear.
+  task trip_retrip();
+    gq_record rec = env.load_record(record_name("steady"));
+    bit policy_done[8][13];
+    bit backstop_done[8][13];
+    int missing = 0;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.wait_evals(3);
+    trip_by_policy("initial policy trip");
+
+    // POLICY RE-TRIP
+    for (int c = 0; c < n_cav; c++) begin
+      for (int offset = 2; offset <= 12; offset++) begin
+        for (int attempt = 0; attempt < 4 && !policy_done[c][offset]; attempt++) begin
+          longint cleared, set;
+          int trips_before = env.sb.trips_seen;
+          env.write(gq_regs::DIGEST, digest_value++);
+          env.write(gq_regs::CLEAR_KEY, key);
+          write_pair(gq_regs::CLEAR_MASK, 1 << c, gq_regs::POLICY, gq_regs::field("POLICY_DROP"),
+                     offset, cleared, set);
+          env.write(gq_regs::POLICY, 0);
+          policy_done[c][offset] = set == cleared + offset;
+          env.wait_model_trips(trips_before + 1, 1);
+          if (env.sb.trips_seen != trips_before + 1)
+            gq_log::error($sformatf(
+                          "cavity %0d policy re-trip %0d cycles after the clear: %0d model records",
+                          c,
+                          set - cleared,
+                          env.sb.trips_seen - trips_before
+                          ));
+          expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 1, $sformatf(
+                          "cavity %0d, policy re-trip %0d cycles after the clear", c, set - cleared));
+          drain_records($sformatf("cavity %0d, policy re-trip %0d cycles after the clear", c,
+                                  set - cleared));
+        end
+      end
+    end
+
+    // BACKSTOP RE-TRIP
+    // The latest sample of the cavity does not hit, so the clear is accepted, and the next
+    // one hits because BS_PR is 0 by then.
+    for (int c = 0; c < n_cav; c++) begin
+      for (int offset = 0; offset <= 12; offset++) begin
+        for (int attempt = 0; attempt < 4 && !backstop_done[c][offset]; attempt++) begin
+          longint cleared, keyed, hit;
+          int trips_before = env.sb.trips_seen;
+          int k;
+          longint predicted;
+          wait_between_samples(c);
+          k = env.stream.next_k;
+          predicted = predicted_accept(k, c);
+          env.stream.accepted_at[8*k+c] = -1;
+          env.write(gq_regs::bs_pr(c), 0);
+          env.write(gq_regs::DIGEST, digest_value++);
+          write_at(gq_regs::CLEAR_KEY, key, predicted - offset - 20, keyed);
+          write_at(gq_regs::CLEAR_MASK, 1 << c, predicted - offset, cleared);
+          while (vif.cycle < predicted + 4) @(negedge vif.clk);
+          hit = env.stream.accepted_at[8*k+c];
+          while (vif.cycle < hit + 56) @(negedge vif.clk);
+          env.write(gq_regs::bs_pr(c), 'h7FFFFFFF);
+          backstop_done[c][offset] = hit - cleared == offset;
+          env.wait_model_trips(trips_before + 1, 1);
+          if (env.sb.trips_seen != trips_before + 1)
+            gq_log::error($sformatf(
+                          "cavity %0d backstop re-trip %0d cycles after the clear: %0d model records",
+                          c,
+                          hit - cleared,
+                          env.sb.trips_seen - trips_before
+                          ));
+          expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 1, $sformatf(
+                          "cavity %0d, backstop re-trip %0d cycles after the clear", c, hit - cleared
+                          ));
+          drain_records($sformatf("cavity %0d, backstop re-trip %0d cycles after the clear", c,
+                                  hit - cleared));
+        end
+      end
+    end
+
+    for (int c = 0; c < n_cav; c++)
+      for (int offset = 0; offset <= 12; offset++) begin
+        if (offset >= 2 && !policy_done[c][offset]) missing++;
+        if (!backstop_done[c][offset]) missing++;
+      end
+    if (missing != 0) gq_log::error($sformatf("%0d cavity and offset pairs were not reached", missing));
+    env.finish();
+  endtask
+
+  // AUTHORIZED CLEAR
+  task clear_auth();
+    gq_record rec = env.load_record(record_name("steady"));
+    int latched;
+    int count;
+    longint keyed, masked;
+    if (rec == null) return;
+    if (n_cav < 8) begin
+      gq_log::error("clear_auth needs eight cavities");
+      return;
+    end
+    bring_up(rec, all_cav);
+    env.wait_evals(3);
+    trip_by_policy("policy trip");
+    latched = all_cav;
+    expect_trips(latched, "all latched");
+    env.read_settled(gq_regs::TRIP_COUNT, count);
+
+    // KEY THEN MASK
+    env.clear_trips(1 << 0);
+    latched &= ~(1 << 0);
+    expect_trips(latched, "key then mask");
+
+    // WRONG KEY, AND A WRONG KEY AFTER THE RIGHT ONE
+    env.write(gq_regs::CLEAR_KEY, key ^ 1);
+    env.write(gq_regs::CLEAR_MASK, 1 << 1);
+    expect_trips(latched, "wrong key");
+    env.write(gq_regs::CLEAR_KEY, key);
+    env.write(gq_regs::CLEAR_KEY, 0);
+    env.write(gq_regs::CLEAR_MASK, 1 << 1);
+    expect_trips(latched, "right key closed by a wrong one");
+
+    // MASK WITH NO KEY
+    env.write(gq_regs::CLEAR_MASK, 1 << 1);
+    expect_trips(latched, "mask with no key");
+
+    // WINDOW EDGE
+    // A mask 65 cycles after the key is outside the 64-cycle window, one 64 cycles after is in.
+    write_now(gq_regs::CLEAR_KEY, key, keyed);
+    write_at(gq_regs::CLEAR_MASK, 1 << 1, keyed + 65, masked);
+    if (masked != keyed + 65) gq_log::error("mask write of the expired window slipped");
+    expect_trips(latched, "mask 65 cycles after the key");
+    write_now(gq_regs::CLEAR_KEY, key, keyed);
+    write_at(gq_regs::CLEAR_MASK, 1 << 1, keyed + 64, masked);
+    if (masked != keyed + 64) gq_log::error("mask write at the window edge slipped");
+    latched &= ~(1 << 1);
+    expect_trips(latched, "mask 64 cycles after the key");
+
+    // SECOND MASK AFTER ONE CLEAR
+    env.clear_trips(1 << 2);
+    latched &= ~(1 << 2);
+    env.write(gq_regs::CLEAR_MASK, 1 << 3);
+    expect_trips(latched, "second mask after a clear");
+
+    // BACKSTOP LEVEL HOLDS
+    wait_between_samples(3);
+    env.write(gq_regs::bs_pr(3), 0);
+    wait_between_samples(3);
+    env.clear_trips(1 << 3);
+    expect_trips(latched, "clear while the backstop level holds");
+    env.write(gq_regs::bs_pr(3), 'h7FFFFFFF);
+    wait_between_samples(3);
+    env.clear_trips(1 << 3);
+    latched &= ~(1 << 3);
+    expect_trips(latched, "clear after the backstop level fell");
+
+    // POLICY HOLDS
+    env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+    latched = all_cav;
+    env.clear_trips(1 << 4);
+    expect_trips(latched, "clear while the policy drops");
+    env.write(gq_regs::POLICY, 0);
+    drain_records("policy trips of the cleared cavities");
+    env.clear_trips(1 << 4 | 1 << 5);
+    latched &= ~(1 << 4 | 1 << 5);
+    expect_trips(latched, "clear after the policy");
+
+    // NOT TRIPPED AND NOT ENABLED
+    env.read_settled(gq_regs::TRIP_COUNT, count);
+    env.clear_trips(1 << 5);
+    expect_trips(latched, "clear of a cavity that is not tripped");
+    env.write(gq_regs::CAV_EN, all_cav & ~(1 << 6));
+    env.clear_trips(1 << 6);
+    latched &= ~(1 << 6);
+    expect_trips(latched, "clear of a disabled cavity");
+    expect_register(gq_regs::TRIP_COUNT, -1, count, "trip count after clears");
+    env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+    env.write(gq_regs::POLICY, 0);
+    latched = all_cav & ~(1 << 6);
+    expect_trips(latched, "policy trip with cavity 6 disabled");
+    expect_register(gq_regs::TRIP_COUNT, -1, count + 2, "trip count after the policy trip");
+    drain_records("policy trip with cavity 6 disabled");
+    env.write(gq_regs::CAV_EN, all_cav);
+
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP"), gq_regs::field("IRQ_TRIP"),
+                    "trip interrupt");
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP"));
+    env.clear_trips(1 << 0);
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP"), 0,
+                    "trip interrupt after a clear");
+    env.finish();
+  endtask
+
+  // POLICY
+  task policy_trip();
+    gq_record rec = env.load_record(record_name("steady"));
+    int off = 2 % n_cav;
+    int mask = all_cav & ~(1 << off);
+    int offsets[$];
+    int values[$];
+    int c = 5 % n_cav;
+    longint ref_cycle;
+    longint features[8];
+    int scores[8];
+    int valid, flags;
+    if (rec == null) return;
+    if (n_cav < 3) begin
+      gq_log::error("policy_trip needs three cavities");
+      return;
+    end
+
+    // Every decision would trip if the block were armed.
+    all_trip_levels(offsets, values);
+    bring_up_with(rec, mask, offsets, values);
+    env.wait_evals(3);
+    expect_trips(0, "after bring-up");
+
+    // POLICY WRITTEN WHILE AN EVALUATION RUNS
+    env.wait_evals(env.sb.evals_seen + 1);
+    void'(gqm_eval_get(env.sb.evals_seen - 1, ref_cycle, valid, features, scores, flags));
+    while (vif.cycle < ref_cycle + 300) @(negedge vif.clk);
+    env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+    expect_trips(mask, "policy drop while disarmed");
+    expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, n_cav - 1, "records of the policy trip");
+    for (int n = 0; n < n_cav; n++) begin
+      int rec_words[5];
+      if (n == off) continue;
+      env.pop_trip(rec_words);
+      if (gq_regs::get("TRIP_REC0_CAV", rec_words[0]) != n ||
+          gq_regs::get("TRIP_REC0_CAUSE", rec_words[0]) != gq_regs::field("TRIP_CAUSE_POLICY") ||
+          gq_regs::get("TRIP_REC0_ARMED", rec_words[0]) != 0)
+        gq_log::error($sformatf("policy trip record 0x%08x, expected cavity %0d, policy, disarmed",
+                                rec_words[0], n));
+    end
+
+    // CLEAR REFUSED WHILE THE POLICY DROPS
+    env.clear_trips(mask);
+    expect_trips(mask, "clear while the policy drops");
+    env.wait_evals(env.sb.evals_seen + 2);
+    expect_trips(mask, "policy held over two evaluations");
+
+    // POLICY CLEAR, ONLY THE BACKSTOP TRIPS
+    env.write(gq_regs::POLICY, 0);
+    env.clear_trips(mask);
+    expect_trips(0, "clear after the policy");
+    env.wait_evals(env.sb.evals_seen + 3);
+    expect_trips(0, "disarmed network with the policy clear");
+    force_backstop_trip(c);
+    expect_trips(1 << c, "backstop trip with the policy clear");
+    pop_all_trips(1, gq_regs::field("TRIP_CAUSE_BACKSTOP"));
+
+    // POLICY WITH SOME LATCHES ALREADY SET
+    env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+    expect_trips(mask, "policy over one latched cavity");
+    expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, n_cav - 2, "records over one latched cavity");
+    drain_records("policy over one latched cavity");
+    env.write(gq_regs::POLICY, 0);
+    env.clear_trips(mask);
+    expect_trips(0, "final clear");
+    env.finish();
+    expect_at_least("policy trips in the model", env.sb.trips_by_cause[2], 2 * n_cav - 3);
+  endtask
+
+  // DISARM CAUSES
+  // TRIP_HI of -128 makes every armed decision an alarm. The block is armed, then disarmed
+  // by a protected write, a deadline miss and a stream fault in turn, and re-armed between.
+  task disarm_causes();
+    gq_record rec = env.load_record(record_name("steady"));
+    int offsets[$];
+    int values[$];
+    int value;
+    bit armed;
+    int c = 1 % n_cav;
+    if (rec == null) return;
+    all_trip_levels(offsets, values);
+    bring_up_with(rec, all_cav, offsets, values);
+    env.wait_refill(all_cav);
+    arm_and_trip("first arming");
+
+    // ALARM HOLDS
+    env.clear_trips(all_cav);
+    expect_trips(all_cav, "clear while the alarm holds");
+
+    // PROTECTED WRITE
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_DISARM"));
+    begin
+      longint written;
+      write_now(gq_regs::DIGEST, gqm_digest(env.active_bank), written);
+      env.apb.read_value(gq_regs::STATUS, value);
+      if ((value & gq_regs::field("STATUS_ARMED")) != 0)
+        gq_log::error("armed flag still set two cycles after a protected write");
+    end
+    check_disarmed("CAUSE_PROT", "protected write");
+    after_disarm(c, "protected write");
+
+    // DEADLINE MISS
+    arm_and_trip("arming after the protected write");
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_DISARM"));
+    overrun(4, 1);
+    check_disarmed("CAUSE_DEADLINE", "deadline miss");
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DEADLINE"), gq_regs::field(
+                    "IRQ_DEADLINE"), "deadline interrupt");
+    after_disarm(c, "deadline miss");
+
+    // STREAM FAULT
+    arm_and_trip("arming after the deadline miss");
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_DISARM"));
+    begin
+      int k = env.stream.next_k + 12;
+      int gap_cav = 4 % n_cav;
+      longint revealed;
+      longint limit;
+      env.stream.skip_at[8*k+gap_cav] = 1;
+      env.stream.accepted_at[8*(k+1)+gap_cav] = -1;
+      while (env.stream.next_k <= k + 1) @(negedge vif.clk);
+      revealed = env.stream.accepted_at[8*(k+1)+gap_cav];
+      limit = revealed + env.TICK;
+      do env.apb.read_value(gq_regs::STATUS, value);
+      while ((value & gq_regs::field("STATUS_ARMED")) != 0 && vif.cycle < limit);
+      if ((value & gq_regs::field("STATUS_ARMED")) != 0)
+        gq_log::error("armed flag still set a tick after the gap was revealed");
+      else
+        gq_log::info($sformatf("disarm seen %0d cycles after the gap was revealed",
+                               vif.cycle - revealed));
+    end
+    check_disarmed("CAUSE_STREAM", "stream fault");
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), gq_regs::field(
+                    "IRQ_STREAM"), "stream interrupt");
+    after_disarm(c, "stream fault");
+    env.write(gq_regs::IRQ_STATUS, 'h7FF);
+    env.finish();
+    expect_at_least("network trips", env.sb.trips_by_cause[0], 3 * (n_cav - 1));
+  endtask
+
+  // Arms and lets the next decision trip every cavity not latched, with armed 1 in the records.
+  task arm_and_trip(string what);
+    bit armed;
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    env.write(gq_regs::IRQ_STATUS, 'h7FF);
+    env.arm(armed);
+    expect_armed(1, what);
+    env.wait_evals(env.sb.evals_seen + 2);
+    env.wait_cycles(900);
+    expect_trips(all_cav, {what, ", trips at the next decision"});
+    while (env.sb.fifo_trips.size() > 0) begin
+      int rec[5];
+      env.pop_trip(rec);
+      if (gq_regs::get("TRIP_REC0_ARMED", rec[0]) != 1 ||
+          gq_regs::get("TRIP_REC0_CAUSE", rec[0]) != gq_regs::field("TRIP_CAUSE_NET"))
+        gq_log::error($sformatf("%s: record 0x%08x is not an armed network trip", what, rec[0]));
+    end
+  endtask
+
+  task check_disarmed(string cause, string what);
+    expect_armed(0, what);
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field(cause), gq_regs::field(cause), what);
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DISARM"), gq_regs::field("IRQ_DISARM"),
+                    {what, ", disarm interrupt"});
+    if (vif.irq !== 1'b1) gq_log::error($sformatf("%s: irq low with IRQ_DISARM enabled", what));
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DISARM"));
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    env.wait_cycles(4);
+    if (vif.irq !== 1'b0) gq_log::error($sformatf("%s: irq high after the W1C", what));
+  endtask
+
+  // Once disarmed the alarm is false, so a clear is accepted, and a backstop trip after it
+  // carries armed 0.
+  task after_disarm(int c, string what);
+    int rec[5];
+    env.clear_trips(all_cav);
+    expect_trips(0, {what, ", clear after the disarm"});
+    force_backstop_trip(c);
+    env.pop_trip(rec);
+    if (gq_regs::get("TRIP_REC0_ARMED", rec[0]) != 0 ||
+        gq_regs::get("TRIP_REC0_CAUSE", rec[0]) != gq_regs::field("TRIP_CAUSE_BACKSTOP"))
+      gq_log::error($sformatf("%s: record 0x%08x after the disarm", what, rec[0]));
+    env.clear_trips(1 << c);
+  endtask
+
+  // OVERRUN
+  // Windows go out back to back at the full AXI rate. EVAL_COUNT is polled to time the end of
+  // every evaluation, and a rise of DEADLINE_MISS is reported to the model as the testbench
+  // sees it. The counter's own value is held against bounds from those end times.
+  task overrun(int windows, bit expect_late);
+    int first;
+    int evals_before;
+    int count, value;
+    int misses_start, misses_seen, misses;
+    int late, maybe_late;
+    longint done;
+    longint limit;
+    longint end_cycle[int];
+    int waits_before = env.stream.ready_waits;
+    wait_after_decisions();
+    env.apb.read_unchecked(gq_regs::EVAL_COUNT, count, done);
+    env.apb.read_unchecked(gq_regs::DEADLINE_MISS, misses_start, done);
+    misses_seen = misses_start;
+    evals_before = env.sb.evals_seen;
+    if (count != evals_before)
+      gq_log::error($sformatf("EVAL_COUNT %0d before the burst, model %0d", count, evals_before));
+    scores_off();
+    first = window_start_after(env.stream.next_k + 1);
+    env.stream.burst_from = first;
+    env.stream.burst_to = first + 8 * windows;
+    limit = vif.cycle + longint'(windows + 8) * env.TICK;
+    while ((env.stream.next_k < first + 8 * windows || count < env.sb.evals_seen) &&
+           vif.cycle < limit) begin
+      env.apb.read_unchecked(gq_regs::EVAL_COUNT, value, done);
+      if (value <= count) continue;
+      for (int e = count; e < value; e++) end_cycle[e] = done;
+      count = value;
+      env.apb.read_unchecked(gq_regs::DEADLINE_MISS, misses, done);
+      if (misses <= misses_seen) continue;
+      env.sb.post_deadline_miss(done, misses - misses_seen);
+      misses_seen = misses;
+      env.apb.read_unchecked(gq_regs::STATUS, value, done);
+      if ((value & gq_regs::field("STATUS_ARMED")) != 0)
+        gq_log::error("armed flag set in the read after DEADLINE_MISS rose");
+    end
+    env.wait_cycles(env.sb.deadline + 16);
+    env.apb.read_unchecked(gq_regs::DEADLINE_MISS, misses, done);
+    if (misses > misses_seen) begin
+      env.sb.post_deadline_miss(done, misses - misses_seen);
+      misses_seen = misses;
+    end
+    scores_on();
+    if (count != env.sb.evals_seen)
+      gq_log::error($sformatf("EVAL_COUNT %0d after the burst, model %0d", count, env.sb.evals_seen
+                    ));
+
+    // LATE DECISIONS
+    // An evaluation that ended by its reference cycle plus DEADLINE plus one holds no late
+    // decision, and one that ended 40 cycles after that is taken to hold at least one.
+    late = 0;
+    maybe_late = 0;
+    for (int e = evals_before; e < count; e++) begin
+      longint ref_cycle;
+      longint features[8];
+      int scores[8];
+      int valid, flags;
+      void'(gqm_eval_get(e, ref_cycle, valid, features, scores, flags));
+      if (!end_cycle.exists(e)) continue;
+      gq_log::info($sformatf("evaluation %0d ended %0d cycles after its trigger reference", e,
+                             end_cycle[e] - ref_cycle));
+      if (end_cycle[e] > ref_cycle + env.sb.deadline + 1) maybe_late++;
+      if (end_cycle[e] > ref_cycle + env.sb.deadline + 40) late++;
+    end
+    misses = misses_seen - misses_start;
+    gq_log::info($sformatf(
+                 "burst of %0d windows: %0d evaluations, %0d ended late, %0d possibly late, %0d misses counted, %0d cycles with a beat held"
+                     ,
+                 windows,
+                 count - evals_before,
+                 late,
+                 maybe_late,
+                 misses,
+                 env.stream.ready_waits - waits_before
+                 ));
+    if (misses < late)
+      gq_log::error($sformatf("%0d late evaluations but %0d deadline misses", late, misses));
+    if (misses > n_cav * maybe_late)
+      gq_log::error($sformatf(
+                    "%0d deadline misses from %0d evaluations that may have been late",
+                    misses,
+                    maybe_late
+                    ));
+    if (expect_late && late == 0) gq_log::error("the burst made no decision late");
+    if (env.stream.ready_waits_other != 0)
+      gq_log::error($sformatf(
+                    "s_axis_tready was low for %0d cycles on beats other than a closing beat 0",
+                    env.stream.ready_waits_other
+                    ));
+    env.wait_evals(env.sb.evals_seen + 2);
+  endtask
+
+  task stream_overrun();
+    gq_record rec = env.load_record(record_name("steady"));
+    longint unsigned base = 64'h0000_0003_0000_0000;
+    int value;
+    longint done;
+    int capture_trip;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
+    env.write(gq_regs::PM_POST, 0);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_DEADLINE"));
+    env.wait_evals(4);
+    overrun(12, 1);
+    if (env.stream.ready_waits == 0) gq_log::error("s_axis_tready never held a beat");
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_DEADLINE"), gq_regs::field(
+                    "CAUSE_DEADLINE"), "deadline cause");
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DEADLINE"), gq_regs::field(
+                    "IRQ_DEADLINE"), "deadline interrupt");
+    if (vif.irq !== 1'b1) gq_log::error("irq low with IRQ_DEADLINE enabled and set");
+    env.apb.read_unchecked(gq_regs::MAX_LATENCY, value, done);
+    gq_log::info($sformatf("MAX_LATENCY %0d after the burst", value & 'hFFFF));
+    if ((value & 'hFFFF) <= env.sb.deadline)
+      gq_log::error("MAX_LATENCY does not exceed DEADLINE after the burst");
+    env.write(gq_regs::MAX_LATENCY, 0);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+
+    // Every evaluation of the burst, read back from the post-mortem buffer.
+    env.wait_evals(env.sb.evals_seen + 3);
+    capture_trip = env.sb.trips_seen;
+    force_backstop_trip(0);
+    wait_frozen(4);
+    env.memory.expect_drain(base);
+    env.write(gq_regs::DMA_ADDR_LO, int'(base[31:0]));
+    env.write(gq_regs::DMA_ADDR_HI, int'(base[63:32]));
+    env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
+    wait_dma(gq_regs::field("DMA_STATUS_DONE"), 100000);
+    check_drain(base, capture_trip, 0);
+    env.finish();
+  endtask
+
+  // DEADLINE BELOW THE SCHEDULE
+  // With DEADLINE at 16 every decision of every evaluation is late, and the scoreboard tells
+  // the model of one miss per cavity at the deadline.
+  task deadline_miss();
+    gq_record rec = env.load_record(record_name("steady"));
+    int value;
+    int evals = 4;
+    longint done;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.wait_evals(4);
+    expect_register(gq_regs::DEADLINE_MISS, -1, 0, "misses before");
+    wait_after_decisions();
+    env.sb.every_decision_late = 1;
+    env.write(gq_regs::DEADLINE, 16);
+    env.write(gq_regs::DISARM_CAUSE, 'h3F);
+    env.write(gq_regs::IRQ_STATUS, 'h7FF);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_DEADLINE"));
+    env.wait_evals(env.sb.evals_seen + 1);
+    env.wait_cycles(100);
+    expect_register(gq_regs::DEADLINE_MISS, -1, n_cav, "misses of one evaluation");
+    expect_register(gq_regs::DISARM_CAUSE, -1, gq_regs::field("CAUSE_DEADLINE"), "disarm cause");
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DEADLINE"), gq_regs::field(
+                    "IRQ_DEADLINE"), "deadline interrupt");
+    if (vif.irq !== 1'b1) gq_log::error("irq low with IRQ_DEADLINE enabled and set");
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DEADLINE"));
+    env.write(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_DEADLINE"));
+    env.wait_cycles(4);
+    if (vif.irq !== 1'b0) gq_log::error("irq high after the W1C");
+    env.wait_evals(env.sb.evals_seen + evals);
+    env.wait_cycles(100);
+    expect_register(gq_regs::DEADLINE_MISS, -1, env.sb.misses_posted, "misses counted");
+    expect_register(gq_regs::DISARM_CAUSE, -1, gq_regs::field("CAUSE_DEADLINE"),
+                    "disarm cause again");
+    env.apb.read_unchecked(gq_regs::MAX_LATENCY, value, done);
+    if ((value & 'hFFFF) <= 16) gq_log::error($sformatf("MAX_LATENCY %0d with DEADLINE 16", value));
+
+    // BACK TO THE RESET VALUE
+    wait_after_decisions();
+    env.write(gq_regs::DEADLINE, 784);
+    env.sb.every_decision_late = 0;
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    env.write(gq_regs::DISARM_CAUSE, 'h3F);
+    env.wait_evals(env.sb.evals_seen + 3);
+    expect_register(gq_regs::DEADLINE_MISS, -1, env.sb.misses_posted, "no misses at 784");
+    expect_register(gq_regs::DISARM_CAUSE, -1, 0, "no cause at 784");
+    expect_at_least("misses posted", env.sb.misses_posted, n_cav * (evals + 1));
+    env.finish();
+  endtask
+
+  // SKEW RELEASE
+  // The named cavity goes last in the schedule and its closing sample comes SKEW_LIMIT + 48
+  // cycles after the others, so the skew timer declares it stale and releases the trigger.
+  task skew_release();
+    gq_record rec = env.load_record(record_name("steady"));
+    int positions[2] = '{3 % n_cav, 0};
+    int stale = 0;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.wait_evals(4);
+    foreach (positions[p]) begin
+      int late = positions[p];
+      int k = window_start_after(env.stream.next_k + 8) + 7;
+      int first = -1;
+      int index;
+      longint ref_cycle;
+      longint features[8];
+      int scores[8];
+      int valid, flags;
+      longint first_close;
+      env.stream.cavity_order.delete();
+      for (int c = 0; c < n_cav; c++) if (c != late) env.stream.cavity_order.push_back(c);
+      env.stream.cavity_order.push_back(late);
+      if (n_cav > 1) first = env.stream.cavity_order[0];
+      env.stream.delay_at[8*k+late] = 192 + 48;
+      if (first >= 0) env.stream.accepted_at[8*k+first] = -1;
+      index = env.sb.evals_seen;
+      while (env.stream.next_k <= k + 2) @(negedge vif.clk);
+      env.wait_evals(env.sb.evals_seen + 2);
+      stale++;
+
+      // The evaluation of the window is the first with the cavity missing.
+      while (index < env.sb.evals_seen) begin
+        void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+        if (!valid[late]) break;
+        index++;
+      end
+      if (index == env.sb.evals_seen) begin
+        gq_log::error($sformatf("no evaluation without cavity %0d", late));
+        continue;
+      end
+      if (features[late] != 0)
+        gq_log::error($sformatf("cavity %0d features %016x in its stale window", late,
+                                features[late]));
+      if (first >= 0) begin
+        first_close = env.stream.accepted_at[8*k+first];
+        if (ref_cycle != first_close + 192)
+          gq_log::error($sformatf(
+                        "trigger reference %0d, first close %0d, expected SKEW_LIMIT after it",
+                        ref_cycle,
+                        first_close
+                        ));
+      end
+      if (valid != (all_cav & ~(1 << late)))
+        gq_log::error($sformatf("valid windows 0x%02x in the released evaluation", valid));
+      expect_register(gq_regs::fault_cause(late), -1, gq_regs::field("FAULT_CAUSE_STALE"),
+                      "stale cause");
+      expect_register(gq_regs::FAULT_STALE, -1, stale, "stale faults");
+      expect_register(gq_regs::fault_cav(late), -1, 1, "cavity faults");
+      expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_STREAM"), gq_regs::field(
+                      "CAUSE_STREAM"), "stream cause");
+      if (gqm_refill(late) > 2)
+        gq_log::error($sformatf("refill of cavity %0d is %0d after its stale window", late,
+                                gqm_refill(late)));
+      env.write(gq_regs::fault_cause(late), 7);
+      env.write(gq_regs::fault_cav(late), 0);
+    end
+    env.wait_evals(env.sb.evals_seen + 3);
+    env.finish();
+  endtask
+
+  // STALE IN THE MIDDLE OF A TICK
+  // Each cavity in turn stops after sample 2 of a window and comes back in the next one, so
+  // STALE_LIMIT runs out in the middle of the tick while the others keep streaming.
+  task stale_midtick();
+    gq_record rec = env.load_record(record_name("steady"));
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.wait_evals(4);
+    for (int c = 0; c < n_cav; c++) begin
+      int k = window_start_after(env.stream.next_k + 8) + 3;
+      int index = env.sb.evals_seen;
+      bit found = 0;
+      env.stream.dead_from[c] = k;
+      env.stream.dead_to[c] = k + 10;
+      while (env.stream.next_k <= k + 24) @(negedge vif.clk);
+      env.wait_evals(env.sb.evals_seen + 1);
+      for (int e = index; e < env.sb.evals_seen; e++) begin
+        longint ref_cycle;
+        longint features[8];
+        int scores[8];
+        int valid, flags;
+        void'(gqm_eval_get(e, ref_cycle, valid, features, scores, flags));
+        if (valid == (all_cav & ~(1 << c))) found = 1;
+      end
+      if (!found) gq_log::error($sformatf("no evaluation with only cavity %0d invalid", c));
+      expect_register(gq_regs::fault_cause(c), -1, gq_regs::field("FAULT_CAUSE_STALE"),
+                      $sformatf("stale cause of cavity %0d", c));
+      expect_register(gq_regs::fault_cav(c), -1, 1, $sformatf("faults of cavity %0d", c));
+      expect_register(gq_regs::FAULT_STALE, -1, c + 1, "stale faults");
+      expect_register(gq_regs::FAULT_GAP, -1, 0, "gap faults");
+      env.write(gq_regs::fault_cause(c), 7);
+    end
+    env.wait_evals(env.sb.evals_seen + 3);
+    env.finish();
+  endtask
+
+  // TRIP FIFO
+  task trip_fifo();
+    gq_record rec = env.load_record(record_name("steady"));
+    int value;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.wait_evals(3);
+
+    // ONE CYCLE, CAVITY ORDER
+    env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+    env.write(gq_regs::POLICY, 0);
+    expect_register(gq_regs::TRIP_FIFO_STAT, -1, n_cav, "records of one policy trip");
+    for (int c = 0; c < n_cav; c++) begin
+      int rec_words[5];
+      env.pop_trip(rec_words);
+      if (gq_regs::get("TRIP_REC0_CAV", rec_words[0]) != c)
+        gq_log::error($sformatf("record %0d of one cycle is of cavity %0d", c, gq_regs::get(
+                                "TRIP_REC0_CAV", rec_words[0])));
+    end
+
+    // FILL AND OVERFLOW
+    for (int round = 0; round * n_cav < 16 + n_cav; round++) begin
+      env.clear_trips(all_cav);
+      env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+      env.write(gq_regs::POLICY, 0);
+    end
+    expect_register(gq_regs::TRIP_FIFO_STAT, -1, 16 | gq_regs::field("TRIP_FIFO_OVF"),
+                    "full FIFO with overflow");
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_FIFO_OVF"), gq_regs::field(
+                    "IRQ_FIFO_OVF"), "overflow interrupt");
+    env.read_settled(gq_regs::TRIP_COUNT, value);
+    if (value != env.sb.trips_seen)
+      gq_log::error($sformatf("TRIP_COUNT %0d, model trips %0d", value, env.sb.trips_seen));
+    for (int n = 0; n < 16; n++) pop_expect($sformatf("record %0d of a full FIFO", n));
+
+    // POPS WHILE EMPTY
+    env.write(gq_regs::TRIP_POP, 0);
+    env.write(gq_regs::TRIP_POP, 0);
+    expect_register(gq_regs::TRIP_FIFO_STAT, -1, gq_regs::field("TRIP_FIFO_OVF"),
+                    "pops while empty");
+    for (int n = 0; n < 5; n++) expect_register(gq_regs::trip_rec(n), -1, 0, "empty record");
+    env.write(gq_regs::TRIP_FIFO_STAT, gq_regs::field("TRIP_FIFO_OVF"));
+    expect_register(gq_regs::TRIP_FIFO_STAT, -1, 0, "overflow flag cleared");
+
+    // POPS RACING PUSHES
+    // Half full, then a policy trip of every cavity in cycle X and pops from X + start on,
+    // while the block pushes the new records.
+    for (int gap = 2; gap <= 11; gap++) begin
+      longint set, popped;
+      env.clear_trips(all_cav);
+      env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+      env.write(gq_regs::POLICY, 0);
+      expect_register(gq_regs::TRIP_FIFO_STAT, -1, n_cav, "half full");
+      env.clear_trips(all_cav);
+      write_pair(gq_regs::POLICY, gq_regs::field("POLICY_DROP"), gq_regs::TRIP_POP, 0, gap, set,
+                 popped);
+      for (int n = 1; n < 4; n++) write_now(gq_regs::TRIP_POP, 0, popped);
+      env.write(gq_regs::POLICY, 0);
+      expect_register(gq_regs::TRIP_FIFO_STAT, -1, 2 * n_cav - 4, $sformatf(
+                      "pops from %0d cycles after the trip", gap));
+      drain_records($sformatf("pops from %0d cycles after the trip", gap));
+    end
+    env.finish();
+  endtask
+
+  // POST-MORTEM ERRORS
+  task pm_errors();
+    gq_record rec = env.load_record(record_name("steady"));
+    longint unsigned base = 64'h0000_0022_0000_0000;
+    int value;
+    int missed = 0;
+    int capture_trip;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
+    env.write(gq_regs::PM_POST, 2);
+    env.wait_evals(4);
+
+    // DRAIN REFUSED WHILE NOT FROZEN
+    env.memory.expect_drain(base);
+    env.write(gq_regs::DMA_ADDR_LO, int'(base[31:0]));
+    env.write(gq_regs::DMA_ADDR_HI, int'(base[63:32]));
+    env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
+    env.wait_cycles(400);
+    expect_dma(gq_regs::field("DMA_STATUS_REFUSED"), "start while not frozen");
+    if (env.memory.addresses != 0 || env.memory.beats != 0)
+      gq_log::error("a refused drain wrote to memory");
+    env.write(gq_regs::DMA_STATUS, gq_regs::field("DMA_STATUS_REFUSED"));
+    expect_dma(0, "REFUSED cleared");
+
+    // CAPTURE, A TRIP WHILE COUNTING, UNFREEZE IGNORED
+    force_backstop_trip(0);
+    expect_pm(gq_regs::field("PM_STATUS_COUNTING"), "counting after the trip");
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE") | gq_regs::field(
+              "PM_CTRL_UNFREEZE"));
+    force_backstop_trip(1);
+    missed++;
+    wait_frozen(4);
+    expect_pm(gq_regs::field("PM_STATUS_FROZEN"), "frozen after PM_POST records");
+    expect_missed(missed, "trip while counting");
+    expect_register(gq_regs::STATUS, gq_regs::field("STATUS_PM_FROZEN"), gq_regs::field(
+                    "STATUS_PM_FROZEN"), "STATUS frozen bit");
+    env.read(gq_regs::IRQ_STATUS, value);
+    if ((value & gq_regs::field("IRQ_PM_FROZEN")) == 0) gq_log::error("IRQ_STATUS.PM_FROZEN not set");
+
+    // TRIP WHILE FROZEN, THEN UNFREEZE
+    force_backstop_trip(2);
+    missed++;
+    expect_missed(missed, "trip while frozen");
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE") | gq_regs::field(
+              "PM_CTRL_UNFREEZE"));
+    expect_pm(0, "unfrozen");
+    env.wait_evals(env.sb.evals_seen + 2);
+    capture_trip = env.sb.trips_seen;
+    force_backstop_trip(3);
+    wait_frozen(4);
+
+    // SLVERR ON ONE BURST
+    env.memory.b_delay_max = 60;
+    env.memory.error_burst = 5;
+    env.memory.error_code = 2;
+    start_drain(base, base);
+    wait_dma(gq_regs::field("DMA_STATUS_ERROR"), 100000);
+    check_error_stop(2, "SLVERR");
+
+    // DECERR NEXT TO A 4 KB BOUNDARY
+    env.memory.error_burst = 200;
+    env.memory.error_code = 3;
+    start_drain(base + 'h1_0F80, base + 'h1_0F80);
+    wait_dma(gq_regs::field("DMA_STATUS_ERROR"), 100000);
+    check_error_stop(3, "DECERR");
+
+    // A FULL DRAIN, LOW ADDRESS BITS IGNORED
+    env.memory.error_burst = -1;
+    start_drain(base + 'h2_0F80, base + 'h2_0FC5);
+    wait_dma(gq_regs::field("DMA_STATUS_DONE"), 100000);
+    expect_dma(gq_regs::field("DMA_STATUS_DONE"), "clean drain");
+    if (env.memory.bursts != 385 || env.memory.beats != 6160)
+      gq_log::error($sformatf("drain wrote %0d bursts and %0d beats", env.memory.bursts,
+                              env.memory.beats));
+    check_drain(base + 'h2_0F80, capture_trip, 2);
+    expect_missed(missed, "after the drains");
+
+    // RESET WITH BURSTS OUTSTANDING
+    env.memory.b_delay_max = 400;
+    env.write(gq_regs::DMA_STATUS, 'hE);
+    start_drain(base + 'h4_0000, base + 'h4_0000);
+    begin
+      longint limit = vif.cycle + 20000;
+      while (env.memory.outstanding < 3 && vif.cycle < limit) @(negedge vif.clk);
+      if (env.memory.outstanding < 3) gq_log::error("no drain with three bursts outstanding");
+      gq_log::info($sformatf("reset with %0d bursts outstanding after %0d", env.memory.outstanding,
+                             env.memory.bursts));
+    end
+    env.reset(3, 1);
+    env.memory.b_delay_max = 0;
+    env.memory.expect_sequential = 0;
+
+    // RECOVERY AND A NEW DRAIN
+    begin
+      int digest;
+      bit armed;
+      env.wait_init();
+      env.configure(rec, all_cav);
+      env.load_bank(1, env.image);
+      env.write_digest(1, digest);
+      env.swap(1, armed);
+      env.clear_trips(all_cav);
+    end
+    expect_dma(0, "after reset");
+    expect_pm(0, "after reset");
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
+    env.write(gq_regs::PM_POST, 1);
+    env.wait_evals(4);
+    capture_trip = env.sb.trips_seen;
+    force_backstop_trip(4 % n_cav);
+    wait_frozen(4);
+    start_drain(base + 'h5_0000, base + 'h5_0000);
+    wait_dma(gq_regs::field("DMA_STATUS_DONE"), 100000);
+    if (env.memory.bursts != 385 || env.memory.beats != 6160)
+      gq_log::error($sformatf("drain after reset wrote %0d bursts and %0d beats",
+                              env.memory.bursts, env.memory.beats));
+    check_drain(base + 'h5_0000, capture_trip, 1);
+    expect_missed(0, "after reset");
+    env.finish();
+  endtask
+
+  task start_drain(longint unsigned destination, longint unsigned written);
+    env.memory.expect_drain(destination);
+    env.write(gq_regs::DMA_ADDR_LO, int'(written[31:0]));
+    env.write(gq_regs::DMA_ADDR_HI, int'(written[63:32]));
+    env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
+  endtask
+
+  // After an error response no new burst starts (the memory model checks that), and the drain
+  // waits for every response before it reports.
+  task check_error_stop(int code, string what);
+    int value;
+    env.read(gq_regs::DMA_STATUS, value);
+    if ((value & 'hF) != gq_regs::field("DMA_STATUS_ERROR") ||
+        gq_regs::get("DMA_STATUS_BRESP", value) != code)
+      gq_log::error($sformatf("%s: DMA_STATUS 0x%08x", what, value));
+    if (env.memory.responses != env.memory.bursts || env.memory.outstanding != 0)
+      gq_log::error($sformatf("%s: drain stopped with %0d of %0d responses", what,
+                              env.memory.responses, env.memory.bursts));
+    if (env.memory.bursts >= 385) gq_log::error($sformatf("%s: the drain did not stop", what));
+    gq_log::info($sformatf("%s: drain stopped after %0d bursts", what, env.memory.bursts));
+    env.read(gq_regs::IRQ_STATUS, value);
+    if ((value & gq_regs::field("IRQ_DMA_ERR")) == 0)
+      gq_log::error($sformatf("%s: IRQ_STATUS.DMA_ERR not set", what));
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DMA_ERR"));
+    expect_pm(gq_regs::field("PM_STATUS_FROZEN"), {what, ", still frozen"});
+  endtask
+
+  task expect_dma(int wanted, string what);
+    int value;
+    env.read(gq_regs::DMA_STATUS, value);
+    if ((value & 'h3F) != wanted)
+      gq_log::error($sformatf("%s: DMA_STATUS 0x%08x, expected 0x%02x", what, value, wanted));
+  endtask
+
+  task expect_pm(int wanted, string what);
+    int value;
+    env.read(gq_regs::PM_STATUS, value);
+    if ((value & 7) != wanted)
+      gq_log::error($sformatf("%s: PM_STATUS 0x%08x, expected 0x%0x", what, value, wanted));
+  endtask
+
+  task expect_missed(int wanted, string what);
+    int value;
+    longint done;
+    env.apb.read_unchecked(gq_regs::MISSED_CAPTURE, value, done);
+    if (value != wanted)
+      gq_log::error($sformatf("%s: MISSED_CAPTURE %0d, expected %0d", what, value, wanted));
+  endtask
+
+  // REGISTER ACCESS
+  task regs_access();
+    gq_record rec = env.load_record(record_name("steady"));
+    int value;
+    bit error;
+    int holes[$] = '{'h08C, 'h090, 'h09C, 'h0C0, 'h0FC, 'h10C, 'h120, 'h17C, 'h1BC, 'h260,
+                     'h300, 'h3FC, 'h600, 'h7FC, 'h88C, 'h900, 'hFFC};
+    int read_only[$];
+    if (rec == null) return;
+    env.stream.set_record(rec);
+
+    // FIRST CYCLE AFTER RESET, THEN RESET VALUES
+    env.reset(4, 1, 1);
+    check_reset_values('hC0DE_0001, 1);
+    env.reset(6, 0, 0);
+    check_reset_values(0, 0);
+
+    // WRITES TO READ-ONLY REGISTERS
+    read_only = '{gq_regs::ID, gq_regs::BUILD, gq_regs::STATUS, gq_regs::ARM_STATUS,
+                  gq_regs::CRC_RESULT, gq_regs::TRIP_STATUS, gq_regs::IRQ_RAW,
+                  gq_regs::BANK_STATUS, gq_regs::PM_STATUS};
+    for (int n = 0; n < 5; n++) read_only.push_back(gq_regs::trip_rec(n));
+    for (int c = 0; c < n_cav; c++) begin
+      read_only.push_back(gq_regs::refill(c));
+      read_only.push_back(gq_regs::score(c));
+    end
+    foreach (read_only[n]) begin
+      write_strobe(read_only[n], -1, 4'hF, error);
+      if (error) gq_log::error($sformatf("write to read-only 0x%03x got pslverr", read_only[n]));
+    end
+    check_reset_values(0, 0);
+
+    // UNUSED OFFSETS
+    foreach (holes[n]) begin
+      read_error(holes[n], value, error);
+      if (!error || value != 0)
+        gq_log::error($sformatf("read of unused 0x%03x: pslverr %0d data 0x%08x", holes[n], error,
+                                value));
+      write_strobe(holes[n], -1, 4'hF, error);
+      if (!error) gq_log::error($sformatf("write to unused 0x%03x without pslverr", holes[n]));
+    end
+
+    // PARTIAL STROBES
+    // No effect at all, so no protected write and no disarm cause either.
+    env.wait_init();
+    env.write(gq_regs::DISARM_CAUSE, 'h3F);
+    expect_register(gq_regs::DISARM_CAUSE, -1, 0, "causes cleared");
+    begin
+      int targets[$] = '{gq_regs::CAV_EN, gq_regs::POLICY, gq_regs::TRIP_HI, gq_regs::DIGEST,
+                         gq_regs::DEADLINE, gq_regs::norm_off(0, 0), gq_regs::cal_kf(1),
+                         gq_regs::bs_pr(2), gq_regs::SCRATCH, gq_regs::IRQ_ENABLE,
+                         gq_regs::DISARM_CAUSE, gq_regs::IRQ_STATUS};
+      bit [3:0] strobes[$] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'hE, 4'h8};
+      foreach (targets[t])
+        foreach (strobes[s]) begin
+          write_strobe(targets[t], 'h0F0F_0F0F, strobes[s], error);
+          if (!error)
+            gq_log::error($sformatf("write to 0x%03x with pstrb 0x%h without pslverr", targets[t],
+                                    strobes[s]));
+        end
+    end
+    expect_register(gq_regs::DISARM_CAUSE, -1, 0, "causes after partial writes");
+    begin
+      int targets[$] = '{gq_regs::CAV_EN, gq_regs::POLICY, gq_regs::TRIP_HI, gq_regs::DIGEST,
+                         gq_regs::DEADLINE, gq_regs::norm_off(0, 0), gq_regs::cal_kf(1),
+                         gq_regs::bs_pr(2), gq_regs::SCRATCH, gq_regs::IRQ_ENABLE};
+      int unchanged[$] = '{0, 0, 'h7F, 0, 784, 0, 0, 'h7FFFFFFF, 0, 0};
+      foreach (targets[t]) expect_register(targets[t], -1, unchanged[t], "after partial writes");
+    end
+
+    // BANK PORT ERRORS
+    env.write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(1, 3, 0));
+    write_strobe(gq_regs::BANK_CMD, 3, 4'hF, error);
+    if (!error) gq_log::error("BANK_CMD with both bits without pslverr");
+    expect_register(gq_regs::BANK_STATUS, -1, 1, "refused command");
+    write_strobe(gq_regs::BANK_CMD, 0, 4'hF, error);
+    if (!error) gq_log::error("BANK_CMD with neither bit without pslverr");
+    write_strobe(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_READ"), 4'hF, error);
+    if (error) gq_log::error("read of the inactive bank got pslverr");
+    expect_register(gq_regs::BANK_STATUS, -1, 0, "accepted command");
+    env.write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(0, 3, 0));
+    write_strobe(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_READ"), 4'hF, error);
+    if (!error) gq_log::error("read of the active bank without pslverr");
+    expect_register(gq_regs::DISARM_CAUSE, -1, 0, "refused read is not a protected write");
+    write_strobe(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_WRITE"), 4'hF, error);
+    if (!error) gq_log::error("write to the active bank without pslverr");
+    expect_register(gq_regs::BANK_STATUS, -1, 1, "refused write");
+    expect_register(gq_regs::DISARM_CAUSE, -1, gq_regs::field("CAUSE_PROT"),
+                    "refused write to the active bank");
+
+    // INTERRUPTS
+    begin
+      int none[$];
+      bring_up_with(rec, all_cav, none, none);
+    end
+    env.wait_evals(3);
+    env.write(gq_regs::IRQ_STATUS, 'h7FF);
+    env.write(gq_regs::IRQ_ENABLE, 0);
+    expect_register(gq_regs::IRQ_RAW, 'h461, 'h020, "raw with every latch clear");
+    env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+    env.write(gq_regs::POLICY, 0);
+    expect_register(gq_regs::IRQ_RAW, 'h461, 'h021, "raw with latches set");
+    check_irq(0, "TRIP raised, not enabled");
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_TRIP"));
+    check_irq(1, "TRIP raised and enabled");
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP"));
+    check_irq(0, "TRIP cleared by W1C");
+    expect_register(gq_regs::IRQ_RAW, 'h1, 'h1, "raw still shows the latches");
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    drain_records("policy trip");
+    env.clear_trips(all_cav);
+
+    // W1C AND WC IN THE CYCLE OF A NEW EVENT
+    // A lone beat 0 with TLAST set is a framing fault in the cycle it is accepted, and the
+    // clear of its status bit or counter completes in that same cycle.
+    frame_fault_with_write(gq_regs::MODULE_FAULT, 1, 0);
+    expect_register(gq_regs::MODULE_FAULT, -1, 1, "W1C in the cycle of a framing fault");
+    frame_fault_with_write(gq_regs::FAULT_FRAME, 0, 0);
+    expect_register(gq_regs::FAULT_FRAME, -1, 1, "WC in the cycle of a framing fault");
+    frame_fault_with_write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), 0);
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), gq_regs::field(
+                    "IRQ_STREAM"), "W1C in the cycle of a stream fault");
+    frame_fault_with_write(gq_regs::MODULE_FAULT, 1, 60);
+    expect_register(gq_regs::MODULE_FAULT, -1, 0, "W1C 60 cycles after a framing fault");
+    frame_fault_with_write(gq_regs::FAULT_FRAME, 0, 60);
+    expect_register(gq_regs::FAULT_FRAME, -1, 0, "WC 60 cycles after a framing fault");
+    env.write(gq_regs::DISARM_CAUSE, 'h3F);
+    env.write(gq_regs::IRQ_STATUS, 'h7FF);
+    env.finish();
+  endtask
+
+  task check_irq(bit wanted, string what);
+    env.wait_cycles(4);
+    if (vif.irq !== wanted) gq_log::error($sformatf("%s: irq %b, expected %0d", what, vif.irq, wanted));
+  endtask
+
+  task frame_fault_with_write(int addr, int data, int write_offset);
+    longint beat_cycle;
+    longint done;
+    wait_between_samples(n_cav - 1);
+    env.stream.pause = 1;
+    beat_cycle = vif.cycle + 8;
+    fork
+      write_at(addr, data, beat_cycle + write_offset, done);
+      begin
+        while (vif.cycle < beat_cycle - 1) @(negedge vif.clk);
+        @(posedge vif.clk);
+        vif.s_axis_tvalid <= 1;
+        vif.s_axis_tdata  <= {16'hFFF0, 48'h0};
+        vif.s_axis_tlast  <= 1;
+        @(negedge vif.clk);
+        if (vif.cycle != beat_cycle || vif.s_axis_tready !== 1'b1)
+          gq_log::error($sformatf("lone beat 0 in cycle %0d, ready %b", vif.cycle,
+                                  vif.s_axis_tready));
+        env.sb.post_frame_fault(vif.cycle);
+        @(posedge vif.clk);
+        vif.s_axis_tvalid <= 0;
+        vif.s_axis_tlast  <= 0;
+      end
+    join
+    env.stream.pause = 0;
+    if (done != beat_cycle + write_offset)
+      gq_log::error($sformatf("write to 0x%03x completed in %0d, the beat in %0d", addr, done,
+                              beat_cycle));
+  endtask
+
+  // Reset values of the specification's register tables. The scoreboard holds the same reads
+  // against the model.
+  task check_reset_values(int scratch, int dropped);
+    int regs[$];
+    int values[$];
+    int masks[$];
+    int value;
+    regs = '{gq_regs::ID, gq_regs::BUILD, gq_regs::SCRATCH, gq_regs::STATUS, gq_regs::CAV_EN,
+             gq_regs::POLICY, gq_regs::STALE_LIMIT, gq_regs::SKEW_LIMIT, gq_regs::DEADLINE,
+             gq_regs::DIGEST, gq_regs::SWAP, gq_regs::ARM_STATUS, gq_regs::CRC_RESULT,
+             gq_regs::DISARM_CAUSE, gq_regs::TRIP_HI, gq_regs::TRIP_LO, gq_regs::PERSIST,
+             gq_regs::TRIP_STATUS, gq_regs::CLEAR_KEY, gq_regs::CLEAR_MASK,
+             gq_regs::TRIP_FIFO_STAT, gq_regs::TRIP_POP, gq_regs::MAX_LATENCY,
+             gq_regs::IRQ_STATUS, gq_regs::IRQ_ENABLE, gq_regs::IRQ_RAW, gq_regs::MODULE_FAULT,
+             gq_regs::BANK_ADDR, gq_regs::BANK_CMD, gq_regs::BANK_STATUS, gq_regs::PM_CTRL,
+             gq_regs::PM_POST, gq_regs::PM_STATUS, gq_regs::DMA_ADDR_LO, gq_regs::DMA_ADDR_HI,
+             gq_regs::DMA_CTRL, gq_regs::DMA_STATUS};
+    values = '{'h47514453, n_cav | env.n_ch << 8 | env.n_layers << 16 | 1 << 24, scratch, 0, 0,
+               0, 400, 192, 784, 0, 0, 0, 0, 1, 'h7F, 'h7F, 4, all_cav, 0, 0, 0, 0, 0, 0, 0,
+               'h21, 0, 0, 0, 0, 0, 64, 0, 0, 0, 0, 0};
+    foreach (regs[n]) masks.push_back(-1);
+    masks[3] = ~1;  // INIT_DONE rises during the sweep
+    for (int n = 0; n < 8; n++) begin
+      regs.push_back(gq_regs::bank_data(n));
+      values.push_back(0);
+      masks.push_back(-1);
+    end
+    foreach (gq_regs::counters[n]) begin
+      regs.push_back(gq_regs::counters[n]);
+      values.push_back(gq_regs::counters[n] == gq_regs::DROPPED ? dropped : 0);
+      masks.push_back(-1);
+    end
+    for (int c = 0; c < n_cav; c++) begin
+      int per_cav[$] = '{gq_regs::fault_cav(c), gq_regs::sat_cav(c), gq_regs::fault_cause(c),
+                         gq_regs::refill(c), gq_regs::score(c), gq_regs::cal_kf(c),
+                         gq_regs::cal_kr(c), gq_regs::cal_ku(c), gq_regs::phi_ref(c)};
+      foreach (per_cav[n]) begin
+        regs.push_back(per_cav[n]);
+        values.push_back(0);
+        masks.push_back(-1);
+      end
+      for (int j = 0; j < 8; j++) begin
+        regs.push_back(gq_regs::norm_off(c, j));
+        values.push_back(0);
+        masks.push_back(-1);
+        regs.push_back(gq_regs::norm_scl(c, j));
+        values.push_back(1);
+        masks.push_back(-1);
+      end
+      regs.push_back(gq_regs::bs_pd(c));
+      regs.push_back(gq_regs::bs_d(c));
+      regs.push_back(gq_regs::bs_pr(c));
+      repeat (3) begin
+        values.push_back('h7FFFFFFF);
+        masks.push_back(-1);
+      end
+    end
+    foreach (regs[n]) begin
+      env.read(regs[n], value);
+      if ((value & masks[n]) != (values[n] & masks[n]))
+        gq_log::error($sformatf("0x%03x reads 0x%08x, reset value 0x%08x", regs[n], value,
+                                values[n]));
+    end
   endtask
 endclass

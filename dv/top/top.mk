@@ -10,6 +10,9 @@ TOP_TESTS += default:smoke default:e2e_quench default:reset_traffic default:swap
   default:dr_window_edge default:dr_lost_sample default:dr_disabled_streams default:dr_spread \
   default:dr_refill_high_scores default:dr_dead_cavity default:dr_norm_write default:dr_phase180 \
   default:dr_gap_backstop default:dr_permit_rule default:stream_faults
+TOP_TESTS += default:trip_retrip default:clear_auth default:policy_trip default:disarm_causes \
+  default:deadline_miss default:skew_release default:stream_overrun default:trip_fifo \
+  default:pm_errors default:regs_access default:stale_midtick
 TOP_TESTS += small:smoke small:e2e_quench
 TOP_TESTS += large:smoke large:e2e_quench large:dr_large_latency
 
