@@ -200,8 +200,9 @@ class gq_permit_monitor;
         "permit of cavity %0d dropped, %0d cycles after the event (cause %0b)", c, latency, cause));
   endfunction
 
+  // A latch cleared and set again within a few cycles lets one high phase through.
   function void restarted(int c, longint now);
-    if (!sb.exp_up[c])
+    if (!sb.exp_up[c] && now > sb.up_seen[c] + gq_scoreboard::CONFIG_BOUND)
       gq_log::error($sformatf("permit of cavity %0d toggles while the model holds it dropped", c));
   endfunction
 

@@ -53,6 +53,7 @@ class gq_scoreboard;
   int               exp_bound         [8];
   int               exp_cause         [8];
   longint           record_cycle      [8];
+  longint           up_seen           [8];  // latest cycle the model had the permit up
   int               record_cause      [8];
 
   // SETTLING OF EVENT-DRIVEN REGISTERS
@@ -103,6 +104,7 @@ class gq_scoreboard;
       exp_bound[c] = CONFIG_BOUND;
       exp_cause[c] = 0;
       record_cycle[c] = -1;
+      up_seen[c] = -1;
       record_cause[c] = 0;
     end
     build_watch_list();
@@ -414,6 +416,7 @@ class gq_scoreboard;
     int status = gqm_trip_status();
     for (int c = 0; c < n_cav; c++) begin
       bit up = cav_en[c] && !status[c];
+      if (up) up_seen[c] = upto;
       if (up == exp_up[c]) continue;
       exp_up[c] = up;
       if (!up && cav_en[c] && record_cycle[c] >= exp_cycle[c]) begin

@@ -104,6 +104,7 @@ class gq_tests_ctrl extends gq_tests_feature;
     int rec[5];
     int expected[5];
     longint cycle;
+    env.wait_cycles(2);
     if (env.sb.fifo_trips.size() == 0) begin
       gq_log::error($sformatf("%s: the model holds no record to pop", what));
       return;
@@ -119,6 +120,7 @@ class gq_tests_ctrl extends gq_tests_feature;
                     expected[0],
                     expected[1]
                     ));
+    env.wait_cycles(2);
   endtask
 
   task drain_records(string what);
@@ -136,12 +138,6 @@ class gq_tests_ctrl extends gq_tests_feature;
   task expect_trips(int wanted, string what);
     expect_register(gq_regs::TRIP_STATUS, all_cav, wanted, what);
   endtask
-
-  function int popcount(int value);
-    int count = 0;
-    for (int c = 0; c < 32; c++) if (value[c]) count++;
-    return count;
-  endfunction
 
   // Beat 1 of cavity c in instant k, for a back-to-back schedule in the driver's cavity order.
   function longint predicted_accept(int k, int c);
@@ -523,9 +519,11 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.wait_evals(env.sb.evals_seen + 2);
     env.wait_cycles(900);
     expect_trips(all_cav, {what, ", trips at the next decision"});
+    env.wait_cycles(2);
     while (env.sb.fifo_trips.size() > 0) begin
       int rec[5];
       env.pop_trip(rec);
+      env.wait_cycles(2);
       if (gq_regs::get("TRIP_REC0_ARMED", rec[0]) != 1 ||
           gq_regs::get("TRIP_REC0_CAUSE", rec[0]) != gq_regs::field("TRIP_CAUSE_NET"))
         gq_log::error($sformatf("%s: record 0x%08x is not an armed network trip", what, rec[0]));
@@ -605,9 +603,6 @@ class gq_tests_ctrl extends gq_tests_feature;
       misses_seen = misses;
     end
     scores_on();
-    if (count != env.sb.evals_seen)
-      gq_log::error($sformatf("EVAL_COUNT %0d after the burst, model %0d", count, env.sb.evals_seen
-                    ));
 
     // LATE DECISIONS
     // An evaluation that ended by its reference cycle plus DEADLINE plus one holds no late
@@ -651,7 +646,18 @@ class gq_tests_ctrl extends gq_tests_feature;
                     "s_axis_tready was low for %0d cycles on beats other than a closing beat 0",
                     env.stream.ready_waits_other
                     ));
+    env.apb.read_unchecked(gq_regs::MAX_LATENCY, value, done);
+    gq_log::info($sformatf("MAX_LATENCY %0d after the burst", value & 'hFFFF));
+    if (((value & 'hFFFF) > env.sb.deadline) != (misses > 0))
+      gq_log::error($sformatf("MAX_LATENCY %0d and %0d misses disagree", value & 'hFFFF, misses));
+    env.write(gq_regs::MAX_LATENCY, 0);
+
+    // No trigger lost: one evaluation per window, read where no trigger is near.
     env.wait_evals(env.sb.evals_seen + 2);
+    wait_after_decisions();
+    env.read(gq_regs::EVAL_COUNT, value);
+    if (value != gqm_eval_count())
+      gq_log::error($sformatf("EVAL_COUNT %0d after the burst, model %0d", value, gqm_eval_count()));
   endtask
 
   task stream_overrun();
@@ -673,11 +679,6 @@ class gq_tests_ctrl extends gq_tests_feature;
     expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DEADLINE"), gq_regs::field(
                     "IRQ_DEADLINE"), "deadline interrupt");
     if (vif.irq !== 1'b1) gq_log::error("irq low with IRQ_DEADLINE enabled and set");
-    env.apb.read_unchecked(gq_regs::MAX_LATENCY, value, done);
-    gq_log::info($sformatf("MAX_LATENCY %0d after the burst", value & 'hFFFF));
-    if ((value & 'hFFFF) <= env.sb.deadline)
-      gq_log::error("MAX_LATENCY does not exceed DEADLINE after the burst");
-    env.write(gq_regs::MAX_LATENCY, 0);
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
 
     // Every evaluation of the burst, read back from the post-mortem buffer.
@@ -696,7 +697,8 @@ class gq_tests_ctrl extends gq_tests_feature;
 
   // DEADLINE BELOW THE SCHEDULE
   // With DEADLINE at 16 every decision of every evaluation is late, and the scoreboard tells
-  // the model of one miss per cavity at the deadline.
+  // the model of one miss per cavity at the deadline. Scores are read before the decisions at
+  // that DEADLINE, so their checks pause.
   task deadline_miss();
     gq_record rec = env.load_record(record_name("steady"));
     int value;
@@ -707,6 +709,7 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.wait_evals(4);
     expect_register(gq_regs::DEADLINE_MISS, -1, 0, "misses before");
     wait_after_decisions();
+    scores_off();
     env.sb.every_decision_late = 1;
     env.write(gq_regs::DEADLINE, 16);
     env.write(gq_regs::DISARM_CAUSE, 'h3F);
@@ -735,6 +738,7 @@ class gq_tests_ctrl extends gq_tests_feature;
     wait_after_decisions();
     env.write(gq_regs::DEADLINE, 784);
     env.sb.every_decision_late = 0;
+    scores_on();
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
     env.write(gq_regs::DISARM_CAUSE, 'h3F);
     env.wait_evals(env.sb.evals_seen + 3);
@@ -747,9 +751,10 @@ class gq_tests_ctrl extends gq_tests_feature;
   // SKEW RELEASE
   // The named cavity goes last in the schedule and its closing sample comes SKEW_LIMIT + 48
   // cycles after the others, so the skew timer declares it stale and releases the trigger.
+  // Cavity 0 stays first, so positions are taken from 1 on.
   task skew_release();
     gq_record rec = env.load_record(record_name("steady"));
-    int positions[2] = '{3 % n_cav, 0};
+    int positions[2] = '{3 % n_cav, n_cav - 1};
     int stale = 0;
     if (rec == null) return;
     bring_up(rec, all_cav);
@@ -764,6 +769,10 @@ class gq_tests_ctrl extends gq_tests_feature;
       int scores[8];
       int valid, flags;
       longint first_close;
+
+      // The driver walks the order while it waits for cavity 0 of the next instant, which
+      // stays first.
+      wait_between_samples(env.stream.cavity_order[n_cav-1]);
       env.stream.cavity_order.delete();
       for (int c = 0; c < n_cav; c++) if (c != late) env.stream.cavity_order.push_back(c);
       env.stream.cavity_order.push_back(late);
@@ -1039,6 +1048,7 @@ class gq_tests_ctrl extends gq_tests_feature;
   endtask
 
   task start_drain(longint unsigned destination, longint unsigned written);
+    env.write(gq_regs::DMA_STATUS, 'hE);
     env.memory.expect_drain(destination);
     env.write(gq_regs::DMA_ADDR_LO, int'(written[31:0]));
     env.write(gq_regs::DMA_ADDR_HI, int'(written[63:32]));
