@@ -109,8 +109,10 @@ Top-level tests
    * - ``trip_retrip``
      - default
      - Every cavity is cleared and tripped again, by the policy 2 to 12 cycles
-       after the clear (2 is two back-to-back APB writes) and by a backstop
-       hit on a sample accepted 0 to 12 cycles after it. Each trip edge gives
+       after the clear (2 is two back-to-back APB writes), by a policy trip,
+       clear and re-trip in one burst of writes (the two trips 6 to 16 cycles
+       apart), and by a backstop hit on a sample accepted 0 to 12 cycles after
+       the clear. Each trip edge gives
        exactly one record, checked against the model's record for cause,
        armed bit, digest (rewritten before every trip) and time.
    * - ``clear_auth``

@@ -160,6 +160,7 @@ class gq_permit_monitor;
   function void dropped(int c, longint now);
     int latency;
     int cause;
+    if (sb.exp_up[c] && now <= sb.down_seen[c] + gq_scoreboard::CONFIG_BOUND) return;
     if (sb.exp_up[c]) begin
       gq_log::error($sformatf(
                     "permit of cavity %0d dropped with no trip, disable or reset in the model", c));

@@ -54,6 +54,7 @@ class gq_scoreboard;
   int               exp_cause         [8];
   longint           record_cycle      [8];
   longint           up_seen           [8];  // latest cycle the model had the permit up
+  longint           down_seen         [8];  // latest cycle the model had an enabled latch set
   int               record_cause      [8];
 
   // SETTLING OF EVENT-DRIVEN REGISTERS
@@ -105,6 +106,7 @@ class gq_scoreboard;
       exp_cause[c] = 0;
       record_cycle[c] = -1;
       up_seen[c] = -1;
+      down_seen[c] = -1;
       record_cause[c] = 0;
     end
     build_watch_list();
@@ -417,6 +419,7 @@ class gq_scoreboard;
     for (int c = 0; c < n_cav; c++) begin
       bit up = cav_en[c] && !status[c];
       if (up) up_seen[c] = upto;
+      if (cav_en[c] && status[c]) down_seen[c] = upto;
       if (up == exp_up[c]) continue;
       exp_up[c] = up;
       if (!up && cav_en[c] && record_cycle[c] >= exp_cycle[c]) begin

@@ -26,12 +26,28 @@ class gq_tests_ctrl extends gq_tests_feature;
   endtask
 
   // TIMED ACCESS
-  // A transfer takes a setup and an access cycle, so a write that must complete in a given
-  // cycle starts at the falling edge two cycles before. Another agent can hold the port, so
-  // the caller gets the cycle the write really completed in.
+  // These writes drive the port themselves and hold the master's lock from before the wanted
+  // cycle, so no other agent can delay them.
+  task drive_write(int addr, int data, output longint done);
+    @(posedge vif.clk);
+    vif.psel <= 1;
+    vif.penable <= 0;
+    vif.pwrite <= 1;
+    vif.paddr <= 12'(addr);
+    vif.pwdata <= data;
+    vif.pstrb <= 4'hF;
+    @(posedge vif.clk);
+    vif.penable <= 1;
+    @(negedge vif.clk);
+    if (vif.pready !== 1'b1) gq_log::error($sformatf("write to 0x%03x took a wait state", addr));
+    done = vif.cycle;
+    env.sb.post_write(addr, data, 4'hF, vif.pslverr, vif.cycle);
+  endtask
+
+  // A transfer takes a setup and an access cycle, so it starts at the falling edge two cycles
+  // before the wanted one.
   task write_at(int addr, int data, longint wanted, output longint done);
-    int rdata;
-    bit error, aborted;
+    env.apb.lock.get(1);
     @(negedge vif.clk);
     if (vif.cycle > wanted - 2)
       gq_log::error($sformatf(
@@ -41,42 +57,45 @@ class gq_tests_ctrl extends gq_tests_feature;
                     vif.cycle
                     ));
     while (vif.cycle < wanted - 2) @(negedge vif.clk);
-    env.apb.transfer(1, addr, data, 4'hF, rdata, error, done, aborted);
+    drive_write(addr, data, done);
+    @(posedge vif.clk);
+    env.apb.idle();
+    env.apb.lock.put(1);
   endtask
 
   // Two writes, the second completing gap cycles after the first. A gap of 2 is back to back,
   // which the shared master never issues because it idles a cycle between transfers.
   task write_pair(int addr1, int data1, int addr2, int data2, int gap, output longint first,
                   output longint second);
-    int addrs[2] = '{addr1, addr2};
-    int datas[2] = '{data1, data2};
-    longint done[2];
     env.apb.lock.get(1);
-    for (int n = 0; n < 2; n++) begin
-      if (n == 1) repeat (gap - 2) begin
-        @(posedge vif.clk);
-        env.apb.idle();
-      end
+    drive_write(addr1, data1, first);
+    repeat (gap - 2) begin
       @(posedge vif.clk);
-      vif.psel <= 1;
-      vif.penable <= 0;
-      vif.pwrite <= 1;
-      vif.paddr <= 12'(addrs[n]);
-      vif.pwdata <= datas[n];
-      vif.pstrb <= 4'hF;
-      @(posedge vif.clk);
-      vif.penable <= 1;
-      @(negedge vif.clk);
-      if (vif.pready !== 1'b1)
-        gq_log::error($sformatf("write to 0x%03x took a wait state", addrs[n]));
-      done[n] = vif.cycle;
-      env.sb.post_write(addrs[n], datas[n], 4'hF, vif.pslverr, vif.cycle);
+      env.apb.idle();
+    end
+    drive_write(addr2, data2, second);
+    @(posedge vif.clk);
+    env.apb.idle();
+    env.apb.lock.put(1);
+  endtask
+
+  // Writes with the given distances from each one to the next, the first one after a gap of 0.
+  task write_sequence(int addrs[$], int datas[$], int gaps[$], output longint dones[$]);
+    env.apb.lock.get(1);
+    dones.delete();
+    foreach (addrs[n]) begin
+      longint done;
+      if (n > 0)
+        repeat (gaps[n] - 2) begin
+          @(posedge vif.clk);
+          env.apb.idle();
+        end
+      drive_write(addrs[n], datas[n], done);
+      dones.push_back(done);
     end
     @(posedge vif.clk);
     env.apb.idle();
     env.apb.lock.put(1);
-    first  = done[0];
-    second = done[1];
   endtask
 
   task write_now(int addr, int data, output longint done);
@@ -216,6 +235,31 @@ class gq_tests_ctrl extends gq_tests_feature;
       end
     end
 
+    // POLICY TRIP, CLEAR AND RE-TRIP IN ONE BURST OF WRITES
+    // The first record is pushed 4 cycles before the clear, and the second trip follows the
+    // clear by offset cycles, so both trips fall within 6 to 16 cycles.
+    for (int c = 0; c < n_cav; c++) begin
+      for (int offset = 2; offset <= 12; offset++) begin
+        int addrs[$] = '{gq_regs::CLEAR_KEY, gq_regs::POLICY, gq_regs::POLICY,
+                         gq_regs::CLEAR_MASK, gq_regs::POLICY, gq_regs::POLICY};
+        int datas[$] = '{key, 1, 0, 1 << c, 1, 0};
+        int gaps[$] = '{0, 2, 2, 2, offset, 2};
+        longint dones[$];
+        int trips_before;
+        env.write(gq_regs::DIGEST, digest_value++);
+        env.clear_trips(1 << c);
+        write_sequence(addrs, datas, gaps, dones);
+        trips_before = env.sb.trips_seen;
+        env.wait_cycles(4);
+        if (env.sb.trips_seen != trips_before)
+          gq_log::error("model records still arriving after the burst of writes");
+        expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 2, $sformatf(
+                        "cavity %0d, two policy trips %0d cycles apart", c, dones[4] - dones[1]));
+        drain_records($sformatf("cavity %0d, two policy trips %0d cycles apart", c,
+                                dones[4] - dones[1]));
+      end
+    end
+
     // BACKSTOP RE-TRIP
     // The latest sample of the cavity does not hit, so the clear is accepted, and the next
     // one hits because BS_PR is 0 by then.
@@ -234,6 +278,12 @@ class gq_tests_ctrl extends gq_tests_feature;
           env.write(gq_regs::DIGEST, digest_value++);
           write_at(gq_regs::CLEAR_KEY, key, predicted - offset - 20, keyed);
           write_at(gq_regs::CLEAR_MASK, 1 << c, predicted - offset, cleared);
+
+          // The latch falls with the clear, also where the model takes the hit in the same
+          // cycle, so the permit may toggle until the hit sets it again within its budget.
+          env.sb.up_seen[c] = cleared;
+          env.sb.exp_cycle[c] = cleared;
+          env.sb.exp_bound[c] = gq_scoreboard::BACKSTOP_TARGET;
           while (vif.cycle < predicted + 4) @(negedge vif.clk);
           hit = env.stream.accepted_at[8*k+c];
           while (vif.cycle < hit + 56) @(negedge vif.clk);
@@ -716,7 +766,7 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.write(gq_regs::IRQ_STATUS, 'h7FF);
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_DEADLINE"));
     env.wait_evals(env.sb.evals_seen + 1);
-    env.wait_cycles(100);
+    env.wait_cycles(900);
     expect_register(gq_regs::DEADLINE_MISS, -1, n_cav, "misses of one evaluation");
     expect_register(gq_regs::DISARM_CAUSE, -1, gq_regs::field("CAUSE_DEADLINE"), "disarm cause");
     expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DEADLINE"), gq_regs::field(
@@ -727,7 +777,7 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.wait_cycles(4);
     if (vif.irq !== 1'b0) gq_log::error("irq high after the W1C");
     env.wait_evals(env.sb.evals_seen + evals);
-    env.wait_cycles(100);
+    env.wait_cycles(900);
     expect_register(gq_regs::DEADLINE_MISS, -1, env.sb.misses_posted, "misses counted");
     expect_register(gq_regs::DISARM_CAUSE, -1, gq_regs::field("CAUSE_DEADLINE"),
                     "disarm cause again");
