@@ -106,6 +106,81 @@ Top-level tests
      - default
      - Case 16. Backstop trips accepted in every phase of the permit toggle
        drop the permit within the budget.
+   * - ``seu_sram``
+     - default, large
+     - Hundreds of single-bit errors across both weight banks, every history
+       ring held in SRAM and the three post-mortem memories, during
+       streaming with scrubbing, background writes to ``SCRATCH`` and
+       ``IRQ_ENABLE``, three rounds of network trips of every cavity and a
+       drain under AW, W and B backpressure. Every score, decision, permit,
+       trip record and drained record matches the model, no uncorrectable
+       error is counted, every error raises its class's ``ECC_CORR``
+       counter before the word is fixed, and every network trip drops its
+       permit within 800 cycles. This run is the latency condition of the
+       requirements.
+   * - ``seu_voted``
+     - default, large
+     - Single copies of every voted register, decision copy (count, trip,
+       cause) and permit copy (phase, pin flops) upset at random cycles
+       during arming swaps, network and backstop trips, clears and
+       protected writes. Nothing seen at the ports changes. As a control,
+       two copies of one trip latch and then of the armed flag are upset,
+       and the latch must set and drop the permit, and the block must read
+       disarmed.
+   * - ``seu_layer0``
+     - default
+     - Single-bit errors in the layer-0 history ring between evaluations,
+       with every score compared.
+   * - ``dbe_deep_history``
+     - default, large
+     - Double-bit errors in the deepest ring, in a word about to be read as
+       ``x[t-2d]``, one about to be read as ``x[t-d]`` and one that only
+       the scrubber reaches before its next read. The first comes while
+       armed. Each raises ``IRQ_STATUS.ECC_UNCORR``, ``DISARM_CAUSE.ECC``
+       and ``ECC_UNCORR_HIST`` and restarts the owner's refill, no network
+       trip follows, and a same-bank swap arms only after the full refill.
+   * - ``dbe_bank``
+     - default, large
+     - Double-bit errors in the inactive bank (found by the scrubber), in
+       the swap target (met by the digest walk, whose digest over the data
+       as read must then mismatch) and in the active bank while armed (met
+       by a layer load). Scores with the corrupted target bank active match
+       the model given the same data.
+   * - ``dbe_postmortem``
+     - default, large
+     - Double-bit errors in one word of each post-mortem memory, found by
+       the scrubber, then drained. The drained records show the data as
+       read with the uncorrectable flags of exactly the planted words.
+
+Upset tests
+-----------
+
+The upset tests reach the storage of the block from the testbench. An agent
+module in ``tb_top`` calls ``tb_flip`` of the RAM wrapper in every weight
+bank, history ring and post-mortem memory, ``tb_upset`` of each copy of a
+voted register, and deposits a flipped value into the decision and permit
+copies, which have no task. The classes post their requests to it through
+an interface. Nothing is added to the RTL for this.
+
+We keep every single-bit error a single-bit error. Each word is hit at most
+once per run, and only one error per memory class is outstanding, so the
+counter rise belongs to that error. An error is done when the word no longer
+holds the flipped value, either written back or rewritten by its user. A
+ring word is hit only between evaluations, and a post-mortem word never in
+the eight slots after the write pointer, so every error must be read or
+scrubbed before its word is rewritten and must raise the counter at least
+once. A word read several times before the scrubber writes it back may count
+more than once, so the count per error has no upper bound.
+
+A double-bit error is planted with ``IRQ_ENABLE.ECC_UNCORR`` set, and the
+time from the planting to ``irq`` is the figure reported. An error that the
+network reads is planted less than 300 cycles before the trigger, so the
+figure bounds the time from the read to the flag, and it must stay within
+one tick (1,332 cycles). An error found by the scrubber is reported with its
+figure and must be flagged before the word's next read. A word with a
+double-bit error is flagged at every read until it is rewritten, and each
+flag is passed to the model, which restarts the owner's refill and counts
+it.
 
 Unit tests
 ----------

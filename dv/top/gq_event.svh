@@ -4,7 +4,8 @@ typedef enum int {  // the order the model takes events of one cycle in
   EV_TICK   = 2,
   EV_WRITE  = 3,
   EV_SAMPLE = 4,
-  EV_FRAME  = 5
+  EV_FRAME  = 5,
+  EV_ERROR  = 6
 } gq_event_kind_e;
 
 class gq_event;

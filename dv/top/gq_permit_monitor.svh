@@ -10,6 +10,8 @@ class gq_permit_monitor;
   int              copy_errors;
   int              reset_errors;
   int              phase_errors;
+  longint          copy_free_until;  // a pin flop upset lets the copies differ until then
+  bit              paused;
 
   // DROPS BY THE PIN RULE
   int              net_worst;
@@ -54,6 +56,7 @@ class gq_permit_monitor;
     logic voted_sum;
     bit high;
 
+    if (paused) return;
     if (!vif.active()) begin
       check_reset_outputs();
       for (int c = 0; c < 8; c++) up[c] = 0;
@@ -67,7 +70,7 @@ class gq_permit_monitor;
       copy_error($sformatf("permit copies carry X: %b %b %b sum %b", p0, p1, p2, s));
       return;
     end
-    if (p0 != p1 || p1 != p2 || s[0] != s[1] || s[1] != s[2])
+    if ((p0 != p1 || p1 != p2 || s[0] != s[1] || s[1] != s[2]) && now > copy_free_until)
       copy_error($sformatf("permit copies disagree: %b %b %b sum %b", p0, p1, p2, s));
     voted = (p0 & p1) | (p0 & p2) | (p1 & p2);
     voted_sum = (s[0] & s[1]) | (s[0] & s[2]) | (s[1] & s[2]);

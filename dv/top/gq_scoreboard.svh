@@ -37,6 +37,8 @@ class gq_scoreboard;
   int               check_index       [$];
   longint           check_due         [$];
   bit               score_checks;
+  int               score_skip;  // cavities whose scores are unknown after a double-bit error
+  bit               read_free[int];  // registers a test checks itself
   longint           tick_cycles       [$];
   longint           tick_times        [$];
 
@@ -185,6 +187,15 @@ class gq_scoreboard;
     post(ev);
   endfunction
 
+  // An uncorrectable error the testbench planted and saw flagged, with the cavities whose ring
+  // data the word holds.
+  function void post_uncorrectable(longint cycle, int memory, int cav_mask);
+    gq_event ev = new(EV_ERROR, cycle);
+    ev.addr = memory;
+    ev.cav  = cav_mask;
+    post(ev);
+  endfunction
+
   function void post_tick(longint cycle, longint tm_time);
     gq_event ev = new(EV_TICK, cycle);
     ev.tm_time = tm_time;
@@ -260,6 +271,7 @@ class gq_scoreboard;
                         "sample of cavity %0d seq %0d at %0d dropped", ev.cav, ev.seq, ev.cycle));
       end
       EV_FRAME: gqm_frame_fault(ev.cycle);
+      EV_ERROR: gqm_uncorrectable(ev.cycle, ev.addr, ev.cav);
       EV_TICK: begin
         gqm_tick(ev.cycle, ev.tm_time);
         tick_cycles.push_back(ev.cycle);
@@ -290,6 +302,7 @@ class gq_scoreboard;
     int addr = ev.addr & 'hFFC;
 
     error = gqm_apb_read(ev.addr, ev.cycle, expected, mask);
+    if (read_free.exists(addr)) mask = 0;
     reads_checked++;
     if (ev.pslverr != (error != 0)) begin
       gq_log::error($sformatf("read of 0x%03x: pslverr %0d, expected %0d", addr, ev.pslverr, error
@@ -469,6 +482,7 @@ class gq_scoreboard;
     for (int c = 0; c < n_cav; c++) begin
       apb.read(gq_regs::score(c), value, error, done);
       if (resets != epoch) return;
+      if (score_skip[c]) continue;
       score_compares++;
       if (value[31:8] != 0 || value[7:0] != scores[c][7:0]) begin
         bad = 1;

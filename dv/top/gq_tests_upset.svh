@@ -1,11 +1,802 @@
+`include "gq_upset.svh"
+
 class gq_tests_upset extends gq_tests_ctrl;
+  gq_upset up;
+
+  // SINGLE-BIT ERROR ACCOUNTING, per memory class
+  int      flips_planted    [3];
+  int      flips_counted    [3];
+  int      corrections      [3];
+  int      most_per_flip    [3];
+  int      longest_find     [3];
+  int      classes_running;
+  bit      drain_running;
+
+  // DOUBLE-BIT ERROR WATCH
+  bit      watching;
+  int      watch_class;
+  int      watch_mask;
+  int      watch_flags;
+
+  localparam int FIND_LIMIT = 20 * 1332;  // cycles for a single-bit error to be found and fixed
+  localparam int QUIET_MARGIN = 100;
+
   function new(gq_env env);
     super.new(env);
+    up = new(env);
   endfunction
 
   virtual task run(string name);
     case (name)
+      "seu_sram": seu_sram();
+      "seu_voted": seu_voted();
+      "seu_layer0": seu_layer0();
+      "dbe_deep_history": dbe_deep_history();
+      "dbe_bank": dbe_bank();
+      "dbe_postmortem": dbe_postmortem();
       default: super.run(name);
     endcase
   endtask
+
+  // SCHEDULE POSITION
+  // Between the decisions of one evaluation and the trigger of the next, no ring is read or
+  // written.
+  task wait_between_evaluations();
+    forever begin
+      longint last = env.sb.last_ref_cycle;
+      if (vif.cycle > last + env.sb.deadline + 20 && vif.cycle < last + env.TICK - QUIET_MARGIN)
+        break;
+      @(negedge vif.clk);
+    end
+  endtask
+
+  // Close count_before the next trigger, so that its reads come within one tick of the planting.
+  task wait_before_trigger(int margin);
+    while (vif.cycle < env.sb.last_ref_cycle + env.TICK - margin ||
+           vif.cycle > env.sb.last_ref_cycle + env.TICK - QUIET_MARGIN / 2)
+      @(negedge vif.clk);
+  endtask
+
+  // IRQ FOR UNCORRECTABLE ERRORS
+  task enable_uncorr_irq();
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR") | gq_regs::field("IRQ_DISARM"));
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
+  endtask
+
+  task disable_uncorr_irq();
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR") | gq_regs::field("IRQ_DISARM"));
+  endtask
+
+  // A word with a double-bit error is flagged again at every read until it is rewritten. Each
+  // rise of irq is reported to the model and cleared, so that the model restarts the same
+  // refill counts as the block.
+  task watch_uncorrectable();
+    while (watching) begin
+      @(negedge vif.clk);
+      if (vif.irq !== 1'b1 || env.sb.swap_pending) continue;
+      env.sb.post_uncorrectable(vif.cycle, watch_class, watch_mask);
+      watch_flags++;
+      env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"));
+    end
+  endtask
+
+  task start_watch(int memory_class, int cav_mask);
+    watch_class = memory_class;
+    watch_mask = cav_mask;
+    if (watching) return;
+    watching = 1;
+    fork
+      watch_uncorrectable();
+    join_none
+  endtask
+
+  task stop_watch();
+    watching = 0;
+    env.wait_cycles(8);
+  endtask
+
+  // Waits until the planted word no longer holds the planted value.
+  task wait_rewritten(int kind, int unit, int index, int address, logic [511:0] planted,
+                      int ticks);
+    logic [511:0] seen;
+    longint limit = vif.cycle + longint'(ticks) * env.TICK;
+    do begin
+      env.wait_cycles(64);
+      up.peek(kind, unit, index, address, seen);
+    end while (seen == planted && vif.cycle < limit);
+    if (seen == planted)
+      gq_log::error($sformatf("word %0d of memory %0d/%0d/%0d not rewritten within %0d ticks",
+                              address, kind, unit, index, ticks));
+  endtask
+
+  task expect_counter_at_least(int addr, int wanted, string what);
+    int value;
+    env.read(addr, value);
+    gq_log::info($sformatf("%s reads %0d", what, value));
+    if (value < wanted) gq_log::error($sformatf("%s reads %0d, at least %0d expected", what, value, wanted));
+  endtask
+
+  function void free_ecc_reads();
+    for (int m = 0; m < 3; m++) begin
+      env.sb.read_free[up.corr_counter(m)] = 1;
+      env.sb.read_free[up.uncorr_counter(m)] = 1;
+    end
+  endfunction
+
+  // SINGLE-BIT ERRORS IN ONE MEMORY CLASS
+  // One error of the class is outstanding at a time, and every word is hit at most once, so
+  // no word ever holds two. An error is planted between evaluations, away from the next
+  // post-mortem slots, so the word must be read or scrubbed count_before it is rewritten and the
+  // counter must rise. The flip is done once the word no longer holds the flipped value.
+  task seu_class(int memory_class, int count);
+    int kinds[$];
+    int units[$];
+    int indexes[$];
+    int counter = up.corr_counter(memory_class);
+    int last_after = -1;
+    up.memories(memory_class, kinds, units, indexes);
+    for (int n = 0; n < count; n++) begin
+      int m = $urandom_range(kinds.size() - 1, 0);
+      int kind = kinds[m];
+      int unit = units[m];
+      int index = indexes[m];
+      int depth = up.depth_of(kind, unit, index);
+      int address, bitpos, count_before, now, next_slot, status;
+      logic [511:0] original, flipped, seen;
+      longint planted;
+
+      if (memory_class == gq_upset::MEM_PM) begin
+        env.read(gq_regs::PM_STATUS, status);
+        next_slot = gq_regs::get("PM_STATUS_NEXT_SLOT", status);
+      end
+      do begin
+        address = $urandom_range(depth - 1, 0);
+      end while (up.used.exists(up.key(kind, unit, index, address)) ||
+                 (memory_class == gq_upset::MEM_PM && (address - next_slot + depth) % depth < 8));
+      bitpos = $urandom_range(up.width_of(kind, unit) - 1, 0);
+      env.read(counter, count_before);
+      if (last_after >= 0 && count_before != last_after)
+        gq_log::error($sformatf(
+                      "memory class %0d: corrected-error counter moved from %0d to %0d with no error planted",
+                      memory_class,
+                      last_after,
+                      count_before
+                      ));
+      if (memory_class == gq_upset::MEM_HIST) wait_between_evaluations();
+      else @(negedge vif.clk);
+      up.peek(kind, unit, index, address, original);
+      up.flip(kind, unit, index, address, bitpos);
+      up.used[up.key(kind, unit, index, address)] = 1;
+      up.peek(kind, unit, index, address, flipped);
+      planted = vif.cycle;
+      flips_planted[memory_class]++;
+      if (flipped == original) gq_log::error("a planted flip left the word unchanged");
+
+      do begin
+        env.wait_cycles(32);
+        up.peek(kind, unit, index, address, seen);
+        env.read(counter, now);
+      end while (seen == flipped && vif.cycle < planted + FIND_LIMIT);
+
+      if (seen == flipped) begin
+        gq_log::error($sformatf(
+                      "single-bit error in memory %0d/%0d/%0d word %0d bit %0d neither fixed nor rewritten within %0d cycles (counter %0d to %0d)",
+                      kind,
+                      unit,
+                      index,
+                      address,
+                      bitpos,
+                      FIND_LIMIT,
+                      count_before,
+                      now
+                      ));
+      end else if (now == count_before) begin
+        gq_log::error($sformatf(
+                      "single-bit error in memory %0d/%0d/%0d word %0d bit %0d left the word uncounted",
+                      kind,
+                      unit,
+                      index,
+                      address,
+                      bitpos
+                      ));
+      end else begin
+        flips_counted[memory_class]++;
+        corrections[memory_class] += now - count_before;
+        if (now - count_before > most_per_flip[memory_class]) most_per_flip[memory_class] = now - count_before;
+      end
+      if (vif.cycle - planted > longest_find[memory_class])
+        longest_find[memory_class] = int'(vif.cycle - planted);
+      last_after = now;
+      env.wait_cycles($urandom_range(200, 10));
+    end
+    classes_running--;
+  endtask
+
+  task run_background_upset_apb();
+    int value;
+    int quiet = gq_regs::field("IRQ_STREAM") | gq_regs::field("IRQ_ECC_UNCORR") |
+        gq_regs::field("IRQ_DEADLINE") | gq_regs::field("IRQ_DMA_ERR") | gq_regs::field(
+        "IRQ_FIFO_OVF");
+    while (background_apb) begin
+      env.write(gq_regs::SCRATCH, $urandom());
+      env.read(gq_regs::SCRATCH, value);
+      env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | ($urandom() & quiet));
+      env.read(gq_regs::IRQ_ENABLE, value);
+      env.wait_cycles($urandom_range(60, 1));
+    end
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+  endtask
+
+  task drain_under_backpressure(longint unsigned base, int capture_trip, int post);
+    wait_frozen(post + 24);
+    env.memory.aw_ready_percent = 50;
+    env.memory.w_ready_percent = 60;
+    env.memory.b_delay_max = 300;
+    env.memory.stall_per_mille = 4;
+    env.memory.stall_min = 150;
+    env.memory.stall_max = 700;
+    env.memory.exokay_percent = 20;
+    env.memory.expect_drain(base);
+    env.write(gq_regs::DMA_ADDR_LO, int'(base[31:0]));
+    env.write(gq_regs::DMA_ADDR_HI, int'(base[63:32]));
+    env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
+    wait_dma(gq_regs::field("DMA_STATUS_DONE"), 900000);
+    if (env.memory.bursts != 385 || env.memory.beats != 6160 || env.memory.responses != 385)
+      gq_log::error($sformatf(
+                    "drain wrote %0d bursts and %0d beats with %0d responses",
+                    env.memory.bursts,
+                    env.memory.beats,
+                    env.memory.responses
+                    ));
+    check_drain(base, capture_trip, post);
+    gq_log::info($sformatf(
+                 "drain under backpressure: %0d bursts, longest stalls AW %0d W %0d, longest B wait %0d",
+                 env.memory.bursts,
+                 env.memory.longest_aw_stall,
+                 env.memory.longest_w_stall,
+                 env.memory.longest_b_wait
+                 ));
+    drain_running = 0;
+  endtask
+
+  // SINGLE-BIT ERRORS IN EVERY MEMORY UNDER LOAD
+  // Streaming, scrubbing, background APB writes, a drain under backpressure and rounds of
+  // network trips run while the errors are planted. Every decision trips once armed, and a
+  // protected write and a clear end each round.
+  task seu_sram();
+    gq_record rec = env.load_record(record_name("steady"));
+    longint unsigned base = 64'h0000_0033_0000_0000;
+    int counts[3] = '{60, 120, 60};
+    int rounds = 3;
+    int offsets[$];
+    int values[$];
+    int capture_trip;
+    int value;
+    longint limit;
+    bit armed;
+    if (rec == null) return;
+    all_trip_levels(offsets, values);
+    bring_up_with(rec, all_cav, offsets, values);
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
+    env.write(gq_regs::PM_POST, 16);
+    for (int m = 0; m < 3; m++) env.write(up.corr_counter(m), 0);
+
+    classes_running = 3;
+    for (int m = 0; m < 3; m++) begin
+      fork
+        automatic int memory_class = m;
+        seu_class(memory_class, counts[memory_class]);
+      join_none
+    end
+    background_apb = 1;
+    fork
+      run_background_upset_apb();
+    join_none
+    env.wait_refill(all_cav);
+
+    // TRIP ROUNDS
+    capture_trip = env.sb.trips_seen;
+    for (int r = 0; r < rounds; r++) begin
+      int trips = env.sb.trips_by_cause[0];
+      env.arm(armed);
+      expect_armed(1, $sformatf("arming for round %0d", r));
+      limit = vif.cycle + 4 * env.TICK;
+      while (env.sb.trips_by_cause[0] < trips + n_cav && vif.cycle < limit) @(negedge vif.clk);
+      env.wait_cycles(900);
+      if (env.sb.trips_by_cause[0] != trips + n_cav)
+        gq_log::error($sformatf(
+                      "round %0d: model gives %0d network trips, expected %0d",
+                      r,
+                      env.sb.trips_by_cause[0] - trips,
+                      n_cav
+                      ));
+      if (r == 0) begin
+        drain_running = 1;
+        fork
+          drain_under_backpressure(base, capture_trip, 16);
+        join_none
+      end
+      pop_all_trips(n_cav, gq_regs::field("TRIP_CAUSE_NET"));
+      env.write(gq_regs::TRIP_HI, 'h80);
+      env.clear_trips(all_cav);
+      env.wait_evals(env.sb.evals_seen + 2);
+    end
+
+    // END OF THE ERRORS
+    limit = vif.cycle + 600 * env.TICK;
+    while ((classes_running > 0 || drain_running) && vif.cycle < limit) @(negedge vif.clk);
+    if (classes_running > 0 || drain_running)
+      gq_log::error("single-bit errors or the drain did not finish within 600 ticks");
+    background_apb = 0;
+    env.wait_cycles(200);
+    for (int m = 0; m < 3; m++) begin
+      env.read(up.uncorr_counter(m), value);
+      if (value != 0) gq_log::error($sformatf("memory class %0d: %0d uncorrectable errors", m, value));
+      env.read(up.corr_counter(m), value);
+      gq_log::info($sformatf(
+                   "ECC class %0d: %0d single-bit errors planted, %0d counted, counter %0d (sum of rises %0d, most for one error %0d), longest until fixed %0d cycles",
+                   m,
+                   flips_planted[m],
+                   flips_counted[m],
+                   value,
+                   corrections[m],
+                   most_per_flip[m],
+                   longest_find[m]
+                   ));
+      if (flips_planted[m] != counts[m]) gq_log::error("not every planned error was planted");
+    end
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), 0, "ECC disarm cause");
+    env.finish();
+    expect_at_least("network drops measured", env.permits.net_drops, rounds * n_cav);
+  endtask
+
+  // LAYER-0 HISTORY
+  // Single-bit errors in the layer-0 ring, planted between evaluations, with every score
+  // compared. While the ring is held in flops each error goes to the flop bits, otherwise to
+  // the ring's RAM words.
+  task seu_layer0();
+    gq_record rec = env.load_record(record_name("steady"));
+    int planted = 0;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.wait_evals(8);
+    for (int n = 0; n < 40; n++) begin
+      wait_between_evaluations();
+      if (up.vif.ring0_bits > 0) begin
+        up.flip(gq_upset::KIND_RING0, 0, 0, 0, $urandom_range(up.vif.ring0_bits - 1, 0));
+      end else begin
+        int depth = up.depth_of(gq_upset::KIND_HIST, 0, 0);
+        int address;
+        do address = $urandom_range(depth - 1, 0);
+        while (up.used.exists(up.key(gq_upset::KIND_HIST, 0, 0, address)));
+        up.used[up.key(gq_upset::KIND_HIST, 0, 0, address)] = 1;
+        up.flip(gq_upset::KIND_HIST, 0, 0, address, $urandom_range(up.width_of(gq_upset::KIND_HIST, 0) - 1, 0));
+      end
+      planted++;
+      env.wait_evals(env.sb.evals_seen + 1);
+    end
+    gq_log::info($sformatf("%0d single-bit errors planted in the layer-0 ring (%s)", planted,
+                           up.vif.ring0_bits > 0 ? "flops" : "RAM"));
+    env.finish();
+  endtask
+
+  // SINGLE COPIES OF VOTED STATE
+  // A pin flop is upset just after the edge, so that the monitor sees the copy differ for one
+  // cycle. The other state is upset between edges.
+  bit voted_running;
+  int voted_upsets[3];
+
+  task plant_voted_single();
+    int choice = $urandom_range(99, 0);
+    int copy = 1 << $urandom_range(2, 0);
+    if (choice < 50) begin
+      int number = $urandom_range(up.vif.tmr_count - 1, 0);
+      @(negedge vif.clk);
+      up.upset(gq_upset::KIND_TMR, number, 0, $urandom_range(up.vif.tmr_width[number] - 1, 0), copy);
+      voted_upsets[0]++;
+    end else if (choice < 80) begin
+      @(negedge vif.clk);
+      up.upset(gq_upset::KIND_DECIDE, $urandom_range(2, 0), $urandom_range(n_cav - 1, 0),
+               $urandom_range(7, 0), copy);
+      voted_upsets[1]++;
+    end else begin
+      int unit = $urandom_range(2, 0);
+      @(posedge vif.clk);
+      #1;
+      if (unit != 0) env.permits.copy_free_until = vif.cycle + 1;
+      up.upset(gq_upset::KIND_PERMIT, unit, $urandom_range(n_cav - 1, 0), $urandom_range(2, 0), copy);
+      voted_upsets[2]++;
+    end
+  endtask
+
+  task run_voted_upsets();
+    while (voted_running) begin
+      plant_voted_single();
+      env.wait_cycles($urandom_range(200, 5));
+    end
+  endtask
+
+  task seu_voted();
+    gq_record rec = env.load_record(record_name("steady"));
+    int offsets[$];
+    int values[$];
+    int c = 2 % n_cav;
+    bit armed;
+    if (rec == null) return;
+    all_trip_levels(offsets, values, 2);
+    bring_up_with(rec, all_cav, offsets, values);
+    voted_running = 1;
+    fork
+      run_voted_upsets();
+    join_none
+    env.wait_refill(all_cav);
+
+    // TRIPS, CLEARS, SWAPS AND DISARMS UNDER UPSETS
+    for (int r = 0; r < 2; r++) begin
+      int trips = env.sb.trips_by_cause[0];
+      longint limit;
+      env.arm(armed);
+      expect_armed(1, $sformatf("arming for round %0d", r));
+      limit = vif.cycle + 5 * env.TICK;
+      while (env.sb.trips_by_cause[0] < trips + n_cav && vif.cycle < limit) @(negedge vif.clk);
+      env.wait_cycles(900);
+      if (env.sb.trips_by_cause[0] != trips + n_cav)
+        gq_log::error($sformatf("round %0d: model gives %0d network trips, expected %0d", r,
+                                env.sb.trips_by_cause[0] - trips, n_cav));
+      pop_all_trips(n_cav, gq_regs::field("TRIP_CAUSE_NET"));
+      env.write(gq_regs::TRIP_HI, 'h80);
+      env.clear_trips(all_cav);
+      env.wait_evals(env.sb.evals_seen + 2);
+    end
+    force_backstop_trip(c);
+    env.wait_cycles(300);
+    env.clear_trips(1 << c);
+    pop_all_trips(1, gq_regs::field("TRIP_CAUSE_BACKSTOP"));
+    env.write(gq_regs::TRIP_HI, 'h7F);
+    env.write(gq_regs::TRIP_LO, 'h7F);
+    env.arm(armed);
+    expect_armed(1, "arming with levels that never trip");
+    env.wait_evals(env.sb.evals_seen + 3);
+    voted_running = 0;
+    env.wait_cycles(250);
+    gq_log::info($sformatf("single-copy upsets: %0d configuration and arm registers, %0d decision copies, %0d permit copies",
+                           voted_upsets[0], voted_upsets[1], voted_upsets[2]));
+    env.finish();
+    expect_armed(1, "armed before the control");
+    voted_control(c);
+  endtask
+
+  // Two copies of one cavity's trip latch, then of the armed flag. The model is stopped, and
+  // the pins and registers are checked here against the rules for a set latch and a clear flag.
+  task voted_control(int c);
+    int value, pins_high;
+    logic [511:0] copies;
+    env.sb.enter_reset();
+    env.permits.paused = 1;
+    @(negedge vif.clk);
+    up.upset(gq_upset::KIND_DECIDE, 1, c, 0, 3'b011);
+    env.wait_cycles(4);
+    pins_high = 0;
+    repeat (16) begin
+      @(negedge vif.clk);
+      if (vif.permit0[c] || vif.permit1[c] || vif.permit2[c]) pins_high++;
+    end
+    env.apb.read_value(gq_regs::TRIP_STATUS, value);
+    if (!value[c] || pins_high != 0)
+      gq_log::error($sformatf(
+                    "two upset copies of the trip latch of cavity %0d: TRIP_STATUS 0x%02x, permit high in %0d of 16 cycles",
+                    c, value, pins_high));
+    else gq_log::info($sformatf("control: two trip latch copies of cavity %0d set the latch and drop its permit", c));
+
+    @(negedge vif.clk);
+    up.upset(gq_upset::KIND_TMR, 0, 0, 0, 3'b011);
+    env.wait_cycles(4);
+    env.apb.read_value(gq_regs::STATUS, value);
+    if ((value & gq_regs::field("STATUS_ARMED")) != 0)
+      gq_log::error($sformatf("two upset copies of the armed flag: STATUS 0x%08x still armed", value));
+    else gq_log::info("control: two armed flag copies clear the armed state");
+    up.peek(gq_upset::KIND_TMR, 0, 0, 0, copies);
+    if (copies[127:0] != 0) gq_log::error("armed flag copies disagree after the control");
+  endtask
+
+  // DOUBLE-BIT ERRORS IN THE DEEPEST RING
+  // Evaluation t reads slot t mod 2d as x[t-2d] and slot (t-d) mod 2d as x[t-d], then writes
+  // x[t] into slot t mod 2d, so the slot written by evaluation t-1 is not read for d-1 ticks.
+  task dbe_deep_history();
+    gq_record rec = env.load_record(record_name("steady"));
+    string names[3] = '{"about to be read as x[t-2d]", "about to be read as x[t-d]", "reached only by the scrubber"};
+    int layer = env.n_layers - 1;
+    int d = 1 << layer;
+    int slots = 2 * d;
+    int offsets[$];
+    int values[$];
+    int armed_at, net_before;
+    bit armed;
+    if (rec == null) return;
+    all_trip_levels(offsets, values, 3);
+    bring_up_with(rec, all_cav, offsets, values);
+    free_ecc_reads();
+    env.wait_refill(all_cav);
+    enable_uncorr_irq();
+    env.arm(armed);
+    expect_armed(1, "arming after the refill");
+    armed_at = env.sb.evals_seen;
+    net_before = env.sb.trips_by_cause[0];
+
+    for (int k = 0; k < 3; k++) begin
+      int c = (k + 1) % n_cav;
+      int t, slot, port, address, latency, limit, b0, b1, value;
+      logic [511:0] planted;
+      if (k < 2) wait_before_trigger(300);
+      else wait_between_evaluations();
+      t = env.sb.evals_seen;
+      slot = k == 0 ? t % slots : k == 1 ? (t - d + slots) % slots : (t - 1 + slots) % slots;
+      port = up.ring_port(layer, c);
+      address = up.ring_address(layer, c, slot);
+      limit = k < 2 ? 2 * env.TICK : (d - 2) * env.TICK;
+      if (k == 0 && t - armed_at > 1)
+        gq_log::error("the first error comes too late to show that the persistence count stops");
+      b0 = $urandom_range(up.width_of(gq_upset::KIND_HIST, layer) - 1, 0);
+      do b1 = $urandom_range(up.width_of(gq_upset::KIND_HIST, layer) - 1, 0); while (b1 == b0);
+      env.sb.score_skip |= 1 << c;
+      up.plant_double(gq_upset::KIND_HIST, layer, port, address, b0, b1, gq_upset::MEM_HIST,
+                      1 << c, limit, latency, planted);
+      gq_log::info($sformatf(
+                   "DBE deepest ring, word %s: cavity %0d slot %0d, evaluation %0d, irq %0d cycles after planting",
+                   names[k], c, slot, t, latency));
+      if (k < 2 && latency > env.TICK)
+        gq_log::error($sformatf("double-bit error flagged %0d cycles after planting, more than one tick", latency));
+      if (k == 2 && env.sb.evals_seen >= t - 1 + d)
+        gq_log::error("the scrubber did not reach the word count_before its first read");
+      start_watch(gq_upset::MEM_HIST, 1 << c);
+      env.wait_cycles(16);
+      expect_armed(0, "after a double-bit error");
+      expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
+                      "ECC disarm cause");
+      expect_counter_at_least(up.uncorr_counter(gq_upset::MEM_HIST), k + 1, "ECC_UNCORR_HIST");
+      env.read(gq_regs::refill(c), value);
+      if (value > 2) gq_log::error($sformatf("REFILL of cavity %0d is %0d after the error", c, value));
+      wait_rewritten(gq_upset::KIND_HIST, layer, port, address, planted, slots + 4);
+      env.wait_evals(env.sb.evals_seen + 1);
+      stop_watch();
+      env.sb.score_skip &= ~(1 << c);
+      env.write(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"));
+      enable_uncorr_irq();
+    end
+    if (env.sb.trips_by_cause[0] != net_before || env.permits.net_drops != 0)
+      gq_log::error("a network trip followed the double-bit error");
+
+    // RE-ARMING
+    disable_uncorr_irq();
+    env.arm(armed);
+    expect_armed(0, "same-bank swap before the owner's refill");
+    expect_register(gq_regs::ARM_STATUS, gq_regs::field("ARM_LAST_REFILL"), 0, "refill check of the swap");
+    env.wait_refill(all_cav);
+    env.arm(armed);
+    expect_armed(1, "same-bank swap after the full refill");
+    env.wait_evals(env.sb.evals_seen + 2);
+    env.finish();
+  endtask
+
+  // DOUBLE-BIT ERRORS IN THE WEIGHT BANKS
+  task dbe_bank();
+    gq_record rec = env.load_record(record_name("steady"));
+    int rows = gqm_image_rows();
+    int offsets[$];
+    int values[$];
+    int row, half, b0, b1, latency, digest, count_before, now, net_before;
+    logic [511:0] planted;
+    int data[8];
+    longint start, found;
+    bit armed;
+    if (rec == null) return;
+    all_trip_levels(offsets, values, 3);
+    bring_up_with(rec, all_cav, offsets, values);
+    free_ecc_reads();
+
+    // INACTIVE BANK, SCRUBBER
+    enable_uncorr_irq();
+    row = $urandom_range(rows - 1, 0);
+    half = $urandom_range(1, 0);
+    b0 = $urandom_range(up.vif.bank_width - 1, 0);
+    do b1 = $urandom_range(up.vif.bank_width - 1, 0); while (b1 == b0);
+    up.plant_double(gq_upset::KIND_WBANK, 0, half, row, b0, b1, gq_upset::MEM_WBANK, 0,
+                    20 * env.TICK, latency, planted);
+    gq_log::info($sformatf("DBE inactive bank row %0d word %0d found by the scrubber %0d cycles after planting", row, half, latency));
+    start_watch(gq_upset::MEM_WBANK, 0);
+    env.wait_cycles(16);
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
+                    "ECC disarm cause");
+    expect_counter_at_least(up.uncorr_counter(gq_upset::MEM_WBANK), 1, "ECC_UNCORR_WBANK");
+    env.load_bank(0, env.image);
+    env.wait_cycles(3 * env.TICK);
+    stop_watch();
+    disable_uncorr_irq();
+
+    // INACTIVE BANK, DIGEST WALK
+    // Both bits are data bits, so the digest over the data as read differs from DIGEST. The
+    // model gets the word as the walk reads it.
+    env.write_digest(0, digest);
+    row = $urandom_range(rows - 1, 0);
+    half = $urandom_range(1, 0);
+    b0 = $urandom_range(gq_upset::DATA_BITS - 1, 0);
+    do b1 = $urandom_range(gq_upset::DATA_BITS - 1, 0); while (b1 == b0);
+    env.read(up.uncorr_counter(gq_upset::MEM_WBANK), count_before);
+    @(negedge vif.clk);
+    up.flip(gq_upset::KIND_WBANK, 0, half, row, b0, b1);
+    planted = up.vif.word;
+    for (int k = 0; k < 8; k++) data[k] = int'(planted[32*k+:32]);
+    if (gqm_bank_write(0, row, half, data) != 0) gq_log::error("the model refused the planted word");
+    start = vif.cycle;
+    found = -1;
+    fork
+      env.swap(0, armed);
+      begin
+        while (found < 0 && vif.cycle < start + 20 * env.TICK) begin
+          env.read(up.uncorr_counter(gq_upset::MEM_WBANK), now);
+          if (now != count_before) begin
+            found = vif.cycle;
+            env.sb.post_uncorrectable(found, gq_upset::MEM_WBANK, 0);
+          end
+          env.wait_cycles(2);
+        end
+      end
+    join
+    if (found < 0) gq_log::error("the double-bit error met by the digest walk was not counted");
+    else begin
+      gq_log::info($sformatf("DBE target bank row %0d word %0d counted %0d cycles after planting, swap took effect at %0d",
+                             row, half, found - start, env.sb.last_swap_cycle - start));
+      if (found > env.sb.last_swap_cycle + 16)
+        gq_log::error("the double-bit error was flagged only after the walk had finished");
+    end
+    env.wait_cycles(16);
+    expect_register(gq_regs::ARM_STATUS, gq_regs::field("ARM_LAST_DIGEST"), 0, "digest over the data as read");
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC") | gq_regs::field("CAUSE_SWAP"),
+                    gq_regs::field("CAUSE_ECC") | gq_regs::field("CAUSE_SWAP"), "ECC and swap causes");
+    env.wait_evals(env.sb.evals_seen + 4);
+
+    // REPAIR
+    env.swap(1, armed);
+    env.write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(0, row, half));
+    for (int k = 0; k < 8; k++) env.write(gq_regs::bank_data(k), env.image.words[2 * row + half][k]);
+    env.write(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_WRITE"));
+    env.wait_cycles(3 * env.TICK);
+    env.write(gq_regs::IRQ_STATUS, 'h7FF);
+    env.write(gq_regs::DISARM_CAUSE, 'h3F);
+
+    // ACTIVE BANK, LAYER LOAD
+    env.wait_refill(all_cav);
+    enable_uncorr_irq();
+    env.arm(armed);
+    expect_armed(1, "arming after the refill");
+    net_before = env.sb.trips_by_cause[0];
+    wait_before_trigger(300);
+    row = $urandom_range(rows - 1, 0);
+    half = $urandom_range(1, 0);
+    b0 = $urandom_range(up.vif.bank_width - 1, 0);
+    do b1 = $urandom_range(up.vif.bank_width - 1, 0); while (b1 == b0);
+    env.sb.score_skip = all_cav;
+    up.plant_double(gq_upset::KIND_WBANK, 1, half, row, b0, b1, gq_upset::MEM_WBANK, 0,
+                    2 * env.TICK, latency, planted);
+    gq_log::info($sformatf("DBE active bank row %0d word %0d flagged %0d cycles after planting", row, half, latency));
+    if (latency > env.TICK)
+      gq_log::error($sformatf("double-bit error flagged %0d cycles after planting, more than one tick", latency));
+    start_watch(gq_upset::MEM_WBANK, 0);
+    env.wait_cycles(16);
+    expect_armed(0, "after a double-bit error in the active bank");
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
+                    "ECC disarm cause");
+    env.wait_evals(env.sb.evals_seen + 4);
+    env.wait_cycles(900);
+    if (env.sb.trips_by_cause[0] != net_before || env.permits.net_drops != 0)
+      gq_log::error("a network trip followed the double-bit error");
+    env.finish();
+    stop_watch();
+  endtask
+
+  // DOUBLE-BIT ERRORS IN THE POST-MORTEM MEMORIES
+  // One word of each memory, in slots the capture does not reach before the freeze. The
+  // planted bits lie in fields the model gives exactly (scores in word 0, features in words 1
+  // and 2), so the drained records show the data as read.
+  task dbe_postmortem();
+    gq_record rec = env.load_record(record_name("steady"));
+    longint unsigned base = 64'h0000_0044_0000_0000;
+    int slot[3];
+    int bit_a[3];
+    int bit_b[3];
+    int status, next_slot, latency, capture_trip;
+    logic [511:0] planted;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    free_ecc_reads();
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
+    env.write(gq_regs::PM_POST, 8);
+    env.wait_evals(6);
+    enable_uncorr_irq();
+    env.read(gq_regs::PM_STATUS, status);
+    next_slot = gq_regs::get("PM_STATUS_NEXT_SLOT", status);
+    for (int w = 0; w < 3; w++) begin
+      slot[w] = (next_slot + 100 + 60 * w) % 512;
+      bit_a[w] = w == 0 ? $urandom_range(191, 128) : $urandom_range(255, 0);
+      do bit_b[w] = w == 0 ? $urandom_range(191, 128) : $urandom_range(255, 0);
+      while (bit_b[w] == bit_a[w]);
+    end
+    up.plant_double(gq_upset::KIND_PM, 0, 0, slot[0], bit_a[0], bit_b[0], gq_upset::MEM_PM, 0,
+                    20 * env.TICK, latency, planted);
+    gq_log::info($sformatf("DBE post-mortem word 0 slot %0d found by the scrubber %0d cycles after planting", slot[0], latency));
+    start_watch(gq_upset::MEM_PM, 0);
+    for (int w = 1; w < 3; w++) begin
+      @(negedge vif.clk);
+      up.flip(gq_upset::KIND_PM, w, 0, slot[w], bit_a[w], bit_b[w]);
+    end
+    env.wait_cycles(2 * env.TICK);
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
+                    "ECC disarm cause");
+    expect_counter_at_least(up.uncorr_counter(gq_upset::MEM_PM), 3, "ECC_UNCORR_PM");
+
+    // DRAIN
+    capture_trip = env.sb.trips_seen;
+    force_backstop_trip(1 % n_cav);
+    wait_frozen(16);
+    env.memory.expect_drain(base);
+    env.write(gq_regs::DMA_ADDR_LO, int'(base[31:0]));
+    env.write(gq_regs::DMA_ADDR_HI, int'(base[63:32]));
+    env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
+    wait_dma(gq_regs::field("DMA_STATUS_DONE"), 200000);
+    check_planted_records(base, slot, bit_a, bit_b);
+    env.finish();
+    stop_watch();
+  endtask
+
+  // Every drained record against the model, with the planted bits flipped and the
+  // uncorrectable flags (beat 3 bits 63 to 61) set in the planted slots and clear elsewhere.
+  function void check_planted_records(longint unsigned base, int slot[3], int bit_a[3],
+                                      int bit_b[3]);
+    longint unsigned header = env.memory.read64(base);
+    int oldest = int'(header[63:48]);
+    int written = env.sb.evals_seen - ((env.sb.evals_seen - oldest) % 512 + 512) % 512;
+    int mismatches = 0;
+    int flagged = 0;
+    for (int r = 0; r < 512; r++) begin
+      int index = written - 512 + r;
+      int here = (oldest + r) % 512;
+      int words[24];
+      int mask[24];
+      longint unsigned record_base = base + 128 + 96 * r;
+      if (index < 0) begin
+        for (int k = 0; k < 24; k++) begin
+          words[k] = 0;
+          mask[k]  = -1;
+        end
+      end else void'(gqm_tick_record(index, words, mask));
+      mask[7] |= 32'hE000_0000;
+      for (int w = 0; w < 3; w++) begin
+        if (slot[w] != here) continue;
+        words[8*w+bit_a[w]/32] ^= 1 << (bit_a[w] % 32);
+        words[8*w+bit_b[w]/32] ^= 1 << (bit_b[w] % 32);
+        mask[8*w+bit_a[w]/32] |= 1 << (bit_a[w] % 32);
+        mask[8*w+bit_b[w]/32] |= 1 << (bit_b[w] % 32);
+        words[7] |= 32'h8000_0000 >> w;
+        flagged++;
+      end
+      if (slot[0] != here) words[7] &= ~32'h8000_0000;
+      if (slot[1] != here) words[7] &= ~32'h4000_0000;
+      if (slot[2] != here) words[7] &= ~32'h2000_0000;
+      for (int b = 0; b < 12; b++) begin
+        longint unsigned beat = env.memory.read64(record_base + 8 * b);
+        longint unsigned expected = {32'(words[2*b+1]), 32'(words[2*b])};
+        longint unsigned exact = {32'(mask[2*b+1]), 32'(mask[2*b])};
+        if (!env.memory.present(record_base + 8 * b) || ((beat ^ expected) & exact) != 0) begin
+          mismatches++;
+          if (mismatches <= 8)
+            gq_log::error($sformatf("drained record %0d (slot %0d) beat %0d: %016x, expected %016x under %016x",
+                                    r, here, b, beat, expected, exact));
+        end
+      end
+    end
+    gq_log::info($sformatf("drained records checked, %0d planted words expected flagged, %0d beats differ",
+                           flagged, mismatches));
+    if (flagged != 3) gq_log::error("a planted slot was not among the drained records");
+  endfunction
 endclass

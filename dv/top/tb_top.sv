@@ -75,6 +75,16 @@ module tb_top #(
       .irq          (tb.irq)
   );
 
+  // UPSET INJECTION
+  gq_upset_if upset_bus ();
+
+  gq_upset_agent #(
+      .N_CAV   (N_CAV),
+      .N_LAYERS(N_LAYERS)
+  ) upset_agent (
+      .bus(upset_bus)
+  );
+
   assign tb.permit0 = 8'(permit0);
   assign tb.permit1 = 8'(permit1);
   assign tb.permit2 = 8'(permit2);
@@ -93,6 +103,7 @@ module tb_top #(
     void'($value$plusargs("max_cycles=%d", max_cycles));
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     gq_log::vif = tb;
+    gq_upset::vif = upset_bus;
     gq_log::verbose = $test$plusargs("verbose");
     if (!$value$plusargs("test=%s", test_name)) gq_log::fatal("no +test=<name> given");
     gq_log::info($sformatf("test %s on build %0d/%0d/%0d", test_name, N_CAV, N_CH, N_LAYERS));

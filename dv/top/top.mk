@@ -10,14 +10,21 @@ TOP_TESTS += default:smoke default:e2e_quench default:reset_traffic default:swap
   default:dr_window_edge default:dr_lost_sample default:dr_disabled_streams default:dr_spread \
   default:dr_refill_high_scores default:dr_dead_cavity default:dr_norm_write default:dr_phase180 \
   default:dr_gap_backstop default:dr_permit_rule default:stream_faults
+TOP_TESTS += default:seu_sram default:seu_voted default:seu_layer0 default:dbe_deep_history \
+  default:dbe_bank default:dbe_postmortem
 TOP_TESTS += small:smoke small:e2e_quench
 TOP_TESTS += large:smoke large:e2e_quench large:dr_large_latency
+TOP_TESTS += large:seu_sram large:seu_voted large:dbe_deep_history large:dbe_bank \
+  large:dbe_postmortem
 
-TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_tb_pkg.sv dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
+TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv dv/top/tb_top.sv \
+  $(wildcard dv/checkers/*.sv)
 TOP_CFILES += $(MODEL_CFILES) dv/top/gq_regs_dpi.c
 # The raw reset reaches both the synchronizer's asynchronous clear and the flops of the
 # checker bound to it, which lint reports as a net used both ways.
 TOP_VFLAGS += -Idv/top -Idv/model -Wno-SYNCASYNCNET
+# The layer-0 history ring is held in flops, so the upset agent flips those bits directly.
+TOP_VFLAGS += +define+GQ_UPSET_RING0_FLOPS
 
 # STIMULUS RECORDS
 # Each scenario file holds the envelope model's arguments. The records are generated, never

@@ -1,0 +1,178 @@
+class gq_upset;
+  static virtual gq_upset_if vif;
+  gq_env                     env;
+  virtual gq_tb_if           tb;
+  bit                        used                 [string];  // words flipped in this run
+
+  // Request kinds, as the agent decodes them
+  localparam int KIND_WBANK = 0;
+  localparam int KIND_HIST = 1;
+  localparam int KIND_PM = 2;
+  localparam int KIND_TMR = 3;
+  localparam int KIND_DECIDE = 4;
+  localparam int KIND_PERMIT = 5;
+  localparam int KIND_RING0 = 6;
+
+  // Memory classes, as the model and the counters number them
+  localparam int MEM_WBANK = 0;
+  localparam int MEM_HIST = 1;
+  localparam int MEM_PM = 2;
+
+  localparam int DATA_BITS = 256;
+
+  function new(gq_env env);
+    this.env = env;
+    tb = env.vif;
+    if (vif == null) gq_log::fatal("upset agent not connected");
+  endfunction
+
+  // AGENT REQUESTS
+  // The agent runs in the same time step, so a picosecond later the request is done.
+  task request(int op, int kind, int unit, int index, int address, int bit0, int bit1,
+               int copies);
+    int count_before = vif.hits;
+    vif.op = op;
+    vif.kind = kind;
+    vif.unit = unit;
+    vif.index = index;
+    vif.address = address;
+    vif.bit0 = bit0;
+    vif.bit1 = bit1;
+    vif.copies = copies;
+    vif.requests++;
+    #1;
+    if (vif.hits != count_before + 1)
+      gq_log::error($sformatf(
+                    "upset request kind %0d unit %0d index %0d reached %0d hooks",
+                    kind,
+                    unit,
+                    index,
+                    vif.hits - count_before
+                    ));
+  endtask
+
+  task flip(int kind, int unit, int index, int address, int bit0, int bit1 = -1);
+    request(0, kind, unit, index, address, bit0, bit1, 0);
+  endtask
+
+  task peek(int kind, int unit, int index, int address, output logic [511:0] word);
+    request(1, kind, unit, index, address, 0, -1, 0);
+    word = vif.word;
+  endtask
+
+  task upset(int kind, int unit, int index, int bit0, int copies);
+    request(0, kind, unit, index, 0, bit0, -1, copies);
+  endtask
+
+  // MEMORY MAP
+  // A memory is named by kind, unit and index, as the agent takes them.
+  function void memories(int memory_class, ref int kinds[$], ref int units[$], ref int indexes[$]);
+    kinds.delete();
+    units.delete();
+    indexes.delete();
+    if (memory_class == MEM_WBANK) begin
+      for (int bank = 0; bank < 2; bank++)
+      for (int half = 0; half < 2; half++) begin
+        kinds.push_back(KIND_WBANK);
+        units.push_back(bank);
+        indexes.push_back(half);
+      end
+    end else if (memory_class == MEM_HIST) begin
+      for (int layer = vif.hist_first; layer < env.n_layers; layer++)
+      for (int port = 0; port < vif.hist_ports[layer]; port++) begin
+        kinds.push_back(KIND_HIST);
+        units.push_back(layer);
+        indexes.push_back(port);
+      end
+    end else begin
+      for (int word = 0; word < 3; word++) begin
+        kinds.push_back(KIND_PM);
+        units.push_back(word);
+        indexes.push_back(0);
+      end
+    end
+  endfunction
+
+  function int depth_of(int kind, int unit, int index);
+    if (kind == KIND_WBANK) return vif.bank_depth;
+    if (kind == KIND_HIST) return vif.hist_depth[unit][index];
+    return vif.pm_depth;
+  endfunction
+
+  function int width_of(int kind, int unit = 1);
+    if (kind == KIND_WBANK) return vif.bank_width;
+    if (kind == KIND_HIST) return vif.hist_width[unit];
+    return vif.pm_width;
+  endfunction
+
+  // Ring word address {cavity within the port, slot}, with 2^(layer+1) slots per cavity.
+  function int ring_port(int layer, int cav);
+    return (vif.hist_ports[layer] == 2 && cav >= vif.hist_base[layer][1]) ? 1 : 0;
+  endfunction
+
+  function int ring_address(int layer, int cav, int slot);
+    int slots = 2 << layer;
+    return (cav - vif.hist_base[layer][ring_port(layer, cav)]) * slots + (slot % slots);
+  endfunction
+
+  function int ring_owner(int layer, int port, int address);
+    return vif.hist_base[layer][port] + address / (2 << layer);
+  endfunction
+
+  function string key(int kind, int unit, int index, int address);
+    return $sformatf("%0d.%0d.%0d.%0d", kind, unit, index, address);
+  endfunction
+
+  function int corr_counter(int memory_class);
+    string names[3] = '{"ECC_CORR_WBANK", "ECC_CORR_HIST", "ECC_CORR_PM"};
+    return gq_regs::offset(names[memory_class]);
+  endfunction
+
+  function int uncorr_counter(int memory_class);
+    string names[3] = '{"ECC_UNCORR_WBANK", "ECC_UNCORR_HIST", "ECC_UNCORR_PM"};
+    return gq_regs::offset(names[memory_class]);
+  endfunction
+
+  // DOUBLE-BIT ERRORS
+  // Plants two flipped bits at the next falling edge and waits for irq, which the caller has
+  // enabled for ECC_UNCORR. The flag is reported to the model two cycles count_before irq, where the
+  // register behind it was set. Returns the cycles from the planting to irq, or -1.
+  task plant_double(int kind, int unit, int index, int address, int bit0, int bit1,
+                    int memory_class, int cav_mask, int limit, output int latency,
+                    output logic [511:0] word);
+    longint planted;
+    latency = -1;
+    @(negedge tb.clk);
+    if (tb.irq !== 1'b0) gq_log::error("irq is already high count_before a double-bit error");
+    flip(kind, unit, index, address, bit0, bit1);
+    word = vif.word;
+    used[key(kind, unit, index, address)] = 1;
+    planted = tb.cycle;
+    while (tb.irq !== 1'b1 && tb.cycle < planted + limit) @(negedge tb.clk);
+    if (tb.irq !== 1'b1) begin
+      gq_log::error($sformatf(
+                    "double-bit error in memory %0d/%0d/%0d word %0d not flagged within %0d cycles",
+                    kind,
+                    unit,
+                    index,
+                    address,
+                    limit
+                    ));
+      return;
+    end
+    latency = int'(tb.cycle - planted);
+    env.sb.post_uncorrectable(tb.cycle, memory_class, cav_mask);
+    gq_log::info($sformatf(
+                 "double-bit error in memory %0d/%0d/%0d word %0d (bits %0d, %0d) planted at %0d, irq %0d cycles later"
+                     ,
+                 kind,
+                 unit,
+                 index,
+                 address,
+                 bit0,
+                 bit1,
+                 planted,
+                 latency
+                 ));
+  endtask
+endclass

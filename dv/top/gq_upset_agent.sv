@@ -1,0 +1,254 @@
+`define GQ_UP_HIT(cond) if (bus.requests > 0 && (cond))
+
+`define GQ_UP_MEM(cond, path) \
+  always @(bus.requests) begin \
+    `GQ_UP_HIT(cond) begin \
+      if (bus.op == 0) begin \
+        path.tb_flip(bus.address, bus.bit0); \
+        if (bus.bit1 >= 0) path.tb_flip(bus.address, bus.bit1); \
+      end \
+      bus.word = 512'(path.g_array.mem[bus.address]); \
+      bus.hits++; \
+    end \
+  end
+
+`define GQ_UP_TMR(number, path) \
+  initial bus.tmr_width[number] = $bits(path.u_copy_a.state_q); \
+  always @(bus.requests) begin \
+    `GQ_UP_HIT(bus.kind == KIND_TMR && bus.unit == (number)) begin \
+      if (bus.op == 0 && bus.copies[0]) path.u_copy_a.tb_upset(bus.bit0); \
+      if (bus.op == 0 && bus.copies[1]) path.u_copy_b.tb_upset(bus.bit0); \
+      if (bus.op == 0 && bus.copies[2]) path.u_copy_c.tb_upset(bus.bit0); \
+      bus.word = {384'd0, \
+                  64'(path.u_copy_c.state_q) ^ 64'(path.u_copy_a.state_q), \
+                  64'(path.u_copy_b.state_q) ^ 64'(path.u_copy_a.state_q)}; \
+      bus.hits++; \
+    end \
+  end
+
+`define GQ_UP_FLIP(target, position) \
+  target[(position) % $bits(target)] = ~target[(position) % $bits(target)]
+
+`define GQ_UP_TOGGLE(target) target = ~target
+
+// A class in a package cannot name the module hierarchy, so the classes post their requests
+// on the interface and this module makes the hierarchical references.
+module gq_upset_agent #(
+    parameter int N_CAV    = 8,
+    parameter int N_LAYERS = 6
+) (
+    gq_upset_if bus
+);
+  localparam int KIND_WBANK = 0;
+  localparam int KIND_HIST = 1;
+  localparam int KIND_PM = 2;
+  localparam int KIND_TMR = 3;
+  localparam int KIND_DECIDE = 4;
+  localparam int KIND_PERMIT = 5;
+  localparam int KIND_RING0 = 6;
+  localparam int HS_PORT_WORDS = 1024;  // largest ring behind one RAM port
+  localparam int TMR_FIXED = 28;
+  localparam int TMR_PER_CAV = 23;
+
+  // The layer-0 ring sits in flops until it moves behind the RAM wrapper.
+`ifdef GQ_UPSET_RING0_FLOPS
+  localparam int FIRST_RING = 1;
+`else
+  localparam int FIRST_RING = 0;
+`endif
+
+  // WEIGHT BANKS
+  initial begin
+    bus.bank_depth = $size(tb_top.dut.u_net.u_wstore.g_bank[0].u_bank.g_half[0].u_ram.g_array.mem);
+    bus.bank_width = $bits(tb_top.dut.u_net.u_wstore.g_bank[0].u_bank.g_half[0].u_ram.g_array.mem[0]);
+  end
+
+  genvar bank, half;
+  for (bank = 0; bank < 2; bank++) begin : g_bank
+    for (half = 0; half < 2; half++) begin : g_half
+      `GQ_UP_MEM(bus.kind == KIND_WBANK && bus.unit == bank && bus.index == half,
+                 tb_top.dut.u_net.u_wstore.g_bank[bank].u_bank.g_half[half].u_ram)
+    end
+  end
+
+  // POST-MORTEM MEMORIES
+  initial begin
+    bus.pm_depth = $size(tb_top.dut.u_pm.g_word[0].u_mem.u_ram.g_array.mem);
+    bus.pm_width = $bits(tb_top.dut.u_pm.g_word[0].u_mem.u_ram.g_array.mem[0]);
+  end
+
+  genvar word;
+  for (word = 0; word < 3; word++) begin : g_pm
+    `GQ_UP_MEM(bus.kind == KIND_PM && bus.unit == word, tb_top.dut.u_pm.g_word[word].u_mem.u_ram)
+  end
+
+  // HISTORY RINGS
+  // Layer l keeps 2^(l+1) slots per cavity, and a ring larger than one port is split by
+  // cavity into two RAMs.
+  initial begin
+    bus.hist_first = FIRST_RING;
+    for (int l = 0; l < 8; l++) begin
+      int slots;
+      int words;
+      slots = 2 << l;
+      words = N_CAV * slots;
+      bus.hist_ports[l] = (l < FIRST_RING || l >= N_LAYERS) ? 0 : words > HS_PORT_WORDS ? 2 : 1;
+      bus.hist_base[l][0] = 0;
+      bus.hist_base[l][1] = HS_PORT_WORDS / slots;
+      bus.hist_depth[l][0] = bus.hist_ports[l] == 2 ? HS_PORT_WORDS : words;
+      bus.hist_depth[l][1] = bus.hist_ports[l] == 2 ? words - HS_PORT_WORDS : 0;
+    end
+  end
+
+  genvar layer, port;
+  for (layer = FIRST_RING; layer < N_LAYERS; layer++) begin : g_layer
+    initial
+      bus.hist_width[layer] = $bits(
+          tb_top.dut.u_net.u_hist.g_layer[layer].g_ring.g_port[0].g_mem.u_ring.u_ram.g_array.mem[0]
+      );
+
+    for (port = 0; port < ((N_CAV << (layer + 1)) > HS_PORT_WORDS ? 2 : 1); port++) begin : g_port
+      `GQ_UP_MEM(bus.kind == KIND_HIST && bus.unit == layer && bus.index == port,
+                 tb_top.dut.u_net.u_hist.g_layer[layer].g_ring.g_port[port].g_mem.u_ring.u_ram)
+    end
+  end
+
+`ifdef GQ_UPSET_RING0_FLOPS
+  initial bus.ring0_bits = $bits(tb_top.dut.u_net.u_hist.hs_ring0_q);
+
+  always @(bus.requests) begin
+    `GQ_UP_HIT(bus.kind == KIND_RING0) begin
+      if (bus.op == 0) `GQ_UP_FLIP(tb_top.dut.u_net.u_hist.hs_ring0_q, bus.bit0);
+      bus.hits++;
+    end
+  end
+`else
+  initial bus.ring0_bits = 0;
+`endif
+
+  // VOTED REGISTERS
+  initial bus.tmr_count = TMR_FIXED + TMR_PER_CAV * N_CAV;
+
+  `GQ_UP_TMR(0, tb_top.dut.u_arm.u_armed)
+  `GQ_UP_TMR(1, tb_top.dut.u_arm.u_active_bank)
+  `GQ_UP_TMR(2, tb_top.dut.u_arm.u_control)
+  `GQ_UP_TMR(3, tb_top.dut.u_regs.u_cfg.u_scratch)
+  `GQ_UP_TMR(4, tb_top.dut.u_regs.u_cfg.u_cav_en)
+  `GQ_UP_TMR(5, tb_top.dut.u_regs.u_cfg.u_policy)
+  `GQ_UP_TMR(6, tb_top.dut.u_regs.u_cfg.u_stale_limit)
+  `GQ_UP_TMR(7, tb_top.dut.u_regs.u_cfg.u_skew_limit)
+  `GQ_UP_TMR(8, tb_top.dut.u_regs.u_cfg.u_deadline)
+  `GQ_UP_TMR(9, tb_top.dut.u_regs.u_cfg.u_digest)
+  `GQ_UP_TMR(10, tb_top.dut.u_regs.u_cfg.u_trip_hi)
+  `GQ_UP_TMR(11, tb_top.dut.u_regs.u_cfg.u_trip_lo)
+  `GQ_UP_TMR(12, tb_top.dut.u_regs.u_cfg.u_persist)
+  `GQ_UP_TMR(13, tb_top.dut.u_regs.u_cfg.u_irq_enable)
+  `GQ_UP_TMR(14, tb_top.dut.u_regs.u_cfg.u_bank_word)
+  `GQ_UP_TMR(15, tb_top.dut.u_regs.u_cfg.u_bank_sel)
+  `GQ_UP_TMR(16, tb_top.dut.u_regs.u_cfg.u_pm_capture)
+  `GQ_UP_TMR(17, tb_top.dut.u_regs.u_cfg.u_pm_post)
+  `GQ_UP_TMR(18, tb_top.dut.u_regs.u_cfg.u_dma_lo)
+  `GQ_UP_TMR(19, tb_top.dut.u_regs.u_cfg.u_dma_hi)
+
+  genvar k, c, j;
+  for (k = 0; k < 8; k++) begin : g_bank_data
+    `GQ_UP_TMR(20 + k, tb_top.dut.u_regs.u_cfg.g_bank_data[k].u_data)
+  end
+
+  for (c = 0; c < N_CAV; c++) begin : g_cav
+    for (j = 0; j < 8; j++) begin : g_feat
+      `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + j, tb_top.dut.u_regs.u_cfg.g_cav[c].g_feat[j].u_off)
+      `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 8 + j,
+                 tb_top.dut.u_regs.u_cfg.g_cav[c].g_feat[j].u_scl)
+    end
+    for (j = 0; j < 4; j++) begin : g_cal
+      `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 16 + j,
+                 tb_top.dut.u_regs.u_cfg.g_cav[c].g_cal[j].u_cal)
+    end
+    for (j = 0; j < 3; j++) begin : g_bs
+      `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 20 + j, tb_top.dut.u_regs.u_cfg.g_cav[c].g_bs[j].u_bs)
+    end
+  end
+
+  // DECISION COPIES
+  // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops have no
+  // task of their own, so the value is deposited.
+  for (c = 0; c < N_CAV; c++) begin : g_decide
+    always @(bus.requests) begin
+      `GQ_UP_HIT(bus.kind == KIND_DECIDE && bus.index == c) begin
+        if (bus.op == 0) begin
+          case (bus.unit)
+            0: begin
+              if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_decide0.g_cav[c].cnt_r, bus.bit0);
+              if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_decide1.g_cav[c].cnt_r, bus.bit0);
+              if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_decide2.g_cav[c].cnt_r, bus.bit0);
+            end
+            1: begin
+              if (bus.copies[0]) `GQ_UP_TOGGLE(tb_top.dut.u_decide0.g_cav[c].trip_r);
+              if (bus.copies[1]) `GQ_UP_TOGGLE(tb_top.dut.u_decide1.g_cav[c].trip_r);
+              if (bus.copies[2]) `GQ_UP_TOGGLE(tb_top.dut.u_decide2.g_cav[c].trip_r);
+            end
+            default: begin
+              if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_decide0.g_cav[c].cause_r, bus.bit0);
+              if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_decide1.g_cav[c].cause_r, bus.bit0);
+              if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_decide2.g_cav[c].cause_r, bus.bit0);
+            end
+          endcase
+        end
+        bus.word = {
+          456'd0,
+          8'(tb_top.dut.u_decide2.g_cav[c].cnt_r),
+          8'(tb_top.dut.u_decide1.g_cav[c].cnt_r),
+          8'(tb_top.dut.u_decide0.g_cav[c].cnt_r),
+          8'(tb_top.dut.u_decide2.g_cav[c].cause_r),
+          8'(tb_top.dut.u_decide1.g_cav[c].cause_r),
+          8'(tb_top.dut.u_decide0.g_cav[c].cause_r),
+          5'd0,
+          tb_top.dut.u_decide2.g_cav[c].trip_r,
+          tb_top.dut.u_decide1.g_cav[c].trip_r,
+          tb_top.dut.u_decide0.g_cav[c].trip_r
+        };
+        bus.hits++;
+      end
+    end
+  end
+
+  // PERMIT COPIES
+  // Unit 0 is the phase counter, 1 the pin flop of cavity index and 2 the summary pin flop.
+  always @(bus.requests) begin
+    `GQ_UP_HIT(bus.kind == KIND_PERMIT) begin
+      if (bus.op == 0) begin
+        case (bus.unit)
+          0: begin
+            if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_permit0.phase_r, bus.bit0);
+            if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_permit1.phase_r, bus.bit0);
+            if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_permit2.phase_r, bus.bit0);
+          end
+          1: begin
+            if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_permit0.pmt_cav, bus.index);
+            if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_permit1.pmt_cav, bus.index);
+            if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_permit2.pmt_cav, bus.index);
+          end
+          default: begin
+            if (bus.copies[0]) `GQ_UP_TOGGLE(tb_top.dut.u_permit0.pmt_sum);
+            if (bus.copies[1]) `GQ_UP_TOGGLE(tb_top.dut.u_permit1.pmt_sum);
+            if (bus.copies[2]) `GQ_UP_TOGGLE(tb_top.dut.u_permit2.pmt_sum);
+          end
+        endcase
+      end
+      bus.word = {
+        488'd0,
+        8'(tb_top.dut.u_permit2.phase_r),
+        8'(tb_top.dut.u_permit1.phase_r),
+        8'(tb_top.dut.u_permit0.phase_r)
+      };
+      bus.hits++;
+    end
+  end
+endmodule
+
+`undef GQ_UP_HIT
+`undef GQ_UP_MEM
+`undef GQ_UP_TMR
+`undef GQ_UP_FLIP
+`undef GQ_UP_TOGGLE

@@ -1,0 +1,34 @@
+// The classes and the upset agent drive these signals from both sides, where lint cannot
+// follow them.
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+interface gq_upset_if;
+  // REQUEST
+  int           op;  // 0 flip, 1 peek
+  int           kind;
+  int           unit;
+  int           index;
+  int           address;
+  int           bit0;
+  int           bit1;  // second bit of a double error, or -1
+  int           copies;  // copies 0 to 2 of a voted register, one bit each
+  int           requests;
+  int           hits;
+  logic [511:0] word;  // the word or register copies after the request
+
+  // SHAPES
+  int           bank_depth;
+  int           bank_width;
+  int           pm_depth;
+  int           pm_width;
+  int           hist_width     [8];
+  int           hist_first;  // first layer held in a RAM
+  int           hist_ports     [8];
+  int           hist_depth     [8] [2];
+  int           hist_base      [8] [2];
+  int           tmr_count;
+  int           tmr_width      [256];
+  int           ring0_bits;  // layer-0 ring bits held in flops, 0 when it is a RAM
+endinterface
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */
