@@ -170,6 +170,32 @@ module gq_upset_agent #(
     end
   end
 
+  // CHECKER WINDOWS
+  // The bound checkers of an upset copy skip the two edges after a deposit, because no logic
+  // property holds while the copy carries the flipped value.
+  longint window_until;
+
+  task automatic open_windows(bit [2:0] copies, bit permit);
+    window_until = tb_top.tb.cycle + 2;
+    if (copies[0] && !permit) tb_top.dut.u_decide0.u_decide_chk.upset_active = 1'b1;
+    if (copies[1] && !permit) tb_top.dut.u_decide1.u_decide_chk.upset_active = 1'b1;
+    if (copies[2] && !permit) tb_top.dut.u_decide2.u_decide_chk.upset_active = 1'b1;
+    if (copies[0] && permit) tb_top.dut.u_permit0.u_permit_chk.upset_active = 1'b1;
+    if (copies[1] && permit) tb_top.dut.u_permit1.u_permit_chk.upset_active = 1'b1;
+    if (copies[2] && permit) tb_top.dut.u_permit2.u_permit_chk.upset_active = 1'b1;
+  endtask
+
+  always @(negedge tb_top.clk) begin
+    if (tb_top.tb.cycle > window_until) begin
+      tb_top.dut.u_decide0.u_decide_chk.upset_active = 1'b0;
+      tb_top.dut.u_decide1.u_decide_chk.upset_active = 1'b0;
+      tb_top.dut.u_decide2.u_decide_chk.upset_active = 1'b0;
+      tb_top.dut.u_permit0.u_permit_chk.upset_active = 1'b0;
+      tb_top.dut.u_permit1.u_permit_chk.upset_active = 1'b0;
+      tb_top.dut.u_permit2.u_permit_chk.upset_active = 1'b0;
+    end
+  end
+
   // DECISION COPIES
   // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops have no
   // task of their own, so the value is deposited.
@@ -177,6 +203,7 @@ module gq_upset_agent #(
     always @(bus.requests) begin
       `GQ_UP_HIT(bus.kind == KIND_DECIDE && bus.index == c) begin
         if (bus.op == 0) begin
+          open_windows(bus.copies[2:0], 1'b0);
           case (bus.unit)
             0: begin
               if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_decide0.g_cav[c].cnt_r, bus.bit0);
@@ -218,6 +245,7 @@ module gq_upset_agent #(
   always @(bus.requests) begin
     `GQ_UP_HIT(bus.kind == KIND_PERMIT) begin
       if (bus.op == 0) begin
+        open_windows(bus.copies[2:0], 1'b1);
         case (bus.unit)
           0: begin
             if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_permit0.phase_r, bus.bit0);
