@@ -376,12 +376,14 @@ class gq_tests_upset extends gq_tests_ctrl;
       if (up.vif.ring0_bits > 0) begin
         up.flip(gq_upset::KIND_RING0, 0, 0, 0, $urandom_range(up.vif.ring0_bits - 1, 0));
       end else begin
-        int depth = up.depth_of(gq_upset::KIND_HIST, 0, 0);
+        int slot = $urandom_range(1, 0);
+        int depth = up.depth_of(gq_upset::KIND_HIST, 0, slot);
         int address;
         do address = $urandom_range(depth - 1, 0);
-        while (up.used.exists(up.key(gq_upset::KIND_HIST, 0, 0, address)));
-        up.used[up.key(gq_upset::KIND_HIST, 0, 0, address)] = 1;
-        up.flip(gq_upset::KIND_HIST, 0, 0, address, $urandom_range(up.width_of(gq_upset::KIND_HIST, 0) - 1, 0));
+        while (up.used.exists(up.key(gq_upset::KIND_HIST, 0, slot, address)));
+        up.used[up.key(gq_upset::KIND_HIST, 0, slot, address)] = 1;
+        up.flip(gq_upset::KIND_HIST, 0, slot, address,
+                $urandom_range(up.width_of(gq_upset::KIND_HIST, 0) - 1, 0));
       end
       planted++;
       env.wait_evals(env.sb.evals_seen + 1);

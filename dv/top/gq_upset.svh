@@ -105,7 +105,8 @@ class gq_upset;
     return vif.pm_width;
   endfunction
 
-  // Ring word address {cavity within the port, slot}, with 2^(layer+1) slots per cavity.
+  // Ring word address {cavity within the port, slot}, with 2^(layer+1) slots per cavity. The
+  // layer-0 ring in memory is not addressed this way, and only random errors go there.
   function int ring_port(int layer, int cav);
     return (vif.hist_ports[layer] == 2 && cav >= vif.hist_base[layer][1]) ? 1 : 0;
   endfunction
@@ -116,6 +117,7 @@ class gq_upset;
   endfunction
 
   function int ring_owner(int layer, int port, int address);
+    if (layer == 0) return address;
     return vif.hist_base[layer][port] + address / (2 << layer);
   endfunction
 

@@ -45,17 +45,20 @@ module gq_upset_agent #(
   localparam int KIND_TMR = 3;
   localparam int KIND_DECIDE = 4;
   localparam int KIND_PERMIT = 5;
-  localparam int KIND_RING0 = 6;
   localparam int HS_PORT_WORDS = 1024;  // largest ring behind one RAM port
   localparam int TMR_FIXED = 28;
   localparam int TMR_PER_CAV = 23;
 
-  // The layer-0 ring sits in flops until it moves behind the RAM wrapper.
+  // The layer-0 ring sits in flops until it moves into slot memories behind the RAM wrapper,
+  // which also brings more voted registers.
 `ifdef GQ_UPSET_RING0_FLOPS
   localparam int FIRST_RING = 1;
+  localparam int TMR_EXTRA = 0;
 `else
   localparam int FIRST_RING = 0;
+  localparam int TMR_EXTRA = 5 + N_CAV;
 `endif
+  localparam int TMR_BASE_EXTRA = TMR_FIXED + TMR_PER_CAV * N_CAV;
 
   // WEIGHT BANKS
   initial begin
@@ -84,7 +87,8 @@ module gq_upset_agent #(
 
   // HISTORY RINGS
   // Layer l keeps 2^(l+1) slots per cavity, and a ring larger than one port is split by
-  // cavity into two RAMs.
+  // cavity into two RAMs. The layer-0 ring in memory keeps one RAM per slot, addressed by
+  // cavity, and its index is the slot.
   initial begin
     bus.hist_first = FIRST_RING;
     for (int l = 0; l < 8; l++) begin
@@ -101,7 +105,7 @@ module gq_upset_agent #(
   end
 
   genvar layer, port;
-  for (layer = FIRST_RING; layer < N_LAYERS; layer++) begin : g_layer
+  for (layer = 1; layer < N_LAYERS; layer++) begin : g_layer
     initial
       bus.hist_width[layer] = $bits(
           tb_top.dut.u_net.u_hist.g_layer[layer].g_ring.g_port[0].g_mem.u_ring.u_ram.g_array.mem[0]
@@ -114,6 +118,8 @@ module gq_upset_agent #(
   end
 
 `ifdef GQ_UPSET_RING0_FLOPS
+  localparam int KIND_RING0 = 6;
+
   initial bus.ring0_bits = $bits(tb_top.dut.u_net.u_hist.hs_ring0_q);
 
   always @(bus.requests) begin
@@ -123,11 +129,23 @@ module gq_upset_agent #(
     end
   end
 `else
-  initial bus.ring0_bits = 0;
+  initial begin
+    bus.ring0_bits = 0;
+    bus.hist_ports[0] = 2;
+    bus.hist_width[0] = $bits(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem[0]);
+    bus.hist_depth[0][0] = $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem);
+    bus.hist_depth[0][1] = $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[1].u_ram.g_array.mem);
+  end
+
+  genvar slot;
+  for (slot = 0; slot < 2; slot++) begin : g_ring0
+    `GQ_UP_MEM(bus.kind == KIND_HIST && bus.unit == 0 && bus.index == slot,
+               tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[slot].u_ram)
+  end
 `endif
 
   // VOTED REGISTERS
-  initial bus.tmr_count = TMR_FIXED + TMR_PER_CAV * N_CAV;
+  initial bus.tmr_count = TMR_BASE_EXTRA + TMR_EXTRA;
 
   `GQ_UP_TMR(0, tb_top.dut.u_arm.u_armed)
   `GQ_UP_TMR(1, tb_top.dut.u_arm.u_active_bank)
@@ -195,6 +213,18 @@ module gq_upset_agent #(
       tb_top.dut.u_permit2.u_permit_chk.upset_active = 1'b0;
     end
   end
+
+`ifndef GQ_UPSET_RING0_FLOPS
+  `GQ_UP_TMR(TMR_BASE_EXTRA, tb_top.dut.u_arm.u_cause)
+  `GQ_UP_TMR(TMR_BASE_EXTRA + 1, tb_top.dut.u_arm.u_crc_result)
+  `GQ_UP_TMR(TMR_BASE_EXTRA + 2, tb_top.dut.u_arm.u_outcome)
+  `GQ_UP_TMR(TMR_BASE_EXTRA + 3, tb_top.dut.u_net.u_hist.u_refill.u_enable)
+  `GQ_UP_TMR(TMR_BASE_EXTRA + 4, tb_top.dut.u_regs.u_clear_win)
+
+  for (c = 0; c < N_CAV; c++) begin : g_refill
+    `GQ_UP_TMR(TMR_BASE_EXTRA + 5 + c, tb_top.dut.u_net.u_hist.u_refill.g_cav[c].u_count)
+  end
+`endif
 
   // DECISION COPIES
   // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops have no
