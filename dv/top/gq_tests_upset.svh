@@ -434,6 +434,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     int offsets[$];
     int values[$];
     int c = 2 % n_cav;
+    int value;
     bit armed;
     if (rec == null) return;
     all_trip_levels(offsets, values, 2);
@@ -467,6 +468,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     pop_all_trips(1, gq_regs::field("TRIP_CAUSE_BACKSTOP"));
     env.write(gq_regs::TRIP_HI, 'h7F);
     env.write(gq_regs::TRIP_LO, 'h7F);
+    env.write_digest(env.active_bank, value);
     env.arm(armed);
     expect_armed(1, "arming with levels that never trip");
     env.wait_evals(env.sb.evals_seen + 3);
@@ -504,6 +506,9 @@ class gq_tests_upset extends gq_tests_ctrl;
                     c, value, pins_high));
     else gq_log::info($sformatf("control: two trip latch copies of cavity %0d set the latch and drop its permit", c));
 
+    env.apb.read_value(gq_regs::STATUS, value);
+    if ((value & gq_regs::field("STATUS_ARMED")) == 0)
+      gq_log::error("the block is not armed before the control of the armed flag");
     @(negedge vif.clk);
     up.upset(gq_upset::KIND_TMR, 0, 0, 0, 3'b011);
     env.wait_cycles(4);
@@ -597,7 +602,7 @@ class gq_tests_upset extends gq_tests_ctrl;
   // DOUBLE-BIT ERRORS IN THE WEIGHT BANKS
   task dbe_bank();
     gq_record rec = env.load_record(record_name("steady"));
-    int rows = gqm_image_rows();
+    int rows;
     int offsets[$];
     int values[$];
     int row, half, b0, b1, latency, digest, count_before, now, net_before;
@@ -609,6 +614,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     all_trip_levels(offsets, values, 3);
     bring_up_with(rec, all_cav, offsets, values);
     free_ecc_reads();
+    rows = gqm_image_rows();
 
     // INACTIVE BANK, SCRUBBER
     enable_uncorr_irq();
