@@ -407,7 +407,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       @(negedge vif.clk);
       up.upset(gq_upset::KIND_TMR, number, 0, $urandom_range(up.vif.tmr_width[number] - 1, 0), copy);
       voted_upsets[0]++;
-    end else if (choice < 80) begin
+    end else if (choice < 80 && up.vif.decide_hooks) begin
       @(negedge vif.clk);
       up.upset(gq_upset::KIND_DECIDE, $urandom_range(2, 0), $urandom_range(n_cav - 1, 0),
                $urandom_range(7, 0), copy);
@@ -491,20 +491,22 @@ class gq_tests_upset extends gq_tests_ctrl;
     $assertoff;
     env.sb.enter_reset();
     env.permits.paused = 1;
-    @(negedge vif.clk);
-    up.upset(gq_upset::KIND_DECIDE, 1, c, 0, 3'b011);
-    env.wait_cycles(4);
-    pins_high = 0;
-    repeat (16) begin
+    if (up.vif.decide_hooks) begin
       @(negedge vif.clk);
-      if (vif.permit0[c] || vif.permit1[c] || vif.permit2[c]) pins_high++;
-    end
-    env.apb.read_value(gq_regs::TRIP_STATUS, value);
-    if (!value[c] || pins_high != 0)
-      gq_log::error($sformatf(
-                    "two upset copies of the trip latch of cavity %0d: TRIP_STATUS 0x%02x, permit high in %0d of 16 cycles",
-                    c, value, pins_high));
-    else gq_log::info($sformatf("control: two trip latch copies of cavity %0d set the latch and drop its permit", c));
+      up.upset(gq_upset::KIND_DECIDE, 1, c, 0, 3'b011);
+      env.wait_cycles(4);
+      pins_high = 0;
+      repeat (16) begin
+        @(negedge vif.clk);
+        if (vif.permit0[c] || vif.permit1[c] || vif.permit2[c]) pins_high++;
+      end
+      env.apb.read_value(gq_regs::TRIP_STATUS, value);
+      if (!value[c] || pins_high != 0)
+        gq_log::error($sformatf(
+                      "two upset copies of the trip latch of cavity %0d: TRIP_STATUS 0x%02x, permit high in %0d of 16 cycles",
+                      c, value, pins_high));
+      else gq_log::info($sformatf("control: two trip latch copies of cavity %0d set the latch and drop its permit", c));
+    end else gq_log::info("control of the trip latch left out, the build has no decision copy deposits");
 
     env.apb.read_value(gq_regs::STATUS, value);
     if ((value & gq_regs::field("STATUS_ARMED")) == 0)

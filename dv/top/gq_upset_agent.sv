@@ -43,7 +43,6 @@ module gq_upset_agent #(
   localparam int KIND_HIST = 1;
   localparam int KIND_PM = 2;
   localparam int KIND_TMR = 3;
-  localparam int KIND_DECIDE = 4;
   localparam int KIND_PERMIT = 5;
   localparam int HS_PORT_WORDS = 1024;  // largest ring behind one RAM port
   localparam int TMR_FIXED = 28;
@@ -228,7 +227,14 @@ module gq_upset_agent #(
 
   // DECISION COPIES
   // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops have no
-  // task of their own, so the value is deposited.
+  // task of their own, so the value is deposited. Verilator 5.052 stops with an internal fault
+  // on these deposits in the 8-layer build, so only builds that define GQ_UPSET_DECIDE have
+  // them.
+`ifdef GQ_UPSET_DECIDE
+  localparam int KIND_DECIDE = 4;
+
+  initial bus.decide_hooks = 1'b1;
+
   for (c = 0; c < N_CAV; c++) begin : g_decide
     always @(bus.requests) begin
       `GQ_UP_HIT(bus.kind == KIND_DECIDE && bus.index == c) begin
@@ -269,6 +275,9 @@ module gq_upset_agent #(
       end
     end
   end
+`else
+  initial bus.decide_hooks = 1'b0;
+`endif
 
   // PERMIT COPIES
   // Unit 0 is the phase counter, 1 the pin flop of cavity index and 2 the summary pin flop.

@@ -27,6 +27,9 @@ TOP_CFILES += $(MODEL_CFILES) dv/top/gq_regs_dpi.c
 TOP_VFLAGS += -Idv/top -Idv/model -Wno-SYNCASYNCNET
 # The layer-0 history ring is held in flops, so the upset agent flips those bits directly.
 TOP_VFLAGS += +define+GQ_UPSET_RING0_FLOPS
+# Verilator 5.052 stops with an internal fault on the decision copy deposits in the large
+# build, so only the other builds have them.
+build/top/default/Vtb_top build/top/small/Vtb_top: TOP_VFLAGS += +define+GQ_UPSET_DECIDE
 
 # STIMULUS RECORDS
 # Each scenario file holds the envelope model's arguments. The records are generated, never
