@@ -160,7 +160,10 @@ module in ``tb_top`` calls ``tb_flip`` of the RAM wrapper in every weight
 bank, history ring and post-mortem memory, ``tb_upset`` of each copy of a
 voted register, and deposits a flipped value into the decision and permit
 copies, which have no task. The classes post their requests to it through
-an interface. Nothing is added to the RTL for this.
+an interface. Nothing is added to the RTL for this. Verilator 5.052 stops
+with an internal fault on the deposits into the decision copies in the large
+build, so that build upsets only the voted registers and the permit copies,
+and its ``seu_voted`` has no trip latch control.
 
 We keep every single-bit error a single-bit error. Each word is hit at most
 once per run, and only one error per memory class is outstanding, so the
