@@ -4,11 +4,11 @@ class gq_tests_upset extends gq_tests_ctrl;
   gq_upset up;
 
   // SINGLE-BIT ERROR ACCOUNTING, per memory class
-  int      flips_planted    [3];
-  int      flips_counted    [3];
-  int      corrections      [3];
-  int      most_per_flip    [3];
-  int      longest_find     [3];
+  int      flips_planted   [3];
+  int      flips_counted   [3];
+  int      corrections     [3];
+  int      most_per_flip   [3];
+  int      longest_find    [3];
   int      classes_running;
   bit      drain_running;
 
@@ -83,7 +83,7 @@ class gq_tests_upset extends gq_tests_ctrl;
 
   task start_watch(int memory_class, int cav_mask);
     watch_class = memory_class;
-    watch_mask = cav_mask;
+    watch_mask  = cav_mask;
     if (watching) return;
     watching = 1;
     fork
@@ -97,8 +97,7 @@ class gq_tests_upset extends gq_tests_ctrl;
   endtask
 
   // Waits until the planted word no longer holds the planted value.
-  task wait_rewritten(int kind, int unit, int index, int address, logic [511:0] planted,
-                      int ticks);
+  task wait_rewritten(int kind, int unit, int index, int address, logic [511:0] planted, int ticks);
     logic [511:0] seen;
     longint limit = vif.cycle + longint'(ticks) * env.TICK;
     do begin
@@ -106,15 +105,22 @@ class gq_tests_upset extends gq_tests_ctrl;
       up.peek(kind, unit, index, address, seen);
     end while (seen == planted && vif.cycle < limit);
     if (seen == planted)
-      gq_log::error($sformatf("word %0d of memory %0d/%0d/%0d not rewritten within %0d ticks",
-                              address, kind, unit, index, ticks));
+      gq_log::error($sformatf(
+                    "word %0d of memory %0d/%0d/%0d not rewritten within %0d ticks",
+                    address,
+                    kind,
+                    unit,
+                    index,
+                    ticks
+                    ));
   endtask
 
   task expect_counter_at_least(int addr, int wanted, string what);
     int value;
     env.read(addr, value);
     gq_log::info($sformatf("%s reads %0d", what, value));
-    if (value < wanted) gq_log::error($sformatf("%s reads %0d, at least %0d expected", what, value, wanted));
+    if (value < wanted)
+      gq_log::error($sformatf("%s reads %0d, at least %0d expected", what, value, wanted));
   endtask
 
   // Scores of these cavities are unknown to the model, in the evaluation checks and in reads
@@ -129,7 +135,7 @@ class gq_tests_upset extends gq_tests_ctrl;
 
   function void free_ecc_reads();
     for (int m = 0; m < 3; m++) begin
-      env.sb.read_free[up.corr_counter(m)] = 1;
+      env.sb.read_free[up.corr_counter(m)]   = 1;
       env.sb.read_free[up.uncorr_counter(m)] = 1;
     end
   endfunction
@@ -141,15 +147,15 @@ class gq_tests_upset extends gq_tests_ctrl;
   // counter must rise. The flip is done once the word no longer holds the flipped value.
   task seu_class(int memory_class, int count);
     int kinds[$];
-    int units[$];
+    int unit_list[$];
     int indexes[$];
     int counter = up.corr_counter(memory_class);
     int last_after = -1;
-    up.memories(memory_class, kinds, units, indexes);
+    up.memories(memory_class, kinds, unit_list, indexes);
     for (int n = 0; n < count; n++) begin
       int m = $urandom_range(kinds.size() - 1, 0);
       int kind = kinds[m];
-      int unit = units[m];
+      int unit = unit_list[m];
       int index = indexes[m];
       int depth = up.depth_of(kind, unit, index);
       int address, bitpos, count_before, now, next_slot, status;
@@ -162,13 +168,15 @@ class gq_tests_upset extends gq_tests_ctrl;
       end
       do begin
         address = $urandom_range(depth - 1, 0);
-      end while (up.used.exists(up.key(kind, unit, index, address)) ||
-                 (memory_class == gq_upset::MEM_PM && (address - next_slot + depth) % depth < 8));
+      end while (up.used.exists(
+          up.key(kind, unit, index, address)
+      ) || (memory_class == gq_upset::MEM_PM && (address - next_slot + depth) % depth < 8));
       bitpos = $urandom_range(up.width_of(kind, unit) - 1, 0);
       env.read(counter, count_before);
       if (last_after >= 0 && count_before != last_after)
         gq_log::error($sformatf(
-                      "memory class %0d: corrected-error counter moved from %0d to %0d with no error planted",
+                      "memory class %0d: corrected-error counter moved from %0d to %0d with no error planted"
+                          ,
                       memory_class,
                       last_after,
                       count_before
@@ -191,7 +199,8 @@ class gq_tests_upset extends gq_tests_ctrl;
 
       if (seen == flipped) begin
         gq_log::error($sformatf(
-                      "single-bit error in memory %0d/%0d/%0d word %0d bit %0d neither fixed nor rewritten within %0d cycles (counter %0d to %0d)",
+                      "single-bit error in memory %0d/%0d/%0d word %0d bit %0d neither fixed nor rewritten within %0d cycles (counter %0d to %0d)"
+                          ,
                       kind,
                       unit,
                       index,
@@ -203,7 +212,8 @@ class gq_tests_upset extends gq_tests_ctrl;
                       ));
       end else if (now == count_before) begin
         gq_log::error($sformatf(
-                      "single-bit error in memory %0d/%0d/%0d word %0d bit %0d left the word uncounted",
+                      "single-bit error in memory %0d/%0d/%0d word %0d bit %0d left the word uncounted"
+                          ,
                       kind,
                       unit,
                       index,
@@ -213,7 +223,8 @@ class gq_tests_upset extends gq_tests_ctrl;
       end else begin
         flips_counted[memory_class]++;
         corrections[memory_class] += now - count_before;
-        if (now - count_before > most_per_flip[memory_class]) most_per_flip[memory_class] = now - count_before;
+        if (now - count_before > most_per_flip[memory_class])
+          most_per_flip[memory_class] = now - count_before;
       end
       if (vif.cycle - planted > longest_find[memory_class])
         longest_find[memory_class] = int'(vif.cycle - planted);
@@ -225,9 +236,17 @@ class gq_tests_upset extends gq_tests_ctrl;
 
   task run_background_upset_apb();
     int value;
-    int quiet = gq_regs::field("IRQ_STREAM") | gq_regs::field("IRQ_ECC_UNCORR") |
-        gq_regs::field("IRQ_DEADLINE") | gq_regs::field("IRQ_DMA_ERR") | gq_regs::field(
-        "IRQ_FIFO_OVF");
+    int quiet = gq_regs::field(
+        "IRQ_STREAM"
+    ) | gq_regs::field(
+        "IRQ_ECC_UNCORR"
+    ) | gq_regs::field(
+        "IRQ_DEADLINE"
+    ) | gq_regs::field(
+        "IRQ_DMA_ERR"
+    ) | gq_regs::field(
+        "IRQ_FIFO_OVF"
+    );
     while (background_apb) begin
       env.write(gq_regs::SCRATCH, $urandom());
       env.read(gq_regs::SCRATCH, value);
@@ -261,7 +280,8 @@ class gq_tests_upset extends gq_tests_ctrl;
                     ));
     check_drain(base, capture_trip, post);
     gq_log::info($sformatf(
-                 "drain under backpressure: %0d bursts, longest stalls AW %0d W %0d, longest B wait %0d",
+                 "drain under backpressure: %0d bursts, longest stalls AW %0d W %0d, longest B wait %0d"
+                     ,
                  env.memory.bursts,
                  env.memory.longest_aw_stall,
                  env.memory.longest_w_stall,
@@ -342,10 +362,12 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.wait_cycles(200);
     for (int m = 0; m < 3; m++) begin
       env.read(up.uncorr_counter(m), value);
-      if (value != 0) gq_log::error($sformatf("memory class %0d: %0d uncorrectable errors", m, value));
+      if (value != 0)
+        gq_log::error($sformatf("memory class %0d: %0d uncorrectable errors", m, value));
       env.read(up.corr_counter(m), value);
       gq_log::info($sformatf(
-                   "ECC class %0d: %0d single-bit errors planted, %0d counted, counter %0d (sum of rises %0d, most for one error %0d), longest until fixed %0d cycles",
+                   "ECC class %0d: %0d single-bit errors planted, %0d counted, counter %0d (sum of rises %0d, most for one error %0d), longest until fixed %0d cycles"
+                       ,
                    m,
                    flips_planted[m],
                    flips_counted[m],
@@ -379,17 +401,23 @@ class gq_tests_upset extends gq_tests_ctrl;
         int slot = $urandom_range(1, 0);
         int depth = up.depth_of(gq_upset::KIND_HIST, 0, slot);
         int address;
-        do address = $urandom_range(depth - 1, 0);
-        while (up.used.exists(up.key(gq_upset::KIND_HIST, 0, slot, address)));
+        do
+        address = $urandom_range(depth - 1, 0);
+        while (up.used.exists(
+            up.key(gq_upset::KIND_HIST, 0, slot, address)
+        ));
         up.used[up.key(gq_upset::KIND_HIST, 0, slot, address)] = 1;
-        up.flip(gq_upset::KIND_HIST, 0, slot, address,
-                $urandom_range(up.width_of(gq_upset::KIND_HIST, 0) - 1, 0));
+        up.flip(gq_upset::KIND_HIST, 0, slot, address, $urandom_range(
+                up.width_of(gq_upset::KIND_HIST, 0) - 1, 0));
       end
       planted++;
       env.wait_evals(env.sb.evals_seen + 1);
     end
-    gq_log::info($sformatf("%0d single-bit errors planted in the layer-0 ring (%s)", planted,
-                           up.vif.ring0_bits > 0 ? "flops" : "RAM"));
+    gq_log::info($sformatf(
+                 "%0d single-bit errors planted in the layer-0 ring (%s)",
+                 planted,
+                 up.vif.ring0_bits > 0 ? "flops" : "RAM"
+                 ));
     env.finish();
   endtask
 
@@ -397,7 +425,7 @@ class gq_tests_upset extends gq_tests_ctrl;
   // A pin flop is upset just after the edge, so that the monitor sees the copy differ for one
   // cycle. The other state is upset between edges.
   bit voted_running;
-  int voted_upsets[3];
+  int voted_upsets  [3];
 
   task plant_voted_single();
     int choice = $urandom_range(99, 0);
@@ -405,7 +433,8 @@ class gq_tests_upset extends gq_tests_ctrl;
     if (choice < 50) begin
       int number = $urandom_range(up.vif.tmr_count - 1, 0);
       @(negedge vif.clk);
-      up.upset(gq_upset::KIND_TMR, number, 0, $urandom_range(up.vif.tmr_width[number] - 1, 0), copy);
+      up.upset(gq_upset::KIND_TMR, number, 0, $urandom_range(up.vif.tmr_width[number] - 1, 0),
+               copy);
       voted_upsets[0]++;
     end else if (choice < 80 && up.vif.decide_hooks) begin
       @(negedge vif.clk);
@@ -417,7 +446,8 @@ class gq_tests_upset extends gq_tests_ctrl;
       @(posedge vif.clk);
       #1;
       if (unit != 0) env.permits.copy_free_until = vif.cycle + 1;
-      up.upset(gq_upset::KIND_PERMIT, unit, $urandom_range(n_cav - 1, 0), $urandom_range(2, 0), copy);
+      up.upset(gq_upset::KIND_PERMIT, unit, $urandom_range(n_cav - 1, 0), $urandom_range(2, 0),
+               copy);
       voted_upsets[2]++;
     end
   endtask
@@ -455,8 +485,12 @@ class gq_tests_upset extends gq_tests_ctrl;
       while (env.sb.trips_by_cause[0] < trips + n_cav && vif.cycle < limit) @(negedge vif.clk);
       env.wait_cycles(900);
       if (env.sb.trips_by_cause[0] != trips + n_cav)
-        gq_log::error($sformatf("round %0d: model gives %0d network trips, expected %0d", r,
-                                env.sb.trips_by_cause[0] - trips, n_cav));
+        gq_log::error($sformatf(
+                      "round %0d: model gives %0d network trips, expected %0d",
+                      r,
+                      env.sb.trips_by_cause[0] - trips,
+                      n_cav
+                      ));
       pop_all_trips(n_cav, gq_regs::field("TRIP_CAUSE_NET"));
       env.write(gq_regs::TRIP_HI, 'h80);
       env.clear_trips(all_cav);
@@ -474,8 +508,13 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.wait_evals(env.sb.evals_seen + 3);
     voted_running = 0;
     env.wait_cycles(250);
-    gq_log::info($sformatf("single-copy upsets: %0d configuration and arm registers, %0d decision copies, %0d permit copies",
-                           voted_upsets[0], voted_upsets[1], voted_upsets[2]));
+    gq_log::info($sformatf(
+                 "single-copy upsets: %0d configuration and arm registers, %0d decision copies, %0d permit copies"
+                     ,
+                 voted_upsets[0],
+                 voted_upsets[1],
+                 voted_upsets[2]
+                 ));
     env.finish();
     expect_armed(1, "armed before the control");
     voted_control(c);
@@ -503,10 +542,18 @@ class gq_tests_upset extends gq_tests_ctrl;
       env.apb.read_value(gq_regs::TRIP_STATUS, value);
       if (!value[c] || pins_high != 0)
         gq_log::error($sformatf(
-                      "two upset copies of the trip latch of cavity %0d: TRIP_STATUS 0x%02x, permit high in %0d of 16 cycles",
-                      c, value, pins_high));
-      else gq_log::info($sformatf("control: two trip latch copies of cavity %0d set the latch and drop its permit", c));
-    end else gq_log::info("control of the trip latch left out, the build has no decision copy deposits");
+                      "two upset copies of the trip latch of cavity %0d: TRIP_STATUS 0x%02x, permit high in %0d of 16 cycles"
+                          ,
+                      c,
+                      value,
+                      pins_high
+                      ));
+      else
+        gq_log::info(
+            $sformatf(
+            "control: two trip latch copies of cavity %0d set the latch and drop its permit", c));
+    end else
+      gq_log::info("control of the trip latch left out, the build has no decision copy deposits");
 
     env.apb.read_value(gq_regs::STATUS, value);
     if ((value & gq_regs::field("STATUS_ARMED")) == 0)
@@ -516,7 +563,8 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.wait_cycles(4);
     env.apb.read_value(gq_regs::STATUS, value);
     if ((value & gq_regs::field("STATUS_ARMED")) != 0)
-      gq_log::error($sformatf("two upset copies of the armed flag: STATUS 0x%08x still armed", value));
+      gq_log::error($sformatf("two upset copies of the armed flag: STATUS 0x%08x still armed", value
+                    ));
     else gq_log::info("control: two armed flag copies clear the armed state");
     up.peek(gq_upset::KIND_TMR, 0, 0, 0, copies);
     if (copies[127:0] != 0) gq_log::error("armed flag copies disagree after the control");
@@ -527,7 +575,11 @@ class gq_tests_upset extends gq_tests_ctrl;
   // x[t] into slot t mod 2d, so the slot written by evaluation t-1 is not read for d-1 ticks.
   task dbe_deep_history();
     gq_record rec = env.load_record(record_name("steady"));
-    string names[3] = '{"about to be read as x[t-2d]", "about to be read as x[t-d]", "reached only by the scrubber"};
+    string names[3] = '{
+        "about to be read as x[t-2d]",
+        "about to be read as x[t-d]",
+        "reached only by the scrubber"
+    };
     int layer = env.n_layers - 1;
     int d = 1 << layer;
     int slots = 2 * d;
@@ -543,7 +595,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     enable_uncorr_irq();
     env.arm(armed);
     expect_armed(1, "arming after the refill");
-    armed_at = env.sb.evals_seen;
+    armed_at   = env.sb.evals_seen;
     net_before = env.sb.trips_by_cause[0];
 
     for (int k = 0; k < 3; k++) begin
@@ -562,23 +614,32 @@ class gq_tests_upset extends gq_tests_ctrl;
       b0 = $urandom_range(up.width_of(gq_upset::KIND_HIST, layer) - 1, 0);
       do b1 = $urandom_range(up.width_of(gq_upset::KIND_HIST, layer) - 1, 0); while (b1 == b0);
       skip_scores(env.sb.score_skip | (1 << c));
-      up.plant_double(gq_upset::KIND_HIST, layer, port, address, b0, b1, gq_upset::MEM_HIST,
-                      1 << c, limit, latency, planted);
+      up.plant_double(gq_upset::KIND_HIST, layer, port, address, b0, b1, gq_upset::MEM_HIST, 1 << c,
+                      limit, latency, planted);
       gq_log::info($sformatf(
-                   "DBE deepest ring, word %s: cavity %0d slot %0d, evaluation %0d, irq %0d cycles after planting",
-                   names[k], c, slot, t, latency));
+                   "DBE deepest ring, word %s: cavity %0d slot %0d, evaluation %0d, irq %0d cycles after planting"
+                       ,
+                   names[k],
+                   c,
+                   slot,
+                   t,
+                   latency
+                   ));
       if (k < 2 && latency > env.TICK)
-        gq_log::error($sformatf("double-bit error flagged %0d cycles after planting, more than one tick", latency));
+        gq_log::error(
+            $sformatf(
+            "double-bit error flagged %0d cycles after planting, more than one tick", latency));
       if (k == 2 && env.sb.evals_seen >= t - 1 + d)
         gq_log::error("the scrubber did not reach the word count_before its first read");
       start_watch(gq_upset::MEM_HIST, 1 << c);
       env.wait_cycles(16);
       expect_armed(0, "after a double-bit error");
-      expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
-                      "ECC disarm cause");
+      expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"
+                      ), "ECC disarm cause");
       expect_counter_at_least(up.uncorr_counter(gq_upset::MEM_HIST), k + 1, "ECC_UNCORR_HIST");
       env.read(gq_regs::refill(c), value);
-      if (value > 2) gq_log::error($sformatf("REFILL of cavity %0d is %0d after the error", c, value));
+      if (value > 2)
+        gq_log::error($sformatf("REFILL of cavity %0d is %0d after the error", c, value));
       wait_rewritten(gq_upset::KIND_HIST, layer, port, address, planted, slots + 4);
       env.wait_evals(env.sb.evals_seen + 1);
       stop_watch();
@@ -593,7 +654,8 @@ class gq_tests_upset extends gq_tests_ctrl;
     disable_uncorr_irq();
     env.arm(armed);
     expect_armed(0, "same-bank swap before the owner's refill");
-    expect_register(gq_regs::ARM_STATUS, gq_regs::field("ARM_LAST_REFILL"), 0, "refill check of the swap");
+    expect_register(gq_regs::ARM_STATUS, gq_regs::field("ARM_LAST_REFILL"), 0,
+                    "refill check of the swap");
     env.wait_refill(all_cav);
     env.arm(armed);
     expect_armed(1, "same-bank swap after the full refill");
@@ -620,13 +682,19 @@ class gq_tests_upset extends gq_tests_ctrl;
 
     // INACTIVE BANK, SCRUBBER
     enable_uncorr_irq();
-    row = $urandom_range(rows - 1, 0);
+    row  = $urandom_range(rows - 1, 0);
     half = $urandom_range(1, 0);
-    b0 = $urandom_range(up.vif.bank_width - 1, 0);
+    b0   = $urandom_range(up.vif.bank_width - 1, 0);
     do b1 = $urandom_range(up.vif.bank_width - 1, 0); while (b1 == b0);
     up.plant_double(gq_upset::KIND_WBANK, 0, half, row, b0, b1, gq_upset::MEM_WBANK, 0,
                     20 * env.TICK, latency, planted);
-    gq_log::info($sformatf("DBE inactive bank row %0d word %0d found by the scrubber %0d cycles after planting", row, half, latency));
+    gq_log::info($sformatf(
+                 "DBE inactive bank row %0d word %0d found by the scrubber %0d cycles after planting"
+                     ,
+                 row,
+                 half,
+                 latency
+                 ));
     start_watch(gq_upset::MEM_WBANK, 0);
     env.wait_cycles(16);
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
@@ -641,16 +709,17 @@ class gq_tests_upset extends gq_tests_ctrl;
     // Both bits are data bits, so the digest over the data as read differs from DIGEST. The
     // model gets the word as the walk reads it.
     env.write_digest(0, digest);
-    row = $urandom_range(rows - 1, 0);
+    row  = $urandom_range(rows - 1, 0);
     half = $urandom_range(1, 0);
-    b0 = $urandom_range(gq_upset::DATA_BITS - 1, 0);
+    b0   = $urandom_range(gq_upset::DATA_BITS - 1, 0);
     do b1 = $urandom_range(gq_upset::DATA_BITS - 1, 0); while (b1 == b0);
     env.read(up.uncorr_counter(gq_upset::MEM_WBANK), count_before);
     @(negedge vif.clk);
     up.flip(gq_upset::KIND_WBANK, 0, half, row, b0, b1);
     planted = up.vif.word;
     for (int k = 0; k < 8; k++) data[k] = int'(planted[32*k+:32]);
-    if (gqm_bank_write(0, row, half, data) != 0) gq_log::error("the model refused the planted word");
+    if (gqm_bank_write(0, row, half, data) != 0)
+      gq_log::error("the model refused the planted word");
     start = vif.cycle;
     found = -1;
     fork
@@ -668,21 +737,29 @@ class gq_tests_upset extends gq_tests_ctrl;
     join
     if (found < 0) gq_log::error("the double-bit error met by the digest walk was not counted");
     else begin
-      gq_log::info($sformatf("DBE target bank row %0d word %0d counted %0d cycles after planting, swap took effect at %0d",
-                             row, half, found - start, env.sb.last_swap_cycle - start));
+      gq_log::info($sformatf(
+                   "DBE target bank row %0d word %0d counted %0d cycles after planting, swap took effect at %0d"
+                       ,
+                   row,
+                   half,
+                   found - start,
+                   env.sb.last_swap_cycle - start
+                   ));
       if (found > env.sb.last_swap_cycle + 16)
         gq_log::error("the double-bit error was flagged only after the walk had finished");
     end
     env.wait_cycles(16);
-    expect_register(gq_regs::ARM_STATUS, gq_regs::field("ARM_LAST_DIGEST"), 0, "digest over the data as read");
-    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC") | gq_regs::field("CAUSE_SWAP"),
-                    gq_regs::field("CAUSE_ECC") | gq_regs::field("CAUSE_SWAP"), "ECC and swap causes");
+    expect_register(gq_regs::ARM_STATUS, gq_regs::field("ARM_LAST_DIGEST"), 0,
+                    "digest over the data as read");
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC") | gq_regs::field("CAUSE_SWAP"
+                    ), gq_regs::field("CAUSE_ECC") | gq_regs::field("CAUSE_SWAP"),
+                    "ECC and swap causes");
     env.wait_evals(env.sb.evals_seen + 4);
 
     // REPAIR
     env.swap(1, armed);
     env.write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(0, row, half));
-    for (int k = 0; k < 8; k++) env.write(gq_regs::bank_data(k), env.image.words[2 * row + half][k]);
+    for (int k = 0; k < 8; k++) env.write(gq_regs::bank_data(k), env.image.words[2*row+half][k]);
     env.write(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_WRITE"));
     env.wait_cycles(3 * env.TICK);
     env.write(gq_regs::IRQ_STATUS, 'h7FF);
@@ -695,16 +772,20 @@ class gq_tests_upset extends gq_tests_ctrl;
     expect_armed(1, "arming after the refill");
     net_before = env.sb.trips_by_cause[0];
     wait_before_trigger(300);
-    row = $urandom_range(rows - 1, 0);
+    row  = $urandom_range(rows - 1, 0);
     half = $urandom_range(1, 0);
-    b0 = $urandom_range(up.vif.bank_width - 1, 0);
+    b0   = $urandom_range(up.vif.bank_width - 1, 0);
     do b1 = $urandom_range(up.vif.bank_width - 1, 0); while (b1 == b0);
     skip_scores(all_cav);
     up.plant_double(gq_upset::KIND_WBANK, 1, half, row, b0, b1, gq_upset::MEM_WBANK, 0,
                     2 * env.TICK, latency, planted);
-    gq_log::info($sformatf("DBE active bank row %0d word %0d flagged %0d cycles after planting", row, half, latency));
+    gq_log::info(
+        $sformatf(
+        "DBE active bank row %0d word %0d flagged %0d cycles after planting", row, half, latency));
     if (latency > env.TICK)
-      gq_log::error($sformatf("double-bit error flagged %0d cycles after planting, more than one tick", latency));
+      gq_log::error(
+          $sformatf(
+          "double-bit error flagged %0d cycles after planting, more than one tick", latency));
     start_watch(gq_upset::MEM_WBANK, 0);
     env.wait_cycles(16);
     expect_armed(0, "after a double-bit error in the active bank");
@@ -740,14 +821,19 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.read(gq_regs::PM_STATUS, status);
     next_slot = gq_regs::get("PM_STATUS_NEXT_SLOT", status);
     for (int w = 0; w < 3; w++) begin
-      slot[w] = (next_slot + 100 + 60 * w) % 512;
+      slot[w]  = (next_slot + 100 + 60 * w) % 512;
       bit_a[w] = w == 0 ? $urandom_range(191, 128) : $urandom_range(255, 0);
-      do bit_b[w] = w == 0 ? $urandom_range(191, 128) : $urandom_range(255, 0);
+      do
+      bit_b[w] = w == 0 ? $urandom_range(191, 128) : $urandom_range(255, 0);
       while (bit_b[w] == bit_a[w]);
     end
     up.plant_double(gq_upset::KIND_PM, 0, 0, slot[0], bit_a[0], bit_b[0], gq_upset::MEM_PM, 0,
                     20 * env.TICK, latency, planted);
-    gq_log::info($sformatf("DBE post-mortem word 0 slot %0d found by the scrubber %0d cycles after planting", slot[0], latency));
+    gq_log::info($sformatf(
+                 "DBE post-mortem word 0 slot %0d found by the scrubber %0d cycles after planting",
+                 slot[0],
+                 latency
+                 ));
     start_watch(gq_upset::MEM_PM, 0);
     for (int w = 1; w < 3; w++) begin
       @(negedge vif.clk);
@@ -813,13 +899,24 @@ class gq_tests_upset extends gq_tests_ctrl;
         if (!env.memory.present(record_base + 8 * b) || ((beat ^ expected) & exact) != 0) begin
           mismatches++;
           if (mismatches <= 8)
-            gq_log::error($sformatf("drained record %0d (slot %0d) beat %0d: %016x, expected %016x under %016x",
-                                    r, here, b, beat, expected, exact));
+            gq_log::error($sformatf(
+                          "drained record %0d (slot %0d) beat %0d: %016x, expected %016x under %016x"
+                              ,
+                          r,
+                          here,
+                          b,
+                          beat,
+                          expected,
+                          exact
+                          ));
         end
       end
     end
-    gq_log::info($sformatf("drained records checked, %0d planted words expected flagged, %0d beats differ",
-                           flagged, mismatches));
+    gq_log::info($sformatf(
+                 "drained records checked, %0d planted words expected flagged, %0d beats differ",
+                 flagged,
+                 mismatches
+                 ));
     if (flagged != 3) gq_log::error("a planted slot was not among the drained records");
   endfunction
 endclass

@@ -2,7 +2,7 @@ class gq_upset;
   static virtual gq_upset_if vif;
   gq_env                     env;
   virtual gq_tb_if           tb;
-  bit                        used                 [string];  // words flipped in this run
+  bit                        used[string];  // words flipped in this run
 
   // Request kinds, as the agent decodes them
   localparam int KIND_WBANK = 0;
@@ -28,8 +28,7 @@ class gq_upset;
 
   // AGENT REQUESTS
   // The agent runs in the same time step, so a picosecond later the request is done.
-  task request(int op, int kind, int unit, int index, int address, int bit0, int bit1,
-               int copies);
+  task request(int op, int kind, int unit, int index, int address, int bit0, int bit1, int copies);
     int count_before = vif.hits;
     vif.op = op;
     vif.kind = kind;
@@ -66,28 +65,29 @@ class gq_upset;
 
   // MEMORY MAP
   // A memory is named by kind, unit and index, as the agent takes them.
-  function void memories(int memory_class, ref int kinds[$], ref int units[$], ref int indexes[$]);
+  function void memories(int memory_class, ref int kinds[$], ref int unit_list[$],
+                         ref int indexes[$]);
     kinds.delete();
-    units.delete();
+    unit_list.delete();
     indexes.delete();
     if (memory_class == MEM_WBANK) begin
       for (int bank = 0; bank < 2; bank++)
       for (int half = 0; half < 2; half++) begin
         kinds.push_back(KIND_WBANK);
-        units.push_back(bank);
+        unit_list.push_back(bank);
         indexes.push_back(half);
       end
     end else if (memory_class == MEM_HIST) begin
       for (int layer = vif.hist_first; layer < env.n_layers; layer++)
       for (int port = 0; port < vif.hist_ports[layer]; port++) begin
         kinds.push_back(KIND_HIST);
-        units.push_back(layer);
+        unit_list.push_back(layer);
         indexes.push_back(port);
       end
     end else begin
       for (int word = 0; word < 3; word++) begin
         kinds.push_back(KIND_PM);
-        units.push_back(word);
+        unit_list.push_back(word);
         indexes.push_back(0);
       end
     end

@@ -21,13 +21,13 @@ interface gq_upset_if;
   int           bank_width;
   int           pm_depth;
   int           pm_width;
-  int           hist_width     [8];
+  int           hist_width                                                         [  8];
   int           hist_first;  // first layer held in a RAM
-  int           hist_ports     [8];
-  int           hist_depth     [8] [2];
-  int           hist_base      [8] [2];
+  int           hist_ports                                                         [  8];
+  int           hist_depth                                                         [  8] [2];
+  int           hist_base                                                          [  8] [2];
   int           tmr_count;
-  int           tmr_width      [256];
+  int           tmr_width                                                          [256];
   bit           decide_hooks;  // decision copies can be upset
   int           ring0_bits;  // layer-0 ring bits held in flops, 0 when it is a RAM
 endinterface
