@@ -255,6 +255,14 @@ beat 0 arrives for window ``w`` while the buffer of window ``w - 2`` is still
 held, ``s_axis_tready`` is 0 until it is released. A controller that keeps to
 the 2 MS/s rate never sees this.
 
+The stall bounds the waiting triggers to two, so no trigger is lost however
+fast the stream runs. A decision that waits behind earlier evaluations is
+still measured from its own trigger reference cycle and counts as a deadline
+miss when late. The stale timers keep running while ``s_axis_tready`` is 0.
+A controller that keeps the stream ahead of the network therefore stalls for
+most of an evaluation at every window, and with the reset limits its
+cavities fault stale.
+
 Feature arithmetic
 ------------------
 
@@ -306,16 +314,43 @@ value      definition                                                           
 ``Pf``     ``min(fI^2 + fQ^2, 2^31 - 1)``                                         u31
 ``Pr``     ``min(rI^2 + rQ^2, 2^31 - 1)``                                         u31
 ``dE``     ``E[n] - E[n-1]``, or 0 at a discontinuity                             s32
-``Pd``     ``sat((KF[c] * Pf - KR[c] * Pr - KU[c] * dE) >>> 16, 32)``              s32
+``Pd``     ``sat((KF[c] * Pf - KR[c] * Pr - KU[c] * dE) >>> 20, 32)``              s32
 ``D``      ``A[n-1] - A[n]``, or 0 at a discontinuity                             s17
 =========  =====================================================================  =========
 
-``KF``, ``KR`` and ``KU`` are unsigned 16-bit calibration values and the
-products are exact. A discontinuity is the first sample of the cavity after
+``KF``, ``KR`` and ``KU`` are unsigned 32-bit calibration values with 20
+fraction bits (u12.20), and the products and their sum are exact. A discontinuity is the first sample of the cavity after
 reset or after the cavity is enabled, and every sample whose sequence number
 is not the previous sample's plus one, so after a gap ``D`` and ``dE`` never
 span two sample periods. The previous sample is the cavity's last sample that
 went to the backstop.
+
+Energy balance
+~~~~~~~~~~~~~~
+
+``Pd`` is the power dissipated in the cavity wall, the forward power less the
+reflected power and the rise of the stored energy. For a cavity whose
+forward, reflected and probe signals give an energy balance
+``kf Pf - kr Pr - ku dE`` in counts per sample period, the registers are
+
+``KF = round(g kf 2^20)``, ``KR = round(g kr 2^20)``, ``KU = round(g ku 2^20)``
+
+with one gain ``g`` for the cavity. The energy constant ``ku`` is the stored
+energy in units of one sample period of forward power, about 2,000 to 13,000
+for loaded half bandwidths of 100 Hz down to 16 Hz, so ``KU`` needs the 12
+integer bits. We use ``g = 1/32``. The largest collapse in the envelope
+model's records (2e10 counts for a 26 Hz cavity) scaled to a 16 Hz cavity
+then stays near half of the s32 range of ``Pd``, and ``KF`` and ``KR`` keep
+15 significant bits.
+
+Per sample, ``Pd`` is dominated by probe noise through ``KU * dE``. Because
+``dE`` sums to the change of the stored energy, the mean over many samples
+converges. With a correct calibration, a cavity held at constant field (with
+microphonics and Lorentz-force detuning) has a mean ``Pd`` over every 128
+consecutive samples within one eighth of the mean of
+``(KF * Pf) >>> 20`` over the same samples. A quench raises ``Pd`` well above
+that, to several times the forward term during the collapse, which is what
+``BS_PD`` is set against.
 
 Window features
 ~~~~~~~~~~~~~~~
@@ -578,12 +613,26 @@ The targets of the block are measured at the pins:
 Trip records
 ------------
 
-Every rising edge of a voted trip latch of an enabled cavity pushes a record
-into a 16-entry FIFO and increments ``TRIP_COUNT``. Several cavities tripping
-in one cycle push their records in cavity order over the next cycles. A push
-into a full FIFO is lost and sets ``TRIP_FIFO_STAT.OVF``. ``TRIP_REC0`` to
-``TRIP_REC4`` show the oldest record (zero when empty) and a write to
-``TRIP_POP`` removes it.
+Every rising edge of a voted trip latch of an enabled cavity pushes its own
+record into a 16-entry FIFO and increments ``TRIP_COUNT``. We call the cycle
+in which the latch is set (the cycle before it reads 1) the trip cycle. The
+record is pushed at the edge that ends the cycle after the trip cycle, so a
+read that completes two cycles after the trip cycle sees it. ``TRIP_COUNT``
+and ``IRQ_STATUS.TRIP`` change at the same edge.
+
+Records of latches that rise in the same cycle are pushed together, in cavity
+order. A ``TRIP_POP`` write that completes in the push cycle removes the
+oldest record first and so frees its entry. Records that find no free entry
+are lost and set ``TRIP_FIFO_STAT.OVF``, so when the FIFO fills the records
+of the higher cavities are the ones lost. A lost record still counts in
+``TRIP_COUNT``.
+
+A latch that is cleared and set again pushes a second record, however soon
+after the first, and the records of one cavity are always in the order of its
+edges. The earliest a cleared latch can be set again is the cycle after the
+clear, so two edges of one cavity are at least two cycles apart.
+``TRIP_REC0`` to ``TRIP_REC4`` show the oldest record (zero when empty) and
+a write to ``TRIP_POP`` removes it.
 
 =========  ======  ===================================================
 register   bits    field
@@ -591,16 +640,18 @@ register   bits    field
 REC0       2:0     cavity
 REC0       6:4     cause (bit 4 network, 5 backstop, 6 policy)
 REC0       8       armed flag in the trip cycle
-REC0       23:16   the cavity's latest score (0 before its first decision)
+REC0       23:16   the cavity's latest score, including a decision in the
+                   trip cycle (0 before its first decision)
 REC1       31:0    ``DIGEST`` in the trip cycle
-REC2       31:0    timestamp bits 31:0
-REC3       31:0    timestamp bits 63:32
-REC4       15:0    cycle offset
+REC2       31:0    timestamp bits 31:0 in the trip cycle
+REC3       31:0    timestamp bits 63:32 in the trip cycle
+REC4       15:0    cycle offset in the trip cycle
 =========  ======  ===================================================
 
 The timestamp is ``tm_time`` sampled with the latest ``tm_tick`` (0 before the
 first), and the cycle offset counts cycles since that tick, starting at 0 in
-the cycle after the tick edge and saturating at 65535.
+the cycle after the tick edge and saturating at 65535. Before the first tick
+the offset counts from the first cycle after reset, in which it is 0.
 
 Post-mortem
 -----------
@@ -628,12 +679,16 @@ Features are those the network used (zero for invalid windows). Unused bits
 are zero.
 
 With ``PM_CTRL.CAPTURE`` set, the first trip record pushed while the buffer is
-not frozen starts the post-trigger count. After ``PM_POST`` more tick records
+neither frozen nor counting starts the post-trigger count, whether or not the
+record fitted in the trip FIFO. When several records are pushed in that cycle,
+the lowest cavity's record starts the count and goes into the drain header,
+and the others belong to the same capture. After ``PM_POST`` more tick records
 the buffer freezes, no further records are written, ``PM_STATUS.FROZEN`` is
 set and ``IRQ_STATUS.PM_FROZEN`` is raised. With ``PM_POST`` of 0 it freezes
-at once. A tick record written in the cycle of the trip counts as written
-before it. A trip while frozen, draining or counting increments
-``MISSED_CAPTURE``. Writing ``PM_CTRL.UNFREEZE`` while frozen and no drain
+at once. A tick record written in the cycle in which the trip record is pushed
+counts as written before it. Every trip record pushed while frozen, draining
+or counting increments ``MISSED_CAPTURE``, so several in one cycle add
+several. Writing ``PM_CTRL.UNFREEZE`` while frozen and no drain
 runs ends the freeze. It is ignored while counting, and clearing ``CAPTURE``
 does not stop a count in progress.
 
@@ -699,6 +754,107 @@ trip during capture capture not restarted               ``MISSED_CAPTURE``     n
 DMA error response  drain stops                         ``DMA_STATUS.ERROR``   no
 ==================  ==================================  =====================  =======
 
+Single upsets
+-------------
+
+Every SRAM word carries its own SECDED code, the layer-0 ring included (two
+memories of 72-bit words, one per slot, addressed by cavity). The state that
+decides whether the network may trip, whether a clear is accepted and what
+the permits show is held in three copies, each in its own preserved instance,
+and every copy reloads the vote each cycle, so an upset copy is outvoted at
+once and repaired at the next edge:
+
+* the armed flag, the active bank, the swap control, ``DISARM_CAUSE``, the
+  digest of the latest walk and the swap outcome bits of ``ARM_STATUS``,
+* the walk's bank and its done pulse,
+* every cavity's refill count and the enable edge that restarts it,
+* the clear-key window,
+* the configuration registers, the decision state and the permit phase.
+
+The permit pin flops are one per output copy and are voted by the external
+interlock. The CRC accumulator, state and result of the walk are single
+flops. A flip there changes the walk's result, which then differs from
+``DIGEST`` and leaves the block disarmed. It can arm only if the image
+already fails the digest and the flip turns that wrong result into exactly
+``DIGEST``. A flip in the pulses that start a walk or report a bank change
+restarts the walk or the refill counts, which can delay arming but never
+arm.
+
+Every other flop is single. The table lists, by unit, each group in which
+one upset can change a score, a decision or an evaluation, and what covers
+it. ``RF`` is the receptive field (127 evaluations in the default build).
+Persistence covers a corrupted score only in part. A single high score
+cannot raise the alarm while the count is 0 and ``PERSIST`` is 2 or more,
+but it completes an alarm that genuine scores have nearly reached, and a
+single score below ``TRIP_LO`` returns the count to 0 and delays a genuine
+trip by up to ``PERSIST`` evaluations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 38 34
+
+   * - flop group
+     - what one upset can change
+     - cover
+   * - feature front end: CORDIC, per-sample values, window accumulators,
+       INT8 mappers, window buffer
+     - the features of one window of one cavity. They are stored in the
+       layer-0 ring, so the cavity's scores can change for up to ``RF``
+       evaluations
+     - not covered, persistence in part
+   * - backstop compare stage and the per-sample values feeding it
+     - one sample's hit of one cavity, either raised or lost
+     - a raised hit trips, which is fail-safe. A lost hit is not covered,
+       and the next sample of the cavity trips if the condition lasts
+   * - activation buffers, tap registers, ring write code and MAC feed
+       (``gq_hist``)
+     - one layer input of one cavity in one evaluation. The current
+       activation and the write code also go into the ring, so the error
+       reaches the cavity's scores for up to ``RF`` evaluations
+     - not covered, persistence in part
+   * - MAC products, adder trees and accumulators, requantizer pipeline
+     - one layer output of one cavity in one evaluation, stored in the next
+       ring unless it is the last layer
+     - one-tick lifetime for the last layer, otherwise as the row above
+   * - head pipeline and the sequencer's decision register
+     - one score of one cavity in one evaluation
+     - one-tick lifetime, persistence in part
+   * - weight register set, head constants and the layer load path behind
+       the bank decoders
+     - one layer of every cavity in one evaluation, the set being reloaded
+       for every layer of every evaluation. Errors below the last layer are
+       stored in the rings
+     - not covered. The digest covers the banks, not the register set
+   * - sequencer schedule, trigger queue and latency counters
+     - windows, decisions or the evaluation of one trigger can be skipped,
+       repeated, sent to the wrong cavity or stalled
+     - a decision later than ``DEADLINE`` raises a deadline miss, which
+       disarms. A misrouted decision is not covered. Neither case has been
+       simulated
+   * - ingest: framing, sequence and window tracking, stream timers
+     - a stream fault raised or lost, or one window marked valid or invalid
+       wrongly
+     - a raised fault disarms, which is fail-safe. A lost fault or a wrong
+       window is not covered
+   * - event pulses on their way to the arm monitor and the counters
+       (uncorrectable ECC, deadline miss, stream fault)
+     - one event raised or lost
+     - a raised event disarms. A lost event needs the upset in the cycle of
+       the event, so it takes two faults
+   * - APB request registers (address, write data, strobes)
+     - the register or the value of one write in progress
+     - a protected write disarms and its changed value fails the digest at
+       the next swap. A changed ``CLEAR_MASK`` value inside an open window
+       can clear another cavity whose conditions are gone, which is not
+       covered
+   * - counters, sticky status bits, interrupt status, swap count
+     - a count, a status bit or one interrupt
+     - reporting only, no effect on scores, permits or arming
+   * - trip record capture and FIFO, timebase, post-mortem capture
+       registers, DMA
+     - the content or timestamp of a trip or tick record, or the drain
+     - reporting only, no effect on scores, permits or arming
+
 Registers
 ---------
 
@@ -760,7 +916,8 @@ ECC_CORR, 3 ECC_UNCORR, 4 DEADLINE, 5 DISARM (the armed flag fell), 6 SWAP
 ``IRQ_RAW`` gives, for the same bits, 0 any trip latched, 1 any
 ``FAULT_CAUSE`` or ``MODULE_FAULT`` bit set, 5 disarmed, 6 swap pending, 7
 frozen, 8 ``DMA_STATUS.DONE``, 9 ``DMA_STATUS.ERROR``, 10
-``TRIP_FIFO_STAT.OVF``, and 0 for the others.
+``TRIP_FIFO_STAT.OVF``, and 0 for the others. ``irq`` is a flop, so it
+follows ``IRQ_STATUS`` and ``IRQ_ENABLE`` one cycle later.
 
 Bank port
 ~~~~~~~~~
@@ -849,9 +1006,9 @@ offset                         reset       fields
 =============================  ==========  ======================================
 ``0x400 + 64c + 8j``           0           ``NORM_OFF[c][j]``, s32
 ``0x404 + 64c + 8j``           0x1         ``NORM_SCL[c][j]``: 15:0 scale s16, 21:16 shift
-``0x800 + 16c``                0           ``CAL_KF[c]``, 15:0
-``0x804 + 16c``                0           ``CAL_KR[c]``, 15:0
-``0x808 + 16c``                0           ``CAL_KU[c]``, 15:0
+``0x800 + 16c``                0           ``CAL_KF[c]``, u12.20
+``0x804 + 16c``                0           ``CAL_KR[c]``, u12.20
+``0x808 + 16c``                0           ``CAL_KU[c]``, u12.20
 ``0x80C + 16c``                0           ``PHI_REF[c]``, 15:0 angle
 ``0x880 + 16c``                0x7FFFFFFF  ``BS_PD[c]``, s32
 ``0x884 + 16c``                0x7FFFFFFF  ``BS_D[c]``, s32
@@ -870,13 +1027,16 @@ requests                                                    outcome
 counter increment and its clear                             the counter reads the increment (1)
 event and W1C of the same status or cause bit               the bit stays set
 trip and authorized clear of the same cavity                the trip latch stays set
-two trips of one cavity                                     one record, cause bits ORed
+two trip causes of one cavity in one cycle                  one record, cause bits ORed
+clear and re-trip of one cavity before its record is read   two records, in the order of the edges
+trip edges of several cavities in one cycle                 records pushed at one edge in cavity order,
+                                                            the highest cavities lost when room runs out
 protected write and swap taking effect                      bank changes, flag stays clear
 ``SWAP`` write while a swap is pending                      new target, walk restarts
 ``SWAP`` write in the cycle a swap takes effect             the old request takes effect, the new one is pending
 bank port write and scrub write-back of the same word       the host data win, the write-back is dropped
 bank port write to the target bank while a swap is pending  the walk restarts
-trip record push and ``TRIP_POP``                           both happen
+trip record push and ``TRIP_POP``                           both happen, the pop frees its entry first
 decision and ``MAX_LATENCY`` clear                          the new decision's figure is kept
 DMA start while capture counts or runs                      refused (``DMA_STATUS.REFUSED``)
 DMA start while a drain runs                                ignored

@@ -178,10 +178,11 @@ module gq_upset_agent #(
       `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 8 + j,
                  tb_top.dut.u_regs.u_cfg.g_cav[c].g_feat[j].u_scl)
     end
-    for (j = 0; j < 4; j++) begin : g_cal
+    for (j = 0; j < 3; j++) begin : g_cal
       `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 16 + j,
                  tb_top.dut.u_regs.u_cfg.g_cav[c].g_cal[j].u_cal)
     end
+    `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 19, tb_top.dut.u_regs.u_cfg.g_cav[c].u_phi_ref)
     for (j = 0; j < 3; j++) begin : g_bs
       `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 20 + j, tb_top.dut.u_regs.u_cfg.g_cav[c].g_bs[j].u_bs)
     end

@@ -9,11 +9,10 @@ TOP_TESTS += default:smoke default:e2e_quench default:reset_traffic default:swap
   default:dma_backpressure default:dr_swap_no_digest default:dr_bank_change_no_arm \
   default:dr_window_edge default:dr_lost_sample default:dr_disabled_streams default:dr_spread \
   default:dr_refill_high_scores default:dr_dead_cavity default:dr_norm_write default:dr_phase180 \
-  default:dr_gap_backstop default:dr_permit_rule default:stream_faults
+  default:dr_gap_backstop default:dr_permit_rule default:stream_faults \
+  default:pd_residual
 TOP_TESTS += default:seu_sram default:seu_voted default:seu_layer0 default:dbe_deep_history \
   default:dbe_bank default:dbe_postmortem
-# The layer-0 ring is in flops without ECC, so a single-bit error there changes scores.
-KNOWN_FAIL += default:seu_layer0
 TOP_TESTS += small:smoke small:e2e_quench
 TOP_TESTS += large:smoke large:e2e_quench large:dr_large_latency
 TOP_TESTS += large:seu_sram large:seu_voted large:dbe_deep_history large:dbe_bank \
@@ -25,8 +24,6 @@ TOP_CFILES += $(MODEL_CFILES) dv/top/gq_regs_dpi.c
 # The raw reset reaches both the synchronizer's asynchronous clear and the flops of the
 # checker bound to it, which lint reports as a net used both ways.
 TOP_VFLAGS += -Idv/top -Idv/model -Wno-SYNCASYNCNET
-# The layer-0 history ring is held in flops, so the upset agent flips those bits directly.
-TOP_VFLAGS += +define+GQ_UPSET_RING0_FLOPS
 # Verilator 5.052 stops with an internal fault on the decision copy deposits in the large
 # build, so only the other builds have them.
 build/top/default/Vtb_top build/top/small/Vtb_top: TOP_VFLAGS += +define+GQ_UPSET_DECIDE
