@@ -14,8 +14,12 @@ TOP_TESTS += default:smoke default:e2e_quench default:reset_traffic default:swap
 TOP_TESTS += default:trip_retrip default:clear_auth default:policy_trip default:disarm_causes \
   default:deadline_miss default:skew_release default:stream_overrun default:trip_fifo \
   default:pm_errors default:regs_access default:stale_midtick
+TOP_TESTS += default:seu_sram default:seu_voted default:seu_layer0 default:dbe_deep_history \
+  default:dbe_bank default:dbe_postmortem
 TOP_TESTS += small:smoke small:e2e_quench
 TOP_TESTS += large:smoke large:e2e_quench large:dr_large_latency
+TOP_TESTS += large:seu_sram large:seu_voted large:dbe_deep_history large:dbe_bank \
+  large:dbe_postmortem
 
 # BUILD MATRIX
 # Together with the three builds above these cover every layer count from 4 to 8, both
@@ -26,11 +30,15 @@ TOP_TESTS += $(addprefix c5_32_5:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c2_16_7:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c8_16_6:,$(MATRIX_TESTS))
 
-TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_tb_pkg.sv dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
+TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
+  dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
 TOP_CFILES += $(MODEL_CFILES) dv/top/gq_regs_dpi.c
 # The raw reset reaches both the synchronizer's asynchronous clear and the flops of the
 # checker bound to it, which lint reports as a net used both ways.
 TOP_VFLAGS += -Idv/top -Idv/model -Wno-SYNCASYNCNET
+# Verilator 5.052 stops with an internal fault on the decision copy deposits in the large
+# build, so only the other builds have them.
+build/top/default/Vtb_top build/top/small/Vtb_top: TOP_VFLAGS += +define+GQ_UPSET_DECIDE
 
 # STIMULUS RECORDS
 # Each scenario file holds the envelope model's arguments. The records are generated, never
