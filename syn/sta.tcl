@@ -35,38 +35,115 @@ puts "area [format %.1f $area] um2"
 puts "flops [llength [all_registers -cells]]"
 
 # TRIPLICATION
-# Every flop of a TMR copy or of a decision or permit copy must have its two
-# siblings under the same name in the other copies, or synthesis has merged
-# them.
+# Every flop inside a copy of a gq_tmr_reg, a decision copy or a permit copy
+# must have its two siblings under the same name in the other copies, or
+# synthesis has merged them. Flattened instance names join with a dot, kept
+# ones with a slash, so both separate the copy from its parent.
 if { $stage == "synth" } {
   set copies [dict create]
+  set registers [dict create]
   foreach flop [all_registers -cells] {
     set name [get_full_name $flop]
-    if { [regexp {^(.*/)u_copy_([abc])/(.*)$} $name -> prefix letter rest] } {
-      dict lappend copies "tmr $prefix$rest" $letter
+    if { [regexp {^(.*[./])u_copy_([abc])/(.*)$} $name -> prefix letter rest] } {
+      dict lappend copies [list tmr $prefix $rest] $letter
+      dict lappend registers "tmr $prefix" $rest
     } elseif { [regexp {^u_(decide|permit)([012])/(.*)$} $name -> unit index rest] } {
-      dict lappend copies "$unit $rest" $index
+      dict lappend copies [list $unit u_$unit $rest] $index
     }
   }
+
   set counts [dict create tmr 0 decide 0 permit 0]
   set broken 0
   dict for {key members} $copies {
     dict incr counts [lindex $key 0]
-    if { [llength [lsort -unique $members]] != 3 || [llength $members] != 3 } {
+    if { [lsort $members] != {0 1 2} && [lsort $members] != {a b c} } {
       incr broken
       if { $broken <= 10 } {
-        puts "copy flop without two siblings: $key ($members)"
+        puts "copy flop without exactly two siblings: [join $key] ($members)"
       }
     }
   }
   dict for {unit count} $counts {
-    puts "triplicated $unit flops $count, each in three copies"
+    puts "triplicated $unit bits $count"
     if { $count == 0 } {
       lappend failures "no $unit copy flops found"
     }
   }
   if { $broken > 0 } {
-    lappend failures "$broken copy flops without two siblings"
+    lappend failures "$broken copy flops without exactly two siblings"
+  }
+
+  # voted registers found, with their width in bits
+  set instances [lsort [dict keys $registers]]
+  puts "gq_tmr_reg instances [llength $instances]"
+  foreach instance $instances {
+    set bits [llength [lsort -unique [dict get $registers $instance]]]
+    puts "  [lindex $instance 1] $bits bits"
+  }
+
+  # state that must be voted
+  set required {
+    {tmr {[./]u_armed[./]$} "armed flag"}
+    {tmr {[./]u_active_bank[./]$} "active bank"}
+    {tmr {[./]u_control[./]$} "swap control"}
+    {tmr {[./]u_cav_en[./]$} "cavity enables"}
+    {tmr {[./]u_trip_hi[./]$} "trip threshold"}
+    {tmr {[./]u_persist[./]$} "persistence"}
+    {tmr {[./]u_digest[./]$} "digest"}
+    {decide {cnt_r} "decision count"}
+    {decide {trip_r} "trip latch"}
+    {decide {cause_r} "trip cause"}
+    {permit {phase_r} "permit phase"}
+    {permit {pmt_cav} "permit flops"}
+    {permit {pmt_sum} "summary permit flop"}
+  }
+  foreach item $required {
+    lassign $item unit pattern label
+    set found 0
+    dict for {key members} $copies {
+      if { [lindex $key 0] != $unit } {
+        continue
+      }
+      set text [expr { $unit == "tmr" ? [lindex $key 1] : [lindex $key 2] }]
+      if { [regexp $pattern $text] } {
+        incr found
+      }
+    }
+    puts "voted $label bits $found"
+    if { $found == 0 } {
+      lappend failures "no voted copies of the $label"
+    }
+  }
+
+  # permit pins
+  # Each output copy must come straight from a flop of its own permit copy,
+  # so that no shared flop or gate feeds two of the three pins.
+  set pin_faults 0
+  foreach index {0 1 2} {
+    set ports [concat [get_ports permit$index*] [get_ports "permit_sum\[$index\]"]]
+    if { [llength $ports] == 0 } {
+      lappend failures "no permit$index pins found"
+    }
+    foreach port $ports {
+      set sources [get_fanin -to $port -flat -startpoints_only -only_cells]
+      set own 0
+      foreach source $sources {
+        if { [regexp "^u_permit$index/" [get_full_name $source]] } {
+          incr own
+        } else {
+          incr pin_faults
+          puts "pin [get_full_name $port] is fed by [get_full_name $source]"
+        }
+      }
+      if { $own != 1 } {
+        incr pin_faults
+        puts "pin [get_full_name $port] has $own flops of u_permit$index behind it"
+      }
+    }
+  }
+  puts "permit pins checked [llength [get_ports permit*]], faults $pin_faults"
+  if { $pin_faults > 0 } {
+    lappend failures "$pin_faults permit pins not driven by their own copy"
   }
 }
 
@@ -127,7 +204,7 @@ foreach corner $::env(CORNERS) {
 }
 puts "\nworst setup paths in full"
 report_checks -scenes [lindex $::env(CORNERS) 0] -path_delay max -group_path_count 10 \
-  -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
+  -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1
 
 # RESULT
 if { [llength $failures] == 0 } {

@@ -41,4 +41,62 @@ gl-reset: syn-check-flow rtl/gq_top.f
 	$(VVP) -n build/syn/gl_reset_$(GL_BUILD)/sim | tee build/syn/gl_reset_$(GL_BUILD)/run.log
 	@grep -qx 'PASS gl_reset' build/syn/gl_reset_$(GL_BUILD)/run.log
 
-.PHONY: synth pnr gl-reset syn-check-flow
+# GATE-LEVEL SMOKE TEST
+# Verilator runs the netlist once Yosys has put the Liberty function of every
+# cell in its place. The checkers bind to RTL modules and stay out. A second
+# run flips single copies of voted flops and must leave the permit pins as
+# they were, and a control run flips two copies and must change them.
+GL_SMOKE_BUILD ?= default
+GL_SMOKE_DIR = build/syn/gl_smoke_$(GL_SMOKE_BUILD)
+GL_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GL_CELL_LIBS = $(foreach kind,AO INVBUF OA SEQ SIMPLE,$(wildcard $(GL_LIB_DIR)/asap7sc7p5t_$(kind)_RVT_TT_nldm_*.lib*))
+GL_MACRO_LIBS = $(wildcard $(GL_LIB_DIR)/fakeram*.lib)
+GL_PARAMS = $(shell sed -n 's/^-G/-G/p' rtl/build_$(GL_SMOKE_BUILD).f)
+GL_N_CAV = $(shell sed -n 's/^-GN_CAV=//p' rtl/build_$(GL_SMOKE_BUILD).f)
+GL_VFLAGS = --binary --timing --assert --x-initial unique --x-assign unique -CFLAGS -O1 -j 2 \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Wno-MULTIDRIVEN $(TOP_VFLAGS) \
+  -I$(GL_SMOKE_DIR) -DGL_N_CAV=$(GL_N_CAV) $(GL_PARAMS)
+GL_RUN = $(GL_SMOKE_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1 +test=smoke
+
+$(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v: | syn-check-flow
+	$(call syn_flow,$(GL_SMOKE_BUILD)) synth
+
+$(GL_SMOKE_DIR)/gl.v: $(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v
+	@mkdir -p $(@D)
+	$(YOSYS) -q -l $(@D)/flatten.log -p 'read_liberty -ignore_miss_func $(GL_CELL_LIBS); \
+	  read_liberty -lib $(GL_MACRO_LIBS); read_verilog $<; \
+	  hierarchy -top gq_top; flatten; write_verilog -noattr $@'
+
+# One flop per target, taken by name from the flattened netlist. A missing
+# name leaves the macro empty, and the build then fails.
+$(GL_SMOKE_DIR)/gl_upset_names.vh: $(GL_SMOKE_DIR)/gl.v
+	{ for target in ARMED_B:'u_armed\.u_copy_b\.' TRIP_B:'u_decide1\.g_cav\[0\]\.trip_r' \
+	    TRIP_C:'u_decide2\.g_cav\[0\]\.trip_r' PHASE_B:'u_permit1\.phase_r\[0\]'; do \
+	  name=$$(grep -m 1 -oE "^ *reg \\\\[^ ]*$${target#*:}[^ ]*\.IQN " $< | sed 's/^ *reg //'); \
+	  echo "\`define GL_$${target%%:*} \$$root.tb_top.dut.$$name"; \
+	done; } > $@.part
+	mv $@.part $@
+
+$(GL_SMOKE_DIR)/Vtb_top: $(GL_SMOKE_DIR)/gl.v $(GL_SMOKE_DIR)/gl_upset_names.vh $(TOP_RECORDS)
+	$(VERILATOR) $(GL_VFLAGS) --top-module tb_top -Mdir $(@D) \
+	  $(filter-out dv/checkers/%,$(TOP_FILES)) $(TOP_CFILES) $< syn/fakeram_models.v syn/gl_upset.sv \
+	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
+
+gl-smoke: $(GL_SMOKE_DIR)/Vtb_top
+	cd $(GL_SMOKE_DIR) && rm -f *.trace run_*.log
+	$(GL_RUN) +gl_trace=$(GL_SMOKE_DIR)/clean.trace > $(GL_SMOKE_DIR)/run_clean.log 2>&1 || true
+	$(GL_RUN) +gl_trace=$(GL_SMOKE_DIR)/upset.trace +gl_upset=1 > $(GL_SMOKE_DIR)/run_upset.log 2>&1 || true
+	$(GL_RUN) +gl_trace=$(GL_SMOKE_DIR)/control.trace +gl_upset=2 > $(GL_SMOKE_DIR)/run_control.log 2>&1 || true
+	@cd $(GL_SMOKE_DIR); fail=0; \
+	for run in clean upset; do \
+	  grep -qx 'PASS smoke' run_$$run.log || { echo "FAIL gl-smoke: $$run run does not pass smoke"; fail=1; }; \
+	  grep -m 1 -E 'walltime' run_$$run.log || true; \
+	done; \
+	flips=$$(sed -n 's/^UPSETS //p' run_upset.log); \
+	[ "$${flips:-0}" -ge 3 ] || { echo "FAIL gl-smoke: $${flips:-no} upsets injected"; fail=1; }; \
+	cmp -s clean.trace upset.trace || { echo "FAIL gl-smoke: single-copy upsets changed the permit pins"; fail=1; }; \
+	[ -s clean.trace ] || { echo "FAIL gl-smoke: empty permit trace"; fail=1; }; \
+	! cmp -s clean.trace control.trace || { echo "FAIL gl-smoke: two-copy upsets left the permits alone"; fail=1; }; \
+	[ $$fail -eq 0 ] && echo "PASS gl-smoke: $$flips single-copy upsets, permit trace of $$(wc -l < clean.trace) changes unchanged"
+
+.PHONY: synth pnr gl-reset gl-smoke syn-check-flow

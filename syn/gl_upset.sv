@@ -1,0 +1,85 @@
+// Single-copy upsets in the flattened netlist and a trace of the permit pins.
+module gl_upset #(
+    parameter N_CAV = 8
+) (
+    input wire             clk,
+    input wire [N_CAV-1:0] permit0,
+    input wire [N_CAV-1:0] permit1,
+    input wire [N_CAV-1:0] permit2,
+    input wire [      2:0] permit_sum
+);
+
+  // The netlist names of the flops come from the build, one macro each.
+  `include "gl_upset_names.vh"
+
+  longint cycle = 0;
+  longint start = 40_000;
+  longint period = 1_500;
+  int     mode = 0;
+  int     trace = 0;
+  int     flips = 0;
+  string  trace_name;
+  reg     old_value;
+
+  logic [3*N_CAV+2:0] pins;
+  logic [3*N_CAV+2:0] pins_last;
+
+  assign pins = {permit0, permit1, permit2, permit_sum};
+
+  // SETUP
+  // Mode 1 flips one copy of each voted flop, mode 2 flips two copies of the
+  // trip latch at once and must change a permit.
+  initial begin
+    void'($value$plusargs("gl_upset=%d", mode));
+    void'($value$plusargs("gl_upset_start=%d", start));
+    void'($value$plusargs("gl_upset_period=%d", period));
+    if ($value$plusargs("gl_trace=%s", trace_name)) trace = $fopen(trace_name, "w");
+  end
+
+  // PERMIT TRACE
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (trace != 0 && pins !== pins_last) $fdisplay(trace, "%0d %b", cycle, pins);
+    pins_last <= pins;
+  end
+
+  // UPSETS
+  // A flip lands between clock edges, as a particle strike would, and the
+  // copy reloads the vote at the next edge.
+  `define GL_FLIP(target, label) \
+    begin \
+      old_value = target; \
+      target = ~target; \
+      flips = flips + 1; \
+      $display("UPSET cycle %0d %s %b -> %b", cycle, label, old_value, target); \
+    end
+
+  always @(negedge clk) begin
+    if (mode != 0 && cycle >= start && (cycle - start) % period == 0) begin
+      case (((cycle - start) / period) % 3)
+        0: `GL_FLIP(`GL_ARMED_B, "armed copy b")
+        1: begin
+          `GL_FLIP(`GL_TRIP_B, "trip latch copy 1")
+          if (mode == 2) `GL_FLIP(`GL_TRIP_C, "trip latch copy 2")
+        end
+        default: `GL_FLIP(`GL_PHASE_B, "permit phase copy 1")
+      endcase
+    end
+  end
+
+  final begin
+    if (mode != 0) $display("UPSETS %0d", flips);
+    if (trace != 0) $fclose(trace);
+  end
+
+endmodule
+
+bind gq_top gl_upset #(
+    .N_CAV(`GL_N_CAV)
+) u_gl_upset (
+    .clk       (clk),
+    .permit0   (permit0),
+    .permit1   (permit1),
+    .permit2   (permit2),
+    .permit_sum(permit_sum)
+);
