@@ -9,7 +9,9 @@ module gl_upset #(
     input wire [      2:0] permit_sum
 );
 
-  // The netlist names of the flops come from the build, one macro each.
+  reg     old_value;
+
+  // The netlist names of the flops come from the build, one flip task each.
   `include "gl_upset_names.vh"
 
   longint cycle = 0;
@@ -19,7 +21,6 @@ module gl_upset #(
   int     trace = 0;
   int     flips = 0;
   string  trace_name;
-  reg     old_value;
 
   logic [3*N_CAV+2:0] pins;
   logic [3*N_CAV+2:0] pins_last;
@@ -48,21 +49,20 @@ module gl_upset #(
   // copy reloads the vote at the next edge.
   `define GL_FLIP(target, label) \
     begin \
-      old_value = target; \
-      target = ~target; \
+      gl_flip_``target; \
       flips = flips + 1; \
-      $display("UPSET cycle %0d %s %b -> %b", cycle, label, old_value, target); \
+      $display("UPSET cycle %0d %s %b -> %b", cycle, label, old_value, !old_value); \
     end
 
   always @(negedge clk) begin
     if (mode != 0 && cycle >= start && (cycle - start) % period == 0) begin
       case (((cycle - start) / period) % 3)
-        0: `GL_FLIP(`GL_ARMED_B, "armed copy b")
+        0: `GL_FLIP(armed_b, "armed copy b")
         1: begin
-          `GL_FLIP(`GL_TRIP_B, "trip latch copy 1")
-          if (mode == 2) `GL_FLIP(`GL_TRIP_C, "trip latch copy 2")
+          `GL_FLIP(trip_b, "trip latch copy 1")
+          if (mode == 2) `GL_FLIP(trip_c, "trip latch copy 2")
         end
-        default: `GL_FLIP(`GL_PHASE_B, "permit phase copy 1")
+        default: `GL_FLIP(phase_b, "permit phase copy 1")
       endcase
     end
   end

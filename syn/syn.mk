@@ -68,13 +68,14 @@ $(GL_SMOKE_DIR)/gl.v: $(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v
 	  hierarchy -top gq_top; flatten; write_verilog -noattr $@'
 
 # One flop per target, taken by name from the flattened netlist. A missing
-# name leaves the macro empty, and the build then fails.
+# name leaves a reference without a name, and the build then fails.
 $(GL_SMOKE_DIR)/gl_upset_names.vh: $(GL_SMOKE_DIR)/gl.v
-	{ for target in ARMED_B:'u_armed\.u_copy_b\.' TRIP_B:'u_decide1\.g_cav\[0\]\.trip_r' \
-	    TRIP_C:'u_decide2\.g_cav\[0\]\.trip_r' PHASE_B:'u_permit1\.phase_r\[0\]'; do \
+	for target in armed_b:'u_armed\.u_copy_b\.' trip_b:'u_decide1\.g_cav\[0\]\.trip_r' \
+	    trip_c:'u_decide2\.g_cav\[0\]\.trip_r' phase_b:'u_permit1\.phase_r\[0\]'; do \
 	  name=$$(grep -m 1 -oE "^ *reg \\\\[^ ]*$${target#*:}[^ ]*\.IQN " $< | sed 's/^ *reg //'); \
-	  echo "\`define GL_$${target%%:*} \$$root.tb_top.dut.$$name"; \
-	done; } > $@.part
+	  printf 'task gl_flip_%s;\n  begin\n    old_value = $$root.tb_top.dut.%s;\n' "$${target%%:*}" "$$name"; \
+	  printf '    $$root.tb_top.dut.%s = ~old_value;\n  end\nendtask\n' "$$name"; \
+	done > $@.part
 	mv $@.part $@
 
 $(GL_SMOKE_DIR)/Vtb_top: $(GL_SMOKE_DIR)/gl.v $(GL_SMOKE_DIR)/gl_upset_names.vh $(TOP_RECORDS)
