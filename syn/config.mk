@@ -1,9 +1,12 @@
 export PLATFORM    = asap7
-export DESIGN_NAME = gq_top
 
 # BUILD SELECTION
+# A unit other than gq_top is laid out alone with the same constraints, for
+# builds too large for layout as a whole.
 GQ_BUILD ?= default
-export DESIGN_NICKNAME = gq_top_$(GQ_BUILD)
+GQ_UNIT ?= gq_top
+export DESIGN_NAME     = $(GQ_UNIT)
+export DESIGN_NICKNAME = $(GQ_UNIT)_$(GQ_BUILD)
 
 # SOURCES
 # The build file carries the RTL list, include path and top parameters. Its

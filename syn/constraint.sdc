@@ -1,5 +1,3 @@
-current_design gq_top
-
 # CLOCK
 # Times are in ps, the unit of the ASAP7 cell libraries.
 set clock_period 3000

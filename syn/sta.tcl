@@ -82,6 +82,8 @@ if { $stage == "synth" } {
   }
 
   # state that must be voted
+  # Synthesis names a flop after the port it drives, so the decision and
+  # permit flops carry their output names.
   set required {
     {tmr {[./]u_armed[./]$} "armed flag"}
     {tmr {[./]u_active_bank[./]$} "active bank"}
@@ -90,12 +92,12 @@ if { $stage == "synth" } {
     {tmr {[./]u_trip_hi[./]$} "trip threshold"}
     {tmr {[./]u_persist[./]$} "persistence"}
     {tmr {[./]u_digest[./]$} "digest"}
-    {decide {cnt_r} "decision count"}
-    {decide {trip_r} "trip latch"}
-    {decide {cause_r} "trip cause"}
-    {permit {phase_r} "permit phase"}
-    {permit {pmt_cav} "permit flops"}
-    {permit {pmt_sum} "summary permit flop"}
+    {decide {^dc_cnt} "decision count"}
+    {decide {^dc_trip} "trip latch"}
+    {decide {^dc_cause} "trip cause"}
+    {permit {^pmt_phase} "permit phase"}
+    {permit {^pmt_cav} "permit flops"}
+    {permit {^pmt_sum} "summary permit flop"}
   }
   foreach item $required {
     lassign $item unit pattern label

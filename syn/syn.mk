@@ -3,13 +3,14 @@
 # their sources relative to it. Each build gets its own work folder.
 SYN_CORES ?= 2
 SYN_BUILD ?= default
-PNR_BUILD ?= small
+PNR_BUILD ?= default
+PNR_UNIT ?= gq_mac_row
 GL_BUILD ?= small
 IVERILOG ?= iverilog
 VVP ?= vvp
 
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
-  GQ_BUILD=$(1) WORK_HOME=build/syn/$(1) NUM_CORES=$(SYN_CORES)
+  GQ_BUILD=$(1) GQ_UNIT=$(or $(2),gq_top) WORK_HOME=build/syn/$(1)$(if $(2),_$(2)) NUM_CORES=$(SYN_CORES)
 syn_results = build/syn/$(1)/results/asap7/gq_top_$(1)/base
 
 syn-check-flow:
@@ -23,17 +24,23 @@ synth: syn-check-flow rtl/gq_top.f
 	GQ_STAGE=synth $(call syn_flow,$(SYN_BUILD)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_synth run
 	@grep -qx 'PASS sta synth' build/syn/$(SYN_BUILD)/logs/asap7/gq_top_$(SYN_BUILD)/base/sta_synth.log
 
+# The whole block is far past 40,000 cells in every build, so layout takes
+# one unit at a time (the MAC row of the default build unless told).
 pnr: syn-check-flow rtl/gq_top.f
-	$(call syn_flow,$(PNR_BUILD))
-	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
-	@grep -qx 'PASS sta final' build/syn/$(PNR_BUILD)/logs/asap7/gq_top_$(PNR_BUILD)/base/sta_final.log
+	$(call syn_flow,$(PNR_BUILD),$(PNR_UNIT))
+	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
+	@grep -qx 'PASS sta final' build/syn/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
 # The synthesized netlist starts from unknown state in Icarus.
 GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-gl-reset: syn-check-flow rtl/gq_top.f
-	$(call syn_flow,$(GL_BUILD)) synth
+# A netlist that is missing is synthesized. One that is present is used as
+# it is, so run make synth first after an RTL change.
+$(foreach build,$(BUILDS),$(eval $(call syn_results,$(build))/1_2_yosys.v: | syn-check-flow ; \
+  $$(call syn_flow,$(build)) synth))
+
+gl-reset: $(call syn_results,$(GL_BUILD))/1_2_yosys.v
 	@mkdir -p build/syn/gl_reset_$(GL_BUILD)
 	$(IVERILOG) -g2012 -s gl_reset_tb -o build/syn/gl_reset_$(GL_BUILD)/sim \
 	  -Pgl_reset_tb.N_CAV=$$(sed -n 's/^-GN_CAV=//p' rtl/build_$(GL_BUILD).f) \
@@ -58,9 +65,6 @@ GL_VFLAGS = --binary --timing --assert --x-initial unique --x-assign unique -CFL
   -I$(GL_SMOKE_DIR) -DGL_N_CAV=$(GL_N_CAV) $(GL_PARAMS)
 GL_RUN = $(GL_SMOKE_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1 +test=smoke
 
-$(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v: | syn-check-flow
-	$(call syn_flow,$(GL_SMOKE_BUILD)) synth
-
 $(GL_SMOKE_DIR)/gl.v: $(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v
 	@mkdir -p $(@D)
 	$(YOSYS) -q -l $(@D)/flatten.log -p 'read_liberty -ignore_miss_func $(GL_CELL_LIBS); \
@@ -70,8 +74,8 @@ $(GL_SMOKE_DIR)/gl.v: $(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v
 # One flop per target, taken by name from the flattened netlist. A missing
 # name leaves a reference without a name, and the build then fails.
 $(GL_SMOKE_DIR)/gl_upset_names.vh: $(GL_SMOKE_DIR)/gl.v
-	for target in armed_b:'u_armed\.u_copy_b\.' trip_b:'u_decide1\.g_cav\[0\]\.trip_r' \
-	    trip_c:'u_decide2\.g_cav\[0\]\.trip_r' phase_b:'u_permit1\.phase_r\[0\]'; do \
+	for target in armed_b:'u_armed\.u_copy_b\.' trip_b:'u_decide1\.dc_trip(\[0\])?\$$' \
+	    trip_c:'u_decide2\.dc_trip(\[0\])?\$$' phase_b:'u_permit1\.pmt_phase\[0\]\$$'; do \
 	  name=$$(grep -m 1 -oE "^ *reg \\\\[^ ]*$${target#*:}[^ ]*\.IQN " $< | sed 's/^ *reg //'); \
 	  printf 'task gl_flip_%s;\n  begin\n    old_value = $$root.tb_top.dut.%s;\n' "$${target%%:*}" "$$name"; \
 	  printf '    $$root.tb_top.dut.%s = ~old_value;\n  end\nendtask\n' "$$name"; \
