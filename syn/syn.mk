@@ -3,13 +3,14 @@
 # their sources relative to it. Each build gets its own work folder.
 SYN_CORES ?= 2
 SYN_BUILD ?= default
-PNR_BUILD ?= small
+PNR_BUILD ?= default
+PNR_UNIT ?= gq_mac_row
 GL_BUILD ?= small
 IVERILOG ?= iverilog
 VVP ?= vvp
 
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
-  GQ_BUILD=$(1) WORK_HOME=build/syn/$(1) NUM_CORES=$(SYN_CORES)
+  GQ_BUILD=$(1) GQ_UNIT=$(or $(2),gq_top) WORK_HOME=build/syn/$(1)$(if $(2),_$(2)) NUM_CORES=$(SYN_CORES)
 syn_results = build/syn/$(1)/results/asap7/gq_top_$(1)/base
 
 syn-check-flow:
@@ -23,17 +24,23 @@ synth: syn-check-flow rtl/gq_top.f
 	GQ_STAGE=synth $(call syn_flow,$(SYN_BUILD)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_synth run
 	@grep -qx 'PASS sta synth' build/syn/$(SYN_BUILD)/logs/asap7/gq_top_$(SYN_BUILD)/base/sta_synth.log
 
+# The whole block is far past 40,000 cells in every build, so layout takes
+# one unit at a time (the MAC row of the default build unless told).
 pnr: syn-check-flow rtl/gq_top.f
-	$(call syn_flow,$(PNR_BUILD))
-	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
-	@grep -qx 'PASS sta final' build/syn/$(PNR_BUILD)/logs/asap7/gq_top_$(PNR_BUILD)/base/sta_final.log
+	$(call syn_flow,$(PNR_BUILD),$(PNR_UNIT))
+	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
+	@grep -qx 'PASS sta final' build/syn/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
 # The synthesized netlist starts from unknown state in Icarus.
 GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-gl-reset: syn-check-flow rtl/gq_top.f
-	$(call syn_flow,$(GL_BUILD)) synth
+# A netlist that is missing is synthesized. One that is present is used as
+# it is, so run make synth first after an RTL change.
+$(foreach build,$(BUILDS),$(eval $(call syn_results,$(build))/1_2_yosys.v: | syn-check-flow ; \
+  $$(call syn_flow,$(build)) synth))
+
+gl-reset: $(call syn_results,$(GL_BUILD))/1_2_yosys.v
 	@mkdir -p build/syn/gl_reset_$(GL_BUILD)
 	$(IVERILOG) -g2012 -s gl_reset_tb -o build/syn/gl_reset_$(GL_BUILD)/sim \
 	  -Pgl_reset_tb.N_CAV=$$(sed -n 's/^-GN_CAV=//p' rtl/build_$(GL_BUILD).f) \
@@ -41,4 +48,60 @@ gl-reset: syn-check-flow rtl/gq_top.f
 	$(VVP) -n build/syn/gl_reset_$(GL_BUILD)/sim | tee build/syn/gl_reset_$(GL_BUILD)/run.log
 	@grep -qx 'PASS gl_reset' build/syn/gl_reset_$(GL_BUILD)/run.log
 
-.PHONY: synth pnr gl-reset syn-check-flow
+# GATE-LEVEL SMOKE TEST
+# Verilator runs the netlist once Yosys has put the Liberty function of every
+# cell in its place. The checkers bind to RTL modules and stay out. A second
+# run flips single copies of voted flops and must leave the permit pins as
+# they were, and a control run flips two copies and must change them.
+GL_SMOKE_BUILD ?= default
+GL_SMOKE_DIR = build/syn/gl_smoke_$(GL_SMOKE_BUILD)
+GL_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GL_CELL_LIBS = $(foreach kind,AO INVBUF OA SEQ SIMPLE,$(wildcard $(GL_LIB_DIR)/asap7sc7p5t_$(kind)_RVT_TT_nldm_*.lib*))
+GL_MACRO_LIBS = $(wildcard $(GL_LIB_DIR)/fakeram*.lib)
+GL_PARAMS = $(shell sed -n 's/^-G/-G/p' rtl/build_$(GL_SMOKE_BUILD).f)
+GL_N_CAV = $(shell sed -n 's/^-GN_CAV=//p' rtl/build_$(GL_SMOKE_BUILD).f)
+GL_VFLAGS = --binary --timing --assert --x-initial unique --x-assign unique -CFLAGS -O1 -j 2 \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Wno-MULTIDRIVEN $(TOP_VFLAGS) \
+  -I$(GL_SMOKE_DIR) -DGL_N_CAV=$(GL_N_CAV) $(GL_PARAMS)
+GL_RUN = $(GL_SMOKE_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1 +test=smoke
+
+$(GL_SMOKE_DIR)/gl.v: $(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v
+	@mkdir -p $(@D)
+	$(YOSYS) -q -l $(@D)/flatten.log -p 'read_liberty -ignore_miss_func $(GL_CELL_LIBS); \
+	  read_liberty -lib $(GL_MACRO_LIBS); read_verilog $<; \
+	  hierarchy -top gq_top; flatten; write_verilog -noattr $@'
+
+# One flop per target, taken by name from the flattened netlist. A missing
+# name leaves a reference without a name, and the build then fails.
+$(GL_SMOKE_DIR)/gl_upset_names.vh: $(GL_SMOKE_DIR)/gl.v
+	for target in armed_b:'u_armed\.u_copy_b\.' trip_b:'u_decide1\.dc_trip(\[0\])?\$$' \
+	    trip_c:'u_decide2\.dc_trip(\[0\])?\$$' phase_b:'u_permit1\.pmt_phase\[0\]\$$'; do \
+	  name=$$(grep -m 1 -oE "^ *reg \\\\[^ ]*$${target#*:}[^ ]*\.IQN " $< | sed 's/^ *reg //'); \
+	  printf 'task gl_flip_%s;\n  begin\n    old_value = $$root.tb_top.dut.%s;\n' "$${target%%:*}" "$$name"; \
+	  printf '    $$root.tb_top.dut.%s = ~old_value;\n  end\nendtask\n' "$$name"; \
+	done > $@.part
+	mv $@.part $@
+
+$(GL_SMOKE_DIR)/Vtb_top: $(GL_SMOKE_DIR)/gl.v $(GL_SMOKE_DIR)/gl_upset_names.vh $(TOP_RECORDS)
+	$(VERILATOR) $(GL_VFLAGS) --top-module tb_top -Mdir $(@D) \
+	  $(filter-out dv/checkers/%,$(TOP_FILES)) $(TOP_CFILES) $< syn/fakeram_models.v syn/gl_upset.sv \
+	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
+
+gl-smoke: $(GL_SMOKE_DIR)/Vtb_top
+	cd $(GL_SMOKE_DIR) && rm -f *.trace run_*.log
+	$(GL_RUN) +gl_trace=$(GL_SMOKE_DIR)/clean.trace > $(GL_SMOKE_DIR)/run_clean.log 2>&1 || true
+	$(GL_RUN) +gl_trace=$(GL_SMOKE_DIR)/upset.trace +gl_upset=1 > $(GL_SMOKE_DIR)/run_upset.log 2>&1 || true
+	$(GL_RUN) +gl_trace=$(GL_SMOKE_DIR)/control.trace +gl_upset=2 > $(GL_SMOKE_DIR)/run_control.log 2>&1 || true
+	@cd $(GL_SMOKE_DIR); fail=0; \
+	for run in clean upset; do \
+	  grep -qx 'PASS smoke' run_$$run.log || { echo "FAIL gl-smoke: $$run run does not pass smoke"; fail=1; }; \
+	  grep -m 1 -E 'walltime' run_$$run.log || true; \
+	done; \
+	flips=$$(sed -n 's/^UPSETS //p' run_upset.log); \
+	[ "$${flips:-0}" -ge 3 ] || { echo "FAIL gl-smoke: $${flips:-no} upsets injected"; fail=1; }; \
+	cmp -s clean.trace upset.trace || { echo "FAIL gl-smoke: single-copy upsets changed the permit pins"; fail=1; }; \
+	[ -s clean.trace ] || { echo "FAIL gl-smoke: empty permit trace"; fail=1; }; \
+	! cmp -s clean.trace control.trace || { echo "FAIL gl-smoke: two-copy upsets left the permits alone"; fail=1; }; \
+	[ $$fail -eq 0 ] && echo "PASS gl-smoke: $$flips single-copy upsets, permit trace of $$(wc -l < clean.trace) changes unchanged"
+
+.PHONY: synth pnr gl-reset gl-smoke syn-check-flow
