@@ -8,18 +8,50 @@ module gq_crc32 #(
 );
 
   localparam [31:0] POLY_REFLECTED = 32'hEDB8_8320;
+  localparam IN_W = 32 + W;
 
-  // BIT-SERIAL UPDATE
-  // Bytes sit least significant first and each byte is taken from its
-  // least significant bit, so the data is consumed from bit 0 upward.
-  reg     [31:0] crc;
-  integer        i;
+  // UPDATE MATRIX
+  // The bit-serial update is run once at elaboration on input masks, so each
+  // output bit is a balanced XOR over the inputs it depends on. Unrolling the
+  // serial form in logic left a chain of about 30 XOR levels at W = 256.
+  function [32*IN_W-1:0] update_masks;
+    input integer width;
+    reg     [32*IN_W-1:0] state;
+    reg     [   IN_W-1:0] feedback;
+    integer               step;
+    integer               bit_index;
+    begin
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+        state[bit_index*IN_W+:IN_W] = {IN_W{1'b0}};
+        state[bit_index*IN_W+bit_index] = 1'b1;
+      end
 
-  always @* begin
-    crc = crc_in;
-    for (i = 0; i < W; i = i + 1) crc = (crc >> 1) ^ (POLY_REFLECTED & {32{crc[0] ^ data[i]}});
-  end
+      for (step = 0; step < width; step = step + 1) begin
+        feedback = state[0+:IN_W];
+        feedback[32+step] = ~feedback[32+step];
+        for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+          if (bit_index < 31) state[bit_index*IN_W+:IN_W] = state[(bit_index+1)*IN_W+:IN_W];
+          else state[bit_index*IN_W+:IN_W] = {IN_W{1'b0}};
+          if (POLY_REFLECTED[bit_index])
+            state[bit_index*IN_W+:IN_W] = state[bit_index*IN_W+:IN_W] ^ feedback;
+        end
+      end
+      update_masks = state;
+    end
+  endfunction
 
-  assign crc_out = crc;
+  localparam [32*IN_W-1:0] MASKS = update_masks(W);
+
+  // PARALLEL UPDATE
+  wire [IN_W-1:0] crc_inputs;
+
+  assign crc_inputs = {data, crc_in};
+
+  genvar out_bit;
+  generate
+    for (out_bit = 0; out_bit < 32; out_bit = out_bit + 1) begin : g_bit
+      assign crc_out[out_bit] = ^(crc_inputs & MASKS[out_bit*IN_W+:IN_W]);
+    end
+  endgenerate
 
 endmodule
