@@ -42,6 +42,9 @@ TOP_LANES ?= 2
 TOP_BUILD_JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$((n > 2 * $(TOP_LANES) ? n / $(TOP_LANES) : 2)))
 COV_VFLAGS := --coverage-line --coverage-user dv/coverage/testbench.vlt
 SIM_FLAGS := $(SIM_BASE_FLAGS) $(COV_VFLAGS)
+# Counters make a top-level build about five times slower to compile, so only the builds in
+# COV_BUILDS carry them. The others run the same RTL with other parameters.
+COV_BUILDS ?= default
 RUN_FLAGS := +verilator+rand+reset+2
 
 # A top test is build:test or build:test:seed, with seed 1 by default.
@@ -127,6 +130,7 @@ build/top/$(1)/Vtb_top: rtl/gq_top.f $$(TOP_RECORDS) FORCE
 endef
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rules,$(build),$(shell echo $$(( \
   $$(printf '%s\n' $(TOP_BUILDS) | grep -nx $(build) | cut -d: -f1) % $(TOP_LANES) ))))))
+$(foreach build,$(filter-out $(COV_BUILDS),$(TOP_BUILDS)),$(eval build/top/$(build)/Vtb_top: SIM_FLAGS := $(SIM_BASE_FLAGS)))
 
 define top_test_rules
 $(call top_dir,$(1))/status: build/top/$(call top_field,$(1),1)/Vtb_top FORCE

@@ -72,7 +72,9 @@ First review
      - high
      - Three 512-word SECDED memories, one per record word, each scrubbed
        every tick, initialized after reset and disarming like every SRAM.
-     - unit tests ``pm`` and ``ctrl``. No top-level test plants a post-mortem double-bit error yet.
+     - unit tests ``pm`` and ``ctrl``, ``default.dbe_postmortem`` and
+       ``large.dbe_postmortem`` (a double-bit error in each memory, found by
+       the scrubber and at drain)
    * - 8
      - A scrub pass paced once a tick revisited a word after just over a
        tick, the 2,048-word ring of the 8-layer build needed 1.6 ticks a pass,
@@ -116,7 +118,11 @@ Second review
      - Each copy's state and next-state logic sit in their own instance kept
        through synthesis (``keep_hierarchy`` on the decision and permit
        copies and on every ``gq_tmr_reg`` copy, ``keep`` on the flops).
-     - proof ``vote``, unit tests ``ctrl`` and ``tmr``. The netlist copy check in ``make synth`` has not completed a run, and no netlist upset test exists yet.
+     - proof ``vote``, unit tests ``ctrl`` and ``tmr``, ``default.seu_voted``
+       (one copy of every voted register upset at random cycles), and the
+       copy check of ``make synth``, which found three flops for every voted
+       bit of the small build. The netlist upset run ``make gl-smoke`` exists
+       but has not run.
    * - 12
      - A dead cavity kept counting refill, because every evaluation counted
        whatever its data, so the block could arm on filler history.

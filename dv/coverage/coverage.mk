@@ -4,6 +4,9 @@
 # of make test leaves its coverage.dat beside its run.log. The merge takes those runs and
 # starts only the tests that have no result yet, so make test coverage runs each test once.
 COV_DIR := build/cov
+# Unit tests and the top-level tests of the builds that carry counters
+COV_ENTRIES := $(foreach entry,$(TEST_ENTRIES),$(if $(filter $(addsuffix .%,$(filter-out \
+  $(COV_BUILDS),$(TOP_BUILDS))),$(firstword $(subst =, ,$(entry)))),,$(entry)))
 
 coverage:
 	$(if $(TEST_ENTRIES),,@echo "coverage: no unit.mk or top.mk defines a test" >&2; exit 1)
@@ -11,6 +14,6 @@ coverage:
 	  if [ -n "$$missing" ]; then $(MAKE) --no-print-directory -k -j$(JOBS) $$missing || true; fi
 	@mkdir -p $(COV_DIR)
 	python3 dv/coverage/report.py --dir $(COV_DIR) --exclusions dv/coverage/exclusions.tsv \
-	  --cover dv/checkers/gq_cover_chk.sv --known-fail "$(KNOWN_FAIL_IDS)" $(TEST_ENTRIES)
+	  --cover dv/checkers/gq_cover_chk.sv --known-fail "$(KNOWN_FAIL_IDS)" $(COV_ENTRIES)
 
 .PHONY: coverage
