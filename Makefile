@@ -34,8 +34,10 @@ include $(wildcard dv/mutants/mutants.mk)
 # SIMULATION
 # Test binaries carry line and user coverage, so make coverage merges the data of the test
 # runs and needs no builds of its own. Mutant builds leave the counters out.
+# The slow (initialization) code is compiled without optimization, because gcc took over ten
+# minutes on it at -O1 in the top-level build, while the evaluation code keeps -O1.
 SIM_BASE_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
-  -Irtl/include -CFLAGS -O1 -j 2
+  -Irtl/include -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -j 2
 # A top-level build needs several GB, so at most TOP_LANES of them run at once, and each takes
 # a share of the cores.
 TOP_LANES ?= 2

@@ -50,21 +50,26 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
 
 - One 333 MHz clock and one asynchronous active-low reset with synchronized
   release.
-- Builds of 1 to 8 cavities, 16 or 32 channels and 4 to 8 layers. The file
-  lists `rtl/build_default.f` (8, 32, 6), `rtl/build_small.f` (1, 16, 4) and
-  `rtl/build_large.f` (8, 32, 8) select them.
+- Builds of 1 to 8 cavities, 16 or 32 channels and 4 to 8 layers, each
+  selected by its file list `rtl/build_<name>.f`. Seven builds are tested
+  (listed under Running the tests).
 - Per-cavity stream checks for gap, order and stale data with per-cavity
   timers, resynchronization on the next window and disabled cavities dropped.
 - A pipelined vectoring CORDIC shared by probe and forward signals, per-sample
-  powers and dissipated-power residual, decimation by 8, and INT8 mapping with
-  round half to even and saturation counts.
+  powers and an energy-balance dissipated-power residual with u12.20
+  calibration gains, decimation by 8, and INT8 mapping with round half to
+  even and saturation counts.
 - Two SECDED weight banks loaded over APB, a CRC-32 digest walk, a rotating
   double-buffered weight register set, an eight-lane requantizer and a head
   folded onto the last layer.
-- History rings in SECDED SRAM with dilated addressing, scrubbing and
-  per-cavity refill counts that count only fully received windows.
+- History rings of every layer, layer 0 included, in SECDED memory with
+  dilated addressing, scrubbing and per-cavity refill counts that count only
+  fully received windows.
 - A triplicated decision path and arm monitor voted 2-of-3, with each copy in
   its own preserved instance, and toggling permits with an 8-cycle period.
+  The disarm causes, the digest result, the swap outcome, the refill counts
+  and the clear-key window are voted too.
+- One trip record per trip edge, in edge order, in a 16-entry FIFO.
 - Post-mortem capture of 512 tick records in three SECDED memories, drained
   by an AXI4 master with up to four bursts outstanding.
 
@@ -95,12 +100,12 @@ make lint test elab formal coverage mutants model-float model-onnx
 | target | what it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on every build, and the checkers with slang |
-| `test` | every unit test and the top-level tests of every build, with assertions on, random initial state and coverage counters |
+| `test` | every unit test and the top-level tests of every build, with assertions on and random initial state; the unit tests and the default build carry coverage counters |
 | `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `formal` | the proofs `arm`, `vote` and `seq` |
-| `coverage` | merges the coverage data that the `make test` runs left, runs any test without a result first, and checks lines, branches and the test plan's cover points |
+| `coverage` | merges the coverage data that the unit tests and the default build's top-level tests left in `make test` (runs any of them without a result first), and checks lines, branches and the test plan's cover points |
 | `mutants` | the rows of `dv/mutants/mutants.tsv` whose unit is listed in `dv/mutants/mutants.mk`, each applied to a copy of `rtl/` and run against its unit test |
-| `model-float`, `model-onnx` | the scores of the default weight set against the float64 NumPy model and against onnxruntime |
+| `model-float`, `model-onnx` | the scores of every build's weight set on every scenario record against the float64 NumPy model and against onnxruntime |
 | `model-selftest` | reference model self-test, outside CI |
 | `synth`, `pnr`, `gl-reset` | sign-off flow on ASAP7, outside CI |
 
