@@ -97,8 +97,9 @@ if { $stage == "synth" } {
   }
 
   # state that must be voted
-  # Synthesis names a flop after the port it drives, so the decision and
-  # permit flops carry their output names.
+  # Synthesis names a flop after the port it drives where it drives one
+  # directly, so the decision flops carry either their output or their
+  # register name.
   set required {
     {tmr {[./]u_armed[./]$} "armed flag"}
     {tmr {[./]u_active_bank[./]$} "active bank"}
@@ -107,9 +108,9 @@ if { $stage == "synth" } {
     {tmr {[./]u_trip_hi[./]$} "trip threshold"}
     {tmr {[./]u_persist[./]$} "persistence"}
     {tmr {[./]u_digest[./]$} "digest"}
-    {decide {^dc_cnt} "decision count"}
-    {decide {^dc_trip} "trip latch"}
-    {decide {^dc_cause} "trip cause"}
+    {decide {^(dc_cnt|g_cav\[[0-9]+\][./]cnt_r)} "decision count"}
+    {decide {^(dc_trip|g_cav\[[0-9]+\][./]trip_r)} "trip latch"}
+    {decide {^(dc_cause|g_cav\[[0-9]+\][./]cause_r)} "trip cause"}
     {permit {^pmt_phase} "permit phase"}
     {permit {^pmt_cav} "permit flops"}
     {permit {^pmt_sum} "summary permit flop"}
