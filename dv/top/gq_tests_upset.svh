@@ -229,6 +229,10 @@ class gq_tests_upset extends gq_tests_ctrl;
       if (vif.cycle - planted > longest_find[memory_class])
         longest_find[memory_class] = int'(vif.cycle - planted);
       last_after = now;
+
+      // A word that no longer holds the flip may be hit again, because only one error is
+      // outstanding at a time. The layer-0 slot memories of small builds have two words.
+      if (seen != flipped) up.used.delete(up.key(kind, unit, index, address));
       env.wait_cycles($urandom_range(200, 10));
     end
     classes_running--;
@@ -412,6 +416,10 @@ class gq_tests_upset extends gq_tests_ctrl;
       end
       planted++;
       env.wait_evals(env.sb.evals_seen + 1);
+
+      // Every layer-0 word is read, and the older slot rewritten, at each evaluation, and the
+      // scrubber passes its few words many times a tick, so no flip outlives one evaluation.
+      up.used.delete();
     end
     gq_log::info($sformatf(
                  "%0d single-bit errors planted in the layer-0 ring (%s)",
