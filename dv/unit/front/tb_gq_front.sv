@@ -1003,7 +1003,7 @@ module tb_gq_front;
     iq[4] = sext16(second_beat[31:16]);
     iq[5] = sext16(second_beat[15:0]);
     disc = !tb_have[c] || seq != ((tb_prev_seq[c] + 1) & 16'hFFFF);
-    dpi_sample_values(iq, int'(cfg16(cal_kf, c)), int'(cfg16(cal_kr, c)), int'(cfg16(cal_ku, c)),
+    dpi_sample_values(iq, int'(cfg32(cal_kf, c)), int'(cfg32(cal_kr, c)), int'(cfg32(cal_ku, c)),
                       int'(cfg16(phi_ref, c)), !disc, tb_prev_a[c], tb_prev_e[c], vals);
     bs_pd[c*32+:32] = 32'(vals[6] - offset);
     bs_d[c*32+:32]  = 32'h7FFF_FFFF;
@@ -1186,8 +1186,11 @@ module tb_gq_front;
 
     // Pd on the backstop threshold, which must not hit, then one above it
     saved_pd = bs_pd;
-    saved_d  = bs_d;
+    saved_d = bs_d;
     saved_pr = bs_pr;
+    bs_pd = {N_CAV{32'h7FFF_FFFF}};
+    bs_d = {N_CAV{32'h7FFF_FFFF}};
+    bs_pr = {N_CAV{32'hFFFF_FFFF}};
     for (int n = 0; n < 4; n++) begin
       hits_before = hits_seen;
       threshold_period(seq, 2, n % 2);

@@ -332,8 +332,9 @@ module tb_gq_pm #(
   // Several latches can rise together, and each record of a missed capture counts.
   function automatic logic [7:0] random_rise();
     logic [7:0] rise;
-    rise = $urandom_range(0, 3) == 0 ? 8'($urandom) : 8'(1 << $urandom_range(0, 7));
-    return rise == 0 ? 8'h80 : rise;
+    rise = $urandom_range(0, 3) == 0 ? 8'($urandom) : 8'(1 << $urandom_range(0, N_CAV - 1));
+    rise = rise & 8'(CAV_MASK);
+    return rise == 0 ? 8'(1 << (N_CAV - 1)) : rise;
   endfunction
 
   task automatic pulse_trip();
