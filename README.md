@@ -147,7 +147,7 @@ requirements' figures.
 |---|---|---|---|
 | network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors, default build | at most 800 cycles after the trigger reference | 582 over 24 network drops in the same run. The run fails its own counter check (see known issues) | `make test-default.seu_sram` (`LATENCY` line) |
 | the same, large build (8, 32, 8) | at most 800 | 775, with the same counter check failing | `make test-large.seu_sram` |
-| network decision to permit drop, worst over every test of a build | at most 800 | default 582, large 775, small 117, c3_16_8 199; c5_32_5, c2_16_7 and c8_16_6 not measured since the trained weight sets | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
+| network decision to permit drop, worst over every test of a build | at most 800 | default 582, large 775, small 117, c3_16_8 199, c5_32_5 326, c8_16_6 204; c2_16_7 not measured | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
 | network decision latency, small build | at most 800 at the pins | 115 to the decision strobe | `make test-hist_small` |
 | backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 27 to 31, 27 on a quench collapse | `make test` (`default.pd_residual`, `default.dr_gap_backstop`, `default.dr_permit_rule`, `default.policy_trip`) |
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
@@ -161,7 +161,7 @@ requirements' figures.
 | windows back to back at the full AXI rate | no trigger lost, a deadline miss for each late decision | unit test: 150 windows, 150 evaluations, 1,200 late decisions all flagged; top level: one evaluation per window, 72 misses in 9 late evaluations | `make test-overrun`, `make test-default.stream_overrun` |
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24); 30 of 30 cover points reached, `seq` through a second evaluation at step 245 | `make formal` |
-| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | @MUT@ | `make mutants` |
+| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 30 rows: 28 killed, `m11` proved equivalent with eqy, `m42` survived and is waived with its reason; six rows were applied where their text now stands | `make mutants` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | not measured on the whole test set since the new tests landed (see known issues) | `make coverage` |
 | synthesis at 3.0 ns, default build | no negative slack | 911,796 cells, 183,261 um2, 113,341 flops; setup WC -4,992 ps (TNS -2,695,659 ps), BC -828 ps; hold WC +67 ps, BC +25 ps (ideal clock) | `make synth` |
 | synthesis at 3.0 ns, large build | no negative slack | 935,403 cells, 228,192 um2; setup WC -4,992 ps, BC -828 ps; hold WC +67 ps, BC +25 ps | `make synth SYN_BUILD=large` |
@@ -240,8 +240,9 @@ weakness found by a test, a probe or by reading.
   specification does not bound, and no specified result changes.
 - No 32-bit counter can saturate in simulation, so saturation is tested in the
   register unit test only.
-- `seu_sram` fails on every build where it has run (default and large) and
-  is in `KNOWN_FAIL` for all seven builds. Stimulus: a single-bit flip in a
+- `seu_sram` fails on the default, large, c3_16_8 and c8_16_6 builds and
+  passed once on c5_32_5. It is in `KNOWN_FAIL` for every build that runs it
+  (c2_16_7 has not run). Stimulus: a single-bit flip in a
   history ring, weight bank or post-mortem word between evaluations. Expected
   by the test: the class counter has risen when the word is seen written
   back. Seen: in one or two of 240 flips the count lands after the
@@ -254,6 +255,7 @@ weakness found by a test, a probe or by reading.
   unit tests and of the default build, but it has not been run on the whole
   set since the new tests landed, so neither the 90 % figures nor the cover
   points are known.
-- The four new builds' `e2e_quench` scenarios were chosen with the untrained
-  weight sets and have run with the trained sets only where this README gives
-  a figure for them.
+- The c2_16_7 build had not finished a run of its tests when these figures
+  were taken. The other three new builds pass `smoke`, `e2e_quench`,
+  `stream_faults`, `swap_inflight` and `dbe_deep_history` with the trained
+  weight sets.
