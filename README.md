@@ -259,3 +259,6 @@ weakness found by a test, a probe or by reading.
   were taken. The other three new builds pass `smoke`, `e2e_quench`,
   `stream_faults`, `swap_inflight` and `dbe_deep_history` with the trained
   weight sets.
+- The scrub write-back logic (hold, cancel on a write to the same word,
+  re-encode) is written out three times, in `gq_hist_ring`, `gq_hist_ring0`
+  and `gq_pm_mem`, and should become one primitive.
