@@ -147,7 +147,7 @@ requirements' figures.
 |---|---|---|---|
 | network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors, default build | at most 800 cycles after the trigger reference | 582 over 24 network drops in the same run. The run fails its own counter check (see known issues) | `make test-default.seu_sram` (`LATENCY` line) |
 | the same, large build (8, 32, 8) | at most 800 | 775, with the same counter check failing | `make test-large.seu_sram` |
-| network decision to permit drop, worst over every test of a build | at most 800 | default 582, large 775, small 117, c3_16_8 199, c5_32_5 326, c8_16_6 204; c2_16_7 not measured | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
+| network decision to permit drop, worst over every test of a build | at most 800 | default 582, large 775, small 117, c3_16_8 199, c5_32_5 326, c8_16_6 204, c2_16_7 179 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
 | network decision latency, small build | at most 800 at the pins | 115 to the decision strobe | `make test-hist_small` |
 | backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 27 to 31, 27 on a quench collapse | `make test` (`default.pd_residual`, `default.dr_gap_backstop`, `default.dr_permit_rule`, `default.policy_trip`) |
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
@@ -240,9 +240,9 @@ weakness found by a test, a probe or by reading.
   specification does not bound, and no specified result changes.
 - No 32-bit counter can saturate in simulation, so saturation is tested in the
   register unit test only.
-- `seu_sram` fails on the default, large, c3_16_8 and c8_16_6 builds and
-  passed once on c5_32_5. It is in `KNOWN_FAIL` for every build that runs it
-  (c2_16_7 has not run). Stimulus: a single-bit flip in a
+- `seu_sram` fails on the default, large, c3_16_8, c8_16_6 and c2_16_7 builds
+  and passed once on c5_32_5. It is in `KNOWN_FAIL` for every build that runs
+  it. Stimulus: a single-bit flip in a
   history ring, weight bank or post-mortem word between evaluations. Expected
   by the test: the class counter has risen when the word is seen written
   back. Seen: in one or two of 240 flips the count lands after the
@@ -255,10 +255,6 @@ weakness found by a test, a probe or by reading.
   unit tests and of the default build, but it has not been run on the whole
   set since the new tests landed, so neither the 90 % figures nor the cover
   points are known.
-- The c2_16_7 build had not finished a run of its tests when these figures
-  were taken. The other three new builds pass `smoke`, `e2e_quench`,
-  `stream_faults`, `swap_inflight` and `dbe_deep_history` with the trained
-  weight sets.
 - The scrub write-back logic (hold, cancel on a write to the same word,
   re-encode) is written out three times, in `gq_hist_ring`, `gq_hist_ring0`
   and `gq_pm_mem`, and should become one primitive.
