@@ -6,6 +6,9 @@ module gq_regs_cfg (
     rg_wr_addr,
     rg_wr_data,
     rg_rd_addr,
+    rg_setup,
+    rg_setup_addr,
+    rg_setup_data,
     rg_bank_load,
     bank_rdata,
     wk_reg_idx,
@@ -100,6 +103,9 @@ module gq_regs_cfg (
   input wire [AW-1:0] rg_wr_addr;
   input wire [DW-1:0] rg_wr_data;
   input wire [AW-1:0] rg_rd_addr;
+  input wire rg_setup;
+  input wire [AW-1:0] rg_setup_addr;
+  input wire [DW-1:0] rg_setup_data;
   input wire rg_bank_load;
   input wire [GQ_WORD_W-1:0] bank_rdata;
   input wire [CRC_REG_W-1:0] wk_reg_idx;
@@ -386,6 +392,33 @@ module gq_regs_cfg (
   genvar j;
   generate
     for (c = 0; c < N_CAV; c = c + 1) begin : g_cav
+      localparam [AW-1:0] NORM_LO = GQ_R_NORM0 + c * NORM_CAV_STRIDE;
+      localparam [AW-1:0] NORM_HI = NORM_LO + NORM_CAV_STRIDE;
+      localparam CAL_BASE = {{PAD_W{1'b0}}, GQ_R_CAL0} + c * CAL_CAV_STRIDE;
+      localparam [AW-1:0] CAL_ADDR = CAL_BASE[AW-1:0];
+      localparam CAL_TOP = CAL_BASE + CAL_CAV_STRIDE;
+      localparam [AW-1:0] CAL_HI = CAL_TOP[AW-1:0];
+      localparam BS_BASE = {{PAD_W{1'b0}}, GQ_R_BS0} + c * CAL_CAV_STRIDE;
+      localparam [AW-1:0] BS_ADDR = BS_BASE[AW-1:0];
+      localparam BS_TOP = BS_BASE + BS_WORDS * WORD_BYTES;
+      localparam [AW-1:0] BS_HI = BS_TOP[AW-1:0];
+
+      // write data copy
+      // The cavity's registers take their data from a copy of the APB data
+      // register that loads only for the cavity's own offsets. One shared flop
+      // would drive every configuration register, about 600 loads that
+      // synthesis does not buffer across the register hierarchy.
+      wire cav_setup;
+      reg [DW-1:0] rg_cav_wdata_q;
+
+      assign cav_setup = rg_setup && ((rg_setup_addr >= NORM_LO && rg_setup_addr < NORM_HI) ||
+                                      (rg_setup_addr >= CAL_ADDR && rg_setup_addr < CAL_HI) ||
+                                      (rg_setup_addr >= BS_ADDR && rg_setup_addr < BS_HI));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) rg_cav_wdata_q <= {DW{1'b0}};
+        else if (cav_setup) rg_cav_wdata_q <= rg_setup_data;
+      end
 
       // normalization
       for (j = 0; j < GQ_N_FEAT; j = j + 1) begin : g_feat
@@ -404,7 +437,7 @@ module gq_regs_cfg (
             .clk  (clk),
             .rst_n(rst_n),
             .we   (wr_hit(OFF_ADDR)),
-            .d    (rg_wr_data[GQ_RAW_W-1:0]),
+            .d    (rg_cav_wdata_q[GQ_RAW_W-1:0]),
             .q    (rg_norm_off[F*GQ_RAW_W+:GQ_RAW_W])
         );
 
@@ -415,7 +448,7 @@ module gq_regs_cfg (
             .clk  (clk),
             .rst_n(rst_n),
             .we   (wr_hit(SCL_ADDR)),
-            .d    (rg_wr_data[SCL_REG_W-1:0]),
+            .d    (rg_cav_wdata_q[SCL_REG_W-1:0]),
             .q    (scl_q)
         );
 
@@ -429,8 +462,6 @@ module gq_regs_cfg (
       end
 
       // front-end calibration
-      localparam CAL_BASE = {{PAD_W{1'b0}}, GQ_R_CAL0} + c * CAL_CAV_STRIDE;
-      localparam [AW-1:0] CAL_ADDR = CAL_BASE[AW-1:0];
       localparam PHI_BASE = CAL_BASE + CAL_GAINS * WORD_BYTES;
       localparam [AW-1:0] PHI_ADDR = PHI_BASE[AW-1:0];
       localparam CAL_IDX = DIG_CAL + c * CAL_WORDS;
@@ -447,7 +478,7 @@ module gq_regs_cfg (
             .clk  (clk),
             .rst_n(rst_n),
             .we   (wr_hit(ADDR)),
-            .d    (rg_wr_data[GQ_CAL_W-1:0]),
+            .d    (rg_cav_wdata_q[GQ_CAL_W-1:0]),
             .q    (cal_q[k*GQ_CAL_W+:GQ_CAL_W])
         );
 
@@ -462,7 +493,7 @@ module gq_regs_cfg (
           .clk  (clk),
           .rst_n(rst_n),
           .we   (wr_hit(PHI_ADDR)),
-          .d    (rg_wr_data[GQ_ANGLE_W-1:0]),
+          .d    (rg_cav_wdata_q[GQ_ANGLE_W-1:0]),
           .q    (rg_phi_ref[c*GQ_ANGLE_W+:GQ_ANGLE_W])
       );
 
@@ -476,8 +507,6 @@ module gq_regs_cfg (
       assign rg_cal_ku[c*GQ_CAL_W+:GQ_CAL_W] = cal_q[2*GQ_CAL_W+:GQ_CAL_W];
 
       // backstop thresholds
-      localparam BS_BASE = {{PAD_W{1'b0}}, GQ_R_BS0} + c * CAL_CAV_STRIDE;
-      localparam [AW-1:0] BS_ADDR = BS_BASE[AW-1:0];
       localparam BS_IDX = DIG_BS + c * BS_WORDS;
 
       wire [DW*BS_WORDS-1:0] bs_q;
@@ -492,7 +521,7 @@ module gq_regs_cfg (
             .clk  (clk),
             .rst_n(rst_n),
             .we   (wr_hit(ADDR)),
-            .d    (rg_wr_data),
+            .d    (rg_cav_wdata_q),
             .q    (bs_q[k*DW+:DW])
         );
 
@@ -501,17 +530,12 @@ module gq_regs_cfg (
       end
 
       assign rg_bs_pd[c*DW+:DW] = bs_q[0*DW+:DW];
-      assign rg_bs_d[c*DW+:DW]  = bs_q[1*DW+:DW];
+      assign rg_bs_d[c*DW+:DW] = bs_q[1*DW+:DW];
       assign rg_bs_pr[c*DW+:DW] = bs_q[2*DW+:DW];
 
       // refill restart on normalization and calibration writes
-      localparam [AW-1:0] NORM_LO = GQ_R_NORM0 + c * NORM_CAV_STRIDE;
-      localparam [AW-1:0] NORM_HI = NORM_LO + NORM_CAV_STRIDE;
-      localparam CAL_TOP = CAL_BASE + CAL_CAV_STRIDE;
-      localparam [AW-1:0] CAL_HI = CAL_TOP[AW-1:0];
-
       assign rg_norm_hit[c] = rg_wr_addr >= NORM_LO && rg_wr_addr < NORM_HI;
-      assign rg_cal_hit[c]  = rg_wr_addr >= CAL_ADDR && rg_wr_addr < CAL_HI;
+      assign rg_cal_hit[c] = rg_wr_addr >= CAL_ADDR && rg_wr_addr < CAL_HI;
     end
   endgenerate
 
