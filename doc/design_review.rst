@@ -2,9 +2,11 @@ Design review
 =============
 
 The plan was reviewed twice before the RTL was written, by reviewers who had
-no part in it and who worked concrete cases through it. Every finding below
-held for the plan and changed it. The last column names the test or run that
-covers the case today, or says plainly that none does yet. Test names are
+no part in it and who worked concrete cases through it. Every finding of those
+two reviews held for the plan and changed it. The later changes to the
+architecture were reviewed in the same way, and their fixes are proposals
+until a test covers them. The last column names the test or run that covers
+the case today, or says plainly that none does yet. Test names are
 ``make test`` entries (``build.test`` for top-level tests).
 
 First review
@@ -161,3 +163,178 @@ Second review
      - Permits toggle with a period of 8 cycles. A drop counts at the first
        low pin in a high phase, which adds at most 4 cycles to both budgets.
      - ``default.dr_permit_rule`` and the permit monitor of every top-level test
+
+Review of the later changes
+---------------------------
+
+Four changes made after the plan's reviews alter the architecture: the
+layer-0 ring moved from flops into two SECDED memories, every trip edge pushes
+its own record, more state is held in three voted copies, and the stream
+stalls when two window buffers are held. We reviewed them from the
+requirements, the plan and the specification alone, at the sizes of the
+default build (8 cavities, 32 channels, 6 layers) and the large build (8, 32,
+8). Rows marked open carry a proposed fix that has not been applied.
+
+* Layer-0 ring. The review found no fault in the ring itself. We worked the
+  port use per cavity (the memory of slot ``t mod 2`` takes one read and one
+  write in the 4 cycles of a cavity at 32 channels and in 2 cycles at 16, the
+  other memory one read), a scrub read between the ring's read and write of
+  one word (the write-back is cancelled), a double-bit error read at
+  evaluations ``t`` and ``t + 1`` during the refill (scores are corrupt up to
+  ``t + 125``, and the count reaches 127 only after ``t + 127``, or 509 and
+  511 in the large build), the init pass, and the budget with the memory's
+  read latency below. The error that meets a swap is row 21.
+* Trip records. The review found no fault. We worked eight edges into a
+  FIFO holding 15 records with a pop in the push cycle (cavities 0 and 1 kept),
+  three all-cavity policy trips (eight lost), a clear and re-trip two cycles
+  apart, and the capture start by the lowest cavity. Two rules are open (rows
+  24 and 25).
+* Voted state. An upset of one copy of any newly voted group in the cycle it
+  is used is outvoted, which we worked for the swap checks, the walk's done
+  pulse and result, the refill counts at the arming swap, the enable edge and
+  the clear window at a mask write. The single pulses that feed this state
+  are not covered (rows 19 and 20).
+* Stream stall. Rows 17, 18 and 22 apply. We also worked a stall that holds
+  a closing beat for most of an evaluation, which faults the cavities inside
+  their windows stale as the specification says, and a stall while the
+  previous window is still open, which the skew timer releases.
+
+We recomputed the budgets that the specification and the plan give. The
+decision comes at most 580 cycles after the trigger reference in the default
+build and 772 in the large one, and a trip reaches the pins at most 6 cycles
+after its decision (2 to the pins, up to 4 to the next high phase), so 586
+and 778 against 800. A decision at ``DEADLINE`` (784) reaches the pins by
+790. The layer-0 taps do not depend on the new window, so their read and
+decode fit inside the 40 cycles of the front end. Even 3 cycles of read and
+decode in series would leave the large build 19 cycles at the pins. The init
+pass of the largest memory behind one port (1,024 words) takes 1,024 cycles,
+and at 2 MS/s no window can close within about 1,165 cycles of reset. The image rows (283, 57,
+389), the 6,160 drain beats in 385 bursts, the ``23 * N_CAV + 3`` digest
+registers, the 72-bit layer-0 words and the widths of the refill count, the
+clear window and the FIFO count all check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 17
+     - Stream at full AXI rate in the default build. Evaluation 9 runs,
+       windows 10 and 11 hold both buffers. The controller skips to window
+       13, whose sample 0 is a gap fault in every cavity, and the cavities
+       resynchronize on window 14. Its closing beat 0 arrives about 320
+       cycles into evaluation 9, which lasts about 580. The rule looks at the
+       buffer of window 12, which is not held, so ``s_axis_tready`` stays 1
+       and window 14 needs a third buffer. The specification promises that no
+       trigger is lost however fast the stream runs, and gives no outcome.
+     - medium
+     - Proposed: stall a closing beat 0 that opens a window while both
+       buffers are held, whatever the window numbers.
+     - open (``overrun`` and ``default.stream_overrun`` with a two-window
+       skip)
+   * - 18
+     - Small build (one cavity), armed with a full refill. One sample of
+       window 12 is lost, so the next is a gap fault and the cavity waits. No
+       window 12 trigger comes, because no cavity closes it. The cavity
+       resynchronizes on window 13, which is complete and valid, so the count
+       stays at 127. The host clears ``DISARM_CAUSE`` and a same-bank swap
+       arms after its walk, on history that treats windows 11 and 13 as
+       consecutive. The default build does the same when every cavity faults
+       in one window (a controller restart). The plan restarts the refill on
+       a stream fault, but the specification restarts it only through an
+       invalid window of an evaluation that never happens.
+     - high
+     - Proposed: a gap, order or stale fault restarts the cavity's refill
+       count in the cycle of the fault.
+     - open (``small.dr_lost_sample`` and an outage of every cavity in
+       ``default``)
+   * - 19
+     - Armed on bank A with a full refill. The host loads bank B with its
+       digest and swaps to it, and an upset clears the single pulse that
+       reports the bank change in its one cycle. Bank B becomes active with
+       every count still at 127, so a same-bank swap requested at once arms
+       after its walk, on history made with bank A. This is first-review case 2
+       after one upset. The specification says such a flip can delay arming
+       but never arm, which holds only for a raised pulse.
+     - medium
+     - Proposed: hold the bank-change pulse in three voted copies like the
+       walk's done pulse, or restart the counts on the voted active bank
+       differing from its voted value of the previous cycle.
+     - open (``seu_voted`` with the pulse upset at a bank-changing swap)
+   * - 20
+     - Disarmed with a full refill, ``DIGEST`` matching the configuration.
+       The host writes ``SWAP`` to the active bank. Once the walk has passed
+       ``BS_PD[0]``, the host writes a new ``BS_PD[0]`` with no new digest and
+       clears ``DISARM_CAUSE``. An upset clears the single pulse by which the
+       protected write restarts the walk. The walk ends on the old value,
+       matches ``DIGEST``, and the swap arms with a threshold that no digest
+       covers, against the first formal property.
+     - medium
+     - Proposed: keep a restart request bit in the voted swap control, set
+       by every restart cause and cleared when the walk restarts, and ignore
+       a done pulse while it is set.
+     - open (``seu_voted`` with the pulse upset during a walk)
+   * - 21
+     - A same-bank swap with every check met takes effect in cycle ``n``.
+       The layer-0 scrubber finds a double-bit error in a word of cavity 2
+       in the same cycle, so ``DISARM_CAUSE`` and ``REFILL[2]`` change only at
+       the edge. The swap sets the flag from the old values, and the disarm
+       rule clears it in the cycle after the error. The meeting table settles
+       this only for a protected write. If the swap wins, the block stays
+       armed with ``ECC`` set and cavity 2 at zero refill, which breaks the
+       rule that every double-bit error disarms. A deadline miss or a stream
+       fault in the swap cycle meets the same gap.
+     - high if the swap wins, open rule
+     - Proposed meeting row: any disarm event in the cycle a swap takes
+       effect lets the bank change, leaves the flag clear and
+       ``ARM_STATUS`` bit 12 at 0, and sets its cause.
+     - open (unit test ``ctrl`` and proof ``arm``)
+   * - 22
+     - An upset in the trigger queue drops a waiting trigger or leaves the
+       sequencer waiting for one, so no decision comes. The specification
+       makes a later decision the deadline miss, so with no decision no miss
+       is raised and the block stays armed with the network blind, although
+       the single-upset table counts on the miss to cover a stalled
+       schedule. Whether a late decision of an armed block can still trip is
+       open for the same reason.
+     - medium, open rule
+     - Proposed: the miss is raised ``DEADLINE`` cycles after the reference
+       if the cavity's decision has not come, and a later decision finds the
+       block disarmed.
+     - open (``overrun``, ``default.deadline_miss``)
+   * - 23
+     - A ``CAV_EN`` write disables the last cavity still expected to close
+       the open window, which releases the trigger. The reference cycle is
+       defined only for a closing sample or a stale declaration, so
+       ``MAX_LATENCY`` and the deadline check have no defined start.
+     - low, open rule
+     - Proposed: the reference is the cycle in which the write completes.
+     - open
+   * - 24
+     - The FIFO is empty and a ``TRIP_POP`` write completes in a push cycle.
+       The meeting table says both happen and the pop frees its entry first,
+       which can be read as popping the record just pushed, a loss with no
+       ``OVF``.
+     - low, open rule
+     - Proposed: a pop of an empty FIFO removes nothing, also in a push
+       cycle.
+     - open (``default.trip_fifo``)
+   * - 25
+     - Eight trip edges in one cycle add 8 to ``TRIP_COUNT`` (and several
+       faults or missed captures add several), while a clear in the same
+       cycle reads "the increment (1)" in the meeting table.
+     - low, open rule
+     - Proposed: the counter reads the number of events of that cycle.
+     - open (``default.regs_access``)
+   * - 26
+     - In the small build word 1 of each layer-0 memory belongs to no cavity.
+       A double-bit error found there by the scrubber must restart the refill
+       of its owner, which does not exist.
+     - low, open rule
+     - Proposed: an uncorrectable error in an unused word counts and
+       disarms and restarts no refill count.
+     - open (``hist_small``)
