@@ -199,19 +199,20 @@ default build (8 cavities, 32 channels, 6 layers) and the large build (8, 32,
   their windows stale as the specification says, and a stall while the
   previous window is still open, which the skew timer releases.
 
-We recomputed the budgets that the specification and the plan give. The
-decision comes at most 580 cycles after the trigger reference in the default
-build and 772 in the large one, and a trip reaches the pins at most 6 cycles
-after its decision (2 to the pins, up to 4 to the next high phase), so 586
-and 778 against 800. A decision at ``DEADLINE`` (784) reaches the pins by
-790. The layer-0 taps do not depend on the new window, so their read and
-decode fit inside the 40 cycles of the front end. Even 3 cycles of read and
-decode in series would leave the large build 19 cycles at the pins. The init
-pass of the largest memory behind one port (1,024 words) takes 1,024 cycles,
-and at 2 MS/s no window can close within about 1,165 cycles of reset. The image rows (283, 57,
-389), the 6,160 drain beats in 385 bursts, the ``23 * N_CAV + 3`` digest
-registers, the 72-bit layer-0 words and the widths of the refill count, the
-clear window and the FIFO count all check.
+We recomputed the budgets that the specification and the plan give, by
+arithmetic and not by simulation. The plan's schedule puts the decision at
+most 580 cycles after the trigger reference in the default build and 772 in
+the large one, and a trip reaches the pins at most 6 cycles after its
+decision (2 to the pins, up to 4 to the next high phase), so 586 and 778
+against 800. A decision at ``DEADLINE`` (784) reaches the pins by 790. The
+layer-0 taps do not depend on the new window, so their read and decode fit
+inside the 40 cycles of the front end. Even 3 cycles of read and decode in
+series would leave the large build 19 cycles at the pins. The init pass of
+the largest memory behind one port (1,024 words) takes 1,024 cycles, and at
+2 MS/s no window can close within about 1,165 cycles of reset. The image
+rows (283, 57, 389), the 6,160 drain beats in 385 bursts, the
+``23 * N_CAV + 3`` digest registers, the 72-bit layer-0 words and the widths
+of the refill count, the clear window and the FIFO count all check.
 
 .. list-table::
    :header-rows: 1
