@@ -183,7 +183,7 @@ default build (8 cavities, 32 channels, 6 layers) and the large build (8, 32,
   evaluations ``t`` and ``t + 1`` during the refill (scores are corrupt up to
   ``t + 125``, and the count reaches 127 only after ``t + 127``, or 509 and
   511 in the large build), the init pass, and the budget with the memory's
-  read latency below. The error that meets a swap is row 21.
+  read latency below. Rows 21 and 26 give the two open rules it touches.
 * Trip records. The review found no fault. We worked eight edges into a
   FIFO holding 15 records with a pop in the push cycle (cavities 0 and 1 kept),
   three all-cavity policy trips (eight lost), a clear and re-trip two cycles
@@ -235,8 +235,7 @@ of the refill count, the clear window and the FIFO count all check.
      - medium
      - Proposed: stall a closing beat 0 that opens a window while both
        buffers are held, whatever the window numbers.
-     - open (``overrun`` and ``default.stream_overrun`` with a two-window
-       skip)
+     - open
    * - 18
      - Small build (one cavity), armed with a full refill. One sample of
        window 12 is lost, so the next is a gap fault and the cavity waits. No
@@ -251,26 +250,26 @@ of the refill count, the clear window and the FIFO count all check.
      - high
      - Proposed: a gap, order or stale fault restarts the cavity's refill
        count in the cycle of the fault.
-     - open (``small.dr_lost_sample`` and an outage of every cavity in
-       ``default``)
+     - open
    * - 19
      - Armed on bank A with a full refill. The host loads bank B with its
        digest and swaps to it, and an upset clears the single pulse that
        reports the bank change in its one cycle. Bank B becomes active with
        every count still at 127, so a same-bank swap requested at once arms
-       after its walk, on history made with bank A. This is first-review case 2
-       after one upset. The specification says such a flip can delay arming
-       but never arm, which holds only for a raised pulse.
+       after its walk, on history made with bank A. This is first-review
+       case 2 after one upset. The specification says such a flip can delay
+       arming but never arm, which holds only for a raised pulse.
      - medium
      - Proposed: hold the bank-change pulse in three voted copies like the
        walk's done pulse, or restart the counts on the voted active bank
        differing from its voted value of the previous cycle.
-     - open (``seu_voted`` with the pulse upset at a bank-changing swap)
+     - open
    * - 20
      - Disarmed with a full refill, ``DIGEST`` matching the configuration.
        The host writes ``SWAP`` to the active bank. Once the walk has passed
-       ``BS_PD[0]``, the host writes a new ``BS_PD[0]`` with no new digest and
-       clears ``DISARM_CAUSE``. An upset clears the single pulse by which the
+       ``BS_PD[0]``, or has finished and waits for the boundary, the host
+       writes a new ``BS_PD[0]`` with no new digest and clears
+       ``DISARM_CAUSE``. An upset clears the single pulse by which the
        protected write restarts the walk. The walk ends on the old value,
        matches ``DIGEST``, and the swap arms with a threshold that no digest
        covers, against the first formal property.
@@ -278,7 +277,7 @@ of the refill count, the clear window and the FIFO count all check.
      - Proposed: keep a restart request bit in the voted swap control, set
        by every restart cause and cleared when the walk restarts, and ignore
        a done pulse while it is set.
-     - open (``seu_voted`` with the pulse upset during a walk)
+     - open
    * - 21
      - A same-bank swap with every check met takes effect in cycle ``n``.
        The layer-0 scrubber finds a double-bit error in a word of cavity 2
@@ -293,7 +292,7 @@ of the refill count, the clear window and the FIFO count all check.
      - Proposed meeting row: any disarm event in the cycle a swap takes
        effect lets the bank change, leaves the flag clear and
        ``ARM_STATUS`` bit 12 at 0, and sets its cause.
-     - open (unit test ``ctrl`` and proof ``arm``)
+     - open
    * - 22
      - An upset in the trigger queue drops a waiting trigger or leaves the
        sequencer waiting for one, so no decision comes. The specification
@@ -306,7 +305,7 @@ of the refill count, the clear window and the FIFO count all check.
      - Proposed: the miss is raised ``DEADLINE`` cycles after the reference
        if the cavity's decision has not come, and a later decision finds the
        block disarmed.
-     - open (``overrun``, ``default.deadline_miss``)
+     - open
    * - 23
      - A ``CAV_EN`` write disables the last cavity still expected to close
        the open window, which releases the trigger. The reference cycle is
@@ -323,14 +322,14 @@ of the refill count, the clear window and the FIFO count all check.
      - low, open rule
      - Proposed: a pop of an empty FIFO removes nothing, also in a push
        cycle.
-     - open (``default.trip_fifo``)
+     - open
    * - 25
      - Eight trip edges in one cycle add 8 to ``TRIP_COUNT`` (and several
        faults or missed captures add several), while a clear in the same
        cycle reads "the increment (1)" in the meeting table.
      - low, open rule
      - Proposed: the counter reads the number of events of that cycle.
-     - open (``default.regs_access``)
+     - open
    * - 26
      - In the small build word 1 of each layer-0 memory belongs to no cavity.
        A double-bit error found there by the scrubber must restart the refill
@@ -338,4 +337,4 @@ of the refill count, the clear window and the FIFO count all check.
      - low, open rule
      - Proposed: an uncorrectable error in an unused word counts and
        disarms and restarts no refill count.
-     - open (``hist_small``)
+     - open
