@@ -10,7 +10,7 @@ module tb_gq_ctrl;
 
   localparam int N_CAV = 8;
   localparam int CAV_W = 3;
-  localparam int WATCHDOG_CYCLES = 60000;
+  localparam int WATCHDOG_CYCLES = 140000;
   localparam int RANDOM_CYCLES = 30000;
   localparam int PUSH_WAIT = 2;  // trip cycle to record in the FIFO
   localparam int RETRIP_OFFSETS = 13;
@@ -1416,6 +1416,51 @@ module tb_gq_ctrl;
     end
   endtask
 
+  // SATURATION
+  // The persistence count stops at 255, and with no tick the cycle offset stops at 65535, which
+  // a trip record then carries.
+  task automatic test_saturation();
+    bit [159:0] rec;
+    cav_en = 8'h01;
+    refill_full = 8'hFF;
+    policy = 0;
+    trip_hi = 10;
+    trip_lo = 8'hFE;
+    persist = 3;
+    arm_block();
+    clear_all();
+    drain_fifo();
+    for (int n = 0; n < 260; n++) decide(0, 20);
+    if (vt_cnt[7:0] !== 8'd255) $fatal(1, "count after 260 high scores %0d", vt_cnt[7:0]);
+    expect_bit(vt_trip[0], 1, "network trip on the way to saturation");
+    decide(0, 11);
+    if (vt_cnt[7:0] !== 8'd255) $fatal(1, "saturated count moved to %0d", vt_cnt[7:0]);
+    decide(0, -3);
+    if (vt_cnt[7:0] !== 0) $fatal(1, "count below TRIP_LO after saturation %0d", vt_cnt[7:0]);
+    clear_all();
+    drain_fifo();
+
+    cycles(65600);
+    if (tm_offset !== 16'hFFFF) $fatal(1, "cycle offset %0d after 65,600 cycles", tm_offset);
+    bs_hit[0] = 1;
+    tick_cycle();
+    cycles(PUSH_WAIT);
+    rec = tf_rec;
+    if (tf_count !== 1 || rec[143:128] !== 16'hFFFF)
+      $fatal(
+          1,
+          "record of a trip with the offset saturated: %0d records, offset %0d",
+          tf_count,
+          rec[143:128]
+      );
+    drain_fifo();
+    clear_all();
+    tm_tick = 1;
+    tick_cycle();
+    tick_cycle();
+    if (tm_offset !== 16'd1) $fatal(1, "cycle offset %0d one cycle after the tick", tm_offset);
+  endtask
+
   // RANDOM
   task automatic test_random();
     int unsigned seed;
@@ -1515,6 +1560,7 @@ module tb_gq_ctrl;
     test_upsets();
     test_fifo();
     test_retrip();
+    test_saturation();
     armed_cycles = 0;
     net_trips = 0;
     policy_trips = 0;

@@ -8,7 +8,7 @@ module tb_gq_front;
   localparam int N_CAV = 8;
   localparam int CAV_W = 3;
   localparam int NF = N_CAV * 8;
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 400000;
   localparam int BS_TARGET = 42;  // bs_hit edge after the accepting edge
 
   /* verilator lint_off UNUSEDPARAM */
@@ -1022,6 +1022,15 @@ module tb_gq_front;
     end
   endtask
 
+  // Every I and Q of every cavity at -32768, so that each power sum is 2^31 and saturates.
+  task automatic corner_period(int seq);
+    for (int c = 0; c < N_CAV; c++) begin
+      send_beat({seq[15:0], c[7:0], 8'h00, 32'h8000_8000}, 1'b0);
+      send_beat(64'h8000_8000_8000_8000, 1'b1);
+      idle(6);
+    end
+  endtask
+
   task automatic drain(int cycles);
     idle(cycles);
     if (exp_smp.size() != 0 || exp_hit.size() != 0 || exp_ing.size() != 0)
@@ -1235,6 +1244,23 @@ module tb_gq_front;
     drain(300);
     if (stall_expected == 0) $fatal(1, "TREADY never dropped with both buffers held");
     $display("TREADY dropped for %0d cycles with both buffers held", tready_low);
+
+    // full-scale samples in the middle of a window
+    while ((seq & 7) != 3) begin
+      period(seq, 6);
+      seq++;
+    end
+    corner_period(seq);
+    seq++;
+    for (int n = 0; n < 12; n++) period(seq + n, 6);
+    seq += 12;
+    drain(200);
+
+    // a silence longer than the idle and wait timers can count, then resynchronization
+    idle(140000);
+    for (int n = 0; n < 24; n++) period(seq + n, 6);
+    seq += 24;
+    drain(200);
 
     if (exp_sat.size() != 0) $fatal(1, "%0d saturation reports missing", exp_sat.size());
     if (trig_q.size() != 0) $fatal(1, "%0d triggers not read", trig_q.size());
