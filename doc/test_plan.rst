@@ -293,10 +293,16 @@ Unit tests
        wired as in the top level, against a cycle reference. Directed and
        random sequences, single-copy upsets and pin drops. Every cavity is
        cleared and tripped again 0 to 12 cycles after a trip of all cavities,
-       and must leave two records in edge order.
+       and must leave two records in edge order. The persistence count
+       saturates at 255 and falls to 0 below ``TRIP_LO``, and with no tick
+       for 65,600 cycles the cycle offset holds at 65,535, also in a trip
+       record.
    * - ``front``
      - Ingest, CORDIC, per-sample values, decimation, feature mapping and
-       backstop against the C model. Stream faults of every kind.
+       backstop against the C model. Stream faults of every kind. Samples
+       with every I and Q at -32768, whose power sums saturate, and a
+       silence of 140,000 cycles, longer than the stream timers count,
+       followed by resynchronization.
    * - ``hist``, ``hist8``, ``hist_small``
      - History rings, refill counts and sequencer against a reference
        history, for the default, 8-layer and small builds. Layer-0 cases:
