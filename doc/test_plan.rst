@@ -210,6 +210,15 @@ Top-level tests
        counter before the word is fixed, and every network trip drops its
        permit within 800 cycles. This run is the latency condition of the
        requirements.
+   * - ``seu_postmortem``
+     - default
+     - Single-bit errors in the three post-mortem memories, one outstanding
+       at a time, while tick records are written, while the buffer is
+       frozen and while it drains under AW, W and B backpressure. Each
+       error must raise ``ECC_CORR_PM`` by the time its word is fixed, no
+       uncorrectable error is counted, nothing disarms, and the drain matches
+       the model. ``seu_sram`` covers the same memories among the others, but
+       it is a known failure, so its coverage data are left out.
    * - ``seu_voted``
      - default, large
      - Single copies of every voted register, decision copy (count, trip,
