@@ -42,6 +42,14 @@ Top-level tests
      - Reset during a drain under backpressure, background APB accesses and
        streaming. After it the block refills, refuses to arm halfway, shows no
        network trip before the refill, and trips every cavity once armed.
+   * - ``reset_mid_packet``
+     - default
+     - Reset three times just after the edge that takes beat 0 of a sample,
+       held 2, 7 and 4 cycles, so that beat 1 waits on the bus in reset.
+       ``s_axis_tready`` stays low in reset, the packet sent in the first
+       cycle after reset is taken as a new one, and after each recovery
+       ``FAULT_FRAME`` and ``MODULE_FAULT`` read 0 and every evaluation
+       matches the model.
    * - ``swap_inflight``
      - default
      - Bank-changing swaps requested from 20 to 1,310 cycles after a

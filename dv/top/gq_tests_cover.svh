@@ -7,6 +7,7 @@ class gq_tests_cover extends gq_tests_upset;
   virtual task run(string name);
     case (name)
       "seu_postmortem": seu_postmortem();
+      "reset_mid_packet": reset_mid_packet();
       default: super.run(name);
     endcase
   endtask
@@ -60,6 +61,55 @@ class gq_tests_cover extends gq_tests_upset;
       gq_log::error("not every planned error was planted");
     if (value < flips) gq_log::error($sformatf("ECC_CORR_PM %0d below %0d errors", value, flips));
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), 0, "ECC disarm cause");
+    env.finish();
+  endtask
+
+  // RESET IN THE MIDDLE OF A PACKET
+  // Reset falls just after the edge that takes beat 0 of a sample, so beat 1 is on the bus in
+  // the first cycle of reset. The block must refuse it, take the packet sent in the first cycle
+  // after reset as a new one, raise no framing fault and run on against the model.
+  task reset_mid_packet();
+    gq_record rec = env.load_record(record_name("steady"));
+    int holds[$] = '{2, 7, 4};
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.wait_evals(3);
+    foreach (holds[n]) begin
+      longint limit = vif.cycle + 4 * env.TICK;
+      int digest;
+      bit armed;
+      do
+      @(negedge vif.clk);
+      while (!(vif.s_axis_tvalid === 1'b1 && vif.s_axis_tready === 1'b1 &&
+               vif.s_axis_tlast === 1'b0) && vif.cycle < limit);
+      if (vif.cycle >= limit) begin
+        gq_log::error("no beat 0 on the bus within four ticks");
+        return;
+      end
+      fork
+        begin
+          @(posedge vif.clk);
+          @(negedge vif.clk);
+          if (vif.rst_n !== 1'b0 || vif.s_axis_tvalid !== 1'b1 || vif.s_axis_tlast !== 1'b1)
+            gq_log::error($sformatf(
+                          "reset %0d: beat 1 not on the bus in the first cycle of reset", n));
+          if (vif.s_axis_tready !== 1'b0)
+            gq_log::error($sformatf("reset %0d: s_axis_tready high in reset", n));
+        end
+      join_none
+      env.reset(holds[n], 1);
+
+      // RECOVERY
+      env.wait_init();
+      env.configure(rec, all_cav);
+      env.load_bank(1, env.image);
+      env.write_digest(1, digest);
+      env.swap(1, armed);
+      env.clear_trips(all_cav);
+      env.wait_evals(env.sb.evals_seen + 4);
+      expect_register(gq_regs::FAULT_FRAME, -1, 0, $sformatf("reset %0d: FAULT_FRAME", n));
+      expect_register(gq_regs::MODULE_FAULT, -1, 0, $sformatf("reset %0d: MODULE_FAULT", n));
+    end
     env.finish();
   endtask
 endclass
