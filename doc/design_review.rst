@@ -4,9 +4,9 @@ Design review
 The plan was reviewed twice before the RTL was written, by reviewers who had
 no part in it and who worked concrete cases through it. Every finding of those
 two reviews held for the plan and changed it. The later changes to the
-architecture were reviewed in the same way, and their fixes are proposals
-until a test covers them. The last column names the test or run that covers
-the case today, or says plainly that none does yet. Test names are
+architecture were reviewed in the same way, and the fix column gives the
+decision taken for each of their findings. The last column names the test or
+run that covers the case today, or says plainly that none does yet. Test names are
 ``make test`` entries (``build.test`` for top-level tests).
 
 First review
@@ -173,7 +173,8 @@ its own record, more state is held in three voted copies, and the stream
 stalls when two window buffers are held. We reviewed them from the
 requirements, the plan and the specification alone, at the sizes of the
 default build (8 cavities, 32 channels, 6 layers) and the large build (8, 32,
-8). Rows marked open carry a proposed fix that has not been applied.
+8). Every row was then decided and its rule written into the specification.
+Rows marked open in the last column have no test yet.
 
 * Layer-0 ring. The review found no fault in the ring itself. We worked the
   port use per cavity (the memory of slot ``t mod 2`` takes one read and one
@@ -233,8 +234,10 @@ of the refill count, the clear window and the FIFO count all check.
        and window 14 needs a third buffer. The specification promises that no
        trigger is lost however fast the stream runs, and gives no outcome.
      - medium
-     - Proposed: stall a closing beat 0 that opens a window while both
-       buffers are held, whatever the window numbers.
+     - The RTL already keeps the buffers by window parity and stalls a
+       closing beat 0 while its parity's buffer holds another window, so
+       window 14 waits for window 10. The specification's ``w - 2`` wording
+       was wrong and now states this rule by buffer.
      - open
    * - 18
      - Small build (one cavity), armed with a full refill. One sample of
@@ -248,8 +251,12 @@ of the refill count, the clear window and the FIFO count all check.
        a stream fault, but the specification restarts it only through an
        invalid window of an evaluation that never happens.
      - high
-     - Proposed: a gap, order or stale fault restarts the cavity's refill
-       count in the cycle of the fault.
+     - Accepted and extended. The fault restarts the count at the edge that
+       sets ``FAULT_CAUSE``, a complete window of the cavity not yet
+       triggered becomes invalid, and every evaluation triggered before the
+       fault that ends after it leaves the count at 0. Without the last two,
+       window 11 of this case, evaluated after the fault, counts 1 and the
+       count reaches 127 with window 11 still in the receptive field.
      - open
    * - 19
      - Armed on bank A with a full refill. The host loads bank B with its
@@ -260,9 +267,8 @@ of the refill count, the clear window and the FIFO count all check.
        case 2 after one upset. The specification says such a flip can delay
        arming but never arm, which holds only for a raised pulse.
      - medium
-     - Proposed: hold the bank-change pulse in three voted copies like the
-       walk's done pulse, or restart the counts on the voted active bank
-       differing from its voted value of the previous cycle.
+     - Accepted in the second form. The counts restart on the voted active
+       bank differing from its voted value of the previous cycle.
      - open
    * - 20
      - Disarmed with a full refill, ``DIGEST`` matching the configuration.
@@ -274,9 +280,9 @@ of the refill count, the clear window and the FIFO count all check.
        matches ``DIGEST``, and the swap arms with a threshold that no digest
        covers, against the first formal property.
      - medium
-     - Proposed: keep a restart request bit in the voted swap control, set
-       by every restart cause and cleared when the walk restarts, and ignore
-       a done pulse while it is set.
+     - Accepted in another form. The walk start request is held in three
+       voted copies, so one flip can neither drop nor raise it, and a done
+       pulse in the cycle of the request is ignored as before.
      - open
    * - 21
      - A same-bank swap with every check met takes effect in cycle ``n``.
@@ -289,9 +295,9 @@ of the refill count, the clear window and the FIFO count all check.
        rule that every double-bit error disarms. A deadline miss or a stream
        fault in the swap cycle meets the same gap.
      - high if the swap wins, open rule
-     - Proposed meeting row: any disarm event in the cycle a swap takes
-       effect lets the bank change, leaves the flag clear and
-       ``ARM_STATUS`` bit 12 at 0, and sets its cause.
+     - Accepted as a meeting row, stated by the edge at which the cause bit
+       sets and the flag clears. The RTL already resolves every disarm event
+       this way.
      - open
    * - 22
      - An upset in the trigger queue drops a waiting trigger or leaves the
@@ -302,9 +308,10 @@ of the refill count, the clear window and the FIFO count all check.
        schedule. Whether a late decision of an armed block can still trip is
        open for the same reason.
      - medium, open rule
-     - Proposed: the miss is raised ``DEADLINE`` cycles after the reference
-       if the cavity's decision has not come, and a later decision finds the
-       block disarmed.
+     - Accepted. One miss per evaluation is raised at latency ``DEADLINE +
+       1`` if its decisions are not all in, running or waiting, from timers
+       kept apart from the trigger queue. Decisions from latency ``DEADLINE +
+       2`` on find the block disarmed.
      - open
    * - 23
      - A ``CAV_EN`` write disables the last cavity still expected to close
@@ -312,7 +319,8 @@ of the refill count, the clear window and the FIFO count all check.
        defined only for a closing sample or a stale declaration, so
        ``MAX_LATENCY`` and the deadline check have no defined start.
      - low, open rule
-     - Proposed: the reference is the cycle in which the write completes.
+     - Accepted with one cycle's change. The reference is the cycle after
+       the write completes, the first with the new enables, as the RTL does.
      - open
    * - 24
      - The FIFO is empty and a ``TRIP_POP`` write completes in a push cycle.
@@ -320,21 +328,19 @@ of the refill count, the clear window and the FIFO count all check.
        which can be read as popping the record just pushed, a loss with no
        ``OVF``.
      - low, open rule
-     - Proposed: a pop of an empty FIFO removes nothing, also in a push
-       cycle.
+     - Accepted. The RTL already behaves this way.
      - open
    * - 25
      - Eight trip edges in one cycle add 8 to ``TRIP_COUNT`` (and several
        faults or missed captures add several), while a clear in the same
        cycle reads "the increment (1)" in the meeting table.
      - low, open rule
-     - Proposed: the counter reads the number of events of that cycle.
+     - Accepted. The RTL already behaves this way.
      - open
    * - 26
      - In the small build word 1 of each layer-0 memory belongs to no cavity.
        A double-bit error found there by the scrubber must restart the refill
        of its owner, which does not exist.
      - low, open rule
-     - Proposed: an uncorrectable error in an unused word counts and
-       disarms and restarts no refill count.
+     - Accepted. The RTL already behaves this way.
      - open

@@ -189,8 +189,10 @@ Every later sample must carry the previous sample's number plus one.
 A window is complete when its cavity accepted all eight samples in order while
 synchronized. It is valid when, in addition, no write to that cavity's
 normalization or calibration registers and no write to ``CAV_EN`` that enables
-it happened between the acceptance of its sample 0 and the trigger. Features
-of a window that is not valid are replaced by zero in the evaluation, and the
+it happened between the acceptance of its sample 0 and the trigger, and the
+cavity had no gap, order or stale fault from the acceptance of its sample 0 up
+to and including the trigger reference cycle (see Trigger). Features of a
+window that is not valid are replaced by zero in the evaluation, and the
 evaluation does not count toward the cavity's refill.
 
 Checks
@@ -243,22 +245,29 @@ it is synchronized and inside the open window. A cavity that reaches the skew
 limit is declared stale at that moment and stops being expected.
 
 The trigger reference cycle is the cycle in which the last closing sample was
-accepted, or the cycle of the stale declaration that released the trigger.
-Latency figures count from it. The trigger is also issued when no cavity
+accepted, or the cycle of the stale declaration that released the trigger. When
+a ``CAV_EN`` write disables the last cavity still expected, the reference cycle
+is the cycle after the write completes, the first in which the new enables are
+in effect. Latency figures count from the reference cycle, in which the
+latency is 0. The trigger is also issued when no cavity
 completed the window validly, and all cavities then evaluate zero features.
 
 ``s_axis_tready`` is 1 whenever the block is out of reset, with one
-exception. The block keeps two window buffers. A window's buffer is held from
-its first closing sample until the network has read the window's features,
-which happens within 64 cycles of the start of its evaluation. If a closing
-beat 0 arrives for window ``w`` while the buffer of window ``w - 2`` is still
-held, ``s_axis_tready`` is 0 until it is released. A controller that keeps to
-the 2 MS/s rate never sees this.
+exception. The block keeps two window buffers, one for windows with an even
+number and one for odd numbers. A window's buffer is held from the acceptance
+of the closing sample that makes it the open window until the network has read
+the window's features, which happens within 64 cycles of the start of its
+evaluation. A beat presented as beat 0 whose sequence number has ``seq[2:0] =
+7`` waits, with ``s_axis_tready`` 0, while the buffer of its window number's
+parity is held by a different window. This applies to every such beat,
+whatever its cavity index, enable and synchronization, and whatever the window
+numbers of the held windows. For example, with windows 10 and 11 held, the
+closing beat 0 of window 14 waits until window 10 is released. A controller
+that keeps to the 2 MS/s rate never sees this.
 
 The stall bounds the waiting triggers to two, so no trigger is lost however
-fast the stream runs. A decision that waits behind earlier evaluations is
-still measured from its own trigger reference cycle and counts as a deadline
-miss when late. The stale timers keep running while ``s_axis_tready`` is 0.
+fast the stream runs. An evaluation that waits behind earlier evaluations is
+still timed from its own trigger reference cycle (see Latency). The stale timers keep running while ``s_axis_tready`` is 0.
 A controller that keeps the stream ahead of the network therefore stalls for
 most of an evaluation at every window, and with the reset limits its
 cavities fault stale.
@@ -477,7 +486,7 @@ evaluation start after the boundary.
 When the swap takes effect:
 
 * the active bank becomes the target,
-* if the bank changed, every refill count restarts,
+* if the bank changed, every refill count restarts at the next edge,
 * the armed flag becomes 1 exactly when the digest matches ``DIGEST``, the
   bank did not change, at least one cavity is enabled, every enabled cavity's
   refill count equals ``RF``, and ``DISARM_CAUSE`` is zero,
@@ -497,14 +506,32 @@ valid, and restarts at 0 otherwise. It also restarts at 0 on reset, on a
 write to the cavity's normalization or calibration registers, when the cavity
 is enabled, on an uncorrectable error in a history ring word that holds the
 cavity's data, and for every cavity on a bank-changing swap. A restart in the
-cycle of an increase wins.
+cycle of an increase wins. An uncorrectable error in a ring word that holds no
+cavity's data (word 1 of each layer-0 memory in a one-cavity build) counts and
+disarms like any other and restarts no count.
+
+A gap, order or stale fault of a cavity restarts its count at the edge that
+sets its ``FAULT_CAUSE`` bit. The windows that the cavity completed before the
+fault are from before the discontinuity, so none of them may count:
+
+* a window of the cavity whose trigger reference cycle is the fault's cycle or
+  later is not valid (see Windows),
+* every evaluation whose trigger reference cycle came before the fault's cycle
+  and that ends at or after the edge that sets ``FAULT_CAUSE`` leaves the
+  cavity's count at 0 at its end instead of increasing it. Its features are
+  used as they are, valid or not.
+
+The fault's cycle is the cycle in which the sample that revealed a gap or
+order fault was accepted, or the cycle of the stale declaration. The end of an
+evaluation is the edge at which ``EVAL_COUNT`` increments.
 
 Disarm causes
 ~~~~~~~~~~~~~
 
 The armed flag is cleared in the cycle after any of these, and the matching
-``DISARM_CAUSE`` bit is set whether or not the block was armed. The bits are
-write-one-to-clear.
+``DISARM_CAUSE`` bit is set whether or not the block was armed. The flag
+clears and the bit sets at the same edge, which we call the edge of the event.
+The bits are write-one-to-clear.
 
 ===  ============  =============================================================
 bit  name          event
@@ -521,8 +548,14 @@ bit  name          event
 Protected registers are ``CAV_EN``, ``POLICY``, ``STALE_LIMIT``,
 ``SKEW_LIMIT``, ``DEADLINE``, ``DIGEST``, ``TRIP_HI``, ``TRIP_LO``,
 ``PERSIST`` and every ``NORM``, ``CAL`` and ``BS`` register. Every write to
-them counts, whatever the value. A protected write in the cycle in which a
-swap takes effect lets the swap change the bank but leaves the flag clear.
+them counts, whatever the value.
+
+When the edge of a disarm event of any kind is the edge at which a swap takes
+effect, the swap still changes the active bank (and restarts the refill counts
+if the bank changed), but the flag is 0 after the edge, ``ARM_STATUS`` bit 12
+reads 0, and the event's ``DISARM_CAUSE`` bit is set. ``ARM_STATUS`` bits 8 to
+11 record the checks as they stood before the edge. A swap at a later edge
+finds the cause bit set and does not arm.
 
 Decision path
 -------------
@@ -600,9 +633,21 @@ The tests measure drops by this rule.
 Latency
 ~~~~~~~
 
-The network decision of every cavity in an evaluation is made no later than
+The network decision of every cavity in an evaluation is due no later than
 ``DEADLINE`` cycles after the trigger reference cycle, and ``MAX_LATENCY``
-holds the largest decision latency seen. A later decision is a deadline miss.
+holds the largest decision latency seen. An evaluation whose decisions have not
+all come by latency ``DEADLINE`` raises one deadline miss in the cycle at
+latency ``DEADLINE + 1``, whether it is running or still waiting, so
+``DISARM_CAUSE.DEADLINE``, ``IRQ_STATUS.DEADLINE`` and ``DEADLINE_MISS`` change
+at the edge that ends that cycle. An evaluation raises no further miss. Its
+later decisions are still taken and update ``SCORE`` and ``MAX_LATENCY``. A
+decision at latency ``DEADLINE + 1`` still finds the flag as it was, and from
+latency ``DEADLINE + 2`` on the block is disarmed, so a late decision can then
+no longer raise the network alarm. A ``DEADLINE`` write is protected, and an
+evaluation whose latency is already at or above the new value, and whose
+decisions are not all in, raises its miss in the second cycle after the write
+completes unless it has raised one.
+
 The targets of the block are measured at the pins:
 
 * a network trip drops the permit at most 800 cycles after the trigger
@@ -622,7 +667,9 @@ and ``IRQ_STATUS.TRIP`` change at the same edge.
 
 Records of latches that rise in the same cycle are pushed together, in cavity
 order. A ``TRIP_POP`` write that completes in the push cycle removes the
-oldest record first and so frees its entry. Records that find no free entry
+oldest record held before the push and so frees its entry first. A pop of an
+empty FIFO removes nothing, also in a push cycle, so the records pushed in that
+cycle are all kept. Records that find no free entry
 are lost and set ``TRIP_FIFO_STAT.OVF``, so when the FIFO fills the records
 of the higher cavities are the ones lost. A lost record still counts in
 ``TRIP_COUNT``.
@@ -737,14 +784,14 @@ scrub read. Events are counted once per memory class per cycle.
 ==================  ==================================  =====================  =======
 error               effect                              counter                disarms
 ==================  ==================================  =====================  =======
-gap, order, stale   cavity waits, window invalid        ``FAULT_*``,           yes
-                                                        ``FAULT_CAV``
+gap, order, stale   cavity waits, window invalid,       ``FAULT_*``,           yes
+                    refill restarts                     ``FAULT_CAV``
 framing             beat or packet dropped              ``FAULT_FRAME``        yes
 disabled cavity     sample dropped                      ``DROPPED``            no
 single-bit ECC      corrected                           ``ECC_CORR_*``         no
 double-bit ECC      flagged, data used as read, ring    ``ECC_UNCORR_*``       yes
                     owner's refill restarts
-deadline miss       decision still taken                ``DEADLINE_MISS``      yes
+deadline miss       late decisions still taken          ``DEADLINE_MISS``      yes
 digest mismatch     swap leaves the block disarmed      none                   yes
 protected write     write takes effect                  none                   yes
 active bank access  refused with ``pslverr``            none                   writes
@@ -766,7 +813,9 @@ once and repaired at the next edge:
 
 * the armed flag, the active bank, the swap control, ``DISARM_CAUSE``, the
   digest of the latest walk and the swap outcome bits of ``ARM_STATUS``,
-* the walk's bank and its done pulse,
+* the walk's bank, its start request and its done pulse,
+* the active bank of the previous cycle, from which the bank-change restart of
+  the refill counts is derived,
 * every cavity's refill count and the enable edge that restarts it,
 * the clear-key window,
 * the configuration registers, the decision state and the permit phase.
@@ -776,9 +825,8 @@ interlock. The CRC accumulator, state and result of the walk are single
 flops. A flip there changes the walk's result, which then differs from
 ``DIGEST`` and leaves the block disarmed. It can arm only if the image
 already fails the digest and the flip turns that wrong result into exactly
-``DIGEST``. A flip in the pulses that start a walk or report a bank change
-restarts the walk or the refill counts, which can delay arming but never
-arm.
+``DIGEST``. The walk's start request and the bank-change restart come from
+voted state, so one flip can neither drop nor raise them.
 
 Every other flop is single. The table lists, by unit, each group in which
 one upset can change a score, a decision or an evaluation, and what covers
@@ -828,9 +876,12 @@ trip by up to ``PERSIST`` evaluations.
    * - sequencer schedule, trigger queue and latency counters
      - windows, decisions or the evaluation of one trigger can be skipped,
        repeated, sent to the wrong cavity or stalled
-     - a decision later than ``DEADLINE`` raises a deadline miss, which
-       disarms. A misrouted decision is not covered. Neither case has been
-       simulated
+     - an evaluation whose decisions are not all in by ``DEADLINE``,
+       running or waiting, raises a deadline miss, which disarms. The miss
+       timers are kept apart from the queue, so a trigger dropped from the
+       queue still raises its miss. A misrouted decision and a decision
+       missing for a cavity other than the last are not covered. None of
+       these cases has been simulated
    * - ingest: framing, sequence and window tracking, stream timers
      - a stream fault raised or lost, or one window marked valid or invalid
        wrongly
@@ -1024,19 +1075,24 @@ resource in the same cycle.
 ==========================================================  ====================================================
 requests                                                    outcome
 ==========================================================  ====================================================
-counter increment and its clear                             the counter reads the increment (1)
+counter increment and its clear                             the counter reads the number of events of that cycle
 event and W1C of the same status or cause bit               the bit stays set
 trip and authorized clear of the same cavity                the trip latch stays set
 two trip causes of one cavity in one cycle                  one record, cause bits ORed
 clear and re-trip of one cavity before its record is read   two records, in the order of the edges
 trip edges of several cavities in one cycle                 records pushed at one edge in cavity order,
                                                             the highest cavities lost when room runs out
-protected write and swap taking effect                      bank changes, flag stays clear
+any disarm event and swap taking effect at one edge         bank changes, flag stays clear, ``ARM_STATUS``
+                                                            bit 12 is 0, the cause bit is set
 ``SWAP`` write while a swap is pending                      new target, walk restarts
 ``SWAP`` write in the cycle a swap takes effect             the old request takes effect, the new one is pending
 bank port write and scrub write-back of the same word       the host data win, the write-back is dropped
 bank port write to the target bank while a swap is pending  the walk restarts
 trip record push and ``TRIP_POP``                           both happen, the pop frees its entry first
+trip record push and ``TRIP_POP`` of an empty FIFO          the pop removes nothing, every pushed record is kept
+stream fault and evaluation end of the same cavity          the count restarts
+deadline miss and a decision of that evaluation             both are taken, the decision finds the flag as
+                                                            it was before the miss
 decision and ``MAX_LATENCY`` clear                          the new decision's figure is kept
 DMA start while capture counts or runs                      refused (``DMA_STATUS.REFUSED``)
 DMA start while a drain runs                                ignored
