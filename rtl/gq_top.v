@@ -128,6 +128,9 @@ module gq_top #(
   wire [N_CAV-1:0]              ing_flt_stale;
   wire                          ing_flt_frame;
   wire                          ing_drop;
+  wire [N_CAV-1:0]              ing_flt_cav;
+
+  assign ing_flt_cav = ing_flt_gap | ing_flt_order | ing_flt_stale;
 
   // FEATURES AND BACKSTOP
   wire                          fe_smp_vld;
@@ -442,6 +445,7 @@ module gq_top #(
       .trig             (ing_trig),
       .trig_slot        (ing_trig_slot),
       .trig_valid       (ing_trig_valid),
+      .flt_cav          (ing_flt_cav),
       .net_feat_rd      (net_feat_rd),
       .net_feat_slot    (net_feat_slot),
       .net_feat_cav     (net_feat_cav),

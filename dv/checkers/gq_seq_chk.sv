@@ -214,11 +214,15 @@ module gq_seq_chk #(
   logic   [15:0] eval_max;
   int            boundaries_alone;
   int            static_lat       [N_CAV];
+  longint        open_refs        [    $];  // triggers without their last decision
+  bit            open_late        [    $];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 0;
       refs.delete();
+      open_refs.delete();
+      open_late.delete();
       eval_ref         <= 0;
       eval_held        <= 1'b0;
       in_eval          <= 1'b0;
@@ -285,8 +289,27 @@ module gq_seq_chk #(
         if (latency16 > eval_max) eval_max <= latency16;
       end
 
-      last_dec_q    <= dec_vld && int'(dec_cav) == N_CAV - 1;
-      miss_expect_q <= dec_vld && latency > longint'(cfg_deadline);
+      // One miss per trigger, in the cycle after the one at which its latency
+      // reaches DEADLINE without its last decision.
+      begin
+        automatic logic miss_now = 1'b0;
+        if (dec_vld && int'(dec_cav) == N_CAV - 1 && open_refs.size() > 0) begin
+          void'(open_refs.pop_front());
+          void'(open_late.pop_front());
+        end
+        foreach (open_refs[i]) begin
+          if (!open_late[i] && cycle - open_refs[i] >= longint'(cfg_deadline)) begin
+            miss_now = 1'b1;
+            open_late[i] = 1'b1;
+          end
+        end
+        if (trig) begin
+          open_refs.push_back(cycle - GQ_TRIG_DELAY);
+          open_late.push_back(1'b0);
+        end
+        miss_expect_q <= miss_now;
+      end
+      last_dec_q <= dec_vld && int'(dec_cav) == N_CAV - 1;
       if (max_lat_clr) max_model <= dec_vld ? latency16 : '0;
       else if (dec_vld && latency16 > max_model) max_model <= latency16;
 

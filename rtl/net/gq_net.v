@@ -5,6 +5,7 @@ module gq_net (
     trig,
     trig_slot,
     trig_valid,
+    flt_cav,
     net_feat_rd,
     net_feat_slot,
     net_feat_cav,
@@ -71,6 +72,7 @@ module gq_net (
   input wire trig;
   input wire trig_slot;
   input wire [N_CAV-1:0] trig_valid;
+  input wire [N_CAV-1:0] flt_cav;
   output wire net_feat_rd;
   output wire net_feat_slot;
   output wire [CAV_W-1:0] net_feat_cav;
@@ -164,7 +166,15 @@ module gq_net (
   wire                        sq_slot;
   wire [           N_CAV-1:0] sq_valid;
   wire                        sq_end;
+  wire [           N_CAV-1:0] sq_skip;
   wire                        hs_init_done;
+
+  // REFILL RESTARTS
+  // Stream faults restart the refill like a calibration write, and so does
+  // the end of an evaluation that was triggered before its cavity faulted.
+  wire [           N_CAV-1:0] rf_restart;
+
+  assign rf_restart = cfg_touch | flt_cav | ({N_CAV{sq_end}} & sq_skip);
 
   // WEIGHT STORE
   gq_wstore #(
@@ -322,7 +332,7 @@ module gq_net (
       .hs_mac_tag     (hs_mac_tag),
       .hs_mac_act     (hs_mac_act),
       .cfg_cav_en     (cfg_cav_en),
-      .cfg_touch      (cfg_touch),
+      .cfg_touch      (rf_restart),
       .bank_change    (bank_change),
       .hs_refill_cnt  (net_refill_cnt),
       .hs_refill_full (net_refill_full),
@@ -342,6 +352,7 @@ module gq_net (
       .trig            (trig),
       .trig_slot       (trig_slot),
       .trig_valid      (trig_valid),
+      .flt_cav         (flt_cav),
       .hs_init_done    (hs_init_done),
       .ws_init_done    (ws_init_done),
       .sq_init_done    (net_init_done),
@@ -351,6 +362,7 @@ module gq_net (
       .sq_slot         (sq_slot),
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
+      .sq_skip         (sq_skip),
       .ws_ld_busy      (ws_ld_busy),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),

@@ -5,6 +5,7 @@ module gq_seq (
     trig,
     trig_slot,
     trig_valid,
+    flt_cav,
     hs_init_done,
     ws_init_done,
     sq_init_done,
@@ -14,6 +15,7 @@ module gq_seq (
     sq_slot,
     sq_valid,
     sq_end,
+    sq_skip,
     ws_ld_busy,
     sq_ld_start,
     sq_ld_layer,
@@ -131,6 +133,7 @@ module gq_seq (
   input wire trig;
   input wire trig_slot;
   input wire [N_CAV-1:0] trig_valid;
+  input wire [N_CAV-1:0] flt_cav;
   input wire hs_init_done;
   input wire ws_init_done;
   output reg sq_init_done;
@@ -140,6 +143,7 @@ module gq_seq (
   output wire sq_slot;
   output wire [N_CAV-1:0] sq_valid;
   output wire sq_end;
+  output wire [N_CAV-1:0] sq_skip;
   input wire ws_ld_busy;
   output wire sq_ld_start;
   output wire [GQ_LAYER_W-1:0] sq_ld_layer;
@@ -218,6 +222,32 @@ module gq_seq (
         sq_tq1_slot_q <= trig_slot;
         sq_tq1_mask_q <= trig_valid;
         sq_tq1_age_q  <= C_AGE_NEW;
+      end
+    end
+  end
+
+  // STREAM FAULTS
+  // A cavity that faults after a trigger must not count that evaluation
+  // toward its refill, because its window predates the discontinuity. The
+  // mark follows the trigger through the queue into the evaluation.
+  reg [N_CAV-1:0] sq_tq0_skip_q;
+  reg [N_CAV-1:0] sq_tq1_skip_q;
+  reg [N_CAV-1:0] sq_skip_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_tq0_skip_q <= {N_CAV{1'b0}};
+      sq_tq1_skip_q <= {N_CAV{1'b0}};
+      sq_skip_q     <= {N_CAV{1'b0}};
+    end else begin
+      if (sq_start) begin
+        sq_skip_q     <= sq_tq0_skip_q | flt_cav;
+        sq_tq0_skip_q <= (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
+        sq_tq1_skip_q <= flt_cav;
+      end else begin
+        sq_skip_q     <= sq_skip_q | flt_cav;
+        sq_tq0_skip_q <= (sq_tq0_q ? sq_tq0_skip_q : {N_CAV{1'b0}}) | flt_cav;
+        sq_tq1_skip_q <= (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
       end
     end
   end
@@ -365,6 +395,7 @@ module gq_seq (
   assign sq_slot       = sq_slot_q;
   assign sq_valid      = sq_valid_q;
   assign sq_end        = sq_eval_done;
+  assign sq_skip       = sq_skip_q;
   assign sq_eval_valid = sq_valid_q;
 
   // DECISIONS
@@ -373,6 +404,79 @@ module gq_seq (
   assign sq_dec_score  = hd_score;
 
   // DEADLINE MONITOR
+  // Every trigger gets its own timer, kept apart from the queue, that stops
+  // at the last decision of its evaluation. A trigger lost from the queue or
+  // an evaluation that never finishes still raises its miss.
+  localparam DM_N = 3;
+  localparam CAV_LAST = N_CAV - 1;
+  localparam [CAV_W-1:0] C_CAV_LAST = CAV_LAST[CAV_W-1:0];
+
+  reg     [         DM_N-1:0] sq_dm_vld_q;
+  reg     [         DM_N-1:0] sq_dm_late_q;
+  reg     [DM_N*GQ_OFS_W-1:0] sq_dm_age_q;
+  reg     [         DM_N-1:0] dm_vld;
+  reg     [         DM_N-1:0] dm_late;
+  reg     [DM_N*GQ_OFS_W-1:0] dm_age;
+  reg                         dm_due;
+  reg                         dm_free;
+  wire                        dm_pop;
+  integer                     dm_index;
+
+  assign dm_pop = hd_vld && hd_cav == C_CAV_LAST && sq_dm_vld_q[0];
+
+  always @(*) begin
+    dm_vld  = sq_dm_vld_q;
+    dm_late = sq_dm_late_q;
+    dm_age  = sq_dm_age_q;
+    dm_due  = 1'b0;
+    dm_free = 1'b0;
+
+    // due timers
+    for (dm_index = 0; dm_index < DM_N; dm_index = dm_index + 1) begin
+      if (sq_dm_vld_q[dm_index] && !sq_dm_late_q[dm_index] && sq_dm_age_q[
+          dm_index*GQ_OFS_W+:GQ_OFS_W] >= cfg_deadline && !(dm_pop && dm_index == 0)) begin
+        dm_due = 1'b1;
+        dm_late[dm_index] = 1'b1;
+      end
+      if (dm_age[dm_index*GQ_OFS_W+:GQ_OFS_W] != C_AGE_MAX)
+        dm_age[dm_index*GQ_OFS_W+:GQ_OFS_W] = dm_age[dm_index*GQ_OFS_W+:GQ_OFS_W] + 1'b1;
+    end
+
+    // last decision
+    if (dm_pop) begin
+      dm_vld  = {1'b0, dm_vld[DM_N-1:1]};
+      dm_late = {1'b0, dm_late[DM_N-1:1]};
+      dm_age  = {{GQ_OFS_W{1'b0}}, dm_age[DM_N*GQ_OFS_W-1:GQ_OFS_W]};
+    end
+
+    // new trigger, into the lowest free timer
+    // At most three triggers are outstanding, so a fourth means the schedule
+    // has been upset and is reported as a miss.
+    if (trig) begin
+      for (dm_index = DM_N - 1; dm_index >= 0; dm_index = dm_index - 1) begin
+        if (!dm_vld[dm_index] && (dm_index == 0 || dm_vld[dm_index-1])) begin
+          dm_vld[dm_index] = 1'b1;
+          dm_late[dm_index] = 1'b0;
+          dm_age[dm_index*GQ_OFS_W+:GQ_OFS_W] = C_AGE_NEW;
+          dm_free = 1'b1;
+        end
+      end
+      if (!dm_free) dm_due = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_dm_vld_q  <= {DM_N{1'b0}};
+      sq_dm_late_q <= {DM_N{1'b0}};
+      sq_dm_age_q  <= {DM_N * GQ_OFS_W{1'b0}};
+    end else begin
+      sq_dm_vld_q  <= dm_vld;
+      sq_dm_late_q <= dm_late;
+      sq_dm_age_q  <= dm_age;
+    end
+  end
+
   // The latency counter runs from the reference cycle, so a decision's
   // figure is the counter value in its strobe cycle.
   always @(posedge clk or negedge rst_n) begin
@@ -381,7 +485,7 @@ module gq_seq (
       sq_max_latency   <= {GQ_OFS_W{1'b0}};
       sq_eval_latency  <= {GQ_OFS_W{1'b0}};
     end else begin
-      sq_deadline_miss <= hd_vld && sq_lat_q > cfg_deadline;
+      sq_deadline_miss <= dm_due;
 
       if (max_lat_clr) sq_max_latency <= hd_vld ? sq_lat_q : {GQ_OFS_W{1'b0}};
       else if (hd_vld && sq_lat_q > sq_max_latency) sq_max_latency <= sq_lat_q;

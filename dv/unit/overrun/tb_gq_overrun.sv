@@ -64,6 +64,7 @@ module tb_gq_overrun;
   logic             sq_slot;
   logic [N_CAV-1:0] sq_valid;
   logic             sq_end;
+  logic [N_CAV-1:0] sq_skip;
   logic             sq_ld_start;
   logic [      3:0] sq_ld_layer;
   logic             sq_wt_flip;
@@ -120,6 +121,7 @@ module tb_gq_overrun;
       .trig            (ing_trig),
       .trig_slot       (ing_trig_slot),
       .trig_valid      (ing_trig_valid),
+      .flt_cav         (ing_flt_gap | ing_flt_order | ing_flt_stale),
       .hs_init_done    (init_done),
       .ws_init_done    (init_done),
       .sq_init_done    (sq_init_done),
@@ -129,6 +131,7 @@ module tb_gq_overrun;
       .sq_slot         (sq_slot),
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
+      .sq_skip         (sq_skip),
       .ws_ld_busy      (1'b0),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),
@@ -234,8 +237,9 @@ module tb_gq_overrun;
   // SCOREBOARD
   // Expected values come from the stream itself: every window sent gives one
   // trigger whose reference is the acceptance of its last closing beat, and
-  // every evaluation takes the oldest trigger. A decision later than DEADLINE
-  // cycles after its reference must raise the miss in the next cycle.
+  // every evaluation takes the oldest trigger. A trigger whose last decision
+  // has not come by latency DEADLINE raises one miss at latency DEADLINE + 1,
+  // whether its evaluation runs or waits.
   int     triggers;
   int     starts;
   int     decisions;
@@ -249,13 +253,20 @@ module tb_gq_overrun;
   longint max_seen;
   bit     slot_q        [$];
   int     stale_faults;
+  longint open_refs     [$];  // references still short of their last decision
+  bit     open_late     [$];
+  int     window_misses;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       miss_due = 0;
     end else begin
       if (s_axis_tvalid && s_axis_tready) begin
-        if (beats[0].closes) closes_sent.push_back(cycle);
+        if (beats[0].closes) begin
+          closes_sent.push_back(cycle);
+          open_refs.push_back(cycle);
+          open_late.push_back(0);
+        end
         void'(beats.pop_front());
       end else if (s_axis_tvalid) begin
         stall_cycles++;
@@ -302,10 +313,22 @@ module tb_gq_overrun;
         longint latency;
         latency = cycle - current_ref;
         decisions++;
-        miss_due = latency > deadline;
-        if (miss_due) misses++;
+        if (latency > deadline) misses++;
         else on_time++;
         if (latency > max_seen) max_seen = latency;
+        if (hd_cav == N_CAV - 1) begin
+          void'(open_refs.pop_front());
+          void'(open_late.pop_front());
+        end
+      end
+      if (check_latency) begin
+        foreach (open_refs[i]) begin
+          if (!open_late[i] && cycle - open_refs[i] >= deadline) begin
+            miss_due = 1;
+            open_late[i] = 1;
+            window_misses++;
+          end
+        end
       end
 
       stale_faults += $countones(ing_flt_stale);
@@ -318,6 +341,8 @@ module tb_gq_overrun;
     init_done = 0;
     beats.delete();
     closes_sent.delete();
+    open_refs.delete();
+    open_late.delete();
     slot_q.delete();
     triggers = 0;
     starts   = 0;
@@ -375,6 +400,8 @@ module tb_gq_overrun;
       $fatal(
           1, "%s: MAX_LATENCY %0d, largest decision latency %0d", name, sq_max_latency, max_seen
       );
+    if (check_latency && open_refs.size() != 0)
+      $fatal(1, "%s: %0d triggers without their last decision", name, open_refs.size());
     $display(
         "%s: %0d windows, %0d triggers, %0d evaluations, %0d stall cycles, %0d late and %0d on time, largest latency %0d",
         name, count, triggers, starts, stall_cycles - stalls_before, misses - misses_before,
@@ -398,6 +425,7 @@ module tb_gq_overrun;
     decisions = 0;
     max_waiting = 0;
     stale_faults = 0;
+    window_misses = 0;
 
     // Limits at their largest so that the stalls raise no stream fault and
     // every window triggers with its last closing sample.
@@ -411,6 +439,7 @@ module tb_gq_overrun;
     if (max_waiting != 2) $fatal(1, "the queue never held two triggers");
     if (stall_cycles == 0) $fatal(1, "the stream never stalled");
     if (misses == 0 || on_time == 0) $fatal(1, "decisions were not both late and on time");
+    $display("deadline misses raised %0d", window_misses);
 
     // Default limits: the stalls are longer than STALE_LIMIT, so cavities
     // fault stale and windows are lost to the stream, but every trigger still
