@@ -15,9 +15,11 @@ module gq_arm_chk (
     input logic        ev_stream,
     input logic        arm_armed,
     input logic        arm_active_bank,
+    input logic        arm_bank_change,
     input logic        arm_wk_start,
     input logic        arm_wk_bank,
     input logic [ 5:0] arm_cause,
+    input logic        arm_last_armed,
     input logic        arm_swap_done,
     input logic        arm_disarm
 );
@@ -70,6 +72,11 @@ module gq_arm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) prot_wr || ev_uncorr || ev_deadline ||
                    ev_stream |=> !arm_armed);
 
+  // A disarm event at the edge a swap takes effect leaves the swap unarmed.
+  a_event_at_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) prot_wr || ev_uncorr || ev_deadline ||
+                   ev_stream |=> !(arm_swap_done && arm_last_armed));
+
   a_disarm_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) arm_disarm == $fell(arm_armed));
 
@@ -77,7 +84,15 @@ module gq_arm_chk (
   a_bank_moves_at_swap :
   assert property (@(posedge clk) disable iff (!rst_n) !arm_swap_done |-> $stable(arm_active_bank));
 
+  a_bank_change_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_bank_change == (arm_active_bank != $past(
+      arm_active_bank
+  )));
+
   // WALK START
+  a_walk_start_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_wk_start |-> $past(restart_event));
+
   a_walk_on_swap :
   assert property (
       @(posedge clk) disable iff (!rst_n) swap_req |=> arm_wk_start && arm_wk_bank == $past(
@@ -123,9 +138,11 @@ bind gq_arm gq_arm_chk u_arm_chk (
     .ev_stream      (ev_stream),
     .arm_armed      (arm_armed),
     .arm_active_bank(arm_active_bank),
+    .arm_bank_change(arm_bank_change),
     .arm_wk_start   (arm_wk_start),
     .arm_wk_bank    (arm_wk_bank),
     .arm_cause      (arm_cause),
+    .arm_last_armed (arm_status[GQ_ARM_LAST_ARMED]),
     .arm_swap_done  (arm_swap_done),
     .arm_disarm     (arm_disarm)
 );

@@ -74,8 +74,8 @@ module gq_arm (
   input wire ev_stream;
   output wire arm_armed;
   output wire arm_active_bank;
-  output reg arm_bank_change;
-  output reg arm_wk_start;
+  output wire arm_bank_change;
+  output wire arm_wk_start;
   output wire arm_wk_bank;
   output wire [GQ_CAUSE_W-1:0] arm_cause;
   output wire [STATUS_W-1:0] arm_status;
@@ -123,6 +123,35 @@ module gq_arm (
       .q    (active_bank_q)
   );
 
+  // The bank change and the walk start are taken from voted state, so one
+  // upset can neither drop nor raise them.
+  wire prev_bank_q;
+  wire restart;
+
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b0)
+  ) u_prev_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (active_bank_q),
+      .q    (prev_bank_q)
+  );
+
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b0)
+  ) u_wk_start (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (restart),
+      .q    (arm_wk_start)
+  );
+
+  assign arm_bank_change = active_bank_q != prev_bank_q;
+
   gq_tmr_reg #(
       .W  (SC_W),
       .RST({SC_W{1'b0}})
@@ -157,7 +186,6 @@ module gq_arm (
   // A restart is issued one cycle later as arm_wk_start, and a done seen in
   // that cycle still belongs to the walk being abandoned, so it is dropped.
   wire target_wr;
-  wire restart;
   wire done_take;
   wire new_target;
 
@@ -261,17 +289,13 @@ module gq_arm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      swaps_q         <= {SWAPS_W{1'b0}};
-      arm_wk_start    <= 1'b0;
-      arm_swap_done   <= 1'b0;
-      arm_bank_change <= 1'b0;
-      arm_disarm      <= 1'b0;
+      swaps_q       <= {SWAPS_W{1'b0}};
+      arm_swap_done <= 1'b0;
+      arm_disarm    <= 1'b0;
     end else begin
-      arm_wk_start <= restart;
       if (swap_take) swaps_q <= swaps_q + 1'b1;
-      arm_swap_done   <= swap_take;
-      arm_bank_change <= swap_take && !same_bank;
-      arm_disarm      <= armed_q && !armed_d;
+      arm_swap_done <= swap_take;
+      arm_disarm    <= armed_q && !armed_d;
     end
   end
 

@@ -1120,6 +1120,143 @@ module tb_gq_ctrl;
     expect_bit(arm_cause[CAUSE_RESET], 0, "RESET after clear");
   endtask
 
+  // Every disarm event at the edge an arming swap takes effect, on a
+  // same-bank and on a bank-changing swap.
+  task automatic test_event_at_swap();
+    cav_en = 8'h0F;
+    refill_full = 8'h0F;
+    for (int k = 0; k < 8; k++) begin
+      bit change;
+      bit [1:0] kind;
+      bit old_bank;
+      change = k >= 4;
+      kind = k[1:0];
+      arm_block();
+      old_bank = r_bank;
+      if (change) write_digest(bank_crc[!old_bank]);
+      cause_clr = '1;
+      tick_cycle();
+      swap_req  = 1;
+      swap_bank = change ? !old_bank : old_bank;
+      tick_cycle();
+      wait_walk();
+      boundary = 1;
+      case (kind)
+        0: prot_wr = 1;
+        1: ev_uncorr = 1;
+        2: ev_deadline = 1;
+        default: ev_stream = 1;
+      endcase
+      tick_cycle();
+      expect_bit(arm_swap_done, 1, "swap taken with a disarm event");
+      expect_bit(arm_active_bank, swap_bank, "bank after a swap with a disarm event");
+      expect_bit(arm_armed, 0, "armed after a disarm event at the swap");
+      expect_bit(arm_status[12], 0, "ARM_STATUS armed by a swap with a disarm event");
+      expect_bit(arm_status[10], 1, "ARM_STATUS no cause before the event");
+      expect_bit(arm_status[8], 1, "ARM_STATUS digest matched");
+      expect_bit(arm_cause[kind+1], 1, "cause of the event at the swap");
+      expect_bit(arm_bank_change, change, "bank change with a disarm event");
+      tick_cycle();
+      if (change) begin
+        write_digest(bank_crc[old_bank]);
+        cause_clr = '1;
+        tick_cycle();
+        swap_to(old_bank);
+      end
+    end
+  endtask
+
+  // One copy of the voted bank change and walk start state upset in the
+  // cycle the pulse is due, and outside it.
+  task automatic test_pulse_upsets();
+    cav_en = 8'h0F;
+    refill_full = 8'h0F;
+    for (int copy = 0; copy < 3; copy++) begin
+      bit old_bank;
+      arm_block();
+      old_bank = r_bank;
+      swap_req  = 1;
+      swap_bank = !old_bank;
+      tick_cycle();
+      wait_walk();
+      boundary = 1;
+      tick_cycle();
+      check_copies = 0;
+      case (copy)
+        0: begin
+          u_arm.u_prev_bank.u_copy_a.tb_upset(0);
+          u_arm.u_active_bank.u_copy_b.tb_upset(0);
+        end
+        1: begin
+          u_arm.u_prev_bank.u_copy_b.tb_upset(0);
+          u_arm.u_active_bank.u_copy_c.tb_upset(0);
+        end
+        default: begin
+          u_arm.u_prev_bank.u_copy_c.tb_upset(0);
+          u_arm.u_active_bank.u_copy_a.tb_upset(0);
+        end
+      endcase
+      upsets++;
+      #1;
+      expect_bit(arm_bank_change, 1, "bank change with one copy upset");
+      expect_bit(arm_active_bank, !old_bank, "bank with one copy upset");
+      tick_cycle();
+      check_copies = 1;
+      expect_bit(arm_bank_change, 0, "bank change one cycle later");
+
+      // no pulse raised by one copy
+      cycles(2);
+      check_copies = 0;
+      case (copy)
+        0: u_arm.u_prev_bank.u_copy_b.tb_upset(0);
+        1: u_arm.u_prev_bank.u_copy_c.tb_upset(0);
+        default: u_arm.u_prev_bank.u_copy_a.tb_upset(0);
+      endcase
+      upsets++;
+      #1;
+      expect_bit(arm_bank_change, 0, "bank change raised by one copy");
+      tick_cycle();
+      check_copies = 1;
+
+      // walk start kept with one copy upset, after a protected write
+      swap_req  = 1;
+      swap_bank = r_bank;
+      tick_cycle();
+      cycles(1);
+      prot_wr = 1;
+      tick_cycle();
+      check_copies = 0;
+      case (copy)
+        0: u_arm.u_wk_start.u_copy_a.tb_upset(0);
+        1: u_arm.u_wk_start.u_copy_b.tb_upset(0);
+        default: u_arm.u_wk_start.u_copy_c.tb_upset(0);
+      endcase
+      upsets++;
+      #1;
+      expect_bit(arm_wk_start, 1, "walk start with one copy upset");
+      tick_cycle();
+      check_copies = 1;
+      expect_bit(arm_wk_start, 0, "walk start one cycle later");
+      tick_cycle();
+      check_copies = 0;
+      case (copy)
+        0: u_arm.u_wk_start.u_copy_b.tb_upset(0);
+        1: u_arm.u_wk_start.u_copy_c.tb_upset(0);
+        default: u_arm.u_wk_start.u_copy_a.tb_upset(0);
+      endcase
+      upsets++;
+      #1;
+      expect_bit(arm_wk_start, 0, "walk start raised by one copy");
+      tick_cycle();
+      check_copies = 1;
+      wait_walk();
+      boundary = 1;
+      tick_cycle();
+      tick_cycle();
+      write_digest(bank_crc[r_bank]);
+    end
+  endtask
+
   task automatic test_decisions();
     cav_en  = 8'h0F;
     policy  = 0;
@@ -1511,6 +1648,8 @@ module tb_gq_ctrl;
     test_reset_values();
     test_swap_outcomes();
     test_causes();
+    test_event_at_swap();
+    test_pulse_upsets();
     test_decisions();
     test_upsets();
     test_fifo();
