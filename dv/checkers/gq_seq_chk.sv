@@ -293,20 +293,24 @@ module gq_seq_chk #(
       // reaches DEADLINE without its last decision.
       begin
         automatic logic miss_now = 1'b0;
-        if (dec_vld && int'(dec_cav) == N_CAV - 1 && open_refs.size() > 0) begin
-          void'(open_refs.pop_front());
-          void'(open_late.pop_front());
+        automatic longint refs_next[$] = open_refs;
+        automatic bit late_next[$] = open_late;
+        if (dec_vld && int'(dec_cav) == N_CAV - 1 && refs_next.size() > 0) begin
+          void'(refs_next.pop_front());
+          void'(late_next.pop_front());
         end
-        foreach (open_refs[i]) begin
-          if (!open_late[i] && cycle - open_refs[i] >= longint'(cfg_deadline)) begin
+        foreach (refs_next[i]) begin
+          if (!late_next[i] && cycle - refs_next[i] >= longint'(cfg_deadline)) begin
             miss_now = 1'b1;
-            open_late[i] = 1'b1;
+            late_next[i] = 1'b1;
           end
         end
         if (trig) begin
-          open_refs.push_back(cycle - GQ_TRIG_DELAY);
-          open_late.push_back(1'b0);
+          refs_next.push_back(cycle - GQ_TRIG_DELAY);
+          late_next.push_back(1'b0);
         end
+        open_refs     <= refs_next;
+        open_late     <= late_next;
         miss_expect_q <= miss_now;
       end
       last_dec_q <= dec_vld && int'(dec_cav) == N_CAV - 1;

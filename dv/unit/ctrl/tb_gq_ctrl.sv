@@ -1130,7 +1130,7 @@ module tb_gq_ctrl;
       bit [1:0] kind;
       bit old_bank;
       change = k >= 4;
-      kind = k[1:0];
+      kind   = k[1:0];
       arm_block();
       old_bank = r_bank;
       if (change) write_digest(bank_crc[!old_bank]);
@@ -1174,7 +1174,7 @@ module tb_gq_ctrl;
     for (int copy = 0; copy < 3; copy++) begin
       bit old_bank;
       arm_block();
-      old_bank = r_bank;
+      old_bank  = r_bank;
       swap_req  = 1;
       swap_bank = !old_bank;
       tick_cycle();
@@ -1219,7 +1219,7 @@ module tb_gq_ctrl;
       check_copies = 1;
 
       // walk start kept with one copy upset, after a protected write
-      swap_req  = 1;
+      swap_req = 1;
       swap_bank = r_bank;
       tick_cycle();
       cycles(1);

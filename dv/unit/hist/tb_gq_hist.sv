@@ -105,6 +105,7 @@ module tb_gq_hist #(
   logic                      sq_slot;
   logic [         N_CAV-1:0] sq_valid;
   logic                      sq_end;
+  logic [         N_CAV-1:0] sq_skip;
   logic                      net_dec_vld;
   logic [         CAV_W-1:0] net_dec_cav;
   logic [    GQ_SCORE_W-1:0] net_dec_score;
@@ -181,7 +182,7 @@ module tb_gq_hist #(
       .sq_slot         (sq_slot),
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
-      .sq_skip         (),
+      .sq_skip         (sq_skip),
       .ws_ld_busy      (ws_ld_busy),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),

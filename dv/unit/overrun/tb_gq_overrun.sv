@@ -15,6 +15,7 @@ module tb_gq_overrun;
   localparam int RELEASE_BOUND = 64;  // evaluation start to feature release
   localparam int TICK = 1332;
   localparam int SAMPLE_GAP = TICK / 8;
+  localparam int REFILL_W = N_LAYERS + 1;
 
   // CLOCK, RESET AND WATCHDOG
   logic   clk;
@@ -31,54 +32,60 @@ module tb_gq_overrun;
   end
 
   // DUT SIGNALS
-  logic             s_axis_tvalid;
-  logic             s_axis_tready;
-  logic [     63:0] s_axis_tdata;
-  logic             s_axis_tlast;
-  logic [N_CAV-1:0] cav_en;
-  logic [     15:0] stale_limit;
-  logic [     15:0] skew_limit;
-  logic [     15:0] deadline;
-  logic             feat_release;
-  logic             init_done;
-  logic             ing_smp_vld;
-  logic [CAV_W-1:0] ing_smp_cav;
-  logic [     15:0] ing_smp_seq;
-  logic [     95:0] ing_smp_data;
-  logic             ing_smp_disc;
-  logic             ing_smp_inwin;
-  logic             ing_smp_first;
-  logic             ing_smp_last;
-  logic             ing_trig;
-  logic             ing_trig_slot;
-  logic [N_CAV-1:0] ing_trig_valid;
-  logic [N_CAV-1:0] ing_flt_gap;
-  logic [N_CAV-1:0] ing_flt_order;
-  logic [N_CAV-1:0] ing_flt_stale;
-  logic             ing_flt_frame;
-  logic             ing_drop;
-  logic             sq_init_done;
-  logic             sq_win;
-  logic [      3:0] sq_win_layer;
-  logic [CAV_W-1:0] sq_win_cav;
-  logic             sq_slot;
-  logic [N_CAV-1:0] sq_valid;
-  logic             sq_end;
-  logic [N_CAV-1:0] sq_skip;
-  logic             sq_ld_start;
-  logic [      3:0] sq_ld_layer;
-  logic             sq_wt_flip;
-  logic             hd_vld;
-  logic [CAV_W-1:0] hd_cav;
-  logic             sq_dec_vld;
-  logic [CAV_W-1:0] sq_dec_cav;
-  logic [      7:0] sq_dec_score;
-  logic             sq_eval_done;
-  logic [N_CAV-1:0] sq_eval_valid;
-  logic [     15:0] sq_eval_latency;
-  logic             sq_boundary;
-  logic             sq_deadline_miss;
-  logic [     15:0] sq_max_latency;
+  logic                      s_axis_tvalid;
+  logic                      s_axis_tready;
+  logic [              63:0] s_axis_tdata;
+  logic                      s_axis_tlast;
+  logic [         N_CAV-1:0] cav_en;
+  logic [              15:0] stale_limit;
+  logic [              15:0] skew_limit;
+  logic [              15:0] deadline;
+  logic                      feat_release;
+  logic                      init_done;
+  logic                      ing_smp_vld;
+  logic [         CAV_W-1:0] ing_smp_cav;
+  logic [              15:0] ing_smp_seq;
+  logic [              95:0] ing_smp_data;
+  logic                      ing_smp_disc;
+  logic                      ing_smp_inwin;
+  logic                      ing_smp_first;
+  logic                      ing_smp_last;
+  logic                      ing_trig;
+  logic                      ing_trig_slot;
+  logic [         N_CAV-1:0] ing_trig_valid;
+  logic [         N_CAV-1:0] ing_flt_gap;
+  logic [         N_CAV-1:0] ing_flt_order;
+  logic [         N_CAV-1:0] ing_flt_stale;
+  logic                      ing_flt_frame;
+  logic                      ing_drop;
+  logic                      sq_init_done;
+  logic                      sq_win;
+  logic [               3:0] sq_win_layer;
+  logic [         CAV_W-1:0] sq_win_cav;
+  logic                      sq_slot;
+  logic [         N_CAV-1:0] sq_valid;
+  logic                      sq_end;
+  logic [         N_CAV-1:0] sq_skip;
+  logic                      sq_ld_start;
+  logic [               3:0] sq_ld_layer;
+  logic                      sq_wt_flip;
+  logic                      hd_vld;
+  logic [         CAV_W-1:0] hd_cav;
+  logic                      sq_dec_vld;
+  logic [         CAV_W-1:0] sq_dec_cav;
+  logic [               7:0] sq_dec_score;
+  logic                      sq_eval_done;
+  logic [         N_CAV-1:0] sq_eval_valid;
+  logic [              15:0] sq_eval_latency;
+  logic                      sq_boundary;
+  logic                      sq_deadline_miss;
+  logic [              15:0] sq_max_latency;
+  logic [         N_CAV-1:0] ing_flt_cav;
+  logic [         N_CAV-1:0] rf_restart;
+  logic [N_CAV*REFILL_W-1:0] rf_cnt;
+  logic [         N_CAV-1:0] rf_full;
+
+  assign ing_flt_cav = ing_flt_gap | ing_flt_order | ing_flt_stale;
 
   gq_ingest #(
       .N_CAV(N_CAV)
@@ -121,7 +128,7 @@ module tb_gq_overrun;
       .trig            (ing_trig),
       .trig_slot       (ing_trig_slot),
       .trig_valid      (ing_trig_valid),
-      .flt_cav         (ing_flt_gap | ing_flt_order | ing_flt_stale),
+      .flt_cav         (ing_flt_cav),
       .hs_init_done    (init_done),
       .ws_init_done    (init_done),
       .sq_init_done    (sq_init_done),
@@ -150,6 +157,26 @@ module tb_gq_overrun;
       .sq_boundary     (sq_boundary),
       .sq_deadline_miss(sq_deadline_miss),
       .sq_max_latency  (sq_max_latency)
+  );
+
+  // REFILL COUNTS
+  // Restarts wired as in the network engine.
+  assign rf_restart = ing_flt_cav | ({N_CAV{sq_end}} & sq_skip);
+
+  gq_refill #(
+      .N_CAV   (N_CAV),
+      .N_LAYERS(N_LAYERS)
+  ) u_refill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eval_end   (sq_end),
+      .eval_valid (sq_valid),
+      .cfg_cav_en (cav_en),
+      .cfg_touch  (rf_restart),
+      .bank_change(1'b0),
+      .uncorr_cav ('0),
+      .rf_cnt     (rf_cnt),
+      .rf_full    (rf_full)
   );
 
   // NETWORK MODEL
@@ -232,6 +259,107 @@ module tb_gq_overrun;
         end
       end
     end
+  endtask
+
+  typedef struct {
+    longint at;
+    int     cav;
+    int     seq;
+  } sample_t;
+
+  // Paced stream of windows first to first + count - 1 for the cavities in
+  // mask, without sample drop_seq of cavity drop_cav, and with every sample of
+  // cavity late_cav from late_seq on delivered late_by cycles late.
+  task automatic send_faulty(int first, int count, logic [N_CAV-1:0] mask, int drop_cav,
+                             int drop_seq, int late_cav, int late_seq, int late_by);
+    sample_t samples[$];
+    longint  start;
+    start = cycle + 4;
+    for (int w = first; w < first + count; w++) begin
+      for (int k = 0; k < 8; k++) begin
+        for (int c = 0; c < N_CAV; c++) begin
+          sample_t smp;
+          if (!mask[c] || (c == drop_cav && w * 8 + k == drop_seq)) continue;
+          smp.cav = c;
+          smp.seq = w * 8 + k;
+          smp.at  = start + longint'((w - first) * 8 + k) * SAMPLE_GAP;
+          if (c == late_cav && smp.seq >= late_seq) smp.at += late_by;
+          samples.push_back(smp);
+        end
+      end
+    end
+    samples.sort() with (item.at);
+    foreach (samples[i]) begin
+      beat_t b0, b1;
+      b0.data = {16'(samples[i].seq), 8'(samples[i].cav), 8'h00, 32'(samples[i].seq)};
+      b0.last = 1'b0;
+      b0.not_before = samples[i].at;
+      b0.closes = 1'b0;
+      b1.data = {16'(samples[i].seq), 48'(samples[i].cav)};
+      b1.last = 1'b1;
+      b1.not_before = samples[i].at;
+      b1.closes = 1'b0;
+      beats.push_back(b0);
+      beats.push_back(b1);
+    end
+  endtask
+
+  // Refill count of cavity 0 after every evaluation, and the valid masks of
+  // the triggers, in order.
+  int rf_after  [$];
+  int trig_masks[$];
+  bit rf_due;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rf_due = 0;
+    end else begin
+      if (rf_due) rf_after.push_back(int'(rf_cnt[REFILL_W-1:0]));
+      rf_due = sq_end;
+      if (ing_trig) trig_masks.push_back(int'(ing_trig_valid));
+    end
+  end
+
+  task automatic expect_list(string what, int seen[$], int want[$]);
+    if (seen.size() != want.size())
+      $fatal(1, "%s: %0d values seen, %0d expected", what, seen.size(), want.size());
+    foreach (want[i])
+      if (seen[i] != want[i])
+        $fatal(1, "%s: value %0d is %0d, expected %0d", what, i, seen[i], want[i]);
+  endtask
+
+  // A gap fault restarts the count, and a window completed before the fault
+  // never counts, whether its evaluation was running, waiting or not yet
+  // triggered.
+  task automatic run_refill_faults();
+    int want_rf  [$];
+    int want_mask[$];
+
+    // one cavity, sample 0 of window 13 lost while window 12 is evaluated
+    do_reset();
+    cav_en = 8'h01;
+    rf_after.delete();
+    trig_masks.delete();
+    send_faulty(10, 7, 8'h01, 0, 13 * 8, -1, 0, 0);
+    wait_drained(200000);
+    want_rf   = '{1, 2, 0, 1, 2, 3};
+    want_mask = '{1, 1, 1, 1, 1, 1};
+    expect_list("one cavity, refill after each evaluation", rf_after, want_rf);
+    expect_list("one cavity, trigger masks", trig_masks, want_mask);
+
+    // two cavities, cavity 1 late by two samples, so cavity 0 faults while
+    // window 12 is complete for it but not yet triggered
+    do_reset();
+    cav_en = 8'h03;
+    rf_after.delete();
+    trig_masks.delete();
+    send_faulty(10, 7, 8'h03, 0, 13 * 8, 1, 12 * 8 + 7, 2 * SAMPLE_GAP + 50);
+    wait_drained(200000);
+    want_rf   = '{1, 2, 0, 0, 1, 2, 3};
+    want_mask = '{3, 3, 2, 2, 3, 3, 3};
+    expect_list("two cavities, refill of cavity 0 after each evaluation", rf_after, want_rf);
+    expect_list("two cavities, trigger masks", trig_masks, want_mask);
+    $display("refill after stream faults: as expected");
   endtask
 
   // SCOREBOARD
@@ -450,6 +578,10 @@ module tb_gq_overrun;
     run_phase("eight cavities at full rate, default limits", '1, 40, 0, 0);
     run_phase("one cavity at full rate, default limits", 8'h01, 60, 0, 0);
     $display("stale faults with default limits %0d", stale_faults);
+
+    stale_limit = 16'hFFFF;
+    skew_limit  = 16'hFFFF;
+    run_refill_faults();
     $display("PASS overrun");
     $finish;
   end
