@@ -1460,6 +1460,25 @@ module tb_gq_ctrl;
       pop = 1;
       tick_cycle();
     end
+    // a pop of the empty FIFO in the push cycle removes nothing
+    bs_hit = 8'h0A;
+    tick_cycle();
+    pop = 1;
+    #1;
+    if (tf_count !== 0) $fatal(1, "cycle %0d: FIFO not empty before the push", cycle);
+    tick_cycle();
+    if (tf_count !== 2 || tf_rec[2:0] !== 1 || tf_overflow)
+      $fatal(
+          1,
+          "pop of the empty FIFO in the push cycle: count %0d, oldest cavity %0d",
+          tf_count,
+          tf_rec[2:0]
+      );
+    clear_all();
+    while (tf_count != 0) begin
+      pop = 1;
+      tick_cycle();
+    end
   endtask
 
   // CLEAR AND RE-TRIP
