@@ -926,6 +926,36 @@ module tb_gq_hist #(
       join_none
     end
 
+    // Double-bit error in word 1 of a layer-0 memory of the one-cavity
+    // build, which holds no cavity's data. The scrubber flags it and no
+    // refill count restarts, which the refill model checks. The word is
+    // repaired once flagged.
+    if (N_CAV == 1 && e == E_L0_SCRUB_DOUBLE + 1) begin
+      fork
+        begin
+          automatic int before_count = uncorr_events;
+          req_layer = 0;
+          req_port  = 0;
+          req_addr  = 1;
+          req_bit   = 9;
+          ->flip_req;
+          #1;
+          req_bit = 40;
+          ->flip_req;
+          #1;
+          repeat (PRE_MARGIN - 10) @(negedge clk);
+          if (uncorr_events <= before_count)
+            $fatal(1, "scrubber did not flag the unused layer-0 word");
+          req_bit = 9;
+          ->flip_req;
+          #1;
+          req_bit = 40;
+          ->flip_req;
+          #1;
+        end
+      join_none
+    end
+
     // Cycles from a plant to the layer-0 window of cavity 0, measured once
     // with the engine idle, for the timed layer-0 races below.
     if (e == E_RACE - 1) begin

@@ -1069,7 +1069,7 @@ module tb_gq_regs;
     @(negedge clk);
     penable = 1'b1;
     random_events(100);
-    trip_rise[0] = 1'b1;
+    trip_rise = '1;
     flt_gap = '1;
     flt_order = '1;
     flt_stale = '1;
