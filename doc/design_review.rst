@@ -238,7 +238,8 @@ of the refill count, the clear window and the FIFO count all check.
        closing beat 0 while its parity's buffer holds another window, so
        window 14 waits for window 10. The specification's ``w - 2`` wording
        was wrong and now states this rule by buffer.
-     - open
+     - unit test ``overrun`` (window 14 waits for window 10's buffer), top-
+       level open
    * - 18
      - Small build (one cavity), armed with a full refill. One sample of
        window 12 is lost, so the next is a gap fault and the cavity waits. No
@@ -257,7 +258,8 @@ of the refill count, the clear window and the FIFO count all check.
        fault that ends after it leaves the count at 0. Without the last two,
        window 11 of this case, evaluated after the fault, counts 1 and the
        count reaches 127 with window 11 still in the receptive field.
-     - open
+     - unit test ``overrun`` (gap while window 12 is evaluated, and while
+       it waits for a late cavity), top-level open
    * - 19
      - Armed on bank A with a full refill. The host loads bank B with its
        digest and swaps to it, and an upset clears the single pulse that
@@ -269,7 +271,8 @@ of the refill count, the clear window and the FIFO count all check.
      - medium
      - Accepted in the second form. The counts restart on the voted active
        bank differing from its voted value of the previous cycle.
-     - open
+     - unit test ``ctrl`` (one-copy upsets at the bank change), top-level
+       open
    * - 20
      - Disarmed with a full refill, ``DIGEST`` matching the configuration.
        The host writes ``SWAP`` to the active bank. Once the walk has passed
@@ -283,7 +286,8 @@ of the refill count, the clear window and the FIFO count all check.
      - Accepted in another form. The walk start request is held in three
        voted copies, so one flip can neither drop nor raise it, and a done
        pulse in the cycle of the request is ignored as before.
-     - open
+     - unit test ``ctrl`` (one-copy upsets of the walk start), proof
+       ``arm``, top-level open
    * - 21
      - A same-bank swap with every check met takes effect in cycle ``n``.
        The layer-0 scrubber finds a double-bit error in a word of cavity 2
@@ -298,7 +302,8 @@ of the refill count, the clear window and the FIFO count all check.
      - Accepted as a meeting row, stated by the edge at which the cause bit
        sets and the flag clears. The RTL already resolves every disarm event
        this way.
-     - open
+     - unit test ``ctrl`` (every disarm event at an arming swap), top-level
+       open
    * - 22
      - An upset in the trigger queue drops a waiting trigger or leaves the
        sequencer waiting for one, so no decision comes. The specification
@@ -312,7 +317,8 @@ of the refill count, the clear window and the FIFO count all check.
        1`` if its decisions are not all in, running or waiting, from timers
        kept apart from the trigger queue. Decisions from latency ``DEADLINE +
        2`` on find the block disarmed.
-     - open
+     - unit test ``overrun`` (a trigger dropped from the queue, misses of
+       late evaluations), top-level open
    * - 23
      - A ``CAV_EN`` write disables the last cavity still expected to close
        the open window, which releases the trigger. The reference cycle is
@@ -321,7 +327,8 @@ of the refill count, the clear window and the FIFO count all check.
      - low, open rule
      - Accepted with one cycle's change. The reference is the cycle after
        the write completes, the first with the new enables, as the RTL does.
-     - open
+     - unit test ``overrun`` (trigger and latency after a ``CAV_EN``
+       release), top-level open
    * - 24
      - The FIFO is empty and a ``TRIP_POP`` write completes in a push cycle.
        The meeting table says both happen and the pop frees its entry first,
@@ -329,14 +336,16 @@ of the refill count, the clear window and the FIFO count all check.
        ``OVF``.
      - low, open rule
      - Accepted. The RTL already behaves this way.
-     - open
+     - unit test ``ctrl`` (pop of the empty FIFO in a push cycle), top-
+       level open
    * - 25
      - Eight trip edges in one cycle add 8 to ``TRIP_COUNT`` (and several
        faults or missed captures add several), while a clear in the same
        cycle reads "the increment (1)" in the meeting table.
      - low, open rule
      - Accepted. The RTL already behaves this way.
-     - open
+     - unit test ``regs`` (eight trip edges and eight faults in the
+       clearing cycle), top-level open
    * - 26
      - In the small build word 1 of each layer-0 memory belongs to no cavity.
        A double-bit error found there by the scrubber must restart the refill

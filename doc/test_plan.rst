@@ -293,7 +293,10 @@ Unit tests
        wired as in the top level, against a cycle reference. Directed and
        random sequences, single-copy upsets and pin drops. Every cavity is
        cleared and tripped again 0 to 12 cycles after a trip of all cavities,
-       and must leave two records in edge order.
+       and must leave two records in edge order. Every disarm event at the
+       edge of an arming swap, same-bank and bank-changing, one-copy upsets
+       of the voted bank change and walk start state in the cycle they are
+       due and outside it, and a pop of the empty FIFO in a push cycle.
    * - ``front``
      - Ingest, CORDIC, per-sample values, decimation, feature mapping and
        backstop against the C model. Stream faults of every kind.
@@ -309,10 +312,15 @@ Unit tests
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
-     - Ingest and sequencer with a model of the rings and head, fed back to
-       back windows at full AXI rate for one, two and eight cavities. No
-       trigger may be lost, and every decision later than ``DEADLINE`` after
-       its reference, taken from the stream, must be a deadline miss.
+     - Ingest, sequencer and refill counts with a model of the rings and
+       head, fed back to back windows at full AXI rate for one, two and eight
+       cavities. No trigger may be lost, and a trigger whose last decision
+       has not come by ``DEADLINE`` after its reference, taken from the
+       stream, must raise one miss at ``DEADLINE + 1``, also when an upset
+       drops it from the queue. Gap faults while a window is evaluated and
+       while it waits for a late cavity, with the refill count after every
+       evaluation and every trigger's valid mask, and a ``CAV_EN`` write
+       that releases the trigger.
    * - ``pm``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race.

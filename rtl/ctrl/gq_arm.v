@@ -123,6 +123,17 @@ module gq_arm (
       .q    (active_bank_q)
   );
 
+  gq_tmr_reg #(
+      .W  (SC_W),
+      .RST({SC_W{1'b0}})
+  ) u_control (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (ctl_d),
+      .q    (ctl_q)
+  );
+
   // The bank change and the walk start are taken from voted state, so one
   // upset can neither drop nor raise them.
   wire prev_bank_q;
@@ -151,17 +162,6 @@ module gq_arm (
   );
 
   assign arm_bank_change = active_bank_q != prev_bank_q;
-
-  gq_tmr_reg #(
-      .W  (SC_W),
-      .RST({SC_W{1'b0}})
-  ) u_control (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (1'b1),
-      .d    (ctl_d),
-      .q    (ctl_q)
-  );
 
   // SWAP CHECKS
   wire swap_take;

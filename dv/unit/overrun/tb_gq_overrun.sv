@@ -362,6 +362,142 @@ module tb_gq_overrun;
     $display("refill after stream faults: as expected");
   endtask
 
+  // A CAV_EN write that disables the last cavity expected releases the
+  // trigger, and the reference is the first cycle with the new enables.
+  task automatic run_enable_release();
+    longint enable_cycle;
+    longint trig_cycle;
+    longint last_decision;
+    int guard;
+    do_reset();
+    cav_en = 8'h03;
+    trig_masks.delete();
+    send_faulty(10, 2, 8'h03, -1, 0, 1, 11 * 8 + 7, 300);
+    guard = 0;
+    while (!(ing_smp_vld && ing_smp_cav == 0 && ing_smp_seq == 16'(11 * 8 + 7))) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 100000) $fatal(1, "enable release: cavity 0 never closed window 11");
+    end
+    repeat (20) @(negedge clk);
+    if (triggers != 1) $fatal(1, "enable release: %0d triggers before the write", triggers);
+    enable_cycle = cycle;
+    cav_en = 8'h01;
+    trig_cycle = -1;
+    last_decision = -1;
+    guard = 0;
+    while (last_decision < 0 || trig_cycle < 0) begin
+      @(posedge clk);
+      if (ing_trig && trig_cycle < 0) trig_cycle = cycle;
+      if (hd_vld && hd_cav == N_CAV - 1 && trig_cycle >= 0) last_decision = cycle;
+      guard++;
+      if (guard > 5000) $fatal(1, "enable release: no trigger or no decision");
+    end
+    @(negedge clk);
+    if (trig_cycle != enable_cycle + 1)
+      $fatal(1, "enable release: trigger in cycle %0d, expected %0d", trig_cycle, enable_cycle + 1);
+    if (sq_eval_latency != last_decision - enable_cycle)
+      $fatal(
+          1,
+          "enable release: evaluation latency %0d, expected %0d",
+          sq_eval_latency,
+          last_decision - enable_cycle
+      );
+    beats.delete();
+    $display("enable release: trigger and latency from the first cycle with the new enables");
+  endtask
+
+  // Windows 10 and 11 hold both buffers when the controller skips ahead. One
+  // sample of window 13 reveals the gap, the cavity resynchronizes on window
+  // 14, and the closing beat 0 of window 14 must wait for the buffer of
+  // window 10.
+  task automatic run_parity_stall();
+    int guard;
+    bit stalled;
+    longint released;
+    longint accepted;
+    beat_t b0, b1;
+    do_reset();
+    cav_en = 8'h01;
+    send_windows(10, 2, 8'h01, 0);
+    b0.data = {16'(13 * 8 + 6), 8'd0, 8'h00, 32'd0};
+    b0.last = 1'b0;
+    b0.not_before = 0;
+    b0.closes = 1'b0;
+    b1.data = '0;
+    b1.last = 1'b1;
+    b1.not_before = 0;
+    b1.closes = 1'b0;
+    beats.push_back(b0);
+    beats.push_back(b1);
+    send_windows(14, 2, 8'h01, 0);
+    stalled = 0;
+    released = -1;
+    accepted = -1;
+    guard = 0;
+    while (beats.size() > 0 || starts != triggers || guard < 3000) begin
+      @(posedge clk);
+      if (feat_release && released < 0) released = cycle;
+      if (s_axis_tvalid && beats[0].data[63:48] == 16'(14 * 8 + 7) && !beats[0].last) begin
+        if (!s_axis_tready) stalled = 1;
+        else accepted = cycle;
+      end
+      guard++;
+      if (guard > 100000) $fatal(1, "parity stall: stream never drained");
+    end
+    if (!stalled || accepted <= released)
+      $fatal(
+          1,
+          "parity stall: closing beat 0 of window 14 accepted in cycle %0d, window 10 released in cycle %0d"
+              ,
+          accepted,
+          released
+      );
+    if (triggers != 4 || starts != 4)
+      $fatal(1, "parity stall: %0d triggers and %0d evaluations, expected 4", triggers, starts);
+    $display("parity stall: window 14 waited for the buffer of window 10");
+  endtask
+
+  // A trigger dropped from the queue by an upset still raises its miss at
+  // latency DEADLINE + 1.
+  task automatic run_dropped_trigger();
+    longint ref_cycle;
+    longint miss_cycles[$];
+    int guard;
+    do_reset();
+    cav_en   = 8'h01;
+    deadline = 16'd2000;
+    closes_sent.delete();
+    // Start after the init pass so that only the dropped trigger is late.
+    while (!sq_init_done) @(negedge clk);
+    repeat (200) @(negedge clk);
+    send_windows(10, 3, 8'h01, 0);
+    guard = 0;
+    while (triggers < 3) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 100000) $fatal(1, "dropped trigger: three triggers never came");
+    end
+    if (!u_seq.sq_tq1_q) $fatal(1, "dropped trigger: the third trigger is not waiting second");
+    u_seq.sq_tq1_q = 1'b0;
+    ref_cycle = closes_sent[2];
+    guard = 0;
+    while (cycle < ref_cycle + 3000) begin
+      @(posedge clk);
+      if (sq_deadline_miss) miss_cycles.push_back(cycle);
+    end
+    if (miss_cycles.size() != 1 || miss_cycles[0] != ref_cycle + 2001)
+      $fatal(
+          1,
+          "dropped trigger: %0d misses, first in cycle %0d, expected one in cycle %0d",
+          miss_cycles.size(),
+          miss_cycles.size() > 0 ? miss_cycles[0] : -1,
+          ref_cycle + 2001
+      );
+    deadline = 16'd784;
+    $display("dropped trigger: one miss at latency DEADLINE + 1");
+  endtask
+
   // SCOREBOARD
   // Expected values come from the stream itself: every window sent gives one
   // trigger whose reference is the acceptance of its last closing beat, and
@@ -582,6 +718,9 @@ module tb_gq_overrun;
     stale_limit = 16'hFFFF;
     skew_limit  = 16'hFFFF;
     run_refill_faults();
+    run_enable_release();
+    run_parity_stall();
+    run_dropped_trigger();
     $display("PASS overrun");
     $finish;
   end
