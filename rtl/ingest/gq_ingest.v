@@ -238,7 +238,6 @@ module gq_ingest (
   wire [N_CAV-1:0] stale_fire;
   wire [N_CAV-1:0] expect_after;
   wire [N_CAV-1:0] done_next;
-  wire [N_CAV-1:0] flt_now;
   wire trig_now;
 
   generate
@@ -276,9 +275,8 @@ module gq_ingest (
       assign expect_after[c] = open_pre && sync_after && next_win_after == open_win_pre;
 
       // A fault invalidates a window that is complete but not yet triggered.
-      assign flt_now[c] = stale_fire[c] || (this_cav[c] && fault);
       assign done_next[c] = (this_cav[c] && last) ? ing_clean_q && !touch_now[c] :
-          ing_done_q && !touch_now[c] && !flt_now[c];
+          ing_done_q && !touch_now[c] && !stale_fire[c] && !(this_cav[c] && fault);
       assign wait_restart = this_cav[c] && (last || (inwin && !ing_sync_q));
 
       always @(posedge clk or negedge rst_n) begin

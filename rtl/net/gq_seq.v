@@ -226,32 +226,6 @@ module gq_seq (
     end
   end
 
-  // STREAM FAULTS
-  // A cavity that faults after a trigger must not count that evaluation
-  // toward its refill, because its window predates the discontinuity. The
-  // mark follows the trigger through the queue into the evaluation.
-  reg [N_CAV-1:0] sq_tq0_skip_q;
-  reg [N_CAV-1:0] sq_tq1_skip_q;
-  reg [N_CAV-1:0] sq_skip_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_tq0_skip_q <= {N_CAV{1'b0}};
-      sq_tq1_skip_q <= {N_CAV{1'b0}};
-      sq_skip_q     <= {N_CAV{1'b0}};
-    end else begin
-      if (sq_start) begin
-        sq_skip_q     <= sq_tq0_skip_q | flt_cav;
-        sq_tq0_skip_q <= (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
-        sq_tq1_skip_q <= flt_cav;
-      end else begin
-        sq_skip_q     <= sq_skip_q | flt_cav;
-        sq_tq0_skip_q <= (sq_tq0_q ? sq_tq0_skip_q : {N_CAV{1'b0}}) | flt_cav;
-        sq_tq1_skip_q <= (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
-      end
-    end
-  end
-
   // STATE
   reg  [           2:0] sq_pre_q;
   reg  [     PRE_W-1:0] sq_pre_tmr_q;
@@ -366,6 +340,32 @@ module gq_seq (
   assign sq_ld_start  = sq_pre_ld || sq_run_ld;
   assign sq_ld_layer  = sq_run ? sq_layer_q + 1'b1 : sq_pre_layer;
   assign sq_wt_flip   = sq_pre_flip || (sq_run && !sq_layer0 && sq_lcyc_q == C_FLIP);
+
+  // STREAM FAULTS
+  // A cavity that faults after a trigger must not count that evaluation
+  // toward its refill, because its window predates the discontinuity. The
+  // mark follows the trigger through the queue into the evaluation.
+  reg [N_CAV-1:0] sq_tq0_skip_q;
+  reg [N_CAV-1:0] sq_tq1_skip_q;
+  reg [N_CAV-1:0] sq_skip_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_tq0_skip_q <= {N_CAV{1'b0}};
+      sq_tq1_skip_q <= {N_CAV{1'b0}};
+      sq_skip_q     <= {N_CAV{1'b0}};
+    end else begin
+      if (sq_start) begin
+        sq_skip_q     <= sq_tq0_skip_q | flt_cav;
+        sq_tq0_skip_q <= (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
+        sq_tq1_skip_q <= flt_cav;
+      end else begin
+        sq_skip_q     <= sq_skip_q | flt_cav;
+        sq_tq0_skip_q <= (sq_tq0_q ? sq_tq0_skip_q : {N_CAV{1'b0}}) | flt_cav;
+        sq_tq1_skip_q <= (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
+      end
+    end
+  end
 
   // EVALUATION
   reg                sq_slot_q;
