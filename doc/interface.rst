@@ -514,8 +514,8 @@ A gap, order or stale fault of a cavity restarts its count at the edge that
 sets its ``FAULT_CAUSE`` bit. The windows that the cavity completed before the
 fault are from before the discontinuity, so none of them may count:
 
-* a window of the cavity whose trigger reference cycle is the fault's cycle or
-  later is not valid (see Windows),
+* a window that the cavity completed before the fault, but whose trigger
+  reference cycle is the fault's cycle or later, is not valid (see Windows),
 * every evaluation whose trigger reference cycle came before the fault's cycle
   and that ends at or after the edge that sets ``FAULT_CAUSE`` leaves the
   cavity's count at 0 at its end instead of increasing it. Its features are
