@@ -1070,7 +1070,7 @@ module tb_gq_regs;
     penable = 1'b1;
     random_events(100);
     trip_rise = '1;
-    flt_gap = '1;
+    flt_gap   = '1;
     flt_order = '1;
     flt_stale = '1;
     if (addr >= A_SAT_CAV0 && addr < A_SAT_CAV0 + 32) sat_cav = CAV_W'((addr - A_SAT_CAV0) / 4);
