@@ -162,12 +162,19 @@ Stream format
 A cavity sample is a packet of two beats. Signals are 16-bit two's
 complement.
 
-=====  =================  ==============  ===============  ===============  ===============
-beat   63:48              47:40           39:32            31:16            15:0
-=====  =================  ==============  ===============  ===============  ===============
-0      sequence number    cavity index    reserved         probe I          probe Q
-1      forward I          forward Q (47:32)                reflected I      reflected Q
-=====  =================  ==============  ===============  ===============  ===============
+====  =====  ================
+beat  bits   field
+====  =====  ================
+0     63:48  sequence number
+0     47:40  cavity index
+0     39:32  reserved
+0     31:16  probe I
+0     15:0   probe Q
+1     63:48  forward I
+1     47:32  forward Q
+1     31:16  reflected I
+1     15:0   reflected Q
+====  =====  ================
 
 ``TLAST`` is 0 on beat 0 and 1 on beat 1. Reserved bits are ignored. Samples
 taken at the same instant carry the same 16-bit sequence number for every
@@ -781,25 +788,25 @@ memory is scrubbed in slots its users leave free, passes running back to back,
 and a corrected word is written back unless the word was written since the
 scrub read. Events are counted once per memory class per cycle.
 
-==================  ==================================  =====================  =======
-error               effect                              counter                disarms
-==================  ==================================  =====================  =======
-gap, order, stale   cavity waits, window invalid,       ``FAULT_*``,           yes
-                    refill restarts                     ``FAULT_CAV``
-framing             beat or packet dropped              ``FAULT_FRAME``        yes
-disabled cavity     sample dropped                      ``DROPPED``            no
-single-bit ECC      corrected                           ``ECC_CORR_*``         no
-double-bit ECC      flagged, data used as read, ring    ``ECC_UNCORR_*``       yes
-                    owner's refill restarts
-deadline miss       late decisions still taken          ``DEADLINE_MISS``      yes
-digest mismatch     swap leaves the block disarmed      none                   yes
-protected write     write takes effect                  none                   yes
-active bank access  refused with ``pslverr``            none                   writes
-feature saturation  clamped                             ``SAT_CAV``            no
-trip FIFO full      record lost                         ``OVF`` flag           no
-trip during capture capture not restarted               ``MISSED_CAPTURE``     no
-DMA error response  drain stops                         ``DMA_STATUS.ERROR``   no
-==================  ==================================  =====================  =======
+===================  ==================================  =====================  =======
+error                effect                              counter                disarms
+===================  ==================================  =====================  =======
+gap, order, stale    cavity waits, window invalid,       ``FAULT_*``,           yes
+                     refill restarts                     ``FAULT_CAV``
+framing              beat or packet dropped              ``FAULT_FRAME``        yes
+disabled cavity      sample dropped                      ``DROPPED``            no
+single-bit ECC       corrected                           ``ECC_CORR_*``         no
+double-bit ECC       flagged, data used as read, ring    ``ECC_UNCORR_*``       yes
+                     owner's refill restarts
+deadline miss        late decisions still taken          ``DEADLINE_MISS``      yes
+digest mismatch      swap leaves the block disarmed      none                   yes
+protected write      write takes effect                  none                   yes
+active bank access   refused with ``pslverr``            none                   writes
+feature saturation   clamped                             ``SAT_CAV``            no
+trip FIFO full       record lost                         ``OVF`` flag           no
+trip during capture  capture not restarted               ``MISSED_CAPTURE``     no
+DMA error response   drain stops                         ``DMA_STATUS.ERROR``   no
+===================  ==================================  =====================  =======
 
 Single upsets
 -------------
