@@ -2,6 +2,7 @@
 rtl/prim/gq_crc32.v
 rtl/prim/gq_ram_sp.v
 rtl/prim/gq_reset_sync.v
+rtl/prim/gq_scrub.v
 rtl/prim/gq_secded_dec.v
 rtl/prim/gq_secded_enc.v
 rtl/prim/gq_tmr_copy.v

@@ -61,21 +61,38 @@ module gq_hist_ring (
 
   assign hs_init_done = !hs_init_q;
 
-  // PORT ARBITRATION
-  // Schedule ops own the port. A pending write-back takes the next free
-  // cycle and scrub reads fill the others.
-  reg               hs_wb_q;
-  reg  [ADDR_W-1:0] hs_wb_addr_q;
-  reg  [CODE_W-1:0] hs_wb_code_q;
-  reg  [ADDR_W-1:0] hs_sc_ptr_q;
-  wire              hs_wb_load;
+  // SCRUBBER
+  // Schedule ops own the port and the scrubber takes the free cycles.
   wire              hs_free;
   wire              hs_wb_go;
   wire              hs_sc_go;
+  wire              hs_sc_live;
+  wire [ADDR_W-1:0] hs_sc_addr;
+  wire [CODE_W-1:0] hs_wb_code;
+  wire              hs_dec_corr;
+  wire [     K-1:0] hs_dec_data;
 
-  assign hs_free  = !hs_init_q && !op_rd && !op_wr;
-  assign hs_wb_go = hs_free && hs_wb_q;
-  assign hs_sc_go = hs_free && !hs_wb_q && !hs_wb_load;
+  assign hs_free = !hs_init_q && !op_rd && !op_wr;
+
+  gq_scrub #(
+      .K     (K),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W),
+      .PIPE  (1)
+  ) u_scrub (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_free(hs_free),
+      .op_wr    (op_wr),
+      .op_addr  (op_addr),
+      .dec_corr (hs_dec_corr),
+      .dec_data (hs_dec_data),
+      .sc_rd    (hs_sc_go),
+      .sc_wr    (hs_wb_go),
+      .sc_addr  (hs_sc_addr),
+      .sc_code  (hs_wb_code),
+      .sc_live  (hs_sc_live)
+  );
 
   // RAM PORT
   wire              hs_ram_en;
@@ -86,9 +103,8 @@ module gq_hist_ring (
 
   assign hs_ram_en = hs_init_q || op_rd || op_wr || hs_wb_go || hs_sc_go;
   assign hs_ram_we = hs_init_q || op_wr || hs_wb_go;
-  assign hs_ram_addr = hs_init_q ?
-      hs_init_addr_q : (op_rd || op_wr) ? op_addr : hs_wb_go ? hs_wb_addr_q : hs_sc_ptr_q;
-  assign hs_ram_wdata = hs_init_q ? {CODE_W{1'b0}} : op_wr ? op_code : hs_wb_code_q;
+  assign hs_ram_addr = hs_init_q ? hs_init_addr_q : (op_rd || op_wr) ? op_addr : hs_sc_addr;
+  assign hs_ram_wdata = hs_init_q ? {CODE_W{1'b0}} : op_wr ? op_code : hs_wb_code;
 
   gq_ram_sp #(
       .DEPTH(DEPTH),
@@ -103,43 +119,41 @@ module gq_hist_ring (
   );
 
   // READ PIPE
-  reg              hs_rd_s1;
-  reg              hs_sched_s1;
-  reg              hs_scrub_s1;
-  reg [ADDR_W-1:0] hs_addr_s1;
-  reg              hs_sched_s2;
-  reg              hs_scrub_s2;
-  reg              hs_dirty_s2;
-  reg [ADDR_W-1:0] hs_addr_s2;
+  wire [OWNER_W-1:0] hs_owner;
+  reg                hs_rd_s1;
+  reg                hs_sched_s1;
+  reg  [OWNER_W-1:0] hs_owner_s1;
+  reg                hs_sched_s2;
+  reg  [OWNER_W-1:0] hs_owner_s2;
+
+  generate
+    if (ADDR_W > SLOT_W) begin : g_owner
+      assign hs_owner = hs_ram_addr[ADDR_W-1:SLOT_W];
+    end else begin : g_one_cav
+      assign hs_owner = {OWNER_W{1'b0}};
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hs_rd_s1    <= 1'b0;
       hs_sched_s1 <= 1'b0;
-      hs_scrub_s1 <= 1'b0;
-      hs_addr_s1  <= {ADDR_W{1'b0}};
+      hs_owner_s1 <= {OWNER_W{1'b0}};
       hs_sched_s2 <= 1'b0;
-      hs_scrub_s2 <= 1'b0;
-      hs_dirty_s2 <= 1'b0;
-      hs_addr_s2  <= {ADDR_W{1'b0}};
+      hs_owner_s2 <= {OWNER_W{1'b0}};
     end else begin
       hs_rd_s1    <= op_rd || hs_sc_go;
       hs_sched_s1 <= op_rd;
-      hs_scrub_s1 <= hs_sc_go;
-      hs_addr_s1  <= hs_ram_addr;
+      hs_owner_s1 <= hs_owner;
       hs_sched_s2 <= hs_sched_s1;
-      hs_scrub_s2 <= hs_scrub_s1 && !hs_wb_load;
-      hs_dirty_s2 <= op_wr && op_addr == hs_addr_s1;
-      hs_addr_s2  <= hs_addr_s1;
+      hs_owner_s2 <= hs_owner_s1;
     end
   end
 
   // DECODE
-  wire         hs_dec_vld;
-  wire [K-1:0] hs_dec_data;
-  wire         hs_dec_corr;
-  wire         hs_dec_uncorr;
-  wire         hs_live_s2;
+  wire hs_dec_vld;
+  wire hs_dec_uncorr;
+  wire hs_live_s2;
 
   gq_secded_dec #(
       .K   (K),
@@ -155,76 +169,23 @@ module gq_hist_ring (
       .uncorr (hs_dec_uncorr)
   );
 
-  assign hs_live_s2 = hs_dec_vld && (hs_sched_s2 || hs_scrub_s2);
+  assign hs_live_s2 = hs_dec_vld && (hs_sched_s2 || hs_sc_live);
   assign hs_rd_data = hs_dec_data & {K{hs_dec_vld && hs_sched_s2}};
   assign hs_corr    = hs_live_s2 && hs_dec_corr;
   assign hs_uncorr  = hs_live_s2 && hs_dec_uncorr;
 
   // OWNER OF A FAILED WORD
-  wire [OWNER_W-1:0] hs_owner;
-
-  generate
-    if (ADDR_W > SLOT_W) begin : g_owner
-      assign hs_owner = hs_addr_s2[ADDR_W-1:SLOT_W];
-    end else begin : g_one_cav
-      assign hs_owner = {OWNER_W{1'b0}};
-    end
-  endgenerate
-
   genvar cav;
   generate
     for (cav = 0; cav < N_CAV; cav = cav + 1) begin : g_uncorr_cav
       if (cav >= CAV_BASE && cav - CAV_BASE < (DEPTH >> SLOT_W)) begin : g_held
         localparam LOCAL_CAV = cav - CAV_BASE;
         localparam [OWNER_W-1:0] LOCAL = LOCAL_CAV[OWNER_W-1:0];
-        assign hs_uncorr_cav[cav] = hs_uncorr && hs_owner == LOCAL;
+        assign hs_uncorr_cav[cav] = hs_uncorr && hs_owner_s2 == LOCAL;
       end else begin : g_other
         assign hs_uncorr_cav[cav] = 1'b0;
       end
     end
   endgenerate
-
-  // WRITE-BACK
-  // A ring write to the scrubbed word after its read cancels the write-back,
-  // so the ring data always win. Reads issued behind a corrected word are
-  // dropped and the scrub pointer rewinds to them.
-  wire [CODE_W-1:0] hs_wb_code;
-
-  assign
-      hs_wb_load = hs_scrub_s2 && hs_dec_corr && !hs_dirty_s2 && !(op_wr && op_addr == hs_addr_s2);
-
-  gq_secded_enc #(
-      .K(K)
-  ) u_wb_enc (
-      .data(hs_dec_data),
-      .code(hs_wb_code)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hs_wb_q      <= 1'b0;
-      hs_wb_addr_q <= {ADDR_W{1'b0}};
-    end else if (hs_wb_load) begin
-      hs_wb_q      <= 1'b1;
-      hs_wb_addr_q <= hs_addr_s2;
-    end else if (hs_wb_go || (op_wr && op_addr == hs_wb_addr_q)) begin
-      hs_wb_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hs_wb_load) hs_wb_code_q <= hs_wb_code;
-  end
-
-  // SCRUB POINTER
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hs_sc_ptr_q <= {ADDR_W{1'b0}};
-    end else if (hs_wb_load) begin
-      hs_sc_ptr_q <= hs_addr_s2 == LAST_ADDR ? {ADDR_W{1'b0}} : hs_addr_s2 + 1'b1;
-    end else if (hs_sc_go) begin
-      hs_sc_ptr_q <= hs_sc_ptr_q == LAST_ADDR ? {ADDR_W{1'b0}} : hs_sc_ptr_q + 1'b1;
-    end
-  end
 
 endmodule

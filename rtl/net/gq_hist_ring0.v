@@ -82,19 +82,41 @@ module gq_hist_ring0 (
       localparam [0:0] SLOT = slot;
 
       wire              wr;
-      reg               wb_q;
-      reg  [ADDR_W-1:0] wb_addr_q;
-      reg  [CODE_W-1:0] wb_code_q;
-      reg  [ADDR_W-1:0] sc_ptr_q;
-      wire              wb_load;
       wire              free;
       wire              wb_go;
       wire              sc_go;
+      wire              scrub_s1;
+      wire [ADDR_W-1:0] sc_addr;
+      wire [CODE_W-1:0] wb_code;
+      wire [     K-1:0] dec_data;
+      wire              dec_corr;
 
-      assign wr    = op_wr && op_wr_slot == SLOT;
-      assign free  = !hs_init_q && !op_rd && !wr;
-      assign wb_go = free && wb_q;
-      assign sc_go = free && !wb_q && !wb_load;
+      assign wr   = op_wr && op_wr_slot == SLOT;
+      assign free = !hs_init_q && !op_rd && !wr;
+
+      // scrubber
+      // Scrubs issue only in free cycles, so the ring write that can race a
+      // correction lands in the decode cycle or while the write-back waits.
+      // Either one cancels it, because the new ring data win.
+      gq_scrub #(
+          .K     (K),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W),
+          .PIPE  (0)
+      ) u_scrub (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .port_free(free),
+          .op_wr    (wr),
+          .op_addr  (op_wr_cav),
+          .dec_corr (dec_corr),
+          .dec_data (dec_data),
+          .sc_rd    (sc_go),
+          .sc_wr    (wb_go),
+          .sc_addr  (sc_addr),
+          .sc_code  (wb_code),
+          .sc_live  (scrub_s1)
+      );
 
       // ram port
       wire              ram_en;
@@ -105,9 +127,8 @@ module gq_hist_ring0 (
 
       assign ram_en = hs_init_q || op_rd || wr || wb_go || sc_go;
       assign ram_we = hs_init_q || wr || wb_go;
-      assign ram_addr = hs_init_q ? hs_init_addr_q :
-          op_rd ? op_rd_cav : wr ? op_wr_cav : wb_go ? wb_addr_q : sc_ptr_q;
-      assign ram_wdata = hs_init_q ? {CODE_W{1'b0}} : wr ? hs_wr_code : wb_code_q;
+      assign ram_addr = hs_init_q ? hs_init_addr_q : op_rd ? op_rd_cav : wr ? op_wr_cav : sc_addr;
+      assign ram_wdata = hs_init_q ? {CODE_W{1'b0}} : wr ? hs_wr_code : wb_code;
 
       gq_ram_sp #(
           .DEPTH(DEPTH),
@@ -123,26 +144,21 @@ module gq_hist_ring0 (
 
       // read stage
       reg              sched_s1;
-      reg              scrub_s1;
       reg [ADDR_W-1:0] addr_s1;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sched_s1 <= 1'b0;
-          scrub_s1 <= 1'b0;
           addr_s1  <= {ADDR_W{1'b0}};
         end else begin
           sched_s1 <= op_rd;
-          scrub_s1 <= sc_go;
           addr_s1  <= ram_addr;
         end
       end
 
       // decode
-      wire [K-1:0] dec_data;
-      wire         dec_vld;
-      wire         dec_corr;
-      wire         dec_uncorr;
+      wire dec_vld;
+      wire dec_uncorr;
 
       gq_secded_dec #(
           .K   (K),
@@ -166,43 +182,6 @@ module gq_hist_ring0 (
       for (cav = 0; cav < N_CAV; cav = cav + 1) begin : g_owner
         localparam [ADDR_W-1:0] CAV = cav;
         assign hs_uncorr_cav[slot*N_CAV+cav] = dec_vld && dec_uncorr && addr_s1 == CAV;
-      end
-
-      // write-back
-      // Scrubs issue only in free cycles, so the ring write that can race a
-      // correction lands in the decode cycle or while the write-back waits.
-      // Either one cancels it, because the new ring data win.
-      wire [CODE_W-1:0] wb_code;
-
-      assign wb_load = scrub_s1 && dec_corr && !(wr && op_wr_cav == addr_s1);
-
-      gq_secded_enc #(
-          .K(K)
-      ) u_wb_enc (
-          .data(dec_data),
-          .code(wb_code)
-      );
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          wb_q      <= 1'b0;
-          wb_addr_q <= {ADDR_W{1'b0}};
-        end else if (wb_load) begin
-          wb_q      <= 1'b1;
-          wb_addr_q <= addr_s1;
-        end else if (wb_go || (wr && op_wr_cav == wb_addr_q)) begin
-          wb_q <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (wb_load) wb_code_q <= wb_code;
-      end
-
-      // scrub pointer
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) sc_ptr_q <= {ADDR_W{1'b0}};
-        else if (sc_go) sc_ptr_q <= sc_ptr_q + 1'b1;
       end
     end
   endgenerate

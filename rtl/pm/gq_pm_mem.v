@@ -57,23 +57,41 @@ module gq_pm_mem (
 
   assign pm_mem_init_done = !pm_init_q;
 
-  // PORT ARBITRATION
-  // Record writes and drain reads own the port. A pending write-back takes
-  // the next free cycle and scrub reads fill the others.
-  reg               pm_wb_q;
-  reg  [ADDR_W-1:0] pm_wb_addr_q;
-  reg  [CODE_W-1:0] pm_wb_code_q;
-  reg  [ADDR_W-1:0] pm_sc_ptr_q;
-  wire              pm_wb_load;
+  // SCRUBBER
+  // Record writes and drain reads own the port and the scrubber takes the
+  // free cycles.
   wire              pm_free;
   wire              pm_init_go;
   wire              pm_wb_go;
   wire              pm_sc_go;
+  wire              pm_sc_live;
+  wire [ADDR_W-1:0] pm_sc_addr;
+  wire [CODE_W-1:0] pm_wb_code;
+  wire              pm_dec_corr;
+  wire [     K-1:0] pm_dec_data;
 
   assign pm_init_go = pm_init_q && !op_wr;
   assign pm_free    = !pm_init_q && !op_rd && !op_wr;
-  assign pm_wb_go   = pm_free && pm_wb_q;
-  assign pm_sc_go   = pm_free && !pm_wb_q && !pm_wb_load;
+
+  gq_scrub #(
+      .K     (K),
+      .DEPTH (GQ_PM_DEPTH),
+      .ADDR_W(ADDR_W),
+      .PIPE  (1)
+  ) u_scrub (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_free(pm_free),
+      .op_wr    (op_wr),
+      .op_addr  (op_addr),
+      .dec_corr (pm_dec_corr),
+      .dec_data (pm_dec_data),
+      .sc_rd    (pm_sc_go),
+      .sc_wr    (pm_wb_go),
+      .sc_addr  (pm_sc_addr),
+      .sc_code  (pm_wb_code),
+      .sc_live  (pm_sc_live)
+  );
 
   // RAM PORT
   wire              pm_ram_en;
@@ -84,9 +102,8 @@ module gq_pm_mem (
 
   assign pm_ram_en = pm_init_go || op_rd || op_wr || pm_wb_go || pm_sc_go;
   assign pm_ram_we = pm_init_go || op_wr || pm_wb_go;
-  assign pm_ram_addr = (op_rd || op_wr) ? op_addr :
-      pm_init_go ? pm_init_addr_q : pm_wb_go ? pm_wb_addr_q : pm_sc_ptr_q;
-  assign pm_ram_wdata = op_wr ? op_code : pm_init_go ? {CODE_W{1'b0}} : pm_wb_code_q;
+  assign pm_ram_addr = (op_rd || op_wr) ? op_addr : pm_init_go ? pm_init_addr_q : pm_sc_addr;
+  assign pm_ram_wdata = op_wr ? op_code : pm_init_go ? {CODE_W{1'b0}} : pm_wb_code;
 
   gq_ram_sp #(
       .DEPTH(GQ_PM_DEPTH),
@@ -101,43 +118,26 @@ module gq_pm_mem (
   );
 
   // READ PIPE
-  reg              pm_rd_s1;
-  reg              pm_op_s1;
-  reg              pm_scrub_s1;
-  reg [ADDR_W-1:0] pm_addr_s1;
-  reg              pm_op_s2;
-  reg              pm_scrub_s2;
-  reg              pm_dirty_s2;
-  reg [ADDR_W-1:0] pm_addr_s2;
+  reg pm_rd_s1;
+  reg pm_op_s1;
+  reg pm_op_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pm_rd_s1    <= 1'b0;
-      pm_op_s1    <= 1'b0;
-      pm_scrub_s1 <= 1'b0;
-      pm_addr_s1  <= {ADDR_W{1'b0}};
-      pm_op_s2    <= 1'b0;
-      pm_scrub_s2 <= 1'b0;
-      pm_dirty_s2 <= 1'b0;
-      pm_addr_s2  <= {ADDR_W{1'b0}};
+      pm_rd_s1 <= 1'b0;
+      pm_op_s1 <= 1'b0;
+      pm_op_s2 <= 1'b0;
     end else begin
-      pm_rd_s1    <= op_rd || pm_sc_go;
-      pm_op_s1    <= op_rd;
-      pm_scrub_s1 <= pm_sc_go;
-      pm_addr_s1  <= pm_ram_addr;
-      pm_op_s2    <= pm_op_s1;
-      pm_scrub_s2 <= pm_scrub_s1 && !pm_wb_load;
-      pm_dirty_s2 <= op_wr && op_addr == pm_addr_s1;
-      pm_addr_s2  <= pm_addr_s1;
+      pm_rd_s1 <= op_rd || pm_sc_go;
+      pm_op_s1 <= op_rd;
+      pm_op_s2 <= pm_op_s1;
     end
   end
 
   // DECODE
-  wire         pm_dec_vld;
-  wire [K-1:0] pm_dec_data;
-  wire         pm_dec_corr;
-  wire         pm_dec_uncorr;
-  wire         pm_live_s2;
+  wire pm_dec_vld;
+  wire pm_dec_uncorr;
+  wire pm_live_s2;
 
   gq_secded_dec #(
       .K   (K),
@@ -153,54 +153,11 @@ module gq_pm_mem (
       .uncorr (pm_dec_uncorr)
   );
 
-  assign pm_live_s2       = pm_dec_vld && (pm_op_s2 || pm_scrub_s2);
+  assign pm_live_s2       = pm_dec_vld && (pm_op_s2 || pm_sc_live);
   assign pm_mem_rd_vld    = pm_dec_vld && pm_op_s2;
   assign pm_mem_rd_data   = pm_dec_data & {K{pm_mem_rd_vld}};
   assign pm_mem_rd_uncorr = pm_mem_rd_vld && pm_dec_uncorr;
   assign pm_mem_corr      = pm_live_s2 && pm_dec_corr;
   assign pm_mem_uncorr    = pm_live_s2 && pm_dec_uncorr;
-
-  // WRITE-BACK
-  // A record write to the scrubbed word after its read cancels the
-  // write-back, so the record wins. Scrub reads issued behind a corrected
-  // word are dropped and the pointer rewinds to them.
-  wire [CODE_W-1:0] pm_wb_code;
-
-  assign
-      pm_wb_load = pm_scrub_s2 && pm_dec_corr && !pm_dirty_s2 && !(op_wr && op_addr == pm_addr_s2);
-
-  gq_secded_enc #(
-      .K(K)
-  ) u_wb_enc (
-      .data(pm_dec_data),
-      .code(pm_wb_code)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pm_wb_q      <= 1'b0;
-      pm_wb_addr_q <= {ADDR_W{1'b0}};
-    end else if (pm_wb_load) begin
-      pm_wb_q      <= 1'b1;
-      pm_wb_addr_q <= pm_addr_s2;
-    end else if (pm_wb_go || (op_wr && op_addr == pm_wb_addr_q)) begin
-      pm_wb_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pm_wb_load) pm_wb_code_q <= pm_wb_code;
-  end
-
-  // SCRUB POINTER
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pm_sc_ptr_q <= {ADDR_W{1'b0}};
-    end else if (pm_wb_load) begin
-      pm_sc_ptr_q <= pm_addr_s2 + 1'b1;
-    end else if (pm_sc_go) begin
-      pm_sc_ptr_q <= pm_sc_ptr_q + 1'b1;
-    end
-  end
 
 endmodule

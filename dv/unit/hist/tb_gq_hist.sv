@@ -341,9 +341,10 @@ module tb_gq_hist #(
 
   // Write-backs cancelled by a ring write, seen in the layer 1 ring.
   int wb_cancels;
-  wire ring1_cancel = u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.hs_wb_q &&
-      u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.op_wr && u_hist.g_layer[1].g_ring.g_port[
-      0].g_mem.u_ring.op_addr == u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.hs_wb_addr_q;
+  wire ring1_cancel = u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.u_scrub.sc_wb_q &&
+      u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.op_wr &&
+      u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.op_addr ==
+      u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.u_scrub.sc_wb_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) wb_cancels <= 0;
@@ -355,9 +356,9 @@ module tb_gq_hist #(
   wire [1:0] ring0_cancel;
 
   for (genvar s = 0; s < 2; s++) begin : g_l0_cancel
-    assign ring0_cancel[s] = u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].wb_q && u_hist.g_layer[
-        0].g_ring0.u_ring.g_slot[s].wr && u_hist.g_layer[0].g_ring0.u_ring.op_wr_cav ==
-        u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].wb_addr_q;
+    assign ring0_cancel[s] = u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].u_scrub.sc_wb_q &&
+        u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].wr && u_hist.g_layer[0].g_ring0.u_ring.op_wr_cav
+        == u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].u_scrub.sc_wb_addr_q;
   end
 
   always @(posedge clk or negedge rst_n) begin

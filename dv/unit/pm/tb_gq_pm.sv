@@ -631,7 +631,7 @@ module tb_gq_pm #(
     flip(slot, 0, $urandom_range(0, 255));
     do
       @(negedge clk);
-    while (!(u_pm.g_word[0].u_mem.pm_sc_go && u_pm.g_word[0].u_mem.pm_sc_ptr_q == 9'(slot)));
+    while (!(u_pm.g_word[0].u_mem.pm_sc_go && u_pm.g_word[0].u_mem.u_scrub.sc_ptr_q == 9'(slot)));
     repeat (delay) @(negedge clk);
     eval_done = 1'b1;
     tm_stamp  = {$urandom, $urandom};
