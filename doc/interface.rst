@@ -734,6 +734,16 @@ memory is scrubbed in slots its users leave free, passes running back to back,
 and a corrected word is written back unless the word was written since the
 scrub read. Events are counted once per memory class per cycle.
 
+Every read that corrects a single-bit error is counted in ``ECC_CORR_*`` of
+its class, whether the read was made by the memory's user or by the
+scrubber. A word is therefore counted at each read until it is rewritten,
+either by the scrub write-back or by its user, and a word that its user
+rewrites before any read is not counted. The counter holds the increment
+from the fourth cycle after the read at the latest. A word cannot be
+written before the cycle after its read, so the counter has risen by the
+third cycle after the cycle in which a word read with a single-bit error is
+rewritten.
+
 ==================  ==================================  =====================  =======
 error               effect                              counter                disarms
 ==================  ==================================  =====================  =======

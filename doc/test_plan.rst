@@ -207,9 +207,9 @@ Top-level tests
        drain under AW, W and B backpressure. Every score, decision, permit,
        trip record and drained record matches the model, no uncorrectable
        error is counted, every error raises its class's ``ECC_CORR``
-       counter before the word is fixed, and every network trip drops its
-       permit within 800 cycles. This run is the latency condition of the
-       requirements.
+       counter by three cycles after its word is rewritten, and every
+       network trip drops its permit within 800 cycles. This run is the
+       latency condition of the requirements.
    * - ``seu_voted``
      - default, large
      - Single copies of every voted register, decision copy (count, trip,
@@ -257,15 +257,21 @@ with an internal fault on the deposits into the decision copies in the large
 build, so that build upsets only the voted registers and the permit copies,
 and its ``seu_voted`` has no trip latch control.
 
-We keep every single-bit error a single-bit error. Each word is hit at most
-once per run, and only one error per memory class is outstanding, so the
-counter rise belongs to that error. An error is done when the word no longer
-holds the flipped value, either written back or rewritten by its user. A
-ring word is hit only between evaluations, and a post-mortem word never in
-the eight slots after the write pointer, so every error must be read or
-scrubbed before its word is rewritten and must raise the counter at least
-once. A word read several times before the scrubber writes it back may count
-more than once, so the count per error has no upper bound.
+We keep every single-bit error a single-bit error. A word is hit again only
+after its earlier error is gone, and only one error per memory class is
+outstanding, so the counter rise belongs to that error. An error is done when
+the word no longer holds the flipped value, either written back or rewritten
+by its user. A ring word is hit only between evaluations, and a post-mortem
+word never in the eight slots after the write pointer, so every error must be
+read or scrubbed before its word is rewritten. The test reads the class
+counter three cycles after it sees the word rewritten, the latest point at
+which the specification lets the count of that read land, and the counter
+must have risen. A word read several times before the scrubber writes it back
+counts more than once, so the count per error has no upper bound.
+
+The three memory classes plant and look up their errors in parallel threads.
+The upset agent handles one request per time step, so the requests take
+turns, and the run reports how many had to wait.
 
 A double-bit error is planted with ``IRQ_ENABLE.ECC_UNCORR`` set, and the
 time from the planting to ``irq`` is the figure reported. An error that the

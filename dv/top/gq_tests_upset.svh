@@ -19,6 +19,7 @@ class gq_tests_upset extends gq_tests_ctrl;
   int      watch_flags;
 
   localparam int FIND_LIMIT = 20 * 1332;  // cycles for a single-bit error to be found and fixed
+  localparam int COUNT_LAG = 3;  // cycles from a rewrite to the count of the read before it
   localparam int QUIET_MARGIN = 100;
 
   function new(gq_env env);
@@ -194,8 +195,12 @@ class gq_tests_upset extends gq_tests_ctrl;
       do begin
         env.wait_cycles(32);
         up.peek(kind, unit, index, address, seen);
-        env.read(counter, now);
       end while (seen == flipped && vif.cycle < planted + FIND_LIMIT);
+
+      // The word was read before it was rewritten, and the count of that read may land up to
+      // three cycles after the rewrite.
+      env.wait_cycles(COUNT_LAG);
+      env.read(counter, now);
 
       if (seen == flipped) begin
         gq_log::error($sformatf(
@@ -382,6 +387,7 @@ class gq_tests_upset extends gq_tests_ctrl;
                    ));
       if (flips_planted[m] != counts[m]) gq_log::error("not every planned error was planted");
     end
+    gq_log::info($sformatf("%0d upset requests waited for another in progress", up.turns_waited));
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), 0, "ECC disarm cause");
     env.finish();
     expect_at_least("network drops measured", env.permits.net_drops, rounds * n_cav);

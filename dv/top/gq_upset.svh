@@ -23,13 +23,25 @@ class gq_upset;
   function new(gq_env env);
     this.env = env;
     tb = env.vif;
+    lock = new(1);
     if (vif == null) gq_log::fatal("upset agent not connected");
   endfunction
 
   // AGENT REQUESTS
-  // The agent runs in the same time step, so a picosecond later the request is done.
-  task request(int op, int kind, int unit, int index, int address, int bit0, int bit1, int copies);
-    int count_before = vif.hits;
+  // The agent runs in the same time step, so a picosecond later the request is done. The agent
+  // wakes once per time step and sees only the last request posted in it, so requests from
+  // parallel threads take turns.
+  semaphore lock;
+  int       turns_waited;  // requests that found another in progress
+
+  task request(int op, int kind, int unit, int index, int address, int bit0, int bit1, int copies,
+               output logic [511:0] word);
+    int count_before;
+    if (lock.try_get(1) == 0) begin
+      turns_waited++;
+      lock.get(1);
+    end
+    count_before = vif.hits;
     vif.op = op;
     vif.kind = kind;
     vif.unit = unit;
@@ -48,19 +60,22 @@ class gq_upset;
                     index,
                     vif.hits - count_before
                     ));
+    word = vif.word;
+    lock.put(1);
   endtask
 
   task flip(int kind, int unit, int index, int address, int bit0, int bit1 = -1);
-    request(0, kind, unit, index, address, bit0, bit1, 0);
+    logic [511:0] word;
+    request(0, kind, unit, index, address, bit0, bit1, 0, word);
   endtask
 
   task peek(int kind, int unit, int index, int address, output logic [511:0] word);
-    request(1, kind, unit, index, address, 0, -1, 0);
-    word = vif.word;
+    request(1, kind, unit, index, address, 0, -1, 0, word);
   endtask
 
   task upset(int kind, int unit, int index, int bit0, int copies);
-    request(0, kind, unit, index, 0, bit0, -1, copies);
+    logic [511:0] word;
+    request(0, kind, unit, index, 0, bit0, -1, copies, word);
   endtask
 
   // MEMORY MAP
