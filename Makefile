@@ -17,7 +17,7 @@ TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
 # its reason in the README known issues
-KNOWN_FAIL := c8_16_6:seu_sram
+KNOWN_FAIL :=
 
 # TEST LISTS
 UNIT_TESTS :=
