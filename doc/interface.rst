@@ -788,26 +788,8 @@ memory is scrubbed in slots its users leave free, passes running back to back,
 and a corrected word is written back unless the word was written since the
 scrub read. Events are counted once per memory class per cycle.
 
-===================  ==================================  =====================  =======
 error                effect                              counter                disarms
-===================  ==================================  =====================  =======
-gap, order, stale    cavity waits, window invalid,       ``FAULT_*``,           yes
-                     refill restarts                     ``FAULT_CAV``
-framing              beat or packet dropped              ``FAULT_FRAME``        yes
-disabled cavity      sample dropped                      ``DROPPED``            no
-single-bit ECC       corrected                           ``ECC_CORR_*``         no
-double-bit ECC       flagged, data used as read, ring    ``ECC_UNCORR_*``       yes
-                     owner's refill restarts
-deadline miss        late decisions still taken          ``DEADLINE_MISS``      yes
-digest mismatch      swap leaves the block disarmed      none                   yes
-protected write      write takes effect                  none                   yes
-active bank access   refused with ``pslverr``            none                   writes
-feature saturation   clamped                             ``SAT_CAV``            no
-trip FIFO full       record lost                         ``OVF`` flag           no
-trip during capture  capture not restarted               ``MISSED_CAPTURE``     no
-DMA error response   drain stops                         ``DMA_STATUS.ERROR``   no
-===================  ==================================  =====================  =======
-
+====================  ==================================  =====================  
 Single upsets
 -------------
 
