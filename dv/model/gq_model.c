@@ -68,10 +68,17 @@ struct evaluation {
     uint32_t tick_mask[24];
 };
 
+/* record states, as gqm_trip_get returns them */
+#define RECORD_PUSHED 0
+#define RECORD_LOST 1
+#define RECORD_WAITING 2
+
 struct trip_record {
     uint32_t rec[5];
-    long long cycle;
-    int lost;
+    long long cycle; /* trip cycle */
+    long long push_cycle;
+    int cav;
+    int state;
     int bound;
 };
 
@@ -97,6 +104,8 @@ struct model {
     uint32_t skew_limit;
     uint32_t deadline;
     uint32_t digest;
+    uint32_t digest_before; /* DIGEST before its latest write */
+    long long digest_cycle; /* cycle of that write */
     uint32_t trip_hi;
     uint32_t trip_lo;
     uint32_t persist;
@@ -126,6 +135,7 @@ struct model {
 
     /* arm monitor */
     int armed;
+    long long fell_cycle; /* latest disarming event of an armed block */
     int active_bank;
     int swap_pending;
     int swap_target;
@@ -165,6 +175,7 @@ struct model {
     long long tick_cycle;
     long long tick_time;
     long long recent_ticks[RECENT_TICKS];
+    long long recent_times[RECENT_TICKS];
     int recent_count;
     int recent_next;
 
@@ -175,6 +186,7 @@ struct model {
     struct trip_record *trips;
     int trip_count;
     int trip_capacity;
+    int first_waiting; /* no record below this index waits for its push */
     int deciding; /* the evaluation being decided is not marked by its own trips */
 };
 
@@ -292,12 +304,32 @@ static void refill_restart(int cav, long long cycle)
 
 /* TRIPS */
 
-static void push_record(int cav, uint32_t cause, long long cycle)
+/* timestamp and offset as they stood in a past cycle */
+static void timestamp_in(long long cycle, uint64_t *time, uint32_t *offset)
+{
+    long long latest = NEVER;
+    long long since;
+    int k;
+
+    *time = 0;
+    for (k = 0; k < model->recent_count; k++)
+        if (model->recent_ticks[k] <= cycle && model->recent_ticks[k] > latest) {
+            latest = model->recent_ticks[k];
+            *time = (uint64_t)model->recent_times[k];
+        }
+    since = cycle - (latest == NEVER ? model->reset_cycle : latest);
+    if (since < 0)
+        since = 0;
+    *offset = since > 65535 ? 65535u : (uint32_t)since;
+}
+
+/* A record is made in its trip cycle and pushed at the edge that ends the next
+   cycle, after any TRIP_POP of that cycle, so its FIFO slot, TRIP_COUNT and the
+   interrupt bits wait until the model has taken every input of that cycle. */
+static void new_record(int cav, uint32_t cause, long long trip_cycle)
 {
     struct decision *decision = &model->decision[cav];
     struct trip_record *record;
-    uint64_t time;
-    uint32_t offset;
 
     if (model->trip_count == model->trip_capacity) {
         model->trip_capacity = model->trip_capacity ? 2 * model->trip_capacity : 64;
@@ -309,33 +341,70 @@ static void push_record(int cav, uint32_t cause, long long cycle)
     }
     record = &model->trips[model->trip_count];
     memset(record, 0, sizeof(*record));
-    timestamp_at(cycle, &time, &offset);
     record->rec[0] = (uint32_t)cav | cause << 4 | (uint32_t)model->armed << 8 |
                      ((uint32_t)model->score[cav] & 0xFFu) << 16;
-    record->rec[1] = model->digest;
-    record->rec[2] = (uint32_t)time;
-    record->rec[3] = (uint32_t)(time >> 32);
-    record->rec[4] = offset;
-    record->cycle = cycle;
+    record->cycle = trip_cycle;
+    record->push_cycle = trip_cycle + 1;
+    record->cav = cav;
+    record->state = RECORD_WAITING;
     record->bound = cause & TRIP_NET ? (int)model->deadline + POLICY_BOUND
                     : cause & TRIP_BACKSTOP ? BACKSTOP_BOUND : POLICY_BOUND;
-
-    counter_add(counter_at(GQ_R_TRIP_COUNT), 1, cycle);
-    if (model->fifo_count == TRIP_FIFO_DEPTH) {
-        record->lost = 1;
-        sticky_set(&model->fifo_ovf, 1u << GQ_TRIP_FIFO_OVF, cycle);
-        sticky_set(&model->irq_status, 1u << 10, cycle);
-    } else {
-        model->fifo_index[(model->fifo_head + model->fifo_count) % TRIP_FIFO_DEPTH] = model->trip_count;
-        model->fifo_count++;
-        sticky_set(&model->irq_status, 1u << 0, cycle);
-    }
     decision->record = model->trip_count;
-    decision->record_cycle = cycle;
+    decision->record_cycle = trip_cycle;
     model->trip_count++;
 }
 
-static void set_trip(int cav, uint32_t cause, long long cycle)
+static void push_record(struct trip_record *record)
+{
+    uint64_t time;
+    uint32_t offset;
+    long long cycle = record->push_cycle;
+
+    timestamp_in(record->cycle, &time, &offset);
+    record->rec[1] = model->digest_cycle >= record->cycle ? model->digest_before : model->digest;
+    record->rec[2] = (uint32_t)time;
+    record->rec[3] = (uint32_t)(time >> 32);
+    record->rec[4] = offset;
+
+    counter_add(counter_at(GQ_R_TRIP_COUNT), 1, cycle);
+    sticky_set(&model->irq_status, 1u << 0, cycle);
+    if (model->fifo_count == TRIP_FIFO_DEPTH) {
+        record->state = RECORD_LOST;
+        sticky_set(&model->fifo_ovf, 1u << GQ_TRIP_FIFO_OVF, cycle);
+        sticky_set(&model->irq_status, 1u << 10, cycle);
+    } else {
+        model->fifo_index[(model->fifo_head + model->fifo_count) % TRIP_FIFO_DEPTH] = (int)(record - model->trips);
+        model->fifo_count++;
+        record->state = RECORD_PUSHED;
+    }
+}
+
+/* Pushes every waiting record whose push edge comes before the cycle, by edge
+   and then in cavity order. */
+static void push_waiting(long long before)
+{
+    for (;;) {
+        struct trip_record *next = NULL;
+        int k;
+
+        for (k = model->first_waiting; k < model->trip_count; k++) {
+            struct trip_record *record = &model->trips[k];
+
+            if (record->state != RECORD_WAITING || record->push_cycle >= before)
+                continue;
+            if (!next || record->push_cycle < next->push_cycle ||
+                (record->push_cycle == next->push_cycle && record->cav < next->cav))
+                next = record;
+        }
+        if (!next)
+            break;
+        push_record(next);
+    }
+    while (model->first_waiting < model->trip_count && model->trips[model->first_waiting].state != RECORD_WAITING)
+        model->first_waiting++;
+}
+
+static void set_trip(int cav, uint32_t cause, long long cycle, long long trip_cycle)
 {
     struct decision *decision = &model->decision[cav];
 
@@ -343,7 +412,7 @@ static void set_trip(int cav, uint32_t cause, long long cycle)
         return;
     if (decision->latch) {
         /* two trips in one cycle make one record */
-        if (decision->record >= 0 && decision->record_cycle == cycle)
+        if (decision->record >= 0 && decision->record_cycle == trip_cycle)
             model->trips[decision->record].rec[0] |= cause << 4;
         return;
     }
@@ -353,9 +422,9 @@ static void set_trip(int cav, uint32_t cause, long long cycle)
     /* The clear lost, so the latch never fell. A backstop hit reaches the latch some cycles
        after its sample is accepted, so a clear in the acceptance cycle comes first and the
        hit gives a new record. */
-    if (decision->cleared_cycle == cycle && !(cause & TRIP_BACKSTOP))
+    if (decision->cleared_cycle == trip_cycle && !(cause & TRIP_BACKSTOP))
         return;
-    push_record(cav, cause, cycle);
+    new_record(cav, cause, trip_cycle);
 }
 
 static int policy_dropping(void)
@@ -365,12 +434,16 @@ static int policy_dropping(void)
 
 static void apply_policy(long long cycle)
 {
+    long long trip_cycle;
     int c;
 
     if (!policy_dropping())
         return;
+    /* A written register reads its new value in the next cycle, while the armed flag falls
+       at the end of the cycle after its disarming event. */
+    trip_cycle = model->fell_cycle >= cycle ? model->fell_cycle + 2 : cycle + 1;
     for (c = 0; c < model->config.n_cav; c++)
-        set_trip(c, TRIP_POLICY, cycle);
+        set_trip(c, TRIP_POLICY, cycle, trip_cycle);
 }
 
 static int network_alarm(int cav)
@@ -389,6 +462,7 @@ static void disarm(int cause, long long cycle)
     sticky_set(&model->disarm_cause, 1u << cause, cycle);
     if (model->armed) {
         model->armed = 0;
+        model->fell_cycle = cycle;
         sticky_set(&model->irq_status, 1u << 5, cycle);
         mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
     }
@@ -502,11 +576,13 @@ static void advance_to(long long cycle)
             break;
         /* a limit written below the time already passed fires now */
         fire = earliest < model->now ? model->now : earliest;
+        push_waiting(fire);
         for (c = 0; c < model->config.n_cav; c++)
             if (stale_due(c) == earliest)
                 stream_fault(c, GQ_FLT_STALE_BIT, fire);
         check_trigger(fire);
     }
+    push_waiting(cycle);
     if (cycle > model->now)
         model->now = cycle;
 }
@@ -550,7 +626,7 @@ static void decide(int cav, int score, long long cycle)
         decision->count = 0;
 
     if (network_alarm(cav))
-        set_trip(cav, TRIP_NET, cycle);
+        set_trip(cav, TRIP_NET, cycle, cycle);
 }
 
 static void evaluate(long long cycle)
@@ -731,6 +807,8 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->weights_bank = -1;
     model->swap_cycle = NEVER;
     model->clear_cycle = NEVER;
+    model->digest_cycle = NEVER;
+    model->fell_cycle = NEVER;
     model->last_refill_restart = cycle;
     model->irq_status.cycle = NEVER;
     model->module_fault.cycle = NEVER;
@@ -952,6 +1030,8 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
             model->deadline = data & 0xFFFF;
             break;
         case GQ_R_DIGEST:
+            model->digest_before = model->digest;
+            model->digest_cycle = cycle;
             model->digest = data;
             break;
         case GQ_R_TRIP_HI:
@@ -1157,7 +1237,7 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
           (uint32_t)values.pr > model->bs[cav][2];
     if (hit) {
         model->backstop |= 1 << cav;
-        set_trip(cav, TRIP_BACKSTOP, cycle);
+        set_trip(cav, TRIP_BACKSTOP, cycle, cycle);
     } else {
         model->backstop &= ~(1 << cav);
     }
@@ -1219,6 +1299,7 @@ void gqm_tick(long long cycle, long long tm_time)
     model->tick_cycle = cycle;
     model->tick_time = tm_time;
     model->recent_ticks[model->recent_next] = cycle;
+    model->recent_times[model->recent_next] = tm_time;
     model->recent_next = (model->recent_next + 1) % RECENT_TICKS;
     if (model->recent_count < RECENT_TICKS)
         model->recent_count++;
@@ -1558,7 +1639,14 @@ int gqm_trip_get(int index, int *rec, long long *cycle)
     for (k = 0; k < 5; k++)
         rec[k] = (int)record->rec[k];
     *cycle = record->cycle;
-    return record->lost;
+    return record->state;
+}
+
+int gqm_trip_fifo(int slot)
+{
+    if (!model || slot < 0 || slot >= model->fifo_count)
+        return -1;
+    return model->fifo_index[(model->fifo_head + slot) % TRIP_FIFO_DEPTH];
 }
 
 int gqm_tick_record(int index, int *words, int *mask)

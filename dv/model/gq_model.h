@@ -29,6 +29,7 @@ int gqm_eval_get(int index, long long *ref_cycle, int *valid_mask, long long *fe
                  int *flags);
 int gqm_trip_count(void);
 int gqm_trip_get(int index, int *rec, long long *cycle);
+int gqm_trip_fifo(int slot);
 int gqm_tick_record(int index, int *words, int *mask);
 int gqm_armed(void);
 int gqm_disarm_cause(void);

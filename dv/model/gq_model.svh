@@ -121,6 +121,7 @@ import "DPI-C" function int gqm_trip_get(
   output int rec[5],
   output longint cycle
 );
+import "DPI-C" function int gqm_trip_fifo(int slot);
 import "DPI-C" function int gqm_tick_record(
   int index,
   output int words[24],

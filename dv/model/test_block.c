@@ -686,7 +686,8 @@ static void test_arming(void)
     authorized_clear(2);
     test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2, "clear refused while the backstop condition holds");
 
-    /* clear and trip in one cycle: the latch stays set and pushes nothing */
+    /* A hit on a sample accepted in the cycle of the clear sets the latch some cycles
+       later, so the clear comes first and the hit pushes a new record. */
     gqm_sample(now += 2, 1, 0x400B, 0, 0, 0, 0, 0, 0);
     apb(GQ_R_CLEAR_KEY, 0xC1EA5AFEu);
     {
@@ -695,8 +696,8 @@ static void test_arming(void)
         now += 2;
         gqm_apb_write(GQ_R_CLEAR_MASK, 2, now);
         gqm_sample(now, 1, 0x400D, 0, 0, 0, 0, 1, 0);
-        test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2 && gqm_trip_count() == count,
-                   "trip in the cycle of the clear keeps the latch");
+        test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2 && gqm_trip_count() == count + 1,
+                   "backstop hit in the cycle of the clear gives a new record");
     }
 
     /* policy */
@@ -748,6 +749,144 @@ static void test_arming(void)
     test_check(gqm_error()[0] == 0, "no API misuse in the arming test");
 }
 
+/* TRIP RECORD PUSH */
+
+static uint32_t read_at(int addr, long long cycle)
+{
+    int data;
+    int mask;
+
+    now = cycle;
+    gqm_apb_read(addr, cycle, &data, &mask);
+    return (uint32_t)data;
+}
+
+static void write_at(int addr, uint32_t data, long long cycle)
+{
+    now = cycle;
+    gqm_apb_write(addr, (int)data, cycle);
+}
+
+/* every latch cleared, then POLICY.DROP written in the returned cycle */
+static long long policy_round(void)
+{
+    apb(GQ_R_POLICY, 0);
+    authorized_clear(0xFF);
+    return apb(GQ_R_POLICY, 1), now;
+}
+
+static int lost_records(int first)
+{
+    int rec[5];
+    long long cycle;
+    int lost = 0;
+    int k;
+
+    for (k = first; k < gqm_trip_count(); k++)
+        lost += gqm_trip_get(k, rec, &cycle) == 1;
+    return lost;
+}
+
+static void test_trip_push(void)
+{
+    long long written;
+    int first;
+    int rec[5];
+    long long cycle;
+    int k;
+
+    gqm_reset(8, 32, 6, 0);
+    now = 0;
+    apb(GQ_R_CAV_EN, 0xFF);
+    authorized_clear(0xFF);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0, "latches cleared after reset");
+
+    /* trip cycle n + 1, push at the edge that ends n + 2 */
+    written = policy_round();
+    test_check(gqm_trip_get(0, rec, &cycle) == 2 && cycle == written + 1, "policy record waits for its push");
+    test_check(read_at(GQ_R_TRIP_FIFO_STAT, written + 2) == 0 && read_at(GQ_R_TRIP_COUNT, written + 2) == 0,
+               "nothing pushed in the cycle after the trip cycle");
+    test_check(read_at(GQ_R_TRIP_FIFO_STAT, written + 3) == 8 && read_at(GQ_R_TRIP_COUNT, written + 3) == 8 &&
+                   (read_at(GQ_R_IRQ_STATUS, written + 3) & 1u),
+               "records, count and interrupt two cycles after the trip cycle");
+    test_check(gqm_trip_get(0, rec, &cycle) == 0 && (rec[0] & 0x177) == 0x40 && rec[4] == written + 1,
+               "policy record of cavity 0 with its trip cycle offset");
+    policy_round();
+    test_check(read_at(GQ_R_TRIP_FIFO_STAT, now + 4) == 16, "FIFO full");
+
+    /* pop in the push cycle frees one entry first */
+    first = gqm_trip_count();
+    written = policy_round();
+    write_at(GQ_R_TRIP_POP, 0, written + 2);
+    test_check(read_at(GQ_R_TRIP_FIFO_STAT, written + 4) == (16u | 1u << 8), "pop in the push cycle, FIFO full and OVF");
+    test_check(gqm_trip_get(first, rec, &cycle) == 0 && lost_records(first) == 7,
+               "pop in the push cycle, lowest cavity pushed and the others lost");
+    test_check(read_at(GQ_R_TRIP_COUNT, now + 2) == 24u && (read_at(GQ_R_IRQ_STATUS, now + 2) & 0x401u) == 0x401u,
+               "pop in the push cycle, count and interrupts");
+    for (k = 0; k < 15; k++)
+        apb(GQ_R_TRIP_POP, 0);
+    test_check(read_at(GQ_R_TRIP_REC0, now + 2) == 0x40u && apb_read(GQ_R_TRIP_FIFO_STAT) == (1u | 1u << 8),
+               "the record that fitted is the newest");
+    while ((apb_read(GQ_R_TRIP_FIFO_STAT) & 0x1Fu) < 16u)
+        policy_round();
+    apb(GQ_R_TRIP_FIFO_STAT, 1u << 8);
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    test_check(apb_read(GQ_R_TRIP_FIFO_STAT) == 16u && apb_read(GQ_R_IRQ_STATUS) == 0, "full again with no flags");
+
+    /* a pop one cycle after the push cycle comes too late */
+    first = gqm_trip_count();
+    written = policy_round();
+    write_at(GQ_R_TRIP_POP, 0, written + 3);
+    test_check(read_at(GQ_R_TRIP_FIFO_STAT, written + 5) == (15u | 1u << 8) && lost_records(first) == 8,
+               "pop after the push cycle, every record lost");
+    test_check((apb_read(GQ_R_IRQ_STATUS) & 0x401u) == 0x401u, "lost records still raise TRIP");
+
+    /* a W1C of TRIP and a TRIP_COUNT clear in the push cycle */
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    written = policy_round();
+    write_at(GQ_R_IRQ_STATUS, 1u, written + 2);
+    write_at(GQ_R_TRIP_COUNT, 0, written + 4);
+    test_check((read_at(GQ_R_IRQ_STATUS, written + 6) & 1u) == 1u, "W1C of TRIP in the push cycle loses");
+    written = policy_round();
+    write_at(GQ_R_TRIP_COUNT, 0, written + 2);
+    test_check(read_at(GQ_R_TRIP_COUNT, written + 4) == 8u, "TRIP_COUNT clear in the push cycle reads the increment");
+
+    /* backstop: the model's trip cycle is the acceptance, with a pop in it and in the push cycle */
+    apb(GQ_R_POLICY, 0);
+    authorized_clear(0xFF);
+    while (apb_read(GQ_R_TRIP_FIFO_STAT) & 0x1Fu)
+        apb(GQ_R_TRIP_POP, 0);
+    for (k = 0; k < 16; k++) {
+        apb(GQ_R_BS0 + 8, 0);
+        gqm_sample(now += 2, 0, 1, 0, 0, 0, 0, 1, 0);
+        apb(GQ_R_BS0 + 8, 0x7FFFFFFFu);
+        gqm_sample(now += 2, 0, 3, 0, 0, 0, 0, 0, 0);
+        authorized_clear(0x1);
+    }
+    apb(GQ_R_TRIP_FIFO_STAT, 1u << 8);
+    test_check(apb_read(GQ_R_TRIP_FIFO_STAT) == 16u, "sixteen backstop records");
+    for (k = 0; k < 3; k++) {
+        int trips;
+
+        apb(GQ_R_BS0 + 8, 0);
+        now += 2;
+        trips = gqm_trip_count();
+        if (k == 0)
+            gqm_apb_write(GQ_R_TRIP_POP, 0, now);
+        gqm_sample(now, 0, 5 + 2 * k, 0, 0, 0, 0, 1, 0);
+        if (k > 0)
+            write_at(GQ_R_TRIP_POP, 0, now + k);
+        test_check(gqm_trip_count() == trips + 1, "backstop record made");
+        test_check(apb_read(GQ_R_TRIP_FIFO_STAT) == (k < 2 ? 16u : 15u | 1u << 8) && gqm_trip_get(trips, rec, &cycle) == (k == 2),
+                   k == 0 ? "pop in the trip cycle frees an entry" : k == 1 ? "pop in the push cycle frees an entry"
+                                                                   : "pop after the push cycle is too late");
+        apb(GQ_R_BS0 + 8, 0x7FFFFFFFu);
+        gqm_sample(now += 2, 0, 6 + 2 * k, 0, 0, 0, 0, 0, 0);
+        authorized_clear(0x1);
+    }
+    test_check(gqm_error()[0] == 0, "no API misuse in the trip push test");
+}
+
 void test_block(void)
 {
     int before = test_failures;
@@ -760,5 +899,6 @@ void test_block(void)
     test_stream();
     test_end_to_end();
     test_arming();
+    test_trip_push();
     printf("block model: %d failures\n", test_failures - before);
 }
