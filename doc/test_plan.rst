@@ -33,10 +33,12 @@ Top-level tests
        the model.
    * - ``e2e_quench``
      - default, small, large
-     - A quench record with thresholds from a dry run of the model. The
-       block arms after the refill and before the precursor, and exactly one
-       network trip follows, of the quench cavity, with cause, armed bit and
-       score in its record.
+     - A quench record with the weight set's own ``TRIP_HI``, ``TRIP_LO``
+       and ``PERSIST``, which the generator chose from its training records.
+       The block arms after the refill and before the precursor, and exactly
+       one network trip follows before the collapse, of the quench cavity, on
+       a decision inside its precursor, with cause, armed bit and score in
+       its record.
    * - ``reset_traffic``
      - default
      - Reset during a drain under backpressure, background APB accesses and
@@ -175,6 +177,21 @@ Top-level tests
        order. Three such trips fill the FIFO, lose eight records and set
        ``OVF`` and ``IRQ_STATUS.FIFO_OVF``. Pops while empty, and pops 2 to
        11 cycles after a trip of every cavity into a half-full FIFO.
+   * - ``trip_fifo_full``
+     - default
+     - A policy trip of every cavity into a full FIFO, with a pop in the
+       trip cycle, in the push cycle (the cycle after) and one cycle later.
+       The trips come from a ``POLICY`` write, and from a framing fault that
+       disarms a block armed with ``POLICY.DROP`` set. ``TRIP_FIFO_STAT``,
+       ``TRIP_COUNT``, ``IRQ_STATUS`` and all five words of every popped
+       record are held against the model.
+   * - ``stale_stall``
+     - default
+     - Six windows at the full AXI rate with ``STALE_LIMIT`` at 240, so
+       closing beats 0 wait with ``s_axis_tready`` low for longer than the
+       limit. Every stale fault the model declares must fall in a cycle in
+       which a beat waits, because the stale timers keep running, and the
+       fault counters, causes and ``DISARM_CAUSE`` must match the model.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and

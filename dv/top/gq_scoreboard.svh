@@ -44,6 +44,7 @@ class gq_scoreboard;
 
   // TRIPS AND EXPECTED PERMITS
   int               trips_seen;
+  int               trips_pushed;  // records whose push or loss has been logged
   int               fifo_trips        [$];  // model trips held in the trip FIFO, oldest first
   int               trips_by_cause    [3];
   bit               every_decision_late;  // DEADLINE below the schedule, n_cav misses an evaluation
@@ -58,6 +59,12 @@ class gq_scoreboard;
   longint           up_seen           [8];  // latest cycle the model had the permit up
   longint           down_seen         [8];  // latest cycle the model had an enabled latch set
   int               record_cause      [8];
+
+  // STALE FAULT CYCLES
+  bit               watch_stale;  // log every cycle in which the model's FAULT_STALE rises
+  int               stale_count;
+  bit               stale_primed;
+  longint           stale_cycles      [$];
 
   // SETTLING OF EVENT-DRIVEN REGISTERS
   int               watched           [$];
@@ -96,6 +103,7 @@ class gq_scoreboard;
     evals_seen = 0;
     last_ref_cycle = first_cycle;
     trips_seen = 0;
+    trips_pushed = 0;
     fifo_trips.delete();
     check_index.delete();
     check_due.delete();
@@ -256,8 +264,16 @@ class gq_scoreboard;
     foreach (batch[k]) process(batch[k]);
 
     gqm_advance(upto);
+    if (watch_stale) begin
+      int value, mask;
+      void'(gqm_apb_read(gq_regs::FAULT_STALE, upto, value, mask));
+      if (stale_primed && value != stale_count) stale_cycles.push_back(upto);
+      stale_count  = value;
+      stale_primed = 1;
+    end
     new_eval = collect_evaluations();
     collect_trips();
+    refresh_fifo();
     update_permits(upto);
     if (batch.size() > 0 || new_eval || upto - last_snapshot >= 32) take_snapshot(upto, new_eval);
     if (model_error_seen == "") begin
@@ -316,6 +332,7 @@ class gq_scoreboard;
     int addr = ev.addr & 'hFFC;
 
     error = gqm_apb_read(ev.addr, ev.cycle, expected, mask);
+    refresh_fifo();
     if (read_free.exists(addr)) mask = 0;
     reads_checked++;
     if (ev.pslverr != (error != 0)) begin
@@ -357,6 +374,7 @@ class gq_scoreboard;
       return;
     end
     error = gqm_apb_write(ev.addr, ev.data, ev.cycle);
+    refresh_fifo();
     gq_log::debug($sformatf("write 0x%08x to 0x%03x in cycle %0d", ev.data, addr, ev.cycle));
     if (ev.pslverr != (error != 0))
       gq_log::error(
@@ -365,7 +383,6 @@ class gq_scoreboard;
           ));
     if (error != 0) return;
     if (addr == gq_regs::CAV_EN) cav_en = ev.data & ((1 << n_cav) - 1);
-    else if (addr == gq_regs::TRIP_POP && fifo_trips.size() > 0) void'(fifo_trips.pop_front());
     else if (addr == gq_regs::DEADLINE) deadline = ev.data & 'hFFFF;
     else if (addr == gq_regs::IRQ_ENABLE) irq_enable = ev.data & 'h7FF;
     else if (addr == gq_regs::SWAP) begin
@@ -397,27 +414,41 @@ class gq_scoreboard;
     return found;
   endfunction
 
+  // A record is known from its trip cycle on, and enters the FIFO or is lost a cycle later.
   function void collect_trips();
     int count = gqm_trip_count();
     while (trips_seen < count) begin
       int rec[5];
       longint cycle;
-      int lost = gqm_trip_get(trips_seen, rec, cycle);
-      int cav = rec[0] & 7;
-      int cause = (rec[0] >> 4) & 7;
-      record_cycle[cav] = cycle;
-      record_cause[cav] = cause;
-      if (lost == 0) fifo_trips.push_back(trips_seen);
-      for (int b = 0; b < 3; b++) if (cause[b]) trips_by_cause[b]++;
+      void'(gqm_trip_get(trips_seen, rec, cycle));
+      record_cycle[rec[0]&7] = cycle;
+      record_cause[rec[0]&7] = (rec[0] >> 4) & 7;
+      for (int b = 0; b < 3; b++) if (rec[0][4+b]) trips_by_cause[b]++;
       gq_log::info($sformatf(
-                   "model trip %0d: cavity %0d cause %0b at cycle %0d%s",
+                   "model trip %0d: cavity %0d cause %0b at cycle %0d",
                    trips_seen,
-                   cav,
-                   cause,
-                   cycle,
-                   lost != 0 ? ", lost to a full FIFO" : ""
+                   rec[0] & 7,
+                   (rec[0] >> 4) & 7,
+                   cycle
                    ));
       trips_seen++;
+    end
+    while (trips_pushed < trips_seen) begin
+      int rec[5];
+      longint cycle;
+      int state = gqm_trip_get(trips_pushed, rec, cycle);
+      if (state == 2) break;
+      if (state == 1) gq_log::info($sformatf("model trip %0d lost to a full FIFO", trips_pushed));
+      trips_pushed++;
+    end
+  endfunction
+
+  function void refresh_fifo();
+    fifo_trips.delete();
+    for (int slot = 0; slot < 16; slot++) begin
+      int index = gqm_trip_fifo(slot);
+      if (index < 0) break;
+      fifo_trips.push_back(index);
     end
   endfunction
 

@@ -215,17 +215,18 @@ class gq_tests;
   endtask
 
   // END TO END QUENCH
-  // The weight sets are untrained, so the levels come from a dry run of the model: TRIP_HI,
-  // TRIP_LO and PERSIST such that the first alarm after arming is the quench cavity's, inside
-  // its precursor, for any arming before the precursor.
+  // TRIP_HI, TRIP_LO and PERSIST are those of the weight set's register file, which the
+  // generator chose from its own training records. Once armed, the quench cavity alone must
+  // trip, on a decision inside its precursor, and the model gives the evaluation.
   task e2e_quench();
     gq_record rec = env.load_record(record_name("quench"));
-    gq_dry_run dry = new(n_cav, env.n_ch, env.n_layers);
-    int offsets[$];
-    int values[$];
-    int target, precursor, collapse, level, persist, expected_eval, armed_at;
+    int target, precursor, collapse, armed_at, trips, alarm, level_hi, level_lo, persist;
     int rec_words[5];
-    int trips;
+    int expected[5];
+    int scores[8];
+    int valid, flags;
+    longint trip_cycle, ref_cycle;
+    longint features[8];
     bit armed;
     if (rec == null) return;
     if (rec.event_cavity.size() == 0) begin
@@ -235,27 +236,21 @@ class gq_tests;
     target = rec.event_cavity[0];
     precursor = rec.event_precursor[0] / 8;
     collapse = rec.event_collapse[0] / 8;
-    dry.run(env.image, rec, all_cav, offsets, values, rec.samples);
-    expected_eval =
-        dry.choose_levels(target, all_cav, rf + 2, precursor, collapse - 1, level, persist);
-    if (expected_eval < 0) begin
-      gq_log::error(
-          "the dry run finds no levels that trip the quench cavity alone in its precursor");
-      return;
-    end
+
+    bring_up(rec, all_cav);
+    env.read(gq_regs::TRIP_HI, level_hi);
+    env.read(gq_regs::TRIP_LO, level_lo);
+    env.read(gq_regs::PERSIST, persist);
     gq_log::info($sformatf(
-                 "quench cavity %0d: precursor from evaluation %0d, TRIP_HI %0d PERSIST %0d, alarm at evaluation %0d"
+                 "quench cavity %0d: precursor from evaluation %0d, collapse at %0d, TRIP_HI %0d TRIP_LO %0d PERSIST %0d"
                      ,
                  target,
                  precursor,
-                 level,
-                 persist,
-                 expected_eval
+                 collapse,
+                 signed'(8'(level_hi)),
+                 signed'(8'(level_lo)),
+                 persist
                  ));
-    offsets = {gq_regs::TRIP_HI, gq_regs::TRIP_LO, gq_regs::PERSIST};
-    values  = {level & 'hFF, level & 'hFF, persist};
-
-    bring_up_with(rec, all_cav, offsets, values);
     env.wait_refill(all_cav);
     env.arm(armed);
     armed_at = env.sb.evals_seen;
@@ -264,33 +259,41 @@ class gq_tests;
     if (armed_at >= precursor) gq_log::error("armed after the precursor started");
 
     trips = env.sb.trips_seen;
-    env.wait_evals(expected_eval + 1);
+    env.wait_evals(collapse);
     env.wait_cycles(900);
-    if (env.sb.trips_seen != trips + 1 || env.sb.record_cause[target] != 1)
+    if (env.sb.trips_seen != trips + 1) begin
       gq_log::error($sformatf(
-                    "model gives %0d trips after arming, expected one network trip of cavity %0d",
+                    "model gives %0d trips between arming and the collapse, expected one network trip of cavity %0d"
+                        ,
                     env.sb.trips_seen - trips,
                     target
                     ));
+      env.finish();
+      return;
+    end
+    void'(gqm_trip_get(trips, expected, trip_cycle));
+    alarm = -1;
+    for (int e = armed_at; e < env.sb.evals_seen; e++) begin
+      void'(gqm_eval_get(e, ref_cycle, valid, features, scores, flags));
+      if (ref_cycle == trip_cycle) alarm = e;
+    end
+    gq_log::info($sformatf("model alarm at evaluation %0d, %0d before the collapse", alarm,
+                           collapse - alarm));
+    if ((expected[0] & 7) != target || gq_regs::get("TRIP_REC0_CAUSE", expected[0]) !=
+        gq_regs::field("TRIP_CAUSE_NET") || alarm < precursor || alarm >= collapse)
+      gq_log::error($sformatf(
+                    "model trip REC0 0x%08x at evaluation %0d, expected a network trip of cavity %0d at %0d to %0d"
+                        ,
+                    expected[0],
+                    alarm,
+                    target,
+                    precursor,
+                    collapse - 1
+                    ));
     expect_at_least("network drops measured", env.permits.net_drops, 1);
     env.pop_trip(rec_words);
-    if (gq_regs::get(
-            "TRIP_REC0_CAV", rec_words[0]
-        ) != target || gq_regs::get(
-            "TRIP_REC0_CAUSE", rec_words[0]
-        ) != gq_regs::field(
-            "TRIP_CAUSE_NET"
-        ) || gq_regs::get(
-            "TRIP_REC0_ARMED", rec_words[0]
-        ) != 1 || gq_regs::get(
-            "TRIP_REC0_SCORE", rec_words[0]
-        ) != dry.scores[expected_eval][target])
-      gq_log::error($sformatf(
-                    "trip record REC0 0x%08x, expected cavity %0d, network, armed, score %0d",
-                    rec_words[0],
-                    target,
-                    dry.scores[expected_eval][target]
-                    ));
+    if ((rec_words[0] & 'h00FF_01FF) != (expected[0] & 'h00FF_01FF))
+      gq_log::error($sformatf("trip record REC0 0x%08x, model 0x%08x", rec_words[0], expected[0]));
     env.wait_evals(env.sb.evals_seen + 4);
     env.finish();
   endtask

@@ -2,6 +2,10 @@ class gq_tests_ctrl extends gq_tests_feature;
   int key;
   int digest_value;
 
+  localparam int STALL_STALE_LIMIT = 240;  // above the 166-cycle sample period
+  localparam int STALL_WINDOWS = 6;
+  localparam int STALL_DEADLINE = 8000;
+
   function new(gq_env env);
     super.new(env);
     digest_value = 'h5A00_0000;
@@ -18,6 +22,8 @@ class gq_tests_ctrl extends gq_tests_feature;
       "skew_release": skew_release();
       "stream_overrun": stream_overrun();
       "trip_fifo": trip_fifo();
+      "trip_fifo_full": trip_fifo_full();
+      "stale_stall": stale_stall();
       "pm_errors": pm_errors();
       "regs_access": regs_access();
       "stale_midtick": stale_midtick();
@@ -142,7 +148,10 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.wait_cycles(2);
   endtask
 
+  // The model pushes a record at the edge after its trip cycle, so it waits a few cycles
+  // before it looks at the FIFO.
   task drain_records(string what);
+    env.wait_cycles(4);
     while (env.sb.fifo_trips.size() > 0) pop_expect(what);
     expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 0, {what, ", FIFO after popping"});
   endtask
@@ -972,6 +981,209 @@ class gq_tests_ctrl extends gq_tests_feature;
                       "pops from %0d cycles after the trip", gap));
       drain_records($sformatf("pops from %0d cycles after the trip", gap));
     end
+    env.finish();
+  endtask
+
+  // FULL FIFO AGAINST THE PUSH EDGE
+  // A record is pushed at the edge that ends the cycle after its trip cycle, after a TRIP_POP
+  // of that cycle. With the FIFO full, a pop in the trip cycle or in the push cycle leaves
+  // room for the lowest cavity's record, and a pop one cycle later is too late. Policy trips
+  // are used because their trip cycle is exact, the cycle after the POLICY write or the second
+  // cycle after the event that disarms, so every record word is held against the model.
+  task trip_fifo_full();
+    gq_record rec = env.load_record(record_name("steady"));
+    int drop = gq_regs::field("POLICY_DROP");
+    bit armed;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.wait_evals(3);
+
+    // POLICY WRITE, POP IN THE PUSH CYCLE AND ONE CYCLE LATER
+    for (int gap = 2; gap <= 3; gap++) begin
+      longint set, popped;
+      string what = $sformatf("pop %0d cycles after a POLICY write", gap);
+      fill_trip_fifo(what);
+      env.clear_trips(all_cav);
+      wait_after_decisions();
+      write_pair(gq_regs::POLICY, drop, gq_regs::TRIP_POP, 0, gap, set, popped);
+      if (popped != set + gap) gq_log::error($sformatf("%s: pop completed in %0d, POLICY in %0d",
+                                                       what, popped, set));
+      env.write(gq_regs::POLICY, 0);
+      check_full_outcome(what, gap == 2);
+    end
+
+    // DISARM BY A FRAMING FAULT, POP IN THE TRIP CYCLE, THE PUSH CYCLE AND ONE CYCLE LATER
+    // The block is armed with POLICY.DROP set. The fault is in cycle n and the flag is cleared
+    // in cycle n + 1, so every latch is set in cycle n + 2.
+    for (int offset = 2; offset <= 4; offset++) begin
+      string what = $sformatf("pop %0d cycles after a framing fault", offset);
+      env.write(gq_regs::POLICY, 0);
+      fill_trip_fifo(what);
+      env.write(gq_regs::POLICY, drop);
+      env.wait_refill(all_cav);
+      env.arm(armed);
+      expect_armed(1, {what, ", arming"});
+      env.clear_trips(all_cav);
+      expect_trips(0, {what, ", cleared while armed"});
+      wait_after_decisions();
+      frame_fault_with_write(gq_regs::TRIP_POP, 0, offset);
+      env.write(gq_regs::MODULE_FAULT, gq_regs::field("MODULE_FAULT_FRAME"));
+      check_full_outcome(what, offset <= 3);
+    end
+    env.write(gq_regs::POLICY, 0);
+    env.finish();
+  endtask
+
+  // Empties the FIFO, then fills it to exactly 16 records by policy trips of as many cavities
+  // as there is room for, and clears the overflow flag and the trip interrupts.
+  task fill_trip_fifo(string what);
+    pop_exact(env.sb.fifo_trips.size(), {what, ", emptying"});
+    while (env.sb.fifo_trips.size() < 16) begin
+      int room = 16 - env.sb.fifo_trips.size();
+      env.clear_trips(room < n_cav ? (1 << room) - 1 : all_cav);
+      wait_after_decisions();
+      env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));
+      env.write(gq_regs::POLICY, 0);
+      env.wait_cycles(4);
+    end
+    env.write(gq_regs::TRIP_FIFO_STAT, gq_regs::field("TRIP_FIFO_OVF"));
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP") | gq_regs::field("IRQ_FIFO_OVF"));
+    expect_model(gq_regs::TRIP_FIFO_STAT, {what, ", filled"});
+  endtask
+
+  // FIFO state, counter and interrupts after the trip, then every record popped. Where the pop
+  // came in time, exactly one record of the trip (the lowest cavity's) is in the FIFO.
+  task check_full_outcome(string what, bit one_fits);
+    int pushed = 0;
+    int lost = 0;
+    int newest = -1;
+    env.wait_cycles(4);
+    for (int index = env.sb.trips_seen - n_cav; index < env.sb.trips_seen; index++) begin
+      int rec[5];
+      longint cycle;
+      int state = gqm_trip_get(index, rec, cycle);
+      if (state == 0) begin
+        pushed++;
+        newest = rec[0] & 7;
+      end
+      if (state == 1) lost++;
+    end
+    gq_log::info($sformatf("%s: model pushed %0d and lost %0d records", what, pushed, lost));
+    if (pushed != (one_fits ? 1 : 0) || lost != n_cav - pushed || (one_fits && newest != 0))
+      gq_log::error($sformatf("%s: the stimulus missed its case, model pushed %0d, lost %0d",
+                              what, pushed, lost));
+    expect_model(gq_regs::TRIP_FIFO_STAT, what);
+    expect_model(gq_regs::TRIP_COUNT, what);
+    expect_model(gq_regs::IRQ_STATUS, what);
+    expect_model(gq_regs::TRIP_STATUS, what);
+    pop_exact(env.sb.fifo_trips.size(), what);
+    expect_model(gq_regs::TRIP_FIFO_STAT, {what, ", emptied"});
+  endtask
+
+  // Reads a register once the model has left it alone for its settle time, and holds it
+  // against the model's value in the completing cycle.
+  task expect_model(int addr, string what);
+    int value, expected, mask;
+    longint done;
+    bit error;
+    while (env.sb.settle_until.exists(addr) && vif.cycle <= env.sb.settle_until[addr] + 2)
+      @(negedge vif.clk);
+    env.apb.read(addr, value, error, done);
+    void'(gqm_apb_read(addr, done, expected, mask));
+    if (error || ((value ^ expected) & mask) != 0)
+      gq_log::error($sformatf("%s: register 0x%03x reads 0x%08x, model 0x%08x under 0x%08x",
+                              what, addr, value, expected, mask));
+  endtask
+
+  // Pops records and holds all five words of each against the model's oldest record.
+  task pop_exact(int count, string what);
+    for (int n = 0; n < count; n++) begin
+      int rec[5];
+      int expected[5];
+      longint cycle, done;
+      bit error;
+      bit same = 1;
+      env.wait_cycles(2);
+      if (env.sb.fifo_trips.size() == 0) begin
+        gq_log::error($sformatf("%s: the model holds no record to pop", what));
+        return;
+      end
+      void'(gqm_trip_get(env.sb.fifo_trips[0], expected, cycle));
+      for (int w = 0; w < 5; w++) begin
+        env.apb.read(gq_regs::trip_rec(w), rec[w], error, done);
+        if (rec[w] != expected[w]) same = 0;
+      end
+      if (!same)
+        gq_log::error($sformatf(
+                      "%s: record %0d reads %08x %08x %08x %08x %08x, model %08x %08x %08x %08x %08x",
+                      what, n, rec[0], rec[1], rec[2], rec[3], rec[4], expected[0], expected[1],
+                      expected[2], expected[3], expected[4]));
+      env.write(gq_regs::TRIP_POP, 0);
+    end
+  endtask
+
+  // STALE TIMERS IN A STALL
+  // A burst at the full AXI rate runs ahead of the network, so closing beats 0 wait with
+  // s_axis_tready low for most of an evaluation. STALE_LIMIT is set well below that wait, and
+  // the timers keep running in it, so the cavities inside their window fault stale while a
+  // beat waits. Every cycle in which the model declares a stale fault must be such a cycle, and
+  // the fault registers must match the model. DEADLINE is raised for the burst, so that the
+  // queued evaluations count no miss, which the model would not know of.
+  task stale_stall();
+    gq_record rec = env.load_record(record_name("steady"));
+    bit stalled[longint];
+    int first, value;
+    int in_stall = 0;
+    longint limit, done;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.wait_evals(4);
+    env.write(gq_regs::DEADLINE, STALL_DEADLINE);
+    env.write(gq_regs::STALE_LIMIT, STALL_STALE_LIMIT);
+    wait_after_decisions();
+    scores_off();
+    env.sb.stale_cycles.delete();
+    env.sb.stale_primed = 0;
+    env.sb.watch_stale = 1;
+    first = window_start_after(env.stream.next_k + 1);
+    env.stream.burst_from = first;
+    env.stream.burst_to = first + 8 * STALL_WINDOWS;
+    limit = vif.cycle + longint'(STALL_WINDOWS + 8) * env.TICK;
+    while (env.stream.next_k < first + 8 * STALL_WINDOWS && vif.cycle < limit) begin
+      @(negedge vif.clk);
+      if (vif.s_axis_tvalid === 1'b1 && vif.s_axis_tready === 1'b0) stalled[vif.cycle] = 1;
+    end
+    env.wait_cycles(STALL_STALE_LIMIT + 16);
+    env.sb.watch_stale = 0;
+
+    // The block works off the evaluations queued in the burst before scores are read again.
+    limit = vif.cycle + 16 * env.TICK;
+    do env.apb.read_unchecked(gq_regs::EVAL_COUNT, value, done);
+    while (value < gqm_eval_count() && vif.cycle < limit);
+    env.write(gq_regs::DEADLINE, 784);
+    env.write(gq_regs::STALE_LIMIT, 400);
+    wait_after_decisions();
+    scores_on();
+
+    foreach (env.sb.stale_cycles[n]) begin
+      longint cycle = env.sb.stale_cycles[n];
+      if (stalled.exists(cycle)) in_stall++;
+      gq_log::info($sformatf("model stale fault in cycle %0d, %s", cycle,
+                             stalled.exists(cycle) ? "a beat waiting" : "no beat waiting"));
+    end
+    gq_log::info($sformatf("%0d cycles with a beat waiting, %0d cycles with model stale faults, %0d of them in a stall",
+                           stalled.size(), env.sb.stale_cycles.size(), in_stall));
+    if (stalled.size() == 0) gq_log::error("s_axis_tready never held a beat");
+    if (in_stall == 0) gq_log::error("no stale fault was declared while a beat waited");
+    expect_model(gq_regs::FAULT_STALE, "stale faults after the burst");
+    expect_model(gq_regs::FAULT_GAP, "gap faults after the burst");
+    expect_model(gq_regs::FAULT_ORDER, "order faults after the burst");
+    for (int c = 0; c < n_cav; c++) begin
+      expect_model(gq_regs::fault_cav(c), $sformatf("faults of cavity %0d", c));
+      expect_model(gq_regs::fault_cause(c), $sformatf("fault cause of cavity %0d", c));
+    end
+    expect_model(gq_regs::DISARM_CAUSE, "disarm cause after the burst");
+    env.wait_evals(env.sb.evals_seen + 3);
     env.finish();
   endtask
 
