@@ -277,10 +277,14 @@ class gq_tests;
       void'(gqm_eval_get(e, ref_cycle, valid, features, scores, flags));
       if (ref_cycle == trip_cycle) alarm = e;
     end
-    gq_log::info($sformatf("model alarm at evaluation %0d, %0d before the collapse", alarm,
-                           collapse - alarm));
-    if ((expected[0] & 7) != target || gq_regs::get("TRIP_REC0_CAUSE", expected[0]) !=
-        gq_regs::field("TRIP_CAUSE_NET") || alarm < precursor || alarm >= collapse)
+    gq_log::info($sformatf(
+                 "model alarm at evaluation %0d, %0d before the collapse", alarm, collapse - alarm
+                 ));
+    if ((expected[0] & 7) != target || gq_regs::get(
+            "TRIP_REC0_CAUSE", expected[0]
+        ) != gq_regs::field(
+            "TRIP_CAUSE_NET"
+        ) || alarm < precursor || alarm >= collapse)
       gq_log::error($sformatf(
                     "model trip REC0 0x%08x at evaluation %0d, expected a network trip of cavity %0d at %0d to %0d"
                         ,

@@ -1160,8 +1160,11 @@ class gq_tests_ctrl extends gq_tests_feature;
     limit = vif.cycle + 16 * env.TICK;
     do env.apb.read_unchecked(gq_regs::EVAL_COUNT, value, done);
     while (value < gqm_eval_count() && vif.cycle < limit);
+    env.apb.read_unchecked(gq_regs::MAX_LATENCY, value, done);
+    gq_log::info($sformatf("MAX_LATENCY %0d after the burst", value & 'hFFFF));
     env.write(gq_regs::DEADLINE, 784);
     env.write(gq_regs::STALE_LIMIT, 400);
+    env.write(gq_regs::MAX_LATENCY, 0);
     wait_after_decisions();
     scores_on();
 
