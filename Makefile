@@ -10,9 +10,10 @@ YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
 BUILDS := default small large c3_16_8 c5_32_5 c2_16_7 c8_16_6
-# Two tests at a time, four on a machine with eight cores or more. Each
-# Verilator build uses two threads of its own.
-JOBS ?= $(shell [ $$(nproc 2>/dev/null || echo 2) -ge 8 ] && echo 4 || echo 2)
+# One job per core. The C++ compile of every simulation build draws on the same job slots, and
+# a make that was itself started with -j passes its own slots down instead.
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+jobs_flag = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
@@ -35,14 +36,28 @@ include $(wildcard dv/mutants/mutants.mk)
 # SIMULATION
 # Test binaries carry line and user coverage, so make coverage merges the data of the test
 # runs and needs no builds of its own. Mutant builds leave the counters out.
-# The slow (initialization) code is compiled without optimization, because gcc took over ten
-# minutes on it at -O1 in the top-level build, while the evaluation code keeps -O1.
-SIM_BASE_FLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
-  -Irtl/include -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -j 2
-# A top-level build needs several GB, so at most TOP_LANES of them run at once, and each takes
-# a share of the cores.
+# Verilator writes the C++ and make compiles it, so that the compile shares the job slots of the
+# test run. The slow (initialization) code is compiled without optimization and the evaluation
+# code with -O1.
+# The data-flow optimizer is off because its one-hot decoder tables for the SECDED syndromes
+# nest so deeply that g++ 12 needed about 4 GB and over a minute for one file of a top-level
+# build.
+SIM_BASE_FLAGS := --cc --exe --main --timing --assert -Wall --x-initial unique --x-assign unique \
+  -Irtl/include --verilate-jobs 2 -fno-dfg
+SIM_MAKE_VARS := OPT_FAST=-O1 OPT_SLOW=-O0
+# Jobs of a C++ compile started outside a job server, as in make test-<name>
+BUILD_JOBS ?= $(or $(TOP_BUILD_JOBS),2)
+# A top-level build needs more memory than a unit build, so at most TOP_LANES of them are in
+# flight in make test. The builds with the most test time go first.
 TOP_LANES ?= 2
-TOP_BUILD_JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$((n > 2 * $(TOP_LANES) ? n / $(TOP_LANES) : 2)))
+TOP_BUILD_ORDER := default large c3_16_8 c5_32_5 c8_16_6 small c2_16_7
+# ccache, where installed, serves the Verilator runtime objects that every build compiles
+# alike. Its cache stays under build/.
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE := $(shell command -v ccache 2> /dev/null)
+endif
+export OBJCACHE
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
 COV_VFLAGS := --coverage-line --coverage-user dv/coverage/testbench.vlt
 SIM_FLAGS := $(SIM_BASE_FLAGS) $(COV_VFLAGS)
 # Counters make a top-level build about five times slower to compile, so only the builds in
@@ -70,7 +85,9 @@ KNOWN_FAIL_IDS := $(subst :,.,$(KNOWN_FAIL))
 define verilate
 mkdir -p $(dir $(1)); \
 echo "BUILD $(1)"; \
-$(VERILATOR) $(SIM_FLAGS) --top-module $(2) -Mdir $(dir $(1)) $(3) \
+{ $(VERILATOR) $(SIM_FLAGS) --top-module $(2) -Mdir $(dir $(1)) $(3) \
+  && $(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(BUILD_JOBS)) -C $(dir $(1)) \
+  -f V$(2).mk $(SIM_MAKE_VARS); } \
   > $(dir $(1))build.log 2>&1 || { rm -f $(1); echo "BUILD FAILED $(1)"; \
   grep -m 5 -E '^%(Error|Warning)' $(dir $(1))build.log || tail -n 5 $(dir $(1))build.log; }
 endef
@@ -123,17 +140,23 @@ build/unit/$(1)/status: build/unit/$(1)/V$$($(1)_TOP) FORCE
 endef
 $(foreach name,$(UNIT_TESTS),$(eval $(call unit_rules,$(name))))
 
-# The build file sets N_CAV, N_CH and N_LAYERS on tb_top, which passes them on. Builds wait
-# for the lock of their lane, which is their place in TOP_BUILDS modulo TOP_LANES.
+# The build file sets N_CAV, N_CH and N_LAYERS on tb_top, which passes them on.
 define top_build_rules
 build/top/$(1)/Vtb_top: rtl/gq_top.f $$(TOP_RECORDS) FORCE
-	@mkdir -p build/top; exec 9> build/top/.lane$(2); flock 9; \
-	  $$(call verilate,$$@,tb_top,--build-jobs $$(TOP_BUILD_JOBS) -f rtl/build_$(1).f $$(TOP_VFLAGS) \
-	  $$(TOP_FILES) $$(TOP_CFILES))
+	@$$(call verilate,$$@,tb_top,-f rtl/build_$(1).f $$(TOP_VFLAGS) $$(TOP_FILES) $$(TOP_CFILES))
 endef
-$(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rules,$(build),$(shell echo $$(( \
-  $$(printf '%s\n' $(TOP_BUILDS) | grep -nx $(build) | cut -d: -f1) % $(TOP_LANES) ))))))
+$(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rules,$(build))))
 $(foreach build,$(filter-out $(COV_BUILDS),$(TOP_BUILDS)),$(eval build/top/$(build)/Vtb_top: SIM_FLAGS := $(SIM_BASE_FLAGS)))
+
+# Lanes. In make test every build waits for the one TOP_LANES places ahead of it, which keeps
+# a single test or build free of the others.
+TOP_SEQUENCE := $(filter $(TOP_BUILDS),$(TOP_BUILD_ORDER)) $(filter-out $(TOP_BUILD_ORDER),$(TOP_BUILDS))
+TOP_BINARIES := $(patsubst %,build/top/%/Vtb_top,$(TOP_SEQUENCE))
+ifdef TOP_CHAIN
+top_later := $(wordlist $(shell echo $$(($(TOP_LANES) + 1))),99,$(TOP_BINARIES))
+top_ahead := $(wordlist 1,$(words $(top_later)),$(TOP_BINARIES))
+$(foreach pair,$(join $(addsuffix :|,$(top_later)),$(top_ahead)),$(eval $(subst :|,: |,$(pair))))
+endif
 
 define top_test_rules
 $(call top_dir,$(1))/status: build/top/$(call top_field,$(1),1)/Vtb_top FORCE
@@ -151,10 +174,11 @@ $(foreach entry,$(TEST_ENTRIES),$(eval $(call single_test_rule,$(entry))))
 
 TEST_STATUS := $(strip $(foreach entry,$(TEST_ENTRIES),$(call entry_dir,$(entry))/status))
 
+# The top-level builds are named first, so that make starts them ahead of the unit tests.
 test:
 	$(if $(TEST_ENTRIES),,@echo "test: no unit.mk or top.mk defines a test" >&2; exit 1)
 	@rm -f $(TEST_STATUS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_STATUS) || true
+	@$(MAKE) --no-print-directory -k $(jobs_flag) TOP_CHAIN=1 $(TOP_BINARIES) $(TEST_STATUS) || true
 	@$(call summarize,$(TEST_ENTRIES))
 
 # LINT
@@ -170,7 +194,7 @@ LINT_TARGETS := $(strip $(foreach build,$(BUILDS),lint-verilator-$(build) lint-s
   $(if $(CHECKERS),$(addprefix lint-checkers-,$(BUILDS))))
 
 lint: rtl/gq_top.f
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_TARGETS)
+	@$(MAKE) --no-print-directory -k $(jobs_flag) $(LINT_TARGETS)
 
 # The RTL is held to Verilog-2005, and only the checkers may use SystemVerilog.
 lint-verilator-%: rtl/build_%.f rtl/gq_top.f
@@ -184,7 +208,7 @@ lint-checkers-%: rtl/build_%.f rtl/gq_top.f
 
 # ELABORATION
 elab: rtl/gq_top.f syn/fakeram_stubs.v
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix elab-,$(BUILDS))
+	@$(MAKE) --no-print-directory -k $(jobs_flag) $(addprefix elab-,$(BUILDS))
 
 elab-%: rtl/build_%.f rtl/gq_top.f syn/fakeram_stubs.v syn/elab.ys
 	@mkdir -p build/elab/$*
@@ -212,7 +236,7 @@ format-check:
 # FORMAL
 formal:
 	$(if $(FORMAL_JOBS),,@echo "formal: no proof jobs defined" >&2; exit 1)
-	@$(MAKE) --no-print-directory -k formal-jobs
+	@$(MAKE) --no-print-directory -k $(jobs_flag) formal-jobs
 
 include syn/syn.mk
 
@@ -220,7 +244,7 @@ include syn/syn.mk
 all: lint test elab
 
 clean:
-	rm -rf build/unit build/top build/elab
+	rm -rf build/unit build/top build/elab build/ccache
 
 FORCE:
 

@@ -4,17 +4,21 @@ arm_TASKS  := prove cover
 vote_TASKS := prove cover
 seq_TASKS  := prove cover
 
+# Every task is a target of its own, so that the tasks of all jobs can run at once.
 # sby exits non-zero on a failed, undecided or unreached result. A task also
 # counts only when its own log ends in a pass, so a task that did not run or
 # left no log fails the target.
-formal-%: dv/formal/%.sby FORCE
-	@test -n "$($*_TASKS)" || { echo "formal-$*: no tasks listed" >&2; exit 1; }
-	@rm -rf $(addprefix build/formal/$*_,$($*_TASKS))
+define formal_rules
+formal-$(1): $(addprefix formal-$(1).,$($(1)_TASKS))
+	@test -n "$($(1)_TASKS)" || { echo "formal-$(1): no tasks listed" >&2; exit 1; }
+
+$(addprefix formal-$(1).,$($(1)_TASKS)): formal-$(1).%: dv/formal/$(1).sby FORCE
+	@rm -rf build/formal/$(1)_$$*
 	@mkdir -p build/formal
-	cd build/formal && sby -f --sequential --prefix $* ../../dv/formal/$*.sby $($*_TASKS)
-	@for task in $($*_TASKS); do \
-	  grep -q "DONE (PASS" build/formal/$*_$$task/logfile.txt 2>/dev/null || \
-	    { echo "formal-$*: task $$task left no passing log" >&2; exit 1; }; \
-	done
+	cd build/formal && sby -f --prefix $(1) ../../dv/formal/$(1).sby $$*
+	@grep -q "DONE (PASS" build/formal/$(1)_$$*/logfile.txt 2>/dev/null || \
+	  { echo "formal-$(1): task $$* left no passing log" >&2; exit 1; }
+endef
+$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rules,$(job))))
 
 formal-jobs: $(addprefix formal-,$(FORMAL_JOBS))

@@ -4,7 +4,8 @@ MUTANT_UNITS := secded ram front ctrl mac wstore pm hist regs
 # Lint warnings of a mutant are left in its build log rather than stopping
 # the build, because a mutant that only trips -Wall still has to be caught by
 # its test.
-MUTANT_FLAGS := -Wno-fatal -CFLAGS -O0 --build-jobs 1 --verilate-jobs 1
+MUTANT_FLAGS = --build $(addprefix -MAKEFLAGS ,$(SIM_MAKE_VARS)) -Wno-fatal -CFLAGS -O0 --build-jobs 1 \
+  --verilate-jobs 1
 MUTANT_TIMEOUT ?= 900
 
 build/mut/tests.tsv: FORCE
