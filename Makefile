@@ -39,11 +39,12 @@ include $(wildcard dv/mutants/mutants.mk)
 # Verilator writes the C++ and make compiles it, so that the compile shares the job slots of the
 # test run. The slow (initialization) code is compiled without optimization and the evaluation
 # code with -O1.
-# The data-flow optimizer is off because its one-hot decoder tables for the SECDED syndromes
-# nest so deeply that g++ 12 needed about 4 GB and over a minute for one file of a top-level
-# build.
 SIM_BASE_FLAGS := --cc --exe --main --timing --assert -Wall --x-initial unique --x-assign unique \
-  -Irtl/include --verilate-jobs 2 -fno-dfg
+  -Irtl/include --verilate-jobs 2
+# The data-flow optimizer is off in the top-level builds. Its one-hot tables for the SECDED
+# syndromes are read in expressions so deeply nested that g++ 12 needed about 4 GB and over
+# half a minute for each of two files of the small build.
+TOP_BUILD_VFLAGS := -fno-dfg dv/top/top.vlt
 SIM_MAKE_VARS := OPT_FAST=-O1 OPT_SLOW=-O0
 # Jobs of a C++ compile started outside a job server, as in make test-<name>
 BUILD_JOBS ?= $(or $(TOP_BUILD_JOBS),2)
@@ -143,7 +144,8 @@ $(foreach name,$(UNIT_TESTS),$(eval $(call unit_rules,$(name))))
 # The build file sets N_CAV, N_CH and N_LAYERS on tb_top, which passes them on.
 define top_build_rules
 build/top/$(1)/Vtb_top: rtl/gq_top.f $$(TOP_RECORDS) FORCE
-	@$$(call verilate,$$@,tb_top,-f rtl/build_$(1).f $$(TOP_VFLAGS) $$(TOP_FILES) $$(TOP_CFILES))
+	@$$(call verilate,$$@,tb_top,$$(TOP_BUILD_VFLAGS) -f rtl/build_$(1).f $$(TOP_VFLAGS) $$(TOP_FILES) \
+	  $$(TOP_CFILES))
 endef
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rules,$(build))))
 $(foreach build,$(filter-out $(COV_BUILDS),$(TOP_BUILDS)),$(eval build/top/$(build)/Vtb_top: SIM_FLAGS := $(SIM_BASE_FLAGS)))
