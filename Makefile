@@ -61,7 +61,7 @@ export OBJCACHE
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 COV_VFLAGS := --coverage-line --coverage-user dv/coverage/testbench.vlt
 SIM_FLAGS := $(SIM_BASE_FLAGS) $(COV_VFLAGS)
-# Counters make a top-level build about five times slower to compile, so only the builds in
+# Counters add about half to the compile of a top-level build, so only the builds in
 # COV_BUILDS carry them. The others run the same RTL with other parameters.
 COV_BUILDS ?= default
 RUN_FLAGS := +verilator+rand+reset+2
