@@ -528,27 +528,37 @@ module tb_gq_wstore;
   task automatic test_race();
     logic [CODE_BITS-1:0] good;
     int row;
-    for (int variant = 0; variant < 2; variant++) begin
+    bit half;
+    for (int variant = 0; variant < 4; variant++) begin
       row  = 40 + variant;
+      half = variant == 3;
       good = peek(0, row, 0);
       flip(0, row, 0, 11);
 
-      // the host write lands between the scrub read and its write-back
-      if (variant == 0) while (!scrub_read_of(0, row)) @(negedge clk);
-      else while (!scrub_grant_of(0, row)) @(negedge clk);
+      // The host write lands at the scrub grant, at the scrub read, or while
+      // the write-back waits for the port. The last one also writes the other
+      // word of the row, whose write-back must still go ahead.
+      if (variant == 1) while (!scrub_grant_of(0, row)) @(negedge clk);
+      else while (!scrub_read_of(0, row)) @(negedge clk);
+      if (variant >= 2) @(negedge clk);
       bank_req   <= 1'b1;
       bank_we    <= 1'b1;
       bank_sel   <= 1'b0;
       bank_row   <= row[8:0];
-      bank_half  <= 1'b0;
-      bank_wdata <= ~image[0][row][0];
-      image[0][row][0] = ~image[0][row][0];
+      bank_half  <= half;
+      bank_wdata <= ~image[0][row][half];
+      image[0][row][half] = ~image[0][row][half];
       @(negedge clk);
       bank_req <= 1'b0;
       while (!ws_bank_ack) @(negedge clk);
-      repeat (2 * TICK) @(negedge clk);
-      if (peek(0, row, 0) === good) $fatal(1, "scrub write-back overwrote the host write");
+      if (half) begin
+        wait_restored(0, row, 0, good);
+      end else begin
+        repeat (2 * TICK) @(negedge clk);
+        if (peek(0, row, 0) === good) $fatal(1, "scrub write-back overwrote the host write");
+      end
       host_check(0, row, 0);
+      host_check(0, row, 1);
     end
     $display("host write beats the scrub write-back");
   endtask
