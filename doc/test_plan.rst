@@ -305,7 +305,13 @@ Unit tests
        the window (data used as read, flagged, owner's refill restarted), an
        idle single-bit error repaired and counted by the scrubber, an idle
        double-bit error flagged by the scrubber with the refill restarted
-       before the evaluation, and scrub races with ring writes.
+       before the evaluation, and scrub races with ring writes. One
+       evaluation has an invalid window for the last cavity, so that the
+       one-cavity build also restarts a refill on it. ``MAX_LATENCY`` is
+       cleared in the cycle of a decision and must keep its figure. The
+       stream then stops for 70,000 cycles, past the range of the 16-bit
+       latency counters, and the figures and deadline checks of the next
+       evaluations must follow the schedule again.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
@@ -334,7 +340,11 @@ Unit tests
    * - ``wregs``
      - Double-buffered layer register loads.
    * - ``wstore``
-     - Weight banks, host port, layer loads, CRC walk and scrub passes.
+     - Weight banks, host port, layer loads, CRC walk and scrub passes. Host
+       writes meet a scrub correction of the same row at its grant, at its
+       read and while its write-back waits for the port. The host data must
+       win, and a host write to the other word of the row must leave the
+       write-back of the corrected word in place.
 
 Upset injection points
 ----------------------

@@ -17,7 +17,8 @@ module tb_gq_hist #(
   localparam int TAG_W = GQ_LAYER_W + CAV_W;
   localparam int K = ACT_VEC_W;
   localparam int N_EVAL = RF_TICKS + (1 << N_LAYERS) + 8;
-  localparam int WATCHDOG_CYCLES = N_EVAL * 2500 + 20000;
+  localparam int IDLE_CYCLES = 70000;  // past the range of the 16-bit latency counters
+  localparam int WATCHDOG_CYCLES = N_EVAL * 2500 + IDLE_CYCLES + 20000;
   localparam int WS_INIT_CYCLES = 700;
   localparam int PRE_MARGIN = 160;  // boundary to an idle engine
   localparam int SEED = 32'h4157_0001;
@@ -31,7 +32,9 @@ module tb_gq_hist #(
   localparam int E_SCRUB = 10;
   localparam int E_BANK = 2;
   localparam int E_DEADLINE = 11;
+  localparam int E_LAST_INVALID = 12;
   localparam int E_TOUCH_AT_END = 13;
+  localparam int E_IDLE = 14;
   localparam int E_SINGLE_B = (1 << N_LAYERS) + 2;
   localparam int E_DOUBLE_LOW = (1 << N_LAYERS) + 4;
   localparam int E_L0_SINGLE = 7;
@@ -701,11 +704,13 @@ module tb_gq_hist #(
   // STIMULUS
   task automatic trigger(int e);
     logic [N_CAV-1:0] mask;
+    bit valid;
     @(negedge clk);
     eval_ref[e] = cycle;
     for (int c = 0; c < N_CAV; c++) begin
       feat_of[e][c] = {$urandom, $urandom};
-      mask[c]       = ($urandom % 100) < 85 || c == N_CAV - 1;
+      valid         = ($urandom % 100) < 85;
+      mask[c]       = c == N_CAV - 1 ? e != E_LAST_INVALID : valid;
     end
     mask_of[e] = mask;
     fork
@@ -1030,11 +1035,11 @@ module tb_gq_hist #(
       // and every later one misses.
       if (e == E_DEADLINE) cfg_deadline = 16'(last_lat[N_CAV/2]);
       if (e == E_DEADLINE + 1) cfg_deadline = GQ_DEADLINE_RST;
+      // The clear starts in the cycle of a decision, whose figure must be kept.
       if (e == E_DEADLINE + 2) begin
         fork
           begin
-            @(posedge clk iff net_dec_vld);
-            @(negedge clk);
+            do @(negedge clk); while (!net_dec_vld);
             max_lat_clr = 1'b1;
             repeat (20) @(negedge clk);
             max_lat_clr = 1'b0;
@@ -1052,6 +1057,9 @@ module tb_gq_hist #(
           end
         join_none
       end
+      // A stream outage longer than the latency counters can count, after
+      // which the figures must again follow the schedule.
+      if (e == E_IDLE) repeat (IDLE_CYCLES) @(negedge clk);
       trigger(e);
     end
 
