@@ -210,6 +210,15 @@ Top-level tests
        counter before the word is fixed, and every network trip drops its
        permit within 800 cycles. This run is the latency condition of the
        requirements.
+   * - ``seu_bank``
+     - default
+     - The weight bank part of ``seu_sram`` alone: 60 single-bit errors in
+       both banks, one outstanding at a time, with the same checks, during
+       three rounds of arming swaps (each walks the active bank), network
+       trips of every cavity and clears. The block must stay armed through
+       the trips of each round, and no error may be counted as
+       uncorrectable or disarm. It gives the bank class a passing run while
+       ``seu_sram`` is a known failure.
    * - ``seu_voted``
      - default, large
      - Single copies of every voted register, decision copy (count, trip,

@@ -31,6 +31,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       "seu_sram": seu_sram();
       "seu_voted": seu_voted();
       "seu_layer0": seu_layer0();
+      "seu_bank": seu_bank();
       "dbe_deep_history": dbe_deep_history();
       "dbe_bank": dbe_bank();
       "dbe_postmortem": dbe_postmortem();
@@ -382,6 +383,75 @@ class gq_tests_upset extends gq_tests_ctrl;
                    ));
       if (flips_planted[m] != counts[m]) gq_log::error("not every planned error was planted");
     end
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), 0, "ECC disarm cause");
+    env.finish();
+    expect_at_least("network drops measured", env.permits.net_drops, rounds * n_cav);
+  endtask
+
+  // SINGLE-BIT ERRORS IN THE WEIGHT BANKS
+  // The weight bank class of seu_sram on its own, with arming swaps, network trips and clears
+  // while the errors are planted, and no drain.
+  task seu_bank();
+    gq_record rec = env.load_record(record_name("steady"));
+    int count = 60;
+    int rounds = 3;
+    int offsets[$];
+    int values[$];
+    int value;
+    longint limit;
+    bit armed;
+    if (rec == null) return;
+    all_trip_levels(offsets, values);
+    bring_up_with(rec, all_cav, offsets, values);
+    env.write(up.corr_counter(gq_upset::MEM_WBANK), 0);
+
+    classes_running = 1;
+    fork
+      seu_class(gq_upset::MEM_WBANK, count);
+    join_none
+    env.wait_refill(all_cav);
+
+    // TRIP ROUNDS
+    for (int r = 0; r < rounds; r++) begin
+      int trips = env.sb.trips_by_cause[0];
+      env.arm(armed);
+      expect_armed(1, $sformatf("arming for round %0d", r));
+      limit = vif.cycle + 4 * env.TICK;
+      while (env.sb.trips_by_cause[0] < trips + n_cav && vif.cycle < limit) @(negedge vif.clk);
+      env.wait_cycles(900);
+      if (env.sb.trips_by_cause[0] != trips + n_cav)
+        gq_log::error($sformatf(
+                      "round %0d: model gives %0d network trips, expected %0d",
+                      r,
+                      env.sb.trips_by_cause[0] - trips,
+                      n_cav
+                      ));
+      expect_armed(1, $sformatf("after the trips of round %0d", r));
+      pop_all_trips(n_cav, gq_regs::field("TRIP_CAUSE_NET"));
+      env.write(gq_regs::TRIP_HI, 'h80);
+      env.clear_trips(all_cav);
+      env.wait_evals(env.sb.evals_seen + 2);
+    end
+
+    // END OF THE ERRORS
+    limit = vif.cycle + 600 * env.TICK;
+    while (classes_running > 0 && vif.cycle < limit) @(negedge vif.clk);
+    if (classes_running > 0) gq_log::error("single-bit errors did not finish within 600 ticks");
+    env.wait_cycles(200);
+    env.read(up.uncorr_counter(gq_upset::MEM_WBANK), value);
+    if (value != 0) gq_log::error($sformatf("%0d uncorrectable weight bank errors", value));
+    env.read(up.corr_counter(gq_upset::MEM_WBANK), value);
+    gq_log::info($sformatf(
+                 "weight banks: %0d single-bit errors planted, %0d counted, counter %0d (most for one error %0d), longest until fixed %0d cycles"
+                     ,
+                 flips_planted[gq_upset::MEM_WBANK],
+                 flips_counted[gq_upset::MEM_WBANK],
+                 value,
+                 most_per_flip[gq_upset::MEM_WBANK],
+                 longest_find[gq_upset::MEM_WBANK]
+                 ));
+    if (flips_planted[gq_upset::MEM_WBANK] != count)
+      gq_log::error("not every planned error was planted");
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), 0, "ECC disarm cause");
     env.finish();
     expect_at_least("network drops measured", env.permits.net_drops, rounds * n_cav);

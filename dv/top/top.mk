@@ -16,6 +16,7 @@ TOP_TESTS += default:trip_retrip default:clear_auth default:policy_trip default:
   default:pm_errors default:regs_access default:stale_midtick
 TOP_TESTS += default:seu_sram default:seu_voted default:seu_layer0 default:dbe_deep_history \
   default:dbe_bank default:dbe_postmortem
+TOP_TESTS += default:seu_bank
 TOP_TESTS += small:smoke small:e2e_quench
 TOP_TESTS += large:smoke large:e2e_quench large:dr_large_latency
 TOP_TESTS += large:seu_sram large:seu_voted large:dbe_deep_history large:dbe_bank \
