@@ -243,6 +243,14 @@ Top-level tests
        error must raise ``ECC_CORR_PM`` by the time its word is fixed, no
        uncorrectable error is counted, nothing disarms, and the drain matches
        the model.
+   * - ``seu_bank``
+     - default
+     - The weight bank part of ``seu_sram`` alone: 60 single-bit errors in
+       both banks, one outstanding at a time, with the same checks, during
+       three rounds of arming swaps (each walks the active bank), network
+       trips of every cavity and clears. The block must stay armed through
+       the trips of each round, and no error may be counted as
+       uncorrectable or disarm.
    * - ``seu_voted``
      - default, large
      - Single copies of every voted register, decision copy (count, trip,
@@ -353,7 +361,13 @@ Unit tests
        the window (data used as read, flagged, owner's refill restarted), an
        idle single-bit error repaired and counted by the scrubber, an idle
        double-bit error flagged by the scrubber with the refill restarted
-       before the evaluation, and scrub races with ring writes.
+       before the evaluation, and scrub races with ring writes. One
+       evaluation has an invalid window for the last cavity, so that the
+       one-cavity build also restarts a refill on it. ``MAX_LATENCY`` is
+       cleared in the cycle of a decision and must keep its figure. The
+       stream then stops for 70,000 cycles, past the range of the 16-bit
+       latency counters, and the figures and deadline checks of the next
+       evaluations must follow the schedule again.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
@@ -387,7 +401,11 @@ Unit tests
    * - ``wregs``
      - Double-buffered layer register loads.
    * - ``wstore``
-     - Weight banks, host port, layer loads, CRC walk and scrub passes.
+     - Weight banks, host port, layer loads, CRC walk and scrub passes. Host
+       writes meet a scrub correction of the same row at its grant, at its
+       read and while its write-back waits for the port. The host data must
+       win, and a host write to the other word of the row must leave the
+       write-back of the corrected word in place.
 
 Upset injection points
 ----------------------
