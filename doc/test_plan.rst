@@ -33,15 +33,25 @@ Top-level tests
        the model.
    * - ``e2e_quench``
      - default, small, large
-     - A quench record with thresholds from a dry run of the model. The
-       block arms after the refill and before the precursor, and exactly one
-       network trip follows, of the quench cavity, with cause, armed bit and
-       score in its record.
+     - A quench record with the weight set's own ``TRIP_HI``, ``TRIP_LO``
+       and ``PERSIST``, which the generator chose from its training records.
+       The block arms after the refill and before the precursor, and exactly
+       one network trip follows before the collapse, of the quench cavity, on
+       a decision inside its precursor, with cause, armed bit and score in
+       its record.
    * - ``reset_traffic``
      - default
      - Reset during a drain under backpressure, background APB accesses and
        streaming. After it the block refills, refuses to arm halfway, shows no
        network trip before the refill, and trips every cavity once armed.
+   * - ``reset_mid_packet``
+     - default
+     - Reset three times just after the edge that takes beat 0 of a sample,
+       held 2, 7 and 4 cycles, so that beat 1 waits on the bus in reset.
+       ``s_axis_tready`` stays low in reset, the packet sent in the first
+       cycle after reset is taken as a new one, and after each recovery
+       ``FAULT_FRAME`` and ``MODULE_FAULT`` read 0 and every evaluation
+       matches the model.
    * - ``swap_inflight``
      - default
      - Bank-changing swaps requested from 20 to 1,310 cycles after a
@@ -175,6 +185,21 @@ Top-level tests
        order. Three such trips fill the FIFO, lose eight records and set
        ``OVF`` and ``IRQ_STATUS.FIFO_OVF``. Pops while empty, and pops 2 to
        11 cycles after a trip of every cavity into a half-full FIFO.
+   * - ``trip_fifo_full``
+     - default
+     - A policy trip of every cavity into a full FIFO, with a pop in the
+       trip cycle, in the push cycle (the cycle after) and one cycle later.
+       The trips come from a ``POLICY`` write, and from a framing fault that
+       disarms a block armed with ``POLICY.DROP`` set. ``TRIP_FIFO_STAT``,
+       ``TRIP_COUNT``, ``IRQ_STATUS`` and all five words of every popped
+       record are held against the model.
+   * - ``stale_stall``
+     - default
+     - Six windows at the full AXI rate with ``STALE_LIMIT`` at 240, so
+       closing beats 0 wait with ``s_axis_tready`` low for longer than the
+       limit. Every stale fault the model declares must fall in a cycle in
+       which a beat waits, because the stale timers keep running, and the
+       fault counters, causes and ``DISARM_CAUSE`` must match the model.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and
@@ -207,9 +232,25 @@ Top-level tests
        drain under AW, W and B backpressure. Every score, decision, permit,
        trip record and drained record matches the model, no uncorrectable
        error is counted, every error raises its class's ``ECC_CORR``
-       counter before the word is fixed, and every network trip drops its
-       permit within 800 cycles. This run is the latency condition of the
-       requirements.
+       counter by three cycles after its word is rewritten, and every
+       network trip drops its permit within 800 cycles. This run is the
+       latency condition of the requirements.
+   * - ``seu_postmortem``
+     - default
+     - Single-bit errors in the three post-mortem memories, one outstanding
+       at a time, while tick records are written, while the buffer is
+       frozen and while it drains under AW, W and B backpressure. Each
+       error must raise ``ECC_CORR_PM`` by the time its word is fixed, no
+       uncorrectable error is counted, nothing disarms, and the drain matches
+       the model.
+   * - ``seu_bank``
+     - default
+     - The weight bank part of ``seu_sram`` alone: 60 single-bit errors in
+       both banks, one outstanding at a time, with the same checks, during
+       three rounds of arming swaps (each walks the active bank), network
+       trips of every cavity and clears. The block must stay armed through
+       the trips of each round, and no error may be counted as
+       uncorrectable or disarm.
    * - ``seu_voted``
      - default, large
      - Single copies of every voted register, decision copy (count, trip,
@@ -257,15 +298,21 @@ with an internal fault on the deposits into the decision copies in the large
 build, so that build upsets only the voted registers and the permit copies,
 and its ``seu_voted`` has no trip latch control.
 
-We keep every single-bit error a single-bit error. Each word is hit at most
-once per run, and only one error per memory class is outstanding, so the
-counter rise belongs to that error. An error is done when the word no longer
-holds the flipped value, either written back or rewritten by its user. A
-ring word is hit only between evaluations, and a post-mortem word never in
-the eight slots after the write pointer, so every error must be read or
-scrubbed before its word is rewritten and must raise the counter at least
-once. A word read several times before the scrubber writes it back may count
-more than once, so the count per error has no upper bound.
+We keep every single-bit error a single-bit error. A word is hit again only
+after its earlier error is gone, and only one error per memory class is
+outstanding, so the counter rise belongs to that error. An error is done when
+the word no longer holds the flipped value, either written back or rewritten
+by its user. A ring word is hit only between evaluations, and a post-mortem
+word never in the eight slots after the write pointer, so every error must be
+read or scrubbed before its word is rewritten. The test reads the class
+counter three cycles after it sees the word rewritten, the latest point at
+which the specification lets the count of that read land, and the counter
+must have risen. A word read several times before the scrubber writes it back
+counts more than once, so the count per error has no upper bound.
+
+The three memory classes plant and look up their errors in parallel threads.
+The upset agent handles one request per time step, so the requests take
+turns, and the run reports how many had to wait.
 
 A double-bit error is planted with ``IRQ_ENABLE.ECC_UNCORR`` set, and the
 time from the planting to ``irq`` is the figure reported. An error that the
@@ -293,10 +340,19 @@ Unit tests
        wired as in the top level, against a cycle reference. Directed and
        random sequences, single-copy upsets and pin drops. Every cavity is
        cleared and tripped again 0 to 12 cycles after a trip of all cavities,
-       and must leave two records in edge order.
+       and must leave two records in edge order. Every disarm event at the
+       edge of an arming swap, same-bank and bank-changing, one-copy upsets
+       of the voted bank change and walk start state in the cycle they are
+       due and outside it, and a pop of the empty FIFO in a push cycle. The
+       persistence count saturates at 255 and falls to 0 below ``TRIP_LO``,
+       and with no tick for 65,600 cycles the cycle offset holds at 65,535,
+       also in a trip record.
    * - ``front``
      - Ingest, CORDIC, per-sample values, decimation, feature mapping and
-       backstop against the C model. Stream faults of every kind.
+       backstop against the C model. Stream faults of every kind. Samples
+       with every I and Q at -32768, whose power sums saturate, and a
+       silence of 140,000 cycles, longer than the stream timers count,
+       followed by resynchronization.
    * - ``hist``, ``hist8``, ``hist_small``
      - History rings, refill counts and sequencer against a reference
        history, for the default, 8-layer and small builds. Layer-0 cases:
@@ -305,14 +361,25 @@ Unit tests
        the window (data used as read, flagged, owner's refill restarted), an
        idle single-bit error repaired and counted by the scrubber, an idle
        double-bit error flagged by the scrubber with the refill restarted
-       before the evaluation, and scrub races with ring writes.
+       before the evaluation, and scrub races with ring writes. One
+       evaluation has an invalid window for the last cavity, so that the
+       one-cavity build also restarts a refill on it. ``MAX_LATENCY`` is
+       cleared in the cycle of a decision and must keep its figure. The
+       stream then stops for 70,000 cycles, past the range of the 16-bit
+       latency counters, and the figures and deadline checks of the next
+       evaluations must follow the schedule again.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
-     - Ingest and sequencer with a model of the rings and head, fed back to
-       back windows at full AXI rate for one, two and eight cavities. No
-       trigger may be lost, and every decision later than ``DEADLINE`` after
-       its reference, taken from the stream, must be a deadline miss.
+     - Ingest, sequencer and refill counts with a model of the rings and
+       head, fed back to back windows at full AXI rate for one, two and eight
+       cavities. No trigger may be lost, and a trigger whose last decision
+       has not come by ``DEADLINE`` after its reference, taken from the
+       stream, must raise one miss at ``DEADLINE + 1``, also when an upset
+       drops it from the queue. Gap faults while a window is evaluated and
+       while it waits for a late cavity, with the refill count after every
+       evaluation and every trigger's valid mask, and a ``CAV_EN`` write
+       that releases the trigger.
    * - ``pm``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race.
@@ -334,7 +401,11 @@ Unit tests
    * - ``wregs``
      - Double-buffered layer register loads.
    * - ``wstore``
-     - Weight banks, host port, layer loads, CRC walk and scrub passes.
+     - Weight banks, host port, layer loads, CRC walk and scrub passes. Host
+       writes meet a scrub correction of the same row at its grant, at its
+       read and while its write-back waits for the port. The host data must
+       win, and a host write to the other word of the row must leave the
+       write-back of the corrected word in place.
 
 Upset injection points
 ----------------------

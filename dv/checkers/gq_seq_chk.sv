@@ -214,11 +214,15 @@ module gq_seq_chk #(
   logic   [15:0] eval_max;
   int            boundaries_alone;
   int            static_lat       [N_CAV];
+  longint        open_refs        [    $];  // triggers without their last decision
+  bit            open_late        [    $];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 0;
       refs.delete();
+      open_refs.delete();
+      open_late.delete();
       eval_ref         <= 0;
       eval_held        <= 1'b0;
       in_eval          <= 1'b0;
@@ -285,8 +289,31 @@ module gq_seq_chk #(
         if (latency16 > eval_max) eval_max <= latency16;
       end
 
-      last_dec_q    <= dec_vld && int'(dec_cav) == N_CAV - 1;
-      miss_expect_q <= dec_vld && latency > longint'(cfg_deadline);
+      // One miss per trigger, in the cycle after the one at which its latency
+      // reaches DEADLINE without its last decision.
+      begin
+        automatic logic miss_now = 1'b0;
+        automatic longint refs_next[$] = open_refs;
+        automatic bit late_next[$] = open_late;
+        if (dec_vld && int'(dec_cav) == N_CAV - 1 && refs_next.size() > 0) begin
+          void'(refs_next.pop_front());
+          void'(late_next.pop_front());
+        end
+        foreach (refs_next[i]) begin
+          if (!late_next[i] && cycle - refs_next[i] >= longint'(cfg_deadline)) begin
+            miss_now = 1'b1;
+            late_next[i] = 1'b1;
+          end
+        end
+        if (trig) begin
+          refs_next.push_back(cycle - GQ_TRIG_DELAY);
+          late_next.push_back(1'b0);
+        end
+        open_refs     <= refs_next;
+        open_late     <= late_next;
+        miss_expect_q <= miss_now;
+      end
+      last_dec_q <= dec_vld && int'(dec_cav) == N_CAV - 1;
       if (max_lat_clr) max_model <= dec_vld ? latency16 : '0;
       else if (dec_vld && latency16 > max_model) max_model <= latency16;
 

@@ -19,6 +19,7 @@ class gq_tests_upset extends gq_tests_ctrl;
   int      watch_flags;
 
   localparam int FIND_LIMIT = 20 * 1332;  // cycles for a single-bit error to be found and fixed
+  localparam int COUNT_LAG = 3;  // cycles from a rewrite to the count of the read before it
   localparam int QUIET_MARGIN = 100;
 
   function new(gq_env env);
@@ -31,6 +32,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       "seu_sram": seu_sram();
       "seu_voted": seu_voted();
       "seu_layer0": seu_layer0();
+      "seu_bank": seu_bank();
       "dbe_deep_history": dbe_deep_history();
       "dbe_bank": dbe_bank();
       "dbe_postmortem": dbe_postmortem();
@@ -194,8 +196,12 @@ class gq_tests_upset extends gq_tests_ctrl;
       do begin
         env.wait_cycles(32);
         up.peek(kind, unit, index, address, seen);
-        env.read(counter, now);
       end while (seen == flipped && vif.cycle < planted + FIND_LIMIT);
+
+      // The word was read before it was rewritten, and the count of that read may land up to
+      // three cycles after the rewrite.
+      env.wait_cycles(COUNT_LAG);
+      env.read(counter, now);
 
       if (seen == flipped) begin
         gq_log::error($sformatf(
@@ -382,6 +388,76 @@ class gq_tests_upset extends gq_tests_ctrl;
                    ));
       if (flips_planted[m] != counts[m]) gq_log::error("not every planned error was planted");
     end
+    gq_log::info($sformatf("%0d upset requests waited for another in progress", up.turns_waited));
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), 0, "ECC disarm cause");
+    env.finish();
+    expect_at_least("network drops measured", env.permits.net_drops, rounds * n_cav);
+  endtask
+
+  // SINGLE-BIT ERRORS IN THE WEIGHT BANKS
+  // The weight bank class of seu_sram on its own, with arming swaps, network trips and clears
+  // while the errors are planted, and no drain.
+  task seu_bank();
+    gq_record rec = env.load_record(record_name("steady"));
+    int count = 60;
+    int rounds = 3;
+    int offsets[$];
+    int values[$];
+    int value;
+    longint limit;
+    bit armed;
+    if (rec == null) return;
+    all_trip_levels(offsets, values);
+    bring_up_with(rec, all_cav, offsets, values);
+    env.write(up.corr_counter(gq_upset::MEM_WBANK), 0);
+
+    classes_running = 1;
+    fork
+      seu_class(gq_upset::MEM_WBANK, count);
+    join_none
+    env.wait_refill(all_cav);
+
+    // TRIP ROUNDS
+    for (int r = 0; r < rounds; r++) begin
+      int trips = env.sb.trips_by_cause[0];
+      env.arm(armed);
+      expect_armed(1, $sformatf("arming for round %0d", r));
+      limit = vif.cycle + 4 * env.TICK;
+      while (env.sb.trips_by_cause[0] < trips + n_cav && vif.cycle < limit) @(negedge vif.clk);
+      env.wait_cycles(900);
+      if (env.sb.trips_by_cause[0] != trips + n_cav)
+        gq_log::error($sformatf(
+                      "round %0d: model gives %0d network trips, expected %0d",
+                      r,
+                      env.sb.trips_by_cause[0] - trips,
+                      n_cav
+                      ));
+      expect_armed(1, $sformatf("after the trips of round %0d", r));
+      pop_all_trips(n_cav, gq_regs::field("TRIP_CAUSE_NET"));
+      env.write(gq_regs::TRIP_HI, 'h80);
+      env.clear_trips(all_cav);
+      env.wait_evals(env.sb.evals_seen + 2);
+    end
+
+    // END OF THE ERRORS
+    limit = vif.cycle + 600 * env.TICK;
+    while (classes_running > 0 && vif.cycle < limit) @(negedge vif.clk);
+    if (classes_running > 0) gq_log::error("single-bit errors did not finish within 600 ticks");
+    env.wait_cycles(200);
+    env.read(up.uncorr_counter(gq_upset::MEM_WBANK), value);
+    if (value != 0) gq_log::error($sformatf("%0d uncorrectable weight bank errors", value));
+    env.read(up.corr_counter(gq_upset::MEM_WBANK), value);
+    gq_log::info($sformatf(
+                 "weight banks: %0d single-bit errors planted, %0d counted, counter %0d (most for one error %0d), longest until fixed %0d cycles"
+                     ,
+                 flips_planted[gq_upset::MEM_WBANK],
+                 flips_counted[gq_upset::MEM_WBANK],
+                 value,
+                 most_per_flip[gq_upset::MEM_WBANK],
+                 longest_find[gq_upset::MEM_WBANK]
+                 ));
+    if (flips_planted[gq_upset::MEM_WBANK] != count)
+      gq_log::error("not every planned error was planted");
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), 0, "ECC disarm cause");
     env.finish();
     expect_at_least("network drops measured", env.permits.net_drops, rounds * n_cav);

@@ -16,6 +16,7 @@ TOP_TESTS += default:trip_retrip default:clear_auth default:policy_trip default:
   default:pm_errors default:regs_access default:stale_midtick
 TOP_TESTS += default:seu_sram default:seu_voted default:seu_layer0 default:dbe_deep_history \
   default:dbe_bank default:dbe_postmortem
+TOP_TESTS += default:seu_postmortem default:reset_mid_packet default:seu_bank
 TOP_TESTS += small:smoke small:e2e_quench
 TOP_TESTS += large:smoke large:e2e_quench large:dr_large_latency
 TOP_TESTS += large:seu_sram large:seu_voted large:dbe_deep_history large:dbe_bank \
@@ -29,6 +30,8 @@ TOP_TESTS += $(addprefix c3_16_8:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c5_32_5:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c2_16_7:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c8_16_6:,$(MATRIX_TESTS))
+TOP_TESTS += default:trip_fifo_full
+TOP_TESTS += default:stale_stall
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
   dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)

@@ -274,8 +274,9 @@ module gq_ingest (
           next_win_after = this_cav[c] ? seq_next[GQ_SEQ_W-1:POS_W] : ing_next_q[GQ_SEQ_W-1:POS_W];
       assign expect_after[c] = open_pre && sync_after && next_win_after == open_win_pre;
 
+      // A fault invalidates a window that is complete but not yet triggered.
       assign done_next[c] = (this_cav[c] && last) ? ing_clean_q && !touch_now[c] :
-          ing_done_q && !touch_now[c];
+          ing_done_q && !touch_now[c] && !stale_fire[c] && !(this_cav[c] && fault);
       assign wait_restart = this_cav[c] && (last || (inwin && !ing_sync_q));
 
       always @(posedge clk or negedge rst_n) begin

@@ -17,7 +17,8 @@ module tb_gq_hist #(
   localparam int TAG_W = GQ_LAYER_W + CAV_W;
   localparam int K = ACT_VEC_W;
   localparam int N_EVAL = RF_TICKS + (1 << N_LAYERS) + 8;
-  localparam int WATCHDOG_CYCLES = N_EVAL * 2500 + 20000;
+  localparam int IDLE_CYCLES = 70000;  // past the range of the 16-bit latency counters
+  localparam int WATCHDOG_CYCLES = N_EVAL * 2500 + IDLE_CYCLES + 20000;
   localparam int WS_INIT_CYCLES = 700;
   localparam int PRE_MARGIN = 160;  // boundary to an idle engine
   localparam int SEED = 32'h4157_0001;
@@ -31,7 +32,9 @@ module tb_gq_hist #(
   localparam int E_SCRUB = 10;
   localparam int E_BANK = 2;
   localparam int E_DEADLINE = 11;
+  localparam int E_LAST_INVALID = 12;
   localparam int E_TOUCH_AT_END = 13;
+  localparam int E_IDLE = 14;
   localparam int E_SINGLE_B = (1 << N_LAYERS) + 2;
   localparam int E_DOUBLE_LOW = (1 << N_LAYERS) + 4;
   localparam int E_L0_SINGLE = 7;
@@ -105,6 +108,7 @@ module tb_gq_hist #(
   logic                      sq_slot;
   logic [         N_CAV-1:0] sq_valid;
   logic                      sq_end;
+  logic [         N_CAV-1:0] sq_skip;
   logic                      net_dec_vld;
   logic [         CAV_W-1:0] net_dec_cav;
   logic [    GQ_SCORE_W-1:0] net_dec_score;
@@ -171,6 +175,7 @@ module tb_gq_hist #(
       .trig            (trig),
       .trig_slot       (trig_slot),
       .trig_valid      (trig_valid),
+      .flt_cav         ('0),
       .hs_init_done    (hs_init_done),
       .ws_init_done    (ws_init_done),
       .sq_init_done    (net_init_done),
@@ -180,6 +185,7 @@ module tb_gq_hist #(
       .sq_slot         (sq_slot),
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
+      .sq_skip         (sq_skip),
       .ws_ld_busy      (ws_ld_busy),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),
@@ -341,9 +347,10 @@ module tb_gq_hist #(
 
   // Write-backs cancelled by a ring write, seen in the layer 1 ring.
   int wb_cancels;
-  wire ring1_cancel = u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.hs_wb_q &&
-      u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.op_wr && u_hist.g_layer[1].g_ring.g_port[
-      0].g_mem.u_ring.op_addr == u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.hs_wb_addr_q;
+  wire ring1_cancel = u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.u_scrub.sc_wb_q &&
+      u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.op_wr &&
+      u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.op_addr ==
+      u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.u_scrub.sc_wb_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) wb_cancels <= 0;
@@ -355,9 +362,9 @@ module tb_gq_hist #(
   wire [1:0] ring0_cancel;
 
   for (genvar s = 0; s < 2; s++) begin : g_l0_cancel
-    assign ring0_cancel[s] = u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].wb_q && u_hist.g_layer[
-        0].g_ring0.u_ring.g_slot[s].wr && u_hist.g_layer[0].g_ring0.u_ring.op_wr_cav ==
-        u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].wb_addr_q;
+    assign ring0_cancel[s] = u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].u_scrub.sc_wb_q &&
+        u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].wr && u_hist.g_layer[0].g_ring0.u_ring.op_wr_cav
+        == u_hist.g_layer[0].g_ring0.u_ring.g_slot[s].u_scrub.sc_wb_addr_q;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -701,11 +708,13 @@ module tb_gq_hist #(
   // STIMULUS
   task automatic trigger(int e);
     logic [N_CAV-1:0] mask;
+    bit valid;
     @(negedge clk);
     eval_ref[e] = cycle;
     for (int c = 0; c < N_CAV; c++) begin
       feat_of[e][c] = {$urandom, $urandom};
-      mask[c]       = ($urandom % 100) < 85 || c == N_CAV - 1;
+      valid         = ($urandom % 100) < 85;
+      mask[c]       = c == N_CAV - 1 ? e != E_LAST_INVALID : valid;
     end
     mask_of[e] = mask;
     fork
@@ -923,6 +932,36 @@ module tb_gq_hist #(
       join_none
     end
 
+    // Double-bit error in word 1 of a layer-0 memory of the one-cavity
+    // build, which holds no cavity's data. The scrubber flags it and no
+    // refill count restarts, which the refill model checks. The word is
+    // repaired once flagged.
+    if (N_CAV == 1 && e == E_L0_SCRUB_DOUBLE + 1) begin
+      fork
+        begin
+          automatic int before_count = uncorr_events;
+          req_layer = 0;
+          req_port  = 0;
+          req_addr  = 1;
+          req_bit   = 9;
+          ->flip_req;
+          #1;
+          req_bit = 40;
+          ->flip_req;
+          #1;
+          repeat (PRE_MARGIN - 10) @(negedge clk);
+          if (uncorr_events <= before_count)
+            $fatal(1, "scrubber did not flag the unused layer-0 word");
+          req_bit = 9;
+          ->flip_req;
+          #1;
+          req_bit = 40;
+          ->flip_req;
+          #1;
+        end
+      join_none
+    end
+
     // Cycles from a plant to the layer-0 window of cavity 0, measured once
     // with the engine idle, for the timed layer-0 races below.
     if (e == E_RACE - 1) begin
@@ -1030,11 +1069,11 @@ module tb_gq_hist #(
       // and every later one misses.
       if (e == E_DEADLINE) cfg_deadline = 16'(last_lat[N_CAV/2]);
       if (e == E_DEADLINE + 1) cfg_deadline = GQ_DEADLINE_RST;
+      // The clear starts in the cycle of a decision, whose figure must be kept.
       if (e == E_DEADLINE + 2) begin
         fork
           begin
-            @(posedge clk iff net_dec_vld);
-            @(negedge clk);
+            do @(negedge clk); while (!net_dec_vld);
             max_lat_clr = 1'b1;
             repeat (20) @(negedge clk);
             max_lat_clr = 1'b0;
@@ -1052,6 +1091,9 @@ module tb_gq_hist #(
           end
         join_none
       end
+      // A stream outage longer than the latency counters can count, after
+      // which the figures must again follow the schedule.
+      if (e == E_IDLE) repeat (IDLE_CYCLES) @(negedge clk);
       trigger(e);
     end
 
