@@ -66,6 +66,7 @@ module gq_top #(
 
   // RESET
   wire                          rst_sync_n;
+  wire                          rst_port_n;
 
   // REGISTER OUTPUTS
   wire [N_CAV-1:0]              rg_cav_en;
@@ -240,7 +241,8 @@ module gq_top #(
   gq_reset_sync u_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .rst_sync_n(rst_sync_n),
+      .rst_port_n(rst_port_n)
   );
 
   // REGISTERS
@@ -353,6 +355,7 @@ module gq_top #(
   ) u_ingest (
       .clk             (clk),
       .rst_n           (rst_sync_n),
+      .rst_port_n      (rst_port_n),
       .s_axis_tvalid   (s_axis_tvalid),
       .s_axis_tready   (s_axis_tready),
       .s_axis_tdata    (s_axis_tdata),

@@ -1,7 +1,8 @@
 module gq_reset_sync_chk (
     input logic clk,
     input logic rst_n,
-    input logic rst_sync_n
+    input logic rst_sync_n,
+    input logic rst_port_n
 );
 
   // WARM-UP
@@ -26,10 +27,15 @@ module gq_reset_sync_chk (
   a_release_after_three_edges :
   assert property (@(posedge clk) disable iff (!armed) $rose(rst_sync_n) |-> rst_n && &history_q);
 
+  // PORT COPY
+  a_port_copy_equal :
+  assert property (@(posedge clk) disable iff (!armed) rst_port_n == rst_sync_n);
+
 endmodule
 
 bind gq_reset_sync gq_reset_sync_chk u_reset_sync_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+    .rst_sync_n(rst_sync_n),
+    .rst_port_n(rst_port_n)
 );

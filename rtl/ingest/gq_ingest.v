@@ -2,6 +2,7 @@
 module gq_ingest (
     clk,
     rst_n,
+    rst_port_n,
     s_axis_tvalid,
     s_axis_tready,
     s_axis_tdata,
@@ -52,6 +53,7 @@ module gq_ingest (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_port_n;  // reset copy for the ready gate only
   input wire s_axis_tvalid;
   output wire s_axis_tready;
   input wire [GQ_AXIS_W-1:0] s_axis_tdata;
@@ -114,8 +116,9 @@ module gq_ingest (
       ing_held_win_q[bus_slot] != bus_win;
 
   // The synchronized reset is used directly so that the slave is ready in the
-  // first cycle after reset.
-  assign s_axis_tready = rst_n && !stall;
+  // first cycle after reset. Its port copy has one load, so the stream inputs
+  // are not timed against the slew of the block's reset net.
+  assign s_axis_tready = rst_port_n && !stall;
   assign beat_acc = s_axis_tvalid && s_axis_tready;
 
   // FRAMING

@@ -2,7 +2,8 @@
 module gq_reset_sync (
     input  wire clk,
     input  wire rst_n,
-    output wire rst_sync_n
+    output wire rst_sync_n,
+    output wire rst_port_n
 );
 
   localparam STAGES = 3;
@@ -19,5 +20,19 @@ module gq_reset_sync (
   end
 
   assign rst_sync_n = sync_q[STAGES-1];
+
+  // PORT READY COPY
+  // A twin of the last stage, loaded from the same middle stage so that it
+  // releases in the same cycle, gates the port ready signals alone. The block
+  // reset reaches every flop and is slow until placement buffers it, and a
+  // ready gate on that net would carry its slew into the stream inputs.
+  reg port_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_q <= 1'b0;
+    else port_q <= sync_q[STAGES-2];
+  end
+
+  assign rst_port_n = port_q;
 
 endmodule

@@ -88,6 +88,7 @@ module tb_gq_front;
   ) u_ingest (
       .clk            (clk),
       .rst_n          (rst_n),
+      .rst_port_n     (rst_n),
       .s_axis_tvalid  (s_axis_tvalid),
       .s_axis_tready  (s_axis_tready),
       .s_axis_tdata   (s_axis_tdata),

@@ -9,11 +9,13 @@ module tb_gq_reset_sync;
   logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
   logic rst_sync_n;
+  logic rst_port_n;
 
   gq_reset_sync dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .rst_sync_n(rst_sync_n),
+      .rst_port_n(rst_port_n)
   );
 
   // CLOCK AND WATCHDOG
@@ -63,6 +65,7 @@ module tb_gq_reset_sync;
     rst_n = 1'b0;
     #1;
     if (rst_sync_n !== 1'b0) $fatal(1, "output not asserted at once at offset %0d", offset);
+    if (rst_port_n !== 1'b0) $fatal(1, "port copy not asserted at once at offset %0d", offset);
   endtask
 
   initial begin
