@@ -105,6 +105,7 @@ module tb_gq_hist #(
   logic                      sq_slot;
   logic [         N_CAV-1:0] sq_valid;
   logic                      sq_end;
+  logic [         N_CAV-1:0] sq_skip;
   logic                      net_dec_vld;
   logic [         CAV_W-1:0] net_dec_cav;
   logic [    GQ_SCORE_W-1:0] net_dec_score;
@@ -171,6 +172,7 @@ module tb_gq_hist #(
       .trig            (trig),
       .trig_slot       (trig_slot),
       .trig_valid      (trig_valid),
+      .flt_cav         ('0),
       .hs_init_done    (hs_init_done),
       .ws_init_done    (ws_init_done),
       .sq_init_done    (net_init_done),
@@ -180,6 +182,7 @@ module tb_gq_hist #(
       .sq_slot         (sq_slot),
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
+      .sq_skip         (sq_skip),
       .ws_ld_busy      (ws_ld_busy),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),
@@ -919,6 +922,36 @@ module tb_gq_hist #(
           @(posedge clk iff net_eval_done);
           @(negedge clk);
           refill_skip[l0_cav] = 1'b0;
+        end
+      join_none
+    end
+
+    // Double-bit error in word 1 of a layer-0 memory of the one-cavity
+    // build, which holds no cavity's data. The scrubber flags it and no
+    // refill count restarts, which the refill model checks. The word is
+    // repaired once flagged.
+    if (N_CAV == 1 && e == E_L0_SCRUB_DOUBLE + 1) begin
+      fork
+        begin
+          automatic int before_count = uncorr_events;
+          req_layer = 0;
+          req_port  = 0;
+          req_addr  = 1;
+          req_bit   = 9;
+          ->flip_req;
+          #1;
+          req_bit = 40;
+          ->flip_req;
+          #1;
+          repeat (PRE_MARGIN - 10) @(negedge clk);
+          if (uncorr_events <= before_count)
+            $fatal(1, "scrubber did not flag the unused layer-0 word");
+          req_bit = 9;
+          ->flip_req;
+          #1;
+          req_bit = 40;
+          ->flip_req;
+          #1;
         end
       join_none
     end
