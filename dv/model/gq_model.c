@@ -58,6 +58,16 @@ struct stream {
     int8_t pending_features[GQ_N_FEAT];
 };
 
+/* DISARM_CAUSE changes by the edge that makes them, an event's bits at the
+   edge that ends the cycle after it and a W1C at the edge that completes it */
+#define CAUSE_LOG 32
+
+struct cause_change {
+    long long edge; /* the edge that ends this cycle */
+    uint32_t set;
+    uint32_t clear;
+};
+
 struct evaluation {
     long long ref_cycle;
     uint8_t valid_mask;
@@ -123,7 +133,10 @@ struct model {
     uint32_t bs[GQ_MAX_CAV][3];  /* PD D PR */
     struct sticky irq_status;
     struct sticky module_fault;
-    struct sticky disarm_cause;
+    uint32_t cause_base; /* DISARM_CAUSE before the changes in cause_log */
+    struct cause_change cause_log[CAUSE_LOG];
+    int cause_changes;
+    long long last_event_edge; /* edge of the latest disarm event */
     struct sticky fifo_ovf;
     struct sticky fault_cause[GQ_MAX_CAV];
     struct counter counters[16]; /* 0x180 to 0x1BC */
@@ -132,10 +145,14 @@ struct model {
     uint32_t refill[GQ_MAX_CAV];
     int score[GQ_MAX_CAV];
     long long last_refill_restart;
+    long long refill_restart_cycle[GQ_MAX_CAV];
+    uint32_t refill_before[GQ_MAX_CAV]; /* count before that restart */
+    int refill_free; /* ARM_STATUS bit 9 of the latest swap is free */
 
     /* arm monitor */
     int armed;
     long long fell_cycle; /* latest disarming event of an armed block */
+    long long release_cycle; /* trigger reference cycle of a CAV_EN release, or NEVER */
     int active_bank;
     int swap_pending;
     int swap_target;
@@ -233,6 +250,49 @@ static void counter_clear(struct counter *counter, long long cycle)
     counter->value = counter->cycle == cycle ? counter->now : 0;
 }
 
+/* DISARM_CAUSE as it stands in a cycle, from the changes at the edges before
+   it. At one edge a set wins over a clear. */
+static uint32_t cause_in(long long cycle)
+{
+    uint32_t value = model->cause_base;
+    int k;
+
+    for (k = 0; k < model->cause_changes; k++) {
+        const struct cause_change *change = &model->cause_log[k];
+
+        if (change->edge < cycle)
+            value = (value & ~change->clear) | change->set;
+    }
+    return value;
+}
+
+static uint32_t cause_final(void)
+{
+    return cause_in(1LL << 62);
+}
+
+static void cause_change(long long edge, uint32_t set, uint32_t clear)
+{
+    struct cause_change *change;
+    int k;
+
+    /* fold changes older than any that can still meet a new one */
+    while (model->cause_changes == CAUSE_LOG ||
+           (model->cause_changes && model->cause_log[0].edge < model->now - 8)) {
+        model->cause_base = (model->cause_base & ~model->cause_log[0].clear) | model->cause_log[0].set;
+        memmove(model->cause_log, model->cause_log + 1, (size_t)(model->cause_changes - 1) * sizeof(*change));
+        model->cause_changes--;
+    }
+    for (k = model->cause_changes;
+         k > 0 && (model->cause_log[k - 1].edge > edge || (model->cause_log[k - 1].edge == edge && !set)); k--)
+        model->cause_log[k] = model->cause_log[k - 1];
+    change = &model->cause_log[k];
+    change->edge = edge;
+    change->set = set;
+    change->clear = clear;
+    model->cause_changes++;
+}
+
 static struct counter *counter_at(int offset)
 {
     return &model->counters[(offset - GQ_R_ECC_CORR_WBANK) / 4];
@@ -297,6 +357,9 @@ static void mark_evaluations(long long cycle, uint32_t flag)
 
 static void refill_restart(int cav, long long cycle)
 {
+    if (model->refill_restart_cycle[cav] != cycle)
+        model->refill_before[cav] = model->refill[cav];
+    model->refill_restart_cycle[cav] = cycle;
     model->refill[cav] = 0;
     model->last_refill_restart = cycle;
     mark_evaluations(cycle, GQM_FLAG_REFILL_FREE);
@@ -455,20 +518,29 @@ static int network_alarm(int cav)
 
 /* ARMING */
 
-static void disarm(int cause, long long cycle)
+/* The flag clears and the cause bit sets at the edge that ends the cycle
+   after the event, except for a deadline miss, whose edge ends its own cycle. */
+static void disarm_at(int cause, long long cycle, long long edge)
 {
     int c;
 
-    sticky_set(&model->disarm_cause, 1u << cause, cycle);
+    cause_change(edge, 1u << cause, 0);
+    if (edge > model->last_event_edge)
+        model->last_event_edge = edge;
     if (model->armed) {
         model->armed = 0;
-        model->fell_cycle = cycle;
+        model->fell_cycle = edge - 1;
         sticky_set(&model->irq_status, 1u << 5, cycle);
         mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
     }
     for (c = 0; c < GQ_MAX_CAV; c++)
         model->decision[c].count = 0;
     apply_policy(cycle);
+}
+
+static void disarm(int cause, long long cycle)
+{
+    disarm_at(cause, cycle, cycle + 1);
 }
 
 static int register_list(uint32_t *registers)
@@ -520,6 +592,15 @@ static void stream_fault(int cav, int kind, long long cycle)
         return;
     stream->synced = 0;
     stream->in_window = 0;
+
+    /* A window completed before the fault and not yet triggered is invalid. An
+       evaluation already triggered has taken its increment, which the restart
+       undoes, as the count must read 0 after an evaluation that ends after the
+       fault. */
+    if (stream->pending)
+        stream->pending_invalid = 1;
+    refill_restart(cav, cycle);
+
     sticky_set(&model->fault_cause[cav], 1u << kind, cycle);
     counter_add(counter_at(counters[kind]), 1, cycle);
     counter_add(&model->fault_cav[cav], 1, cycle);
@@ -571,6 +652,12 @@ static void advance_to(long long cycle)
 
             if (due != NEVER && due <= cycle && (earliest == NEVER || due < earliest))
                 earliest = due;
+        }
+        if (model->release_cycle != NEVER && model->release_cycle < cycle &&
+            (earliest == NEVER || model->release_cycle < earliest)) {
+            push_waiting(model->release_cycle);
+            check_trigger(model->release_cycle);
+            continue;
         }
         if (earliest == NEVER)
             break;
@@ -717,11 +804,21 @@ static void check_trigger(long long cycle)
 {
     int c;
 
-    if (!model->window_open)
+    if (!model->window_open) {
+        model->release_cycle = NEVER;
         return;
+    }
     for (c = 0; c < model->config.n_cav; c++)
-        if (expected_in_open(c))
+        if (expected_in_open(c)) {
+            model->release_cycle = NEVER;
             return;
+        }
+    if (model->release_cycle != NEVER) {
+        if (cycle < model->release_cycle)
+            return;
+        cycle = model->release_cycle;
+        model->release_cycle = NEVER;
+    }
     evaluate(cycle);
     model->window_open = 0;
     model->have_triggered = 1;
@@ -812,9 +909,10 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->last_refill_restart = cycle;
     model->irq_status.cycle = NEVER;
     model->module_fault.cycle = NEVER;
-    model->disarm_cause.cycle = NEVER;
+    model->last_event_edge = NEVER;
+    model->release_cycle = NEVER;
     model->fifo_ovf.cycle = NEVER;
-    model->disarm_cause.value = 1u << GQ_CAUSE_RESET_BIT;
+    model->cause_base = 1u << GQ_CAUSE_RESET_BIT;
     for (j = 0; j < 16; j++)
         model->counters[j].cycle = NEVER;
     for (j = 0; j < 3; j++)
@@ -823,6 +921,7 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
         model->fault_cause[c].cycle = NEVER;
         model->fault_cav[c].cycle = NEVER;
         model->sat_cav[c].cycle = NEVER;
+        model->refill_restart_cycle[c] = NEVER;
         model->decision[c].latch = 1;
         model->decision[c].record = -1;
         model->decision[c].cleared_cycle = NEVER;
@@ -920,6 +1019,10 @@ static void write_cav_en(uint32_t value, long long cycle)
         }
     }
     mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+
+    /* A release by the write triggers in the first cycle with the new enables. */
+    if (model->window_open && model->release_cycle == NEVER)
+        model->release_cycle = cycle + 1;
     check_trigger(cycle);
 }
 
@@ -1004,12 +1107,6 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
         cav = calibration_cavity(addr, &norm_or_cal, &reg, &mask);
         if (addr >= GQ_R_NORM0 && cav < 0)
             return 1;
-        /* A swap in this cycle changes the bank but must leave the flag
-           clear, so the flag never rose and no DISARM interrupt is due. */
-        if (model->swap_cycle == cycle && model->armed) {
-            model->armed = 0;
-            model->swap_outcome &= ~(1u << (GQ_ARM_LAST_ARMED - GQ_ARM_LAST_DIGEST));
-        }
         disarm(GQ_CAUSE_PROT_BIT, cycle);
         walk_restart();
 
@@ -1115,7 +1212,7 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
         walk_restart();
         return 0;
     case GQ_R_DISARM_CAUSE:
-        sticky_clear(&model->disarm_cause, data & 0x3Fu, cycle);
+        cause_change(cycle, 0, data & 0x3Fu);
         return 0;
     case GQ_R_CLEAR_KEY:
         model->clear_open = data == CLEAR_KEY;
@@ -1305,13 +1402,19 @@ void gqm_tick(long long cycle, long long tm_time)
         model->recent_count++;
 }
 
+/* The swap takes effect at the edge that ends the cycle before the one given.
+   Its checks see the state as it stood before that edge, a disarm event whose
+   edge is the same one leaves the flag clear, and an event one cycle later lets
+   the swap arm and clears the flag at the next edge. */
 int gqm_swap_effect(long long cycle)
 {
+    long long edge = cycle - 1;
     uint32_t computed;
     int changed;
     int any_enabled;
     int refill_complete = 1;
     int no_cause;
+    int checks;
     int was_armed;
     int c;
 
@@ -1324,10 +1427,18 @@ int gqm_swap_effect(long long cycle)
     computed = compute_digest(model->swap_target);
     changed = model->swap_target != model->active_bank;
     any_enabled = model->cav_en != 0;
-    for (c = 0; c < model->config.n_cav; c++)
-        if (enabled(c) && model->refill[c] != (uint32_t)model->config.rf)
+    model->refill_free = 0;
+    for (c = 0; c < model->config.n_cav; c++) {
+        uint32_t count = model->refill[c];
+
+        if (model->refill_restart_cycle[c] >= edge)
+            count = model->refill_before[c];
+        else if (model->refill_restart_cycle[c] == edge - 1 && model->refill_before[c] != count)
+            model->refill_free = 1; /* the edge of a stream or ECC restart is not given */
+        if (enabled(c) && count != (uint32_t)model->config.rf)
             refill_complete = 0;
-    no_cause = model->disarm_cause.value == 0;
+    }
+    no_cause = cause_in(cycle - 1) == 0;
 
     model->active_bank = model->swap_target;
     model->swap_pending = 0;
@@ -1338,21 +1449,28 @@ int gqm_swap_effect(long long cycle)
             refill_restart(c, cycle);
 
     was_armed = model->armed;
-    model->armed = computed == model->digest && !changed && any_enabled && refill_complete && no_cause;
+    checks = computed == model->digest && !changed && any_enabled && refill_complete && no_cause;
+    model->armed = checks && model->last_event_edge < edge;
     if (!model->armed)
         for (c = 0; c < GQ_MAX_CAV; c++)
             model->decision[c].count = 0;
     model->swap_outcome = (uint32_t)(computed == model->digest) | (uint32_t)refill_complete << 1 |
-                          (uint32_t)no_cause << 2 | (uint32_t)!changed << 3 | (uint32_t)model->armed << 4;
+                          (uint32_t)no_cause << 2 | (uint32_t)!changed << 3 |
+                          (uint32_t)(checks && model->last_event_edge != edge) << 4;
     model->swap_count = (model->swap_count + 1) & 0xFF;
     model->swap_cycle = cycle;
     sticky_set(&model->irq_status, 1u << 6, cycle);
+    if (checks && model->last_event_edge > edge) {
+        /* armed for one cycle by the swap, then cleared by the event */
+        was_armed = 1;
+        model->fell_cycle = model->last_event_edge - 1;
+    }
     if (was_armed != model->armed)
         mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
     if (was_armed && !model->armed)
         sticky_set(&model->irq_status, 1u << 5, cycle);
     if (computed != model->digest)
-        sticky_set(&model->disarm_cause, 1u << GQ_CAUSE_SWAP_BIT, cycle);
+        cause_change(edge, 1u << GQ_CAUSE_SWAP_BIT, 0);
     apply_policy(cycle);
     return model->armed;
 }
@@ -1381,7 +1499,7 @@ void gqm_deadline_miss(long long cycle)
         return;
     counter_add(counter_at(GQ_R_DEADLINE_MISS), 1, cycle);
     sticky_set(&model->irq_status, 1u << 4, cycle);
-    disarm(GQ_CAUSE_DEADLINE_BIT, cycle);
+    disarm_at(GQ_CAUSE_DEADLINE_BIT, cycle, cycle);
 }
 
 /* RESULTS */
@@ -1507,14 +1625,14 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             data = (uint32_t)model->armed | (uint32_t)model->active_bank << 1 |
                    (uint32_t)model->swap_pending << 2 | (uint32_t)(model->swap_pending && model->swap_target) << 5 |
                    model->swap_outcome << 8 | (uint32_t)model->swap_count << 16;
-            mask = ~(0x18u | (model->swap_pending ? 0u : 0x20u));
+            mask = ~(0x18u | (model->swap_pending ? 0u : 0x20u) | (model->refill_free ? 1u << 9 : 0u));
             break;
         case GQ_R_CRC_RESULT:
             data = model->crc_result;
             mask = model->crc_known ? 0xFFFFFFFFu : 0;
             break;
         case GQ_R_DISARM_CAUSE:
-            data = model->disarm_cause.value;
+            data = cause_in(cycle);
             break;
         case GQ_R_TRIP_HI:
             data = model->trip_hi;
@@ -1671,7 +1789,7 @@ int gqm_armed(void)
 
 int gqm_disarm_cause(void)
 {
-    return model ? (int)model->disarm_cause.value : 0;
+    return model ? (int)cause_final() : 0;
 }
 
 int gqm_trip_status(void)

@@ -723,14 +723,16 @@ static void test_arming(void)
     apb(GQ_R_TRIP_FIFO_STAT, 1u << 8);
     test_check(apb_read(GQ_R_TRIP_FIFO_STAT) == 16u, "OVF is W1C");
 
-    /* protected write in the cycle of a swap */
+    /* protected write whose edge is the swap's edge */
     apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
     apb(GQ_R_SWAP, 1);
     now += 2;
-    gqm_swap_effect(now);
     gqm_apb_write(GQ_R_TRIP_HI, 40, now);
-    test_check(gqm_armed() == 0 && (apb_read(GQ_R_ARM_STATUS) & (1u << 12)) == 0,
-               "protected write in the swap cycle leaves the flag clear");
+    gqm_swap_effect(now += 2);
+    test_check(gqm_armed() == 0 && (apb_read(GQ_R_ARM_STATUS) & 0x1400u) == 0x0400u &&
+                   (apb_read(GQ_R_DISARM_CAUSE) & 2u) && !(apb_read(GQ_R_IRQ_STATUS) & 0x20u),
+               "protected write at the swap's edge leaves the flag clear");
 
     /* digest mismatch */
     apb(GQ_R_DISARM_CAUSE, 0x3F);
@@ -887,6 +889,152 @@ static void test_trip_push(void)
     test_check(gqm_error()[0] == 0, "no API misuse in the trip push test");
 }
 
+/* RULES OF THE REVIEW OF THE LATER CHANGES */
+
+static void sample_at(long long cycle, int cav, int seq)
+{
+    now = cycle;
+    gqm_sample(cycle, cav, seq, 12000, 300, 11000, 200, 4000, 100);
+}
+
+static uint32_t swap_outcome(void)
+{
+    return apb_read(GQ_R_ARM_STATUS) >> GQ_ARM_LAST_DIGEST & 0x1Fu;
+}
+
+static void test_review_rules(void)
+{
+    struct source source;
+    long long ref_cycle;
+    long long features[8];
+    long long written;
+    int scores[8];
+    int valid;
+    int flags;
+    int base;
+    int count;
+    int k;
+
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    apb(GQ_R_CAV_EN, 0x3);
+    apb(GQ_R_DIGEST, (uint32_t)gqm_digest(0));
+    memset(&source, 0, sizeof(source));
+    feed_windows(&source, 0x3, 31);
+    test_check(gqm_refill(0) == 31 && gqm_refill(1) == 31, "refill complete before the faults");
+
+    /* gap restarts the count at once */
+    send_window(&source, 0x3, 0, 3);
+    test_check(gqm_refill(0) == 0 && gqm_refill(1) == 31 && (apb_read(GQ_R_FAULT_CAUSE0) & 1u),
+               "gap restarts the cavity's refill");
+    feed_windows(&source, 0x3, 1);
+    test_check(gqm_refill(0) == 1, "the cavity counts again from its next complete window");
+
+    /* fault after the cavity completed the window, before the trigger */
+    base = source.seq;
+    count = gqm_eval_count();
+    for (k = 0; k < 8; k++) {
+        sample_at(now + 2, 0, base + k);
+        if (k < 7)
+            sample_at(now + 2, 1, base + k);
+        now += SAMPLE_CYCLES;
+    }
+    sample_at(now + 2, 0, base + 9);
+    sample_at(now + 2, 1, base + 7);
+    gqm_eval_get(gqm_eval_count() - 1, &ref_cycle, &valid, features, scores, &flags);
+    test_check(gqm_eval_count() == count + 1 && valid == 0x2 && gqm_refill(0) == 0 && gqm_refill(1) == 31,
+               "window completed before a fault is not valid at a later trigger");
+
+    /* fault after the trigger leaves the count at 0 */
+    source.seq = (uint16_t)(base + 8);
+    feed_windows(&source, 0x3, 2);
+    test_check(gqm_refill(0) == 2 && gqm_refill(1) == 31, "counts before the late fault");
+    sample_at(now + 2, 1, source.seq + 3);
+    test_check(gqm_refill(1) == 0, "fault after the trigger restarts the count");
+
+    /* CAV_EN release triggers in the cycle after the write */
+    base = source.seq;
+    for (k = 0; k < 8; k++) {
+        sample_at(now + 2, 0, base + k);
+        if (k < 7)
+            sample_at(now + 2, 1, base + k);
+        now += SAMPLE_CYCLES;
+    }
+    count = gqm_eval_count();
+    written = now + 2;
+    gqm_apb_write(GQ_R_CAV_EN, 0x1, written);
+    test_check(gqm_eval_count() == count, "no trigger in the cycle of the CAV_EN write");
+    advance(written + 2);
+    gqm_eval_get(gqm_eval_count() - 1, &ref_cycle, &valid, features, scores, &flags);
+    test_check(gqm_eval_count() == count + 1 && ref_cycle == written + 1 && valid == 0x1,
+               "CAV_EN release has the cycle after the write as its reference");
+    apb(GQ_R_CAV_EN, 0x3);
+    source.seq = (uint16_t)(base + 8);
+    feed_windows(&source, 0x3, 40);
+    test_check(gqm_refill(0) == 31 && gqm_refill(1) == 31, "refill complete before the swap cases");
+
+    /* swap cases, the swap taking effect at the edge that ends the cycle before the one given */
+    apb(GQ_R_DIGEST, (uint32_t)gqm_digest(0));
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_SWAP, 0);
+    test_check(gqm_swap_effect(now += 2) == 1 && swap_outcome() == 0x1F, "same-bank swap arms");
+
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    apb(GQ_R_SWAP, 0);
+    written = now + 2;
+    gqm_apb_write(GQ_R_PERSIST, 4, written);
+    gqm_swap_effect(written + 3);
+    now = written + 3;
+    test_check(gqm_armed() == 0 && swap_outcome() == 0x0B && (apb_read(GQ_R_IRQ_STATUS) & 0x20u),
+               "protected write two edges before the swap finds its cause bit");
+
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    apb(GQ_R_SWAP, 0);
+    written = now + 2;
+    gqm_apb_write(GQ_R_PERSIST, 4, written);
+    gqm_swap_effect(written + 1);
+    now = written + 1;
+    test_check(gqm_armed() == 0 && swap_outcome() == 0x1F && (apb_read(GQ_R_IRQ_STATUS) & 0x20u) &&
+                   (apb_read(GQ_R_DISARM_CAUSE) & 2u),
+               "protected write after the swap's edge clears the flag the swap set");
+
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    apb(GQ_R_SWAP, 0);
+    written = now + 2;
+    sample_at(written, 1, source.seq + 2); /* gap, the cavity is synchronized */
+    gqm_swap_effect(written + 2);
+    now = written + 2;
+    test_check(gqm_armed() == 0 && (swap_outcome() & 0x1D) == 0x0D && (apb_read(GQ_R_DISARM_CAUSE) & 0x10u) &&
+                   !(apb_read(GQ_R_IRQ_STATUS) & 0x20u),
+               "stream fault at the swap's edge leaves the flag clear");
+
+    /* deadline miss, its edge ending its own cycle */
+    source.seq = (uint16_t)((source.seq + 15) & ~7);
+    feed_windows(&source, 0x3, 40);
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    apb(GQ_R_SWAP, 0);
+    written = now + 2;
+    gqm_deadline_miss(written);
+    test_check((read_at(GQ_R_DISARM_CAUSE, written) & 8u) == 0 && (read_at(GQ_R_DISARM_CAUSE, written + 1) & 8u),
+               "deadline miss sets its cause bit at the edge that ends its cycle");
+    gqm_swap_effect(written + 1);
+    now = written + 1;
+    test_check(gqm_armed() == 0 && swap_outcome() == 0x0F && read_at(GQ_R_DEADLINE_MISS, now + 2) == 1,
+               "deadline miss at the swap's edge leaves the flag clear");
+
+    /* W1C at the swap's edge is too late for its checks */
+    apb(GQ_R_SWAP, 0);
+    written = now + 2;
+    gqm_apb_write(GQ_R_DISARM_CAUSE, 0x3F, written);
+    gqm_swap_effect(written + 1);
+    now = written + 1;
+    test_check(gqm_armed() == 0 && swap_outcome() == 0x0B, "W1C at the swap's edge");
+    test_check(gqm_error()[0] == 0, "no API misuse in the review rules test");
+}
+
 void test_block(void)
 {
     int before = test_failures;
@@ -900,5 +1048,6 @@ void test_block(void)
     test_end_to_end();
     test_arming();
     test_trip_push();
+    test_review_rules();
     printf("block model: %d failures\n", test_failures - before);
 }
