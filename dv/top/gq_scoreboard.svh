@@ -47,7 +47,7 @@ class gq_scoreboard;
   int               trips_pushed;  // records whose push or loss has been logged
   int               fifo_trips        [$];  // model trips held in the trip FIFO, oldest first
   int               trips_by_cause    [3];
-  bit               every_decision_late;  // DEADLINE below the schedule, n_cav misses an evaluation
+  bit               every_decision_late;  // DEADLINE below the schedule, one miss an evaluation
   int               misses_posted;
   int               samples_seen;
   int               backstop_hits;
@@ -73,6 +73,7 @@ class gq_scoreboard;
   longint           last_snapshot;
   int               reads_checked;
   int               reads_unsettled;
+  bit               strict_read[longint];  // reads completing in these cycles get no settle time
   int               writes_checked;
 
   localparam int SAMPLE_SETTLE = 128;
@@ -341,7 +342,8 @@ class gq_scoreboard;
     end else if (((ev.data ^ expected) & mask) != 0) begin
       if (record_freedom(addr, ev.data, expected)) begin
         gq_log::debug($sformatf("read of 0x%03x within the block's timing freedom", addr));
-      end else if (settle_until.exists(addr) && ev.cycle <= settle_until[addr]) begin
+      end else if (settle_until.exists(addr) && ev.cycle <= settle_until[addr] &&
+                   !strict_read.exists(ev.cycle)) begin
         reads_unsettled++;
         gq_log::note($sformatf(
                      "read of 0x%03x while it settles: 0x%08x, model 0x%08x mask 0x%08x",
@@ -404,7 +406,7 @@ class gq_scoreboard;
       last_ref_cycle = ref_cycle;
       check_index.push_back(evals_seen);
       check_due.push_back(ref_cycle + deadline + 16);
-      if (every_decision_late) post_deadline_miss(ref_cycle + deadline + 1, n_cav);
+      if (every_decision_late) post_deadline_miss(ref_cycle + deadline + 1, 1);
       gq_log::debug(
           $sformatf(
           "evaluation %0d at %0d valid 0x%02x flags 0x%x", evals_seen, ref_cycle, valid, flags));

@@ -30,6 +30,7 @@ class gq_stream_driver;
   bit open_beat1_at[int];  // the sample's beat 1 without TLAST, then a closing beat
   bit bad_index_at[int];  // a packet with a cavity index beyond the build
   int stall_at[int];  // idle cycles before instant k, keyed by k
+  int jump_at[int];  // sequence numbers skipped before instant k, keyed by k
   int delay_at[int];  // extra cycles before one sample
   longint accepted_at[int];  // beat 1 acceptance of watched samples
   int dead_from[8];
@@ -38,6 +39,7 @@ class gq_stream_driver;
   // STATISTICS
   int samples_sent;
   int frame_faults;
+  longint frame_fault_at;  // latest lone beat 0 accepted
   longint last_accept[8];
   int last_seq[8];
   bit valid_high;
@@ -180,6 +182,7 @@ class gq_stream_driver;
       if (aborted) return;
       sb.post_frame_fault(accepted);
       frame_faults++;
+      frame_fault_at = accepted;
     end
     if (bad_index_at.exists(key)) begin
       send_sample(k, c, 8 + $urandom_range(247, 0), aborted);
@@ -212,6 +215,10 @@ class gq_stream_driver;
       end
       k = next_k;
       if (k == burst_to) anchor = vif.cycle + 20 - (longint'(k) * 333) / 2;
+      if (jump_at.exists(k)) begin
+        seq_base += jump_at[k];
+        jump_at.delete(k);
+      end
       if (stall_at.exists(k)) begin
         drop_valid();
         repeat (stall_at[k]) @(negedge vif.clk);

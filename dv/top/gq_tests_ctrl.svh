@@ -69,6 +69,38 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.apb.lock.put(1);
   endtask
 
+  // A read completing in the wanted cycle, which the scoreboard holds against the model with
+  // no settle time.
+  task read_at(int addr, longint wanted, output int value, output longint done);
+    env.apb.lock.get(1);
+    @(negedge vif.clk);
+    if (vif.cycle > wanted - 2)
+      gq_log::error($sformatf(
+                    "read of 0x%03x wanted in cycle %0d, asked for in cycle %0d",
+                    addr,
+                    wanted,
+                    vif.cycle
+                    ));
+    while (vif.cycle < wanted - 2) @(negedge vif.clk);
+    @(posedge vif.clk);
+    vif.psel <= 1;
+    vif.penable <= 0;
+    vif.pwrite <= 0;
+    vif.paddr <= 12'(addr);
+    vif.pstrb <= 0;
+    @(posedge vif.clk);
+    vif.penable <= 1;
+    @(negedge vif.clk);
+    if (vif.pready !== 1'b1) gq_log::error($sformatf("read of 0x%03x took a wait state", addr));
+    done  = vif.cycle;
+    value = vif.prdata;
+    env.sb.strict_read[done] = 1;
+    env.sb.post_read(addr, value, vif.pslverr, done);
+    @(posedge vif.clk);
+    env.apb.idle();
+    env.apb.lock.put(1);
+  endtask
+
   // Two writes, the second completing gap cycles after the first. A gap of 2 is back to back,
   // which the shared master never issues because it idles a cycle between transfers.
   task write_pair(int addr1, int data1, int addr2, int data2, int gap, output longint first,
@@ -693,7 +725,7 @@ class gq_tests_ctrl extends gq_tests_feature;
                  ));
     if (misses < late)
       gq_log::error($sformatf("%0d late evaluations but %0d deadline misses", late, misses));
-    if (misses > n_cav * maybe_late)
+    if (misses > maybe_late)
       gq_log::error($sformatf(
                     "%0d deadline misses from %0d evaluations that may have been late",
                     misses,
@@ -755,13 +787,16 @@ class gq_tests_ctrl extends gq_tests_feature;
   endtask
 
   // DEADLINE BELOW THE SCHEDULE
-  // With DEADLINE at 16 every decision of every evaluation is late, and the scoreboard tells
-  // the model of one miss per cavity at the deadline. Scores are read before the decisions at
-  // that DEADLINE, so their checks pause.
+  // With DEADLINE at 16 every evaluation is short of decisions at latency 16, so each raises
+  // one miss in the cycle at latency 17, which the scoreboard tells the model. Reads timed to
+  // latencies 17 and 18 see the counter and the cause bit change at the edge between them.
+  // Scores are read before the decisions at that DEADLINE, so their checks pause.
   task deadline_miss();
     gq_record rec = env.load_record(record_name("steady"));
     int value;
     int evals = 4;
+    int first_late;
+    int index;
     longint done;
     if (rec == null) return;
     bring_up(rec, all_cav);
@@ -774,9 +809,13 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.write(gq_regs::DISARM_CAUSE, 'h3F);
     env.write(gq_regs::IRQ_STATUS, 'h7FF);
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_DEADLINE"));
-    env.wait_evals(env.sb.evals_seen + 1);
+    first_late = env.sb.evals_seen;
+
+    // EDGE OF THE MISS
+    miss_edge_read(gq_regs::DEADLINE_MISS, 17, value, index);
+    check_value("DEADLINE_MISS at latency 17", value, -1, index - first_late);
     env.wait_cycles(900);
-    expect_register(gq_regs::DEADLINE_MISS, -1, n_cav, "misses of one evaluation");
+    expect_register(gq_regs::DEADLINE_MISS, -1, 1, "misses of one evaluation");
     expect_register(gq_regs::DISARM_CAUSE, -1, gq_regs::field("CAUSE_DEADLINE"), "disarm cause");
     expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DEADLINE"), gq_regs::field(
                     "IRQ_DEADLINE"), "deadline interrupt");
@@ -785,9 +824,22 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.write(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_DEADLINE"));
     env.wait_cycles(4);
     if (vif.irq !== 1'b0) gq_log::error("irq high after the W1C");
+    miss_edge_read(gq_regs::DEADLINE_MISS, 18, value, index);
+    check_value("DEADLINE_MISS at latency 18", value, -1, index - first_late + 1);
+    wait_after_decisions();
+    env.write(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_DEADLINE"));
+    miss_edge_read(gq_regs::DISARM_CAUSE, 17, value, index);
+    check_value("DISARM_CAUSE at latency 17", value, gq_regs::field("CAUSE_DEADLINE"), 0);
+    wait_after_decisions();
+    env.write(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_DEADLINE"));
+    miss_edge_read(gq_regs::DISARM_CAUSE, 18, value, index);
+    check_value("DISARM_CAUSE at latency 18", value, gq_regs::field("CAUSE_DEADLINE"),
+                gq_regs::field("CAUSE_DEADLINE"));
     env.wait_evals(env.sb.evals_seen + evals);
     env.wait_cycles(900);
     expect_register(gq_regs::DEADLINE_MISS, -1, env.sb.misses_posted, "misses counted");
+    expect_register(gq_regs::DEADLINE_MISS, -1, env.sb.evals_seen - first_late,
+                    "one miss an evaluation");
     expect_register(gq_regs::DISARM_CAUSE, -1, gq_regs::field("CAUSE_DEADLINE"),
                     "disarm cause again");
     env.apb.read_unchecked(gq_regs::MAX_LATENCY, value, done);
@@ -803,9 +855,27 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.wait_evals(env.sb.evals_seen + 3);
     expect_register(gq_regs::DEADLINE_MISS, -1, env.sb.misses_posted, "no misses at 784");
     expect_register(gq_regs::DISARM_CAUSE, -1, 0, "no cause at 784");
-    expect_at_least("misses posted", env.sb.misses_posted, n_cav * (evals + 1));
+    expect_at_least("misses posted", env.sb.misses_posted, evals + 4);
     env.finish();
   endtask
+
+  // Reads a register at the given latency of the next evaluation.
+  task miss_edge_read(int addr, int latency, output int value, output int index);
+    longint ref_cycle, done;
+    longint features[8];
+    int scores[8];
+    int valid, flags;
+    index = env.sb.evals_seen;
+    env.wait_evals(index + 1);
+    void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+    read_at(addr, ref_cycle + latency, value, done);
+  endtask
+
+  function void check_value(string what, int value, int mask, int wanted);
+    if ((value & mask) != (wanted & mask))
+      gq_log::error($sformatf("%s: 0x%08x, expected 0x%08x under 0x%08x", what, value, wanted, mask
+                    ));
+  endfunction
 
   // SKEW RELEASE
   // The named cavity goes last in the schedule and its closing sample comes SKEW_LIMIT + 48
