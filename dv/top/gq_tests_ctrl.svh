@@ -571,6 +571,9 @@ class gq_tests_ctrl extends gq_tests_feature;
     after_disarm(c, "deadline miss");
 
     // STREAM FAULT
+    // The burst stalls closing beats past STALE_LIMIT, and the stale faults restart the refill
+    // counts, so arming waits for a full refill.
+    env.wait_refill(all_cav);
     arm_and_trip("arming after the deadline miss");
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_DISARM"));
     begin

@@ -24,7 +24,6 @@ class gq_tests_review extends gq_tests_cover;
     int first = env.stream.cavity_order[0];
     int last = env.stream.cavity_order[n_cav-1];
     int resync;
-    int value;
     bit armed;
     if (rec == null) return;
     bring_up(rec, all_cav);
@@ -78,12 +77,14 @@ class gq_tests_review extends gq_tests_cover;
                       valid,
                       features[first]
                       ));
+      // The cavity synchronizes again on sample 0 of the next window, so every later
+      // evaluation counts.
+      resync = index + 1;
       wait_after_decisions();
-      refill_now(first, 0, "after a fault in a completed window");
+      refill_now(first, env.sb.evals_seen - resync, "after a fault in a completed window");
     end
 
     // RESYNCHRONIZATION
-    resync = env.sb.evals_seen;
     env.wait_evals(resync + 4);
     wait_after_decisions();
     refill_now(first, -1, "four evaluations after the fault");
@@ -134,6 +135,7 @@ class gq_tests_review extends gq_tests_cover;
     env.wait_refill(all_cav);
     paused_swap(0, 0, distance);
     expect_armed(1, "swap with no event");
+    frame_fault_edge();
     foreach (offsets[n]) paused_swap(1, offsets[n], distance);
     env.finish();
   endtask
@@ -144,6 +146,7 @@ class gq_tests_review extends gq_tests_cover;
     int scores[8];
     int valid, flags;
     int index, value, expected, mask;
+    longint done;
     int seen = env.sb.swaps_seen;
     int ready = gq_regs::field("ARM_READY");
     int outcome = gq_regs::field("ARM_LAST_CAUSE") | gq_regs::field("ARM_LAST_ARMED") |
@@ -159,7 +162,8 @@ class gq_tests_review extends gq_tests_cover;
     env.write(gq_regs::MODULE_FAULT, 1);
     env.write(gq_regs::SWAP, env.active_bank);
     limit = vif.cycle + 20 * env.TICK;
-    do env.apb.read_value(gq_regs::ARM_STATUS, value); while ((value & ready) == 0 && vif.cycle < limit);
+    do env.apb.read_unchecked(gq_regs::ARM_STATUS, value, done);
+    while ((value & ready) == 0 && vif.cycle < limit);
     if ((value & ready) == 0) begin
       gq_log::error({what, ": the walk did not finish with the stream paused"});
       return;
@@ -175,18 +179,17 @@ class gq_tests_review extends gq_tests_cover;
     end
     void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
 
-    // The fault's cycle is two before the swap cycle the model is given for an offset of 0.
+    // The fault's cycle is two before the swap cycle the model is given for an offset of 0,
+    // whose edge ends the cycle before it. A read completing in that cycle must still show
+    // the swap count from before.
     if (place) begin
-      int c = env.stream.cavity_order[0];
-      int k = env.stream.next_k + 1;
+      int swaps = value >> 16 & 'hFF;
       wanted = ref_cycle + distance - 2 + offset;
-      while (env.stream.target(k + 1, c) <= wanted) k++;
-      if (env.stream.target(k, c) > wanted) begin
-        gq_log::error({what, ": no sample instant before the wanted cycle"});
-        return;
-      end
-      env.stream.delay_at[8*k+c] = int'(wanted - env.stream.target(k, c));
-      env.stream.lone_beat0_at[8*k+c] = 1;
+      if (!place_frame_fault(wanted)) return;
+      read_at(gq_regs::ARM_STATUS, ref_cycle + distance - 1, value, done);
+      if ((value >> 16 & 'hFF) != swaps)
+        gq_log::error($sformatf("%s: swap count %0d in the cycle before the predicted swap, %0d before",
+                                what, value >> 16 & 'hFF, swaps));
     end
 
     limit = vif.cycle + 4 * env.TICK;
@@ -231,10 +234,38 @@ class gq_tests_review extends gq_tests_cover;
     expect_model(gq_regs::IRQ_STATUS, what);
   endtask
 
+  // A lone beat 0 of the first cavity in the driver's order, accepted in the wanted cycle.
+  function bit place_frame_fault(longint wanted);
+    int c = env.stream.cavity_order[0];
+    int k = env.stream.next_k + 1;
+    while (env.stream.target(k + 1, c) <= wanted) k++;
+    if (env.stream.target(k, c) > wanted) begin
+      gq_log::error($sformatf("no sample instant before cycle %0d for a framing fault", wanted));
+      return 0;
+    end
+    env.stream.delay_at[8*k+c] = int'(wanted - env.stream.target(k, c));
+    env.stream.lone_beat0_at[8*k+c] = 1;
+    return 1;
+  endfunction
+
+  // The armed flag reads 0 from the second cycle after a framing fault.
+  task frame_fault_edge();
+    longint wanted = vif.cycle + 600;
+    longint done;
+    int value;
+    if (!place_frame_fault(wanted)) return;
+    read_at(gq_regs::STATUS, wanted + 2, value, done);
+    if (env.stream.frame_fault_at != wanted)
+      gq_log::error($sformatf("framing fault accepted in cycle %0d, wanted %0d",
+                              env.stream.frame_fault_at, wanted));
+    if ((value & gq_regs::field("STATUS_ARMED")) != 0)
+      gq_log::error("armed flag set in the second cycle after a framing fault");
+  endtask
+
   // PARITY OF THE WINDOW BUFFERS
-  // Windows go out at the full AXI rate, and the sequence skips two windows after the third,
-  // so the next window W + 5 has the parity of W + 1. The buffer of W + 1 is held until its
-  // evaluation reads the features, which starts after the boundary that follows the
+  // Windows go out at the full AXI rate, and the sequence skips three windows after the
+  // second, so the third window W + 5 has the parity of W + 1. The buffer of W + 1 is held
+  // until its evaluation reads the features, which starts after the boundary that follows the
   // evaluation of W. The closing beat 0 of W + 5 must therefore wait past the end of that
   // evaluation, although W + 3 was never held. Its cavities fault at the jump, and the beat
   // waits whatever their synchronization.
@@ -256,11 +287,11 @@ class gq_tests_review extends gq_tests_cover;
     scores_off();
     waits_before = env.stream.ready_waits;
     first = window_start_after(env.stream.next_k + 1);
-    key = 8 * (first + 31) + c;
-    key_before = 8 * (first + 30) + env.stream.cavity_order[n_cav-1];
+    key = 8 * (first + 23) + c;
+    key_before = 8 * (first + 22) + env.stream.cavity_order[n_cav-1];
     env.stream.burst_from = first;
     env.stream.burst_to = first + 40;
-    env.stream.jump_at[first+24] = 16;
+    env.stream.jump_at[first+16] = 24;
     env.stream.accepted_at[key] = -1;
     env.stream.accepted_at[key_before] = -1;
 
