@@ -268,7 +268,8 @@ class gq_tests_review extends gq_tests_cover;
   // until its evaluation reads the features, which starts after the boundary that follows the
   // evaluation of W. The closing beat 0 of W + 5 must therefore wait past the end of that
   // evaluation, although W + 3 was never held. Its cavities fault at the jump, and the beat
-  // waits whatever their synchronization.
+  // waits whatever their synchronization. DEADLINE is raised for the burst, so the queued
+  // evaluations raise no miss.
   task parity_stall();
     gq_record rec = env.load_record(record_name("steady"));
     int c = env.stream.cavity_order[0];
@@ -279,6 +280,7 @@ class gq_tests_review extends gq_tests_cover;
     if (rec == null) return;
     bring_up(rec, all_cav);
     env.wait_evals(4);
+    env.write(gq_regs::DEADLINE, STALL_DEADLINE);
     wait_after_decisions();
     env.apb.read_unchecked(gq_regs::EVAL_COUNT, count, done);
     index = env.sb.evals_seen;
@@ -339,6 +341,9 @@ class gq_tests_review extends gq_tests_cover;
                     ));
     while (env.stream.next_k < first + 48) @(negedge vif.clk);
     env.wait_evals(env.sb.evals_seen + 2);
+    wait_after_decisions();
+    env.write(gq_regs::DEADLINE, 784);
+    env.write(gq_regs::MAX_LATENCY, 0);
     wait_after_decisions();
     scores_on();
     env.wait_evals(env.sb.evals_seen + 3);
