@@ -234,12 +234,14 @@ class gq_tests_review extends gq_tests_cover;
     expect_model(gq_regs::IRQ_STATUS, what);
   endtask
 
-  // A lone beat 0 of the first cavity in the driver's order, accepted in the wanted cycle.
+  // A lone beat 0 of the last cavity in the driver's order, accepted in the wanted cycle. The
+  // cavity's sample follows it, and it is delayed by 16 to 182 cycles, so that the samples of
+  // the other cavities keep their instant and those of the next one are at most 18 cycles late.
   function bit place_frame_fault(longint wanted);
-    int c = env.stream.cavity_order[0];
+    int c = env.stream.cavity_order[n_cav-1];
     int k = env.stream.next_k + 1;
-    while (env.stream.target(k + 1, c) <= wanted) k++;
-    if (env.stream.target(k, c) > wanted) begin
+    while (env.stream.target(k + 1, c) <= wanted - 16) k++;
+    if (env.stream.target(k, c) > wanted - 16) begin
       gq_log::error($sformatf("no sample instant before cycle %0d for a framing fault", wanted));
       return 0;
     end
