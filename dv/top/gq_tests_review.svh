@@ -252,9 +252,11 @@ class gq_tests_review extends gq_tests_cover;
 
   // The armed flag reads 0 from the second cycle after a framing fault.
   task frame_fault_edge();
-    longint wanted = vif.cycle + 600;
+    longint wanted;
     longint done;
     int value;
+    wait_after_decisions();
+    wanted = vif.cycle + 300;
     if (!place_frame_fault(wanted)) return;
     read_at(gq_regs::STATUS, wanted + 2, value, done);
     if (env.stream.frame_fault_at != wanted)
