@@ -18,8 +18,7 @@ TEST_TIMEOUT ?= 1200
 # Tests expected to fail, by unit name or build:test pair, each listed with
 # its reason in the README known issues
 KNOWN_FAIL := default:seu_sram large:seu_sram c3_16_8:seu_sram c5_32_5:seu_sram c2_16_7:seu_sram \
-  c8_16_6:seu_sram default:stream_faults default:stream_overrun default:deadline_miss \
-  default:disarm_causes c3_16_8:stream_faults c5_32_5:stream_faults c2_16_7:stream_faults \
+  c8_16_6:seu_sram c3_16_8:stream_faults c5_32_5:stream_faults c2_16_7:stream_faults \
   c8_16_6:stream_faults
 
 # TEST LISTS
