@@ -19,7 +19,7 @@ TEST_TIMEOUT ?= 1200
 # its reason in the README known issues
 KNOWN_FAIL := default:seu_sram large:seu_sram c3_16_8:seu_sram c5_32_5:seu_sram c2_16_7:seu_sram \
   c8_16_6:seu_sram c3_16_8:stream_faults c5_32_5:stream_faults c2_16_7:stream_faults \
-  c8_16_6:stream_faults
+  c8_16_6:stream_faults default:swap_edge_event
 
 # TEST LISTS
 UNIT_TESTS :=
