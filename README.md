@@ -94,11 +94,15 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
 The test command, which `.ci/run` calls after installing what it needs, is:
 
 ```
-make lint test elab formal mutants model-float model-onnx
+make lint test coverage elab formal mutants model-float model-onnx
 ```
 
-`make coverage` runs the same way but is outside CI until it has been
-measured on the whole set (see known issues).
+`.ci/run` runs it as three groups at once and fails if any group fails:
+`make test coverage` at normal priority with one job per core, and
+`make -k formal lint elab model-float model-onnx` and `make mutants` niced
+with half as many jobs on the cores that the tests leave idle. Each group
+writes `build/ci/<group>.log`, and the logs are printed in that order when
+the last group ends, with a table of each group's result and seconds.
 
 | target | what it does |
 |---|---|
@@ -130,13 +134,11 @@ or `make test-c3_16_8.smoke`. `make coverage` after `make test` reuses its
 runs, so the data of an older RTL is merged until `make clean` or a new `make
 test` removes it.
 
-CI time has not been measured for this command. A partial run on this
-machine (eight cores) took 20 minutes from the start to the first top-level
-tests, of which each top-level build with coverage counters takes about
-9 minutes and one without about 6. At most two top-level builds run at once
-(`TOP_LANES`), each with half of the cores, because one build needs several
-GB. The estimate for the whole command is over an hour, against an aim of
-half an hour.
+Within `make test` the C++ compile of every Verilator build shares make's
+job slots with the test runs. The seven top-level builds are started ahead
+of the unit tests, at most `TOP_LANES` (two) at a time in the order of
+`TOP_BUILD_ORDER`, and ccache serves the objects that several builds compile
+alike. CI_TIME_SENTENCE
 
 ## Measured results
 
@@ -205,31 +207,26 @@ weakness found by a test, a probe or by reading.
 - Counters, sticky status bits, the APB request registers, the sequencer, the
   ingest state, the backstop compare stage and the digest walk's accumulator
   are single flops. No test upsets them.
-- The replacement of the layer-0 flop ring by SECDED slot memories changes
-  the architecture and has not been through a design review.
-- The corrected-error counters have no upper bound in the specification: a
-  word is counted at every read until the scrubber writes it back
-  (`ECC_CORR_WBANK` read 66 for 60 planted errors in `default.seu_sram`).
+- A word with a single-bit error is counted at every read until it is
+  rewritten, as the specification states, so `ECC_CORR_*` counts reads, not
+  upsets (`ECC_CORR_WBANK` read 65 for 60 planted errors in
+  `default.seu_sram`).
 - The large build leaves out the decision-copy upsets of `seu_voted`, because
   Verilator 5.052 stops with an internal fault on those deposits in the
   8-layer build.
-- The C model pushes a trip record in the trip cycle and sets
-  `IRQ_STATUS.TRIP` only when the record fits, while the specification and
-  the RTL push it one cycle later, after that cycle's `TRIP_POP`, and set
-  `TRIP` for every edge. No top-level test reaches the difference (a full FIFO
-  with a pop in the next cycle).
 - A controller that keeps the stream ahead of the network is stalled for most
   of an evaluation at every window, which is longer than the reset
   `STALE_LIMIT`, so its cavities fault stale and windows are lost (166 stale
-  faults in `make test-overrun`). Raising `STALE_LIMIT` and `SKEW_LIMIT`
+  faults in `make test-overrun`, and at the top level 16 stale faults in a
+  burst of six windows, each declared while a beat waited,
+  `make test-default.stale_stall`). Raising `STALE_LIMIT` and `SKEW_LIMIT`
   avoids it.
-- The e2e test still picks `TRIP_HI` from a dry run of the model, although
-  the trained weight sets separate the precursor (about -48 steady against
-  +40 to +58 late in the precursor).
 - The steady bound of `pd_residual` is checked on the model's Pd. The block's
   Pd is tied to it through the backstop levels only, not sample by sample.
 - The weight sets are trained on twelve records of one envelope model, and
-  their thresholds have been tried only on its records. onnxruntime
+  their thresholds (`TRIP_HI`, `TRIP_LO` and `PERSIST`, chosen per set by
+  the generator from its training scores) have been tried only on its
+  records. onnxruntime
   requantizes in float32, so an output within about 1e-5 of a rounding tie can
   differ by 1 LSB.
 - The proofs hold at the wrapper sizes only (2 cavities, and 16 channels and 4
@@ -240,21 +237,38 @@ weakness found by a test, a probe or by reading.
   specification does not bound, and no specified result changes.
 - No 32-bit counter can saturate in simulation, so saturation is tested in the
   register unit test only.
-- `seu_sram` fails on the default, large, c3_16_8, c8_16_6 and c2_16_7 builds
-  and passed once on c5_32_5. It is in `KNOWN_FAIL` for every build that runs
-  it. Stimulus: a single-bit flip in a
-  history ring, weight bank or post-mortem word between evaluations. Expected
-  by the test: the class counter has risen when the word is seen written
-  back. Seen: in one or two of 240 flips the count lands after the
-  write-back (the next flip then shows two), so the final counters match the
-  flips but the per-flip check fails. Whether the test reads too early or
-  the count is late in the RTL is not settled, and the specification gives
-  no bound for it. Scores, records, the drain and the latency of the same
-  run are correct.
 - `make coverage` is not in the CI command. It now merges the runs of the
   unit tests and of the default build, but it has not been run on the whole
   set since the new tests landed, so neither the 90 % figures nor the cover
   points are known.
-- The scrub write-back logic (hold, cancel on a write to the same word,
-  re-encode) is written out three times, in `gq_hist_ring`, `gq_hist_ring0`
-  and `gq_pm_mem`, and should become one primitive.
+- `default.swap_edge_event` is in `KNOWN_FAIL` until the fix of
+  `IRQ_STATUS.SWAP` lands (see below).
+- The reference model does not cover `s_axis_tready`, so `parity_stall`
+  checks the stall against the specification's rule alone. The reference
+  cycle of a `CAV_EN` release is checked in the model self-test only.
+- The specification says the armed flag is cleared in the cycle after a
+  disarming event. The model and the RTL both read this as the flag reading 0
+  from the second cycle after the event, so a policy trip caused by a disarm
+  has that cycle as its trip cycle (`make test-default.trip_fifo_full`). The
+  wording should say so.
+- The deadline monitor times each evaluation by its last cavity's decision,
+  so a decision lost for another cavity raises no miss. The
+  "Single upsets" section of the specification lists this.
+- The sequencer's saturating age and latency counters only saturate while no
+  trigger waits, and their value is then discarded, so no test can see the
+  saturation. The branch for a fourth outstanding trigger is reached only by
+  an upset, and stays uncovered.
+- Unit tests that share a testbench under several parameter sets are counted
+  once per set. The word-2 arm of the record assembly in `gq_pm.v` cannot be
+  taken in `pm_small` and stays a hole of 3 branch points.
+- The top-level builds run with Verilator's data-flow optimizer off
+  (`-fno-dfg`), because its one-hot tables for the SECDED syndromes made g++
+  12 take about 4 GB and over half a minute for each of two files of the
+  small build. Without it the trip FIFO's rank chain (`rise_rank` in
+  `gq_trip_fifo`) is reported as a combinational loop (UNOPTFLAT), which
+  `dv/top/top.vlt` waives for the simulation builds only. `make lint` and the
+  unit and mutant builds keep the optimizer.
+- Design review rows 17 to 26 (later changes) are decided and built, with
+  unit tests and the top-level tests `fault_refill`, `swap_edge_event`,
+  `parity_stall`, `deadline_miss` and `stream_overrun`. The top-level check
+  of a `CAV_EN` release's reference cycle is missing.
