@@ -186,7 +186,10 @@ module gq_top #(
   wire [GQ_CAUSE_W-1:0]         arm_cause;
   wire [31:0]                   arm_status;
   wire [31:0]                   arm_crc_result;
-  wire                          arm_swap_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                          arm_swap_done;  // read by the bound checkers only
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                          arm_swap_take;
   wire                          arm_disarm;
 
   // DECISION COPIES AND VOTE
@@ -315,7 +318,7 @@ module gq_top #(
       .arm_status       (arm_status),
       .arm_crc_result   (arm_crc_result),
       .arm_cause        (arm_cause),
-      .arm_swap_done    (arm_swap_done),
+      .arm_swap_take    (arm_swap_take),
       .arm_disarm       (arm_disarm),
       .flt_gap          (ing_flt_gap),
       .flt_order        (ing_flt_order),
@@ -526,6 +529,7 @@ module gq_top #(
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
       .arm_swap_done  (arm_swap_done),
+      .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm)
   );
 

@@ -21,6 +21,7 @@ module gq_arm_chk (
     input logic [ 5:0] arm_cause,
     input logic        arm_last_armed,
     input logic        arm_swap_done,
+    input logic        arm_swap_take,
     input logic        arm_disarm
 );
 
@@ -76,6 +77,9 @@ module gq_arm_chk (
   a_event_at_swap :
   assert property (@(posedge clk) disable iff (!rst_n) prot_wr || ev_uncorr || ev_deadline ||
                    ev_stream |=> !(arm_swap_done && arm_last_armed));
+
+  a_swap_take_leads_done :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_swap_done == $past(arm_swap_take));
 
   a_disarm_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) arm_disarm == $fell(arm_armed));
@@ -144,5 +148,6 @@ bind gq_arm gq_arm_chk u_arm_chk (
     .arm_cause      (arm_cause),
     .arm_last_armed (arm_status[GQ_ARM_LAST_ARMED]),
     .arm_swap_done  (arm_swap_done),
+    .arm_swap_take  (arm_swap_take),
     .arm_disarm     (arm_disarm)
 );

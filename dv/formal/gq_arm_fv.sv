@@ -36,6 +36,7 @@ module gq_arm_fv (
   logic [31:0] arm_status;
   logic [31:0] arm_crc_result;
   logic        arm_swap_done;
+  logic        arm_swap_take;
   logic        arm_disarm;
   logic        wk_done;
 
@@ -68,6 +69,7 @@ module gq_arm_fv (
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
       .arm_swap_done  (arm_swap_done),
+      .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm)
   );
 

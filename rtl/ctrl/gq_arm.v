@@ -26,6 +26,7 @@ module gq_arm (
     arm_status,
     arm_crc_result,
     arm_swap_done,
+    arm_swap_take,
     arm_disarm
 );
 
@@ -81,6 +82,7 @@ module gq_arm (
   output wire [STATUS_W-1:0] arm_status;
   output wire [CRC_W-1:0] arm_crc_result;
   output reg arm_swap_done;
+  output wire arm_swap_take;  // the swap takes effect at the end of this cycle
   output reg arm_disarm;
 
   // VOTED STATE
@@ -174,6 +176,7 @@ module gq_arm (
   wire disarm_event;
 
   assign swap_take = pending_q && ready_q && boundary;
+  assign arm_swap_take = swap_take;
   assign digest_match = arm_crc_result == digest;
   assign refill_done = &(refill_full | ~cfg_cav_en);
   assign any_enabled = |cfg_cav_en;

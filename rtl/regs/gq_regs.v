@@ -64,7 +64,7 @@ module gq_regs (
     arm_status,
     arm_crc_result,
     arm_cause,
-    arm_swap_done,
+    arm_swap_take,
     arm_disarm,
     flt_gap,
     flt_order,
@@ -225,7 +225,7 @@ module gq_regs (
   input wire [DW-1:0] arm_status;
   input wire [DW-1:0] arm_crc_result;
   input wire [GQ_CAUSE_W-1:0] arm_cause;
-  input wire arm_swap_done;
+  input wire arm_swap_take;
   input wire arm_disarm;
   input wire [N_CAV-1:0] flt_gap;
   input wire [N_CAV-1:0] flt_order;
@@ -508,7 +508,7 @@ module gq_regs (
       .rg_dma_refused (rg_dma_start && !pm_status[GQ_PM_ST_FROZEN]),
       .armed          (armed),
       .arm_status     (arm_status),
-      .arm_swap_done  (arm_swap_done),
+      .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm),
       .flt_gap        (flt_gap),
       .flt_order      (flt_order),

@@ -10,7 +10,7 @@ module gq_regs_cnt (
     rg_dma_refused,
     armed,
     arm_status,
-    arm_swap_done,
+    arm_swap_take,
     arm_disarm,
     flt_gap,
     flt_order,
@@ -98,7 +98,7 @@ module gq_regs_cnt (
   input wire rg_dma_refused;
   input wire armed;
   input wire [DW-1:0] arm_status;
-  input wire arm_swap_done;
+  input wire arm_swap_take;
   input wire arm_disarm;
   input wire [N_CAV-1:0] flt_gap;
   input wire [N_CAV-1:0] flt_order;
@@ -264,7 +264,7 @@ module gq_regs_cnt (
     rg_irq_set[GQ_IRQ_ECC_UNCORR] = ws_uncorr || hs_uncorr || pm_uncorr;
     rg_irq_set[GQ_IRQ_DEADLINE]   = deadline_miss;
     rg_irq_set[GQ_IRQ_DISARM]     = arm_disarm;
-    rg_irq_set[GQ_IRQ_SWAP]       = arm_swap_done;
+    rg_irq_set[GQ_IRQ_SWAP]       = arm_swap_take;
     rg_irq_set[GQ_IRQ_PM_FROZEN]  = pm_freeze_event;
     rg_irq_set[GQ_IRQ_DMA_DONE]   = dma_done_event;
     rg_irq_set[GQ_IRQ_DMA_ERR]    = dma_err_event;

@@ -86,6 +86,7 @@ module tb_gq_ctrl;
   wire  [       31:0] arm_status;
   wire  [       31:0] arm_crc_result;
   wire                arm_swap_done;
+  wire                arm_swap_take;  // checked against the done pulse by the bound checker
   wire                arm_disarm;
   wire  [N_CAV*8-1:0] dc0_cnt;
   wire  [N_CAV*8-1:0] dc1_cnt;
@@ -145,6 +146,7 @@ module tb_gq_ctrl;
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
       .arm_swap_done  (arm_swap_done),
+      .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm)
   );
 

@@ -113,7 +113,7 @@ module tb_gq_regs;
   logic [               31:0] arm_status;
   logic [               31:0] arm_crc_result;
   logic [                5:0] arm_cause;
-  logic                       arm_swap_done;
+  logic                       arm_swap_take;
   logic                       arm_disarm;
   logic [          N_CAV-1:0] flt_gap;
   logic [          N_CAV-1:0] flt_order;
@@ -215,7 +215,7 @@ module tb_gq_regs;
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
       .arm_cause      (arm_cause),
-      .arm_swap_done  (arm_swap_done),
+      .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm),
       .flt_gap        (flt_gap),
       .flt_order      (flt_order),
@@ -683,7 +683,7 @@ module tb_gq_regs;
       dma_err_event,
       dma_done_event,
       pm_freeze_event,
-      arm_swap_done,
+      arm_swap_take,
       arm_disarm,
       deadline_miss,
       ws_uncorr || hs_uncorr || pm_uncorr,
@@ -876,7 +876,7 @@ module tb_gq_regs;
     sat_cav = '0;
     sat_cnt = '0;
     arm_disarm = 0;
-    arm_swap_done = 0;
+    arm_swap_take = 0;
     pm_freeze_event = 0;
     dma_done_event = 0;
     dma_err_event = 0;
@@ -903,7 +903,7 @@ module tb_gq_regs;
     sat_cav = CAV_W'($urandom_range(0, N_CAV - 1));
     sat_cnt = 4'($urandom_range(1, 8));
     arm_disarm = $urandom_range(0, 99) < density;
-    arm_swap_done = $urandom_range(0, 99) < density;
+    arm_swap_take = $urandom_range(0, 99) < density;
     pm_freeze_event = $urandom_range(0, 99) < density;
     dma_done_event = $urandom_range(0, 99) < density;
     dma_err_event = $urandom_range(0, 99) < density;
