@@ -241,8 +241,6 @@ weakness found by a test, a probe or by reading.
   unit tests and of the default build, but it has not been run on the whole
   set since the new tests landed, so neither the 90 % figures nor the cover
   points are known.
-- `default.swap_edge_event` is in `KNOWN_FAIL` until the fix of
-  `IRQ_STATUS.SWAP` lands (see below).
 - The reference model does not cover `s_axis_tready`, so `parity_stall`
   checks the stall against the specification's rule alone. The reference
   cycle of a `CAV_EN` release is checked in the model self-test only.
