@@ -209,6 +209,92 @@ if { $stage != "synth" } {
   }
 }
 
+# FAILING ENDPOINTS BY UNIT
+# Every endpoint with negative setup slack is counted under the leading
+# instance levels of its name, so a whole-block run shows where each
+# violation sits and not only the ten worst paths. Kept modules join with a
+# slash and flattened ones with a dot. A generate scope is joined to the
+# instance below it, and its index is folded (g_row[*].u_row stands for
+# every row).
+proc endpoint_levels { pin } {
+  if { [get_property $pin is_port] } {
+    return {}
+  }
+  set name [string map {\\ {}} [get_full_name [get_cells -of_objects $pin]]]
+
+  # cell name with its mapped-cell suffix
+  regsub {[^/]*$} $name {} hierarchy
+  set leaf [string range $name [string length $hierarchy] end]
+  regsub {\$.*$} $leaf {} leaf
+  set names [split [string trimright $hierarchy /] ./]
+  set names [concat $names [lrange [split $leaf .] 0 end-1]]
+
+  set levels {}
+  set scope {}
+  foreach level $names {
+    if { $level == "" } {
+      continue
+    }
+    lappend scope [regsub -all {\[[0-9]+\]} $level {[*]}]
+    if { ![regexp {^(g_|genblk)} $level] } {
+      lappend levels [join $scope .]
+      set scope {}
+    }
+  }
+  return $levels
+}
+
+proc report_failing_groups { corner depth_list } {
+  set ends [find_timing_paths -scenes $corner -path_delay max \
+    -group_path_count [sta::endpoint_count] -endpoint_path_count 1 -slack_max 0]
+  set total 0
+  foreach depth $depth_list {
+    set groups($depth) [dict create]
+  }
+  foreach end $ends {
+    set slack [get_property $end slack]
+    if { $slack >= 0 } {
+      continue
+    }
+    incr total
+    set levels [endpoint_levels [get_property $end endpoint]]
+    foreach depth $depth_list {
+      if { [llength $levels] == 0 } {
+        set unit "(ports)"
+      } else {
+        set unit [join [lrange $levels 0 [expr { $depth - 1 }]] /]
+        if { [llength $levels] < $depth } {
+          set unit "$unit (own cells)"
+        }
+      }
+      if { [dict exists $groups($depth) $unit] } {
+        lassign [dict get $groups($depth) $unit] count worst tns
+        dict set groups($depth) $unit [list [incr count] [expr { min($worst, $slack) }] \
+          [expr { $tns + $slack }]]
+      } else {
+        dict set groups($depth) $unit [list 1 $slack $slack]
+      }
+    }
+  }
+  puts "\nfailing setup endpoints $corner $total"
+  foreach depth $depth_list {
+    set rows {}
+    dict for {unit figures} $groups($depth) {
+      lappend rows [concat [list $unit] $figures]
+    }
+    puts "failing setup endpoints $corner by $depth levels\
+      ([llength $rows] groups): group, endpoints, worst slack ps, total ps"
+    foreach row [lsort -real -index 2 $rows] {
+      lassign $row unit count worst tns
+      puts [format "  %-56s %7d %10.1f %14.1f" $unit $count $worst $tns]
+    }
+  }
+}
+
+foreach corner $::env(CORNERS) {
+  report_failing_groups $corner {2 3}
+}
+
 # WORST PATHS
 foreach corner $::env(CORNERS) {
   puts "\nworst setup paths $corner"
