@@ -50,7 +50,8 @@ gl-reset: $(call syn_results,$(GL_BUILD))/1_2_yosys.v
 
 # GATE-LEVEL SMOKE TEST
 # Verilator runs the netlist once Yosys has put the Liberty function of every
-# cell in its place. The checkers bind to RTL modules and stay out. A second
+# cell in its place. The checkers bind to RTL modules and stay out, and so
+# does the upset agent, which reaches into the RTL hierarchy. A second
 # run flips single copies of voted flops and must leave the permit pins as
 # they were, and a control run flips two copies and must change them.
 GL_SMOKE_BUILD ?= default
@@ -84,7 +85,8 @@ $(GL_SMOKE_DIR)/gl_upset_names.vh: $(GL_SMOKE_DIR)/gl.v
 
 $(GL_SMOKE_DIR)/Vtb_top: $(GL_SMOKE_DIR)/gl.v $(GL_SMOKE_DIR)/gl_upset_names.vh $(TOP_RECORDS)
 	$(VERILATOR) $(GL_VFLAGS) --top-module tb_top -Mdir $(@D) \
-	  $(filter-out dv/checkers/%,$(TOP_FILES)) $(TOP_CFILES) $< syn/fakeram_models.v syn/gl_upset.sv \
+	  $(filter-out dv/checkers/% dv/top/gq_upset_agent.sv,$(TOP_FILES)) syn/gl_upset_agent.sv \
+	  $(TOP_CFILES) $< syn/fakeram_models.v syn/gl_upset.sv \
 	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
 
 gl-smoke: $(GL_SMOKE_DIR)/Vtb_top
