@@ -53,8 +53,12 @@ puts "flops [llength [all_registers -cells]]"
 # Every flop inside a copy of a gq_tmr_reg, a decision copy or a permit copy
 # must have its two siblings under the same name in the other copies, or
 # synthesis has merged them. Flattened instance names join with a dot, kept
-# ones with a slash, so both separate the copy from its parent.
-if { $stage == "synth" } {
+# ones with a slash, so both separate the copy from its parent. A unit
+# synthesized alone holds only part of the voted state, so the copy checks
+# run on the whole block only.
+if { $stage == "synth" && $::env(DESIGN_NAME) != "gq_top" } {
+  puts "copy checks skipped on unit $::env(DESIGN_NAME)"
+} elseif { $stage == "synth" } {
   set copies [dict create]
   set registers [dict create]
   foreach flop [all_registers -cells] {

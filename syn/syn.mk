@@ -3,6 +3,7 @@
 # their sources relative to it. Each build gets its own work folder.
 SYN_CORES ?= 2
 SYN_BUILD ?= default
+SYN_UNIT ?=
 PNR_BUILD ?= default
 PNR_UNIT ?= gq_mac_row
 GL_BUILD ?= small
@@ -18,11 +19,12 @@ syn-check-flow:
 	  || { echo "FLOW_HOME does not name an OpenROAD flow folder" >&2; exit 1; }
 
 # Synthesis, then both corners on the netlist. Negative setup slack or merged
-# copies fail the target.
+# copies fail the target. SYN_UNIT synthesizes one module alone with the same
+# constraints, in the work folder that layout uses for it.
 synth: syn-check-flow rtl/gq_top.f
-	$(call syn_flow,$(SYN_BUILD)) synth
-	GQ_STAGE=synth $(call syn_flow,$(SYN_BUILD)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_synth run
-	@grep -qx 'PASS sta synth' build/syn/$(SYN_BUILD)/logs/asap7/gq_top_$(SYN_BUILD)/base/sta_synth.log
+	$(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) synth
+	GQ_STAGE=synth $(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_synth run
+	@grep -qx 'PASS sta synth' build/syn/$(SYN_BUILD)$(if $(SYN_UNIT),_$(SYN_UNIT))/logs/asap7/$(or $(SYN_UNIT),gq_top)_$(SYN_BUILD)/base/sta_synth.log
 
 # The whole block is far past 40,000 cells in every build, so layout takes
 # one unit at a time (the MAC row of the default build unless told).
