@@ -42,6 +42,14 @@ Top-level tests
      - Reset during a drain under backpressure, background APB accesses and
        streaming. After it the block refills, refuses to arm halfway, shows no
        network trip before the refill, and trips every cavity once armed.
+   * - ``reset_mid_packet``
+     - default
+     - Reset three times just after the edge that takes beat 0 of a sample,
+       held 2, 7 and 4 cycles, so that beat 1 waits on the bus in reset.
+       ``s_axis_tready`` stays low in reset, the packet sent in the first
+       cycle after reset is taken as a new one, and after each recovery
+       ``FAULT_FRAME`` and ``MODULE_FAULT`` read 0 and every evaluation
+       matches the model.
    * - ``swap_inflight``
      - default
      - Bank-changing swaps requested from 20 to 1,310 cycles after a
@@ -210,6 +218,15 @@ Top-level tests
        counter before the word is fixed, and every network trip drops its
        permit within 800 cycles. This run is the latency condition of the
        requirements.
+   * - ``seu_postmortem``
+     - default
+     - Single-bit errors in the three post-mortem memories, one outstanding
+       at a time, while tick records are written, while the buffer is
+       frozen and while it drains under AW, W and B backpressure. Each
+       error must raise ``ECC_CORR_PM`` by the time its word is fixed, no
+       uncorrectable error is counted, nothing disarms, and the drain matches
+       the model. ``seu_sram`` covers the same memories among the others, but
+       it is a known failure, so its coverage data are left out.
    * - ``seu_voted``
      - default, large
      - Single copies of every voted register, decision copy (count, trip,
@@ -293,10 +310,19 @@ Unit tests
        wired as in the top level, against a cycle reference. Directed and
        random sequences, single-copy upsets and pin drops. Every cavity is
        cleared and tripped again 0 to 12 cycles after a trip of all cavities,
-       and must leave two records in edge order.
+       and must leave two records in edge order. Every disarm event at the
+       edge of an arming swap, same-bank and bank-changing, one-copy upsets
+       of the voted bank change and walk start state in the cycle they are
+       due and outside it, and a pop of the empty FIFO in a push cycle. The
+       persistence count saturates at 255 and falls to 0 below ``TRIP_LO``,
+       and with no tick for 65,600 cycles the cycle offset holds at 65,535,
+       also in a trip record.
    * - ``front``
      - Ingest, CORDIC, per-sample values, decimation, feature mapping and
-       backstop against the C model. Stream faults of every kind.
+       backstop against the C model. Stream faults of every kind. Samples
+       with every I and Q at -32768, whose power sums saturate, and a
+       silence of 140,000 cycles, longer than the stream timers count,
+       followed by resynchronization.
    * - ``hist``, ``hist8``, ``hist_small``
      - History rings, refill counts and sequencer against a reference
        history, for the default, 8-layer and small builds. Layer-0 cases:
@@ -309,10 +335,15 @@ Unit tests
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
-     - Ingest and sequencer with a model of the rings and head, fed back to
-       back windows at full AXI rate for one, two and eight cavities. No
-       trigger may be lost, and every decision later than ``DEADLINE`` after
-       its reference, taken from the stream, must be a deadline miss.
+     - Ingest, sequencer and refill counts with a model of the rings and
+       head, fed back to back windows at full AXI rate for one, two and eight
+       cavities. No trigger may be lost, and a trigger whose last decision
+       has not come by ``DEADLINE`` after its reference, taken from the
+       stream, must raise one miss at ``DEADLINE + 1``, also when an upset
+       drops it from the queue. Gap faults while a window is evaluated and
+       while it waits for a late cavity, with the refill count after every
+       evaluation and every trigger's valid mask, and a ``CAV_EN`` write
+       that releases the trigger.
    * - ``pm``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race.
