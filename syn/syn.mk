@@ -1,7 +1,9 @@
 # SYNTHESIS, LAYOUT AND GATE-LEVEL CHECKS
 # The flow is started from the repository root because the build files name
-# their sources relative to it. Each build gets its own work folder.
+# their sources relative to it. Each build gets its own work folder under
+# SYN_DIR.
 SYN_CORES ?= 2
+SYN_DIR ?= build/syn
 SYN_BUILD ?= default
 SYN_UNIT ?=
 PNR_BUILD ?= default
@@ -11,8 +13,8 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
-  GQ_BUILD=$(1) GQ_UNIT=$(or $(2),gq_top) WORK_HOME=build/syn/$(1)$(if $(2),_$(2)) NUM_CORES=$(SYN_CORES)
-syn_results = build/syn/$(1)/results/asap7/gq_top_$(1)/base
+  GQ_BUILD=$(1) GQ_UNIT=$(or $(2),gq_top) WORK_HOME=$(SYN_DIR)/$(1)$(if $(2),_$(2)) NUM_CORES=$(SYN_CORES)
+syn_results = $(SYN_DIR)/$(1)/results/asap7/gq_top_$(1)/base
 
 syn-check-flow:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] \
@@ -24,14 +26,14 @@ syn-check-flow:
 synth: syn-check-flow rtl/gq_top.f
 	$(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) synth
 	GQ_STAGE=synth $(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_synth run
-	@grep -qx 'PASS sta synth' build/syn/$(SYN_BUILD)$(if $(SYN_UNIT),_$(SYN_UNIT))/logs/asap7/$(or $(SYN_UNIT),gq_top)_$(SYN_BUILD)/base/sta_synth.log
+	@grep -qx 'PASS sta synth' $(SYN_DIR)/$(SYN_BUILD)$(if $(SYN_UNIT),_$(SYN_UNIT))/logs/asap7/$(or $(SYN_UNIT),gq_top)_$(SYN_BUILD)/base/sta_synth.log
 
 # The whole block is far past 40,000 cells in every build, so layout takes
 # one unit at a time (the MAC row of the default build unless told).
 pnr: syn-check-flow rtl/gq_top.f
 	$(call syn_flow,$(PNR_BUILD),$(PNR_UNIT))
 	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
-	@grep -qx 'PASS sta final' build/syn/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
+	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
 # The synthesized netlist starts from unknown state in Icarus.
 GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
