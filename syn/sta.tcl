@@ -25,6 +25,44 @@ if { $stage == "synth" } {
   if { [llength $reset_roots] > 0 } {
     set_false_path -from $reset_roots
   }
+
+  # The unbuffered reset net still passes its slew of tens of nanoseconds to
+  # the gates where it meets timed data (TREADY and PREADY logic), and from
+  # there along the data path. Its load pins, found through the inverters and
+  # buffers behind the synchronizer, are therefore given 320 ps, the
+  # default_max_transition of the ASAP7 libraries, to which layout repairs
+  # every net.
+  set reset_loads {}
+  set visited [dict create]
+  set drivers $reset_roots
+  while { [llength $drivers] > 0 } {
+    set next {}
+    foreach cell $drivers {
+      foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+        foreach load [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
+          -filter "direction == input"] {
+          set owner [get_cells -of_objects $load]
+          set owner_name [get_full_name $owner]
+          if { [regexp {^(INV|BUF|HB)} [get_property $owner ref_name]] } {
+            if { ![dict exists $visited $owner_name] } {
+              dict set visited $owner_name 1
+              lappend next $owner
+            }
+          } else {
+            lappend reset_loads $load
+          }
+        }
+      }
+    }
+    set drivers $next
+  }
+  puts "reset net load pins [llength $reset_loads] behind [dict size $visited] inverters\
+    and buffers, transition set to 320 ps"
+  if { [llength $reset_loads] > 0 } {
+    foreach corner $::env(CORNERS) {
+      set_assigned_transition -scene $corner 320 $reset_loads
+    }
+  }
 } else {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
