@@ -70,11 +70,14 @@ GL_VFLAGS = --binary --timing --assert --x-initial unique --x-assign unique -CFL
   -I$(GL_SMOKE_DIR) -DGL_N_CAV=$(GL_N_CAV) $(GL_PARAMS)
 GL_RUN = $(GL_SMOKE_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1 +test=smoke
 
+# The script is one make variable because a backslash-newline inside the
+# quoted script reaches Yosys as a command of its own.
+GL_FLATTEN = read_liberty -ignore_miss_func $(GL_CELL_LIBS); read_liberty -lib $(GL_MACRO_LIBS); \
+  read_verilog $<; hierarchy -top gq_top; flatten; write_verilog -noattr $@
+
 $(GL_SMOKE_DIR)/gl.v: $(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v
 	@mkdir -p $(@D)
-	$(YOSYS) -q -l $(@D)/flatten.log -p 'read_liberty -ignore_miss_func $(GL_CELL_LIBS); \
-	  read_liberty -lib $(GL_MACRO_LIBS); read_verilog $<; \
-	  hierarchy -top gq_top; flatten; write_verilog -noattr $@'
+	$(YOSYS) -q -l $(@D)/flatten.log -p '$(GL_FLATTEN)'
 
 # One flop per target, taken by name from the flattened netlist. A missing
 # name leaves a reference without a name, and the build then fails.
