@@ -71,9 +71,12 @@ GL_VFLAGS = --binary --timing --assert --x-initial unique --x-assign unique -CFL
 GL_RUN = $(GL_SMOKE_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1 +test=smoke
 
 # The script is one make variable because a backslash-newline inside the
-# quoted script reaches Yosys as a command of its own.
+# quoted script reaches Yosys as a command of its own. The netlist marks its
+# kept modules keep_hierarchy, which flatten honours, so the marks are
+# cleared first and the flop names then carry the whole instance path.
 GL_FLATTEN = read_liberty -ignore_miss_func $(GL_CELL_LIBS); read_liberty -lib $(GL_MACRO_LIBS); \
-  read_verilog $<; hierarchy -top gq_top; flatten; write_verilog -noattr $@
+  read_verilog $<; hierarchy -top gq_top; setattr -mod -unset keep_hierarchy; \
+  setattr -unset keep_hierarchy; flatten; write_verilog -noattr $@
 
 $(GL_SMOKE_DIR)/gl.v: $(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v
 	@mkdir -p $(@D)
