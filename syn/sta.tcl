@@ -25,6 +25,44 @@ if { $stage == "synth" } {
   if { [llength $reset_roots] > 0 } {
     set_false_path -from $reset_roots
   }
+
+  # The unbuffered reset net still passes its slew of tens of nanoseconds to
+  # the gates where it meets timed data (TREADY and PREADY logic), and from
+  # there along the data path. Its load pins, found through the inverters and
+  # buffers behind the synchronizer, are therefore given 320 ps, the
+  # default_max_transition of the ASAP7 libraries, to which layout repairs
+  # every net.
+  set reset_loads {}
+  set visited [dict create]
+  set drivers $reset_roots
+  while { [llength $drivers] > 0 } {
+    set next {}
+    foreach cell $drivers {
+      foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+        foreach load [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
+          -filter "direction == input"] {
+          set owner [get_cells -of_objects $load]
+          set owner_name [get_full_name $owner]
+          if { [regexp {^(INV|BUF|HB)} [get_property $owner ref_name]] } {
+            if { ![dict exists $visited $owner_name] } {
+              dict set visited $owner_name 1
+              lappend next $owner
+            }
+          } else {
+            lappend reset_loads $load
+          }
+        }
+      }
+    }
+    set drivers $next
+  }
+  puts "reset net load pins [llength $reset_loads] behind [dict size $visited] inverters\
+    and buffers, transition set to 320 ps"
+  if { [llength $reset_loads] > 0 } {
+    foreach corner $::env(CORNERS) {
+      set_assigned_transition -scene $corner 320 $reset_loads
+    }
+  }
 } else {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -53,8 +91,12 @@ puts "flops [llength [all_registers -cells]]"
 # Every flop inside a copy of a gq_tmr_reg, a decision copy or a permit copy
 # must have its two siblings under the same name in the other copies, or
 # synthesis has merged them. Flattened instance names join with a dot, kept
-# ones with a slash, so both separate the copy from its parent.
-if { $stage == "synth" } {
+# ones with a slash, so both separate the copy from its parent. A unit
+# synthesized alone holds only part of the voted state, so the copy checks
+# run on the whole block only.
+if { $stage == "synth" && $::env(DESIGN_NAME) != "gq_top" } {
+  puts "copy checks skipped on unit $::env(DESIGN_NAME)"
+} elseif { $stage == "synth" } {
   set copies [dict create]
   set registers [dict create]
   foreach flop [all_registers -cells] {
@@ -207,6 +249,92 @@ if { $stage != "synth" } {
       lappend failures "$violations router DRC violations"
     }
   }
+}
+
+# FAILING ENDPOINTS BY UNIT
+# Every endpoint with negative setup slack is counted under the leading
+# instance levels of its name, so a whole-block run shows where each
+# violation sits and not only the ten worst paths. Kept modules join with a
+# slash and flattened ones with a dot. A generate scope is joined to the
+# instance below it, and its index is folded (g_row[*].u_row stands for
+# every row).
+proc endpoint_levels { pin } {
+  if { [get_property $pin is_port] } {
+    return {}
+  }
+  set name [string map {\\ {}} [get_full_name [get_cells -of_objects $pin]]]
+
+  # cell name with its mapped-cell suffix
+  regsub {[^/]*$} $name {} hierarchy
+  set leaf [string range $name [string length $hierarchy] end]
+  regsub {\$.*$} $leaf {} leaf
+  set names [split [string trimright $hierarchy /] ./]
+  set names [concat $names [lrange [split $leaf .] 0 end-1]]
+
+  set levels {}
+  set scope {}
+  foreach level $names {
+    if { $level == "" } {
+      continue
+    }
+    lappend scope [regsub -all {\[[0-9]+\]} $level {[*]}]
+    if { ![regexp {^(g_|genblk)} $level] } {
+      lappend levels [join $scope .]
+      set scope {}
+    }
+  }
+  return $levels
+}
+
+proc report_failing_groups { corner depth_list } {
+  set ends [find_timing_paths -scenes $corner -path_delay max \
+    -group_path_count [sta::endpoint_count] -endpoint_path_count 1 -slack_max 0]
+  set total 0
+  foreach depth $depth_list {
+    set groups($depth) [dict create]
+  }
+  foreach end $ends {
+    set slack [get_property $end slack]
+    if { $slack >= 0 } {
+      continue
+    }
+    incr total
+    set levels [endpoint_levels [get_property $end endpoint]]
+    foreach depth $depth_list {
+      if { [llength $levels] == 0 } {
+        set unit "(ports)"
+      } else {
+        set unit [join [lrange $levels 0 [expr { $depth - 1 }]] /]
+        if { [llength $levels] < $depth } {
+          set unit "$unit (own cells)"
+        }
+      }
+      if { [dict exists $groups($depth) $unit] } {
+        lassign [dict get $groups($depth) $unit] count worst tns
+        dict set groups($depth) $unit [list [incr count] [expr { min($worst, $slack) }] \
+          [expr { $tns + $slack }]]
+      } else {
+        dict set groups($depth) $unit [list 1 $slack $slack]
+      }
+    }
+  }
+  puts "\nfailing setup endpoints $corner $total"
+  foreach depth $depth_list {
+    set rows {}
+    dict for {unit figures} $groups($depth) {
+      lappend rows [concat [list $unit] $figures]
+    }
+    puts "failing setup endpoints $corner by $depth levels\
+      ([llength $rows] groups): group, endpoints, worst slack ps, total ps"
+    foreach row [lsort -real -index 2 $rows] {
+      lassign $row unit count worst tns
+      puts [format "  %-56s %7d %10.1f %14.1f" $unit $count $worst $tns]
+    }
+  }
+}
+
+foreach corner $::env(CORNERS) {
+  report_failing_groups $corner {2 3}
 }
 
 # WORST PATHS

@@ -1,8 +1,11 @@
 # SYNTHESIS, LAYOUT AND GATE-LEVEL CHECKS
 # The flow is started from the repository root because the build files name
-# their sources relative to it. Each build gets its own work folder.
+# their sources relative to it. Each build gets its own work folder under
+# SYN_DIR.
 SYN_CORES ?= 2
+SYN_DIR ?= build/syn
 SYN_BUILD ?= default
+SYN_UNIT ?=
 PNR_BUILD ?= default
 PNR_UNIT ?= gq_mac_row
 GL_BUILD ?= small
@@ -10,19 +13,20 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
-  GQ_BUILD=$(1) GQ_UNIT=$(or $(2),gq_top) WORK_HOME=build/syn/$(1)$(if $(2),_$(2)) NUM_CORES=$(SYN_CORES)
-syn_results = build/syn/$(1)/results/asap7/gq_top_$(1)/base
+  GQ_BUILD=$(1) GQ_UNIT=$(or $(2),gq_top) WORK_HOME=$(SYN_DIR)/$(1)$(if $(2),_$(2)) NUM_CORES=$(SYN_CORES)
+syn_results = $(SYN_DIR)/$(1)/results/asap7/gq_top_$(1)/base
 
 syn-check-flow:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] \
 	  || { echo "FLOW_HOME does not name an OpenROAD flow folder" >&2; exit 1; }
 
 # Synthesis, then both corners on the netlist. Negative setup slack or merged
-# copies fail the target.
+# copies fail the target. SYN_UNIT synthesizes one module alone with the same
+# constraints, in the work folder that layout uses for it.
 synth: syn-check-flow rtl/gq_top.f
-	$(call syn_flow,$(SYN_BUILD)) synth
-	GQ_STAGE=synth $(call syn_flow,$(SYN_BUILD)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_synth run
-	@grep -qx 'PASS sta synth' build/syn/$(SYN_BUILD)/logs/asap7/gq_top_$(SYN_BUILD)/base/sta_synth.log
+	$(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) synth
+	GQ_STAGE=synth $(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_synth run
+	@grep -qx 'PASS sta synth' $(SYN_DIR)/$(SYN_BUILD)$(if $(SYN_UNIT),_$(SYN_UNIT))/logs/asap7/$(or $(SYN_UNIT),gq_top)_$(SYN_BUILD)/base/sta_synth.log
 
 # One unit synthesized alone from the same configuration and SDC. Its ports
 # see only the SDC's default delays, and it has no voted copies unless it
@@ -42,7 +46,7 @@ synth-unit: syn-check-flow rtl/gq_top.f
 pnr: syn-check-flow rtl/gq_top.f
 	$(call syn_flow,$(PNR_BUILD),$(PNR_UNIT))
 	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
-	@grep -qx 'PASS sta final' build/syn/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
+	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
 # The synthesized netlist starts from unknown state in Icarus.
 GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -63,7 +67,8 @@ gl-reset: $(call syn_results,$(GL_BUILD))/1_2_yosys.v
 
 # GATE-LEVEL SMOKE TEST
 # Verilator runs the netlist once Yosys has put the Liberty function of every
-# cell in its place. The checkers bind to RTL modules and stay out. A second
+# cell in its place. The checkers bind to RTL modules and stay out, and so
+# does the upset agent, which reaches into the RTL hierarchy. A second
 # run flips single copies of voted flops and must leave the permit pins as
 # they were, and a control run flips two copies and must change them.
 GL_SMOKE_BUILD ?= default
@@ -78,11 +83,17 @@ GL_VFLAGS = --binary --timing --assert --x-initial unique --x-assign unique -CFL
   -I$(GL_SMOKE_DIR) -DGL_N_CAV=$(GL_N_CAV) $(GL_PARAMS)
 GL_RUN = $(GL_SMOKE_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1 +test=smoke
 
+# The script is one make variable because a backslash-newline inside the
+# quoted script reaches Yosys as a command of its own. The netlist marks its
+# kept modules keep_hierarchy, which flatten honours, so the marks are
+# cleared first and the flop names then carry the whole instance path.
+GL_FLATTEN = read_liberty -ignore_miss_func $(GL_CELL_LIBS); read_liberty -lib $(GL_MACRO_LIBS); \
+  read_verilog $<; hierarchy -top gq_top; setattr -mod -unset keep_hierarchy; \
+  setattr -unset keep_hierarchy; flatten; write_verilog -noattr $@
+
 $(GL_SMOKE_DIR)/gl.v: $(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v
 	@mkdir -p $(@D)
-	$(YOSYS) -q -l $(@D)/flatten.log -p 'read_liberty -ignore_miss_func $(GL_CELL_LIBS); \
-	  read_liberty -lib $(GL_MACRO_LIBS); read_verilog $<; \
-	  hierarchy -top gq_top; flatten; write_verilog -noattr $@'
+	$(YOSYS) -q -l $(@D)/flatten.log -p '$(GL_FLATTEN)'
 
 # One flop per target, taken by name from the flattened netlist. A missing
 # name leaves a reference without a name, and the build then fails.
@@ -97,7 +108,8 @@ $(GL_SMOKE_DIR)/gl_upset_names.vh: $(GL_SMOKE_DIR)/gl.v
 
 $(GL_SMOKE_DIR)/Vtb_top: $(GL_SMOKE_DIR)/gl.v $(GL_SMOKE_DIR)/gl_upset_names.vh $(TOP_RECORDS)
 	$(VERILATOR) $(GL_VFLAGS) --top-module tb_top -Mdir $(@D) \
-	  $(filter-out dv/checkers/%,$(TOP_FILES)) $(TOP_CFILES) $< syn/fakeram_models.v syn/gl_upset.sv \
+	  $(filter-out dv/checkers/% dv/top/gq_upset_agent.sv,$(TOP_FILES)) syn/gl_upset_agent.sv \
+	  $(TOP_CFILES) $< syn/fakeram_models.v syn/gl_upset.sv \
 	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
 
 gl-smoke: $(GL_SMOKE_DIR)/Vtb_top
