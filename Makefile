@@ -18,8 +18,7 @@ TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
 # its reason in the README known issues
-KNOWN_FAIL := c3_16_8:stream_faults c5_32_5:stream_faults c2_16_7:stream_faults \
-  c8_16_6:stream_faults
+KNOWN_FAIL :=
 
 # TEST LISTS
 UNIT_TESTS :=

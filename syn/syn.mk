@@ -28,19 +28,6 @@ synth: syn-check-flow rtl/gq_top.f
 	GQ_STAGE=synth $(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_synth run
 	@grep -qx 'PASS sta synth' $(SYN_DIR)/$(SYN_BUILD)$(if $(SYN_UNIT),_$(SYN_UNIT))/logs/asap7/$(or $(SYN_UNIT),gq_top)_$(SYN_BUILD)/base/sta_synth.log
 
-# One unit synthesized alone from the same configuration and SDC. Its ports
-# see only the SDC's default delays, and it has no voted copies unless it
-# holds them, so only negative setup slack fails the target.
-SYN_UNIT ?= gq_feature
-syn_unit_log = build/syn/$(SYN_BUILD)_$(SYN_UNIT)/logs/asap7/$(SYN_UNIT)_$(SYN_BUILD)/base/sta_synth.log
-
-synth-unit: syn-check-flow rtl/gq_top.f
-	$(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) synth
-	GQ_STAGE=synth $(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_synth run \
-	  || true
-	@grep -E '^(cells|flops|corner) ' $(syn_unit_log)
-	@grep -q '^corner WC ' $(syn_unit_log) && ! grep -q '^FAIL negative setup slack' $(syn_unit_log)
-
 # The whole block is far past 40,000 cells in every build, so layout takes
 # one unit at a time (the MAC row of the default build unless told).
 pnr: syn-check-flow rtl/gq_top.f
@@ -129,4 +116,4 @@ gl-smoke: $(GL_SMOKE_DIR)/Vtb_top
 	! cmp -s clean.trace control.trace || { echo "FAIL gl-smoke: two-copy upsets left the permits alone"; fail=1; }; \
 	[ $$fail -eq 0 ] && echo "PASS gl-smoke: $$flips single-copy upsets, permit trace of $$(wc -l < clean.trace) changes unchanged"
 
-.PHONY: synth synth-unit pnr gl-reset gl-smoke syn-check-flow
+.PHONY: synth pnr gl-reset gl-smoke syn-check-flow

@@ -4,7 +4,9 @@ arm_TASKS  := prove cover
 vote_TASKS := prove cover
 seq_TASKS  := prove cover
 
-# Every task is a target of its own, so that the tasks of all jobs can run at once.
+# Every task is a target of its own, so that the jobs can run at once. The tasks
+# of one job run one after the other, because sby keeps one status database per
+# job folder and two tasks starting together with -f have failed on it.
 # sby exits non-zero on a failed, undecided or unreached result. A task also
 # counts only when its own log ends in a pass, so a task that did not run or
 # left no log fails the target.
@@ -18,6 +20,8 @@ $(addprefix formal-$(1).,$($(1)_TASKS)): formal-$(1).%: dv/formal/$(1).sby FORCE
 	cd build/formal && sby -f --prefix $(1) ../../dv/formal/$(1).sby $$*
 	@grep -q "DONE (PASS" build/formal/$(1)_$$*/logfile.txt 2>/dev/null || \
 	  { echo "formal-$(1): task $$* left no passing log" >&2; exit 1; }
+
+$(if $(word 2,$($(1)_TASKS)),formal-$(1).$(word 2,$($(1)_TASKS)): | formal-$(1).$(word 1,$($(1)_TASKS)))
 endef
 $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rules,$(job))))
 

@@ -159,8 +159,11 @@ pool=$(candidates)
 if [ "$mode" = add ]; then
   taken=$(awk -F'\t' '/^m[0-9]/ { print $3 "\t" $4 "\t" }' "$table")
   pool=$(grep -vF -f <(printf '%s\n' "$taken") <<< "$pool" || true)
-  draw=$( { grep -P "\tcontrol\t" <<< "$pool" | shuf -n "$add_control" --random-source=<(seeded "greenlet-control-$last")
-    grep -P "\tdata\t" <<< "$pool" | shuf -n "$add_data" --random-source=<(seeded "greenlet-data-$last"); } |
+  # shuf -n 0 reads nothing, so a kind with no rows to add is skipped.
+  draw=$( { [ "$add_control" -eq 0 ] ||
+      grep -P "\tcontrol\t" <<< "$pool" | shuf -n "$add_control" --random-source=<(seeded "greenlet-control-$last")
+    [ "$add_data" -eq 0 ] ||
+      grep -P "\tdata\t" <<< "$pool" | shuf -n "$add_data" --random-source=<(seeded "greenlet-data-$last"); } |
     sort -t $'\t' -k1,1 -k2,2n)
 else
   draw=$(for kind in control data; do

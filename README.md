@@ -138,7 +138,11 @@ Within `make test` the C++ compile of every Verilator build shares make's
 job slots with the test runs. The seven top-level builds are started ahead
 of the unit tests, at most `TOP_LANES` (two) at a time in the order of
 `TOP_BUILD_ORDER`, and ccache serves the objects that several builds compile
-alike. CI_TIME_SENTENCE
+alike. A run of the whole command on this machine (eight cores) took 1,325 s
+against the aim of half an hour (3,382 s when the stages ran one after
+another), and failed only in `make formal`, where two tasks of one proof
+started together and broke sby's status database. The tasks of one proof now
+run one after the other.
 
 ## Measured results
 
@@ -147,55 +151,77 @@ requirements' figures.
 
 | quantity | target | measured | run |
 |---|---|---|---|
-| network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors, default build | at most 800 cycles after the trigger reference | 582 over 24 network drops in the same run. The run fails its own counter check (see known issues) | `make test-default.seu_sram` (`LATENCY` line) |
-| the same, large build (8, 32, 8) | at most 800 | 775, with the same counter check failing | `make test-large.seu_sram` |
-| network decision to permit drop, worst over every test of a build | at most 800 | default 582, large 775, small 117, c3_16_8 199, c5_32_5 326, c8_16_6 204, c2_16_7 179 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
+| network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors, default build | at most 800 cycles after the trigger reference | 582 over 24 network drops in the same run | `make test-default.seu_sram` (`LATENCY` line) |
+| the same, large build (8, 32, 8) | at most 800 | 775 | `make test-large.seu_sram` |
+| network decision to permit drop, worst over every test of a build | at most 800 | default 582, large 775, small 117, c3_16_8 203, c5_32_5 326, c8_16_6 204, c2_16_7 177 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
 | network decision latency, small build | at most 800 at the pins | 115 to the decision strobe | `make test-hist_small` |
 | backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 27 to 31, 27 on a quench collapse | `make test` (`default.pd_residual`, `default.dr_gap_backstop`, `default.dr_permit_rule`, `default.policy_trip`) |
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
-| single-bit errors in SRAM, default build | corrected, counted, nothing at the ports changes | 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact; the bank counter read 64 and the history counter 120, but one history correction was counted only after its word had been written back, which the test reports as uncounted | `make test-default.seu_sram` |
+| single-bit errors in SRAM, default build | corrected, counted, nothing at the ports changes | 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, and every error counted by its class counter within three cycles of its word being rewritten; counters read 63, 120 and 60 (large build 66, 120, 60). Passes on c3_16_8, c5_32_5, c2_16_7 and c8_16_6 too | `make test-default.seu_sram` and the `seu_sram` test of each build |
 | double-bit error in the deepest ring, flagged and disarmed | within one tick (1,332 cycles) | flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches; no network trip afterwards, refill restart and re-arm only after the full refill | `make test-default.dbe_deep_history` |
 | one upset copy of any voted register | no score, permit or record changes | 908 register, 558 decision-copy and 392 permit-copy single upsets with no change; the two-copy controls drop the permit and clear the armed state. Large build: no change (no decision-copy deposits there) | `make test-default.seu_voted` |
 | scores within 2 LSB of the float64 model | 99 % of ticks on every scenario record | worst record per weight set: default 100 %, small 100 %, large 99.56 %, c3_16_8 99.56 %, c5_32_5 99.11 %, c2_16_7 100 %, c8_16_6 99.17 % | `make model-float` |
 | network against onnxruntime | within 1 LSB | every score of the seven weight sets on every scenario record | `make model-onnx` |
 | energy balance on steady cavities | every 128-sample mean of Pd within 1/8 of the forward term | largest 0.071 over 100 blocks; the collapse lifts it to 19.8 times the forward term | `make test-default.pd_residual` |
 | trip records on clear and re-trip | one record per trip edge, in order | 208 cases in the unit test (8 cavities, offsets 0 to 12, two orders); at the top level 8 cavities with policy, burst and backstop re-trips | `make test-ctrl`, `make test-default.trip_retrip` |
-| windows back to back at the full AXI rate | no trigger lost, a deadline miss for each late decision | unit test: 150 windows, 150 evaluations, 1,200 late decisions all flagged; top level: one evaluation per window, 72 misses in 9 late evaluations | `make test-overrun`, `make test-default.stream_overrun` |
+| windows back to back at the full AXI rate | no trigger lost, one deadline miss at latency `DEADLINE` + 1 for every evaluation whose decisions are late | unit test: 150 windows, 150 evaluations, 1,200 late decisions, 150 misses, and a trigger dropped from the queue still raises its miss; top level: a 12-window burst gives 10 evaluations, 9 of them late and 9 misses | `make test-overrun`, `make test-default.stream_overrun` |
+| deadline miss with `DEADLINE` below the schedule | one miss per evaluation, `DEADLINE_MISS` and `DISARM_CAUSE` change at the edge ending latency `DEADLINE` + 1 | as specified, read at latencies 17 and 18 with `DEADLINE` 16 | `make test-default.deadline_miss` |
+| stream fault of an armed block | refill restarts, a window completed before the fault is invalid, no arming before `RF` new valid evaluations | as specified over 263 evaluations with no score mismatch | `make test-default.fault_refill` |
+| closing beat 0 against the window buffer of its parity | waits while that buffer is held by another window | waited 951 cycles, past the end of the evaluation that held it | `make test-default.parity_stall` |
+| disarm event at the edge of an arming swap | the bank changes, the flag stays clear, `ARM_STATUS` bit 12 reads 0 | as specified for an event one edge before, at and one edge after the swap | `make test-default.swap_edge_event`, `make test-ctrl` |
+| trip records into a full FIFO | a `TRIP_POP` in the trip cycle or the push cycle frees an entry, a later one does not, and `IRQ_STATUS.TRIP` is set for every edge | 5 cases; FIFO state, `TRIP_COUNT`, `IRQ_STATUS` and all five words of every popped record equal to the model | `make test-default.trip_fifo_full` |
+| stale timers while `s_axis_tready` is 0 | keep running | 16 stale faults, each in a cycle with a beat waiting; counters, causes and `DISARM_CAUSE` equal to the model | `make test-default.stale_stall` |
+| network trip on a quench record with thresholds fixed per weight set | one trip, of the quench cavity, inside its precursor | default: evaluation 182 of 150 to 199, permit drop 523 cycles after the reference; small: 76 of 50 to 99, 117 cycles; c2_16_7: 307 of 280 to 329, 177 cycles | `make test-default.e2e_quench`, `make test-small.e2e_quench`, `make test-c2_16_7.e2e_quench` |
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24); 30 of 30 cover points reached, `seq` through a second evaluation at step 245 | `make formal` |
-| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 30 rows: 28 killed, `m11` proved equivalent with eqy, `m42` survived and is waived with its reason; six rows were applied where their text now stands | `make mutants` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | not measured on the whole test set since the new tests landed (see known issues) | `make coverage` |
-| synthesis at 3.0 ns, default build | no negative slack | 911,796 cells, 183,261 um2, 113,341 flops; setup WC -4,992 ps (TNS -2,695,659 ps), BC -828 ps; hold WC +67 ps, BC +25 ps (ideal clock) | `make synth` |
-| synthesis at 3.0 ns, large build | no negative slack | 935,403 cells, 228,192 um2; setup WC -4,992 ps, BC -828 ps; hold WC +67 ps, BC +25 ps | `make synth SYN_BUILD=large` |
-| synthesis at 3.0 ns, small build | no negative slack | 520,884 cells, 117,645 um2, 70 fakeram macros; setup WC -4,992 ps, BC -828 ps; hold WC +67 ps, BC +30 ps | `make synth SYN_BUILD=small` |
-| voted copies in the netlist | three flops for every voted bit | default: 212 `gq_tmr_reg` instances (5,232 bits), 96 decision and 12 permit bits, each in three copies; small: 51 instances, every permit pin from its own copy | `make synth` (copy check of `syn/sta.tcl`) |
+| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 30 killed, `m11` proved equivalent with eqy, `m42` survived and is waived with its reason; `m01` and `m41` left the table when their lines went, and `m52` to `m55` were drawn in their place (see `dv/mutants/README.rst`) | `make mutants` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 64 runs (the unit tests and the default build) | `make coverage` |
+| synthesis at 3.0 ns, default build | no negative slack | 929,241 cells, 185,122 um2 with macros, 114,472 flops, 106 fakeram macros; setup WC -641 ps (TNS -185,887 ps, 812 endpoints), BC +1,458 ps; hold WC +67 ps, BC +25 ps (ideal clock). RTL before the last register and interrupt changes | `make synth` |
+| synthesis at 3.0 ns, large build | no negative slack | 955,468 cells, 230,510 um2, 116,337 flops, 166 fakeram macros; setup WC -641 ps (TNS -190,276 ps, 812 endpoints, the same two groups), BC +1,458 ps; hold WC +67 ps, BC +25 ps. Same RTL as the default row | `make synth SYN_BUILD=large` |
+| synthesis at 3.0 ns, small build | no negative slack | 520,884 cells, 117,645 um2, 70 fakeram macros; setup WC -4,992 ps, BC -828 ps; hold WC +67 ps, BC +30 ps. Older RTL, before the CRC rewrite, not run again | `make synth SYN_BUILD=small` |
+| failing setup endpoints by unit, default build | none | WC: `u_regs/u_cfg/g_bank_data[*].u_data` 768, worst -239 ps; `u_net/u_wstore/g_bank[*].u_bank` 44, worst -641 ps, all from the APB write-data register `rg_wdata_q`. BC: none | `make synth` (`failing setup endpoints` lines) |
+| units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,482 / +1,717, `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,152 / +1,804, `gq_seq` +1,655 / +1,730, `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,461 / +1,641, `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,202 / +1,579 (with its write-data copies), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>` |
+| voted copies in the netlist | three flops for every voted bit | default: 227 `gq_tmr_reg` instances (5,732 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy | `make synth` (copy check of `syn/sta.tcl`) |
 | netlist from unknown state | every control output known after reset | pass, small build, 3,000 cycles after reset | `make gl-reset` |
 | layout of one unit (MAC row, default build) | every net routed, no DRC, no negative slack | 5,010 cells, 612 um2, 0 unrouted nets, 0 DRC; setup WC +1,564 ps, BC +2,025 ps; hold WC +94 ps, BC +52 ps | `make pnr` |
+| layout of the decision copy, default build | every net routed, no DRC, no negative slack | 1,588 cells, 167 um2, 0 unrouted, 0 DRC; setup WC +1,703 ps, BC +2,077 ps; hold WC +57 ps, BC +100 ps | `make pnr PNR_UNIT=gq_decide` |
+| layout of the permit copy, default build | the same | 100 cells, 11 um2, 0 unrouted, 0 DRC; setup WC +2,209 ps, BC +2,313 ps; hold WC +88 ps, BC +119 ps | `make pnr PNR_UNIT=gq_permit` |
+| layout of the score head, default build | the same | 13,950 cells, 1,680 um2, 0 unrouted, 0 DRC; setup WC +989 ps, BC +1,770 ps; hold WC +35 ps, BC +26 ps | `make pnr PNR_UNIT=gq_head` |
 
 ## Known issues
 
 Each line is a failing check, a missed target, a feature not built yet or a
 weakness found by a test, a probe or by reading.
 
-- `make synth` fails at 3.0 ns. The figures above were measured on the RTL as
-  it stood before this release's changes to the weight store, history rings,
-  arm monitor, trip records and feature front end. The ten worst paths of
-  every build end at the CRC walk's `ws_crc_q` (about 8 ns through the serial
-  CRC update). The CRC update is now a balanced XOR per output bit (9 levels
-  where Yosys found 119), but synthesis has not been run again. The other
-  failing endpoints of the default build (total negative slack of -2.7 ns x
-  1,000 at WC) have not been analysed.
-- At synthesis the paths from the reset synchronizer are not timed, because
-  the reset net is unbuffered until placement. Its slew still shows as -352 ps
-  on ingest paths from `s_axis_tdata`, to be checked after layout.
+- `make synth` fails at 3.0 ns at the slow corner only. This is the second
+  timed run at this clock, and its best figure is WC -641 ps (BC +1,458 ps).
+  Every one of the 812 failing endpoints starts at the APB write-data
+  register `rg_wdata_q`, whose bit 0 is also the bank command's write flag
+  and drove 611 loads unbuffered into the weight banks and the `BANK_DATA`
+  copies. The registers now give each cavity's configuration registers a
+  write-data copy of their own (`gq_regs` alone: -212 ps before, +1,202 ps
+  after), but the whole block has not been synthesized since, and the bank
+  command's write flag still comes from the shared register. The run also
+  predates the port copy of the reset and the `IRQ_STATUS.SWAP` strobe.
+- At synthesis the reset net's load pins are given 320 ps, the libraries'
+  maximum transition, because the net is unbuffered until placement. Its
+  slew of 35.7 ns otherwise ran through the `s_axis_tready` gate into the
+  ingest data paths (-8,071 ps on 704 endpoints). The ready gate now takes a
+  copy of the synchronizer's last stage with a single load. The real reset
+  tree is timed only after layout.
 - Every build is far past 40,000 cells, so layout runs one unit at a time
-  from the same configuration and SDC. Only the MAC row of the default build
-  has been laid out. Synthesis takes about an hour here, because ABC runs once
-  for every kept module.
-- `make gl-smoke` (the synthesized default netlist running the smoke test, and
-  single-copy upsets in the netlist) is written but has not run.
-  `make gl-reset` and `make gl-smoke` use an existing netlist as it is, so run
-  `make synth` first after an RTL change.
+  from the same configuration and SDC. The MAC row, the decision copy, the
+  permit copy and the score head of the default build have been laid out.
+  Synthesis of the whole block takes about two and a half hours here,
+  because ABC runs once for every kept module.
+- `make gl-smoke` (the synthesized default netlist running the smoke test,
+  and single-copy upsets in the netlist) cannot run on this machine.
+  Flattening the default netlist in Yosys stopped at 13.6 GB, and Verilator
+  needed 6.4 GB and more for one third of it, so the run needs well over
+  20 GB. Its testbench and upset agent were run on the RTL in place of the
+  netlist (clean, single-copy and two-copy control runs). `make gl-reset`
+  and `make gl-smoke` use an existing netlist as it is, so run `make synth`
+  first after an RTL change.
 - `make elab` flattens the design, and Yosys then merges the voted copies.
   Only the synthesis flow, which keeps the hierarchy, preserves them.
 - The network datapath is single flops: the feature front end and its window
