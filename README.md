@@ -138,11 +138,11 @@ Within `make test` the C++ compile of every Verilator build shares make's
 job slots with the test runs. The seven top-level builds are started ahead
 of the unit tests, at most `TOP_LANES` (two) at a time in the order of
 `TOP_BUILD_ORDER`, and ccache serves the objects that several builds compile
-alike. A run of the whole command on this machine (eight cores) took 1,325 s
-against the aim of half an hour (3,382 s when the stages ran one after
-another), and failed only in `make formal`, where two tasks of one proof
-started together and broke sby's status database. The tasks of one proof now
-run one after the other.
+alike. `.ci/run` passed in 1,120 s on this machine (eight cores, shared
+with a synthesis run), against the aim of half an hour and 3,382 s when the
+stages ran one after another. The groups took 879 s (`make test coverage`),
+1,050 s (checks, of which the `seq` cover task is the longest) and 1,120 s
+(`make mutants`).
 
 ## Measured results
 
@@ -175,6 +175,7 @@ requirements' figures.
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24); 30 of 30 cover points reached, `seq` through a second evaluation at step 245 | `make formal` |
 | mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 30 killed, `m11` proved equivalent with eqy, `m42` survived and is waived with its reason; `m01` and `m41` left the table when their lines went, and `m52` to `m55` were drawn in their place (see `dv/mutants/README.rst`) | `make mutants` |
+| CI command, eight cores | half an hour | 1,120 s (3,382 s with the stages one after another) | `.ci/run` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 64 runs (the unit tests and the default build) | `make coverage` |
 | synthesis at 3.0 ns, default build | no negative slack | 929,241 cells, 185,122 um2 with macros, 114,472 flops, 106 fakeram macros; setup WC -641 ps (TNS -185,887 ps, 812 endpoints), BC +1,458 ps; hold WC +67 ps, BC +25 ps (ideal clock). RTL before the last register and interrupt changes | `make synth` |
 | synthesis at 3.0 ns, large build | no negative slack | 955,468 cells, 230,510 um2, 116,337 flops, 166 fakeram macros; setup WC -641 ps (TNS -190,276 ps, 812 endpoints, the same two groups), BC +1,458 ps; hold WC +67 ps, BC +25 ps. Same RTL as the default row | `make synth SYN_BUILD=large` |
