@@ -264,10 +264,8 @@ weakness found by a test, a probe or by reading.
   specification does not bound, and no specified result changes.
 - No 32-bit counter can saturate in simulation, so saturation is tested in the
   register unit test only.
-- `make coverage` is not in the CI command. It now merges the runs of the
-  unit tests and of the default build, but it has not been run on the whole
-  set since the new tests landed, so neither the 90 % figures nor the cover
-  points are known.
+- `make coverage` counts the unit tests and the default build only. The other
+  six builds run the same RTL with other parameters and carry no counters.
 - The reference model does not cover `s_axis_tready`, so `parity_stall`
   checks the stall against the specification's rule alone. The reference
   cycle of a `CAV_EN` release is checked in the model self-test only.
