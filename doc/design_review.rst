@@ -238,8 +238,8 @@ of the refill count, the clear window and the FIFO count all check.
        closing beat 0 while its parity's buffer holds another window, so
        window 14 waits for window 10. The specification's ``w - 2`` wording
        was wrong and now states this rule by buffer.
-     - unit test ``overrun`` (window 14 waits for window 10's buffer), top-
-       level open
+     - unit test ``overrun`` (window 14 waits for window 10's buffer),
+       ``default.parity_stall``
    * - 18
      - Small build (one cavity), armed with a full refill. One sample of
        window 12 is lost, so the next is a gap fault and the cavity waits. No
@@ -259,7 +259,7 @@ of the refill count, the clear window and the FIFO count all check.
        window 11 of this case, evaluated after the fault, counts 1 and the
        count reaches 127 with window 11 still in the receptive field.
      - unit test ``overrun`` (gap while window 12 is evaluated, and while
-       it waits for a late cavity), top-level open
+       it waits for a late cavity), ``default.fault_refill``
    * - 19
      - Armed on bank A with a full refill. The host loads bank B with its
        digest and swaps to it, and an upset clears the single pulse that
@@ -302,8 +302,8 @@ of the refill count, the clear window and the FIFO count all check.
      - Accepted as a meeting row, stated by the edge at which the cause bit
        sets and the flag clears. The RTL already resolves every disarm event
        this way.
-     - unit test ``ctrl`` (every disarm event at an arming swap), top-level
-       open
+     - unit test ``ctrl`` (every disarm event at an arming swap),
+       ``default.swap_edge_event``
    * - 22
      - An upset in the trigger queue drops a waiting trigger or leaves the
        sequencer waiting for one, so no decision comes. The specification
@@ -318,7 +318,8 @@ of the refill count, the clear window and the FIFO count all check.
        kept apart from the trigger queue. Decisions from latency ``DEADLINE +
        2`` on find the block disarmed.
      - unit test ``overrun`` (a trigger dropped from the queue, misses of
-       late evaluations), top-level open
+       late evaluations), ``default.deadline_miss``,
+       ``default.stream_overrun``
    * - 23
      - A ``CAV_EN`` write disables the last cavity still expected to close
        the open window, which releases the trigger. The reference cycle is
@@ -352,4 +353,4 @@ of the refill count, the clear window and the FIFO count all check.
        of its owner, which does not exist.
      - low, open rule
      - Accepted. The RTL already behaves this way.
-     - open
+     - unit test ``hist_small`` (a double-bit error in the unused word)
