@@ -239,7 +239,9 @@ module gq_wstore #(
 
   // HOST READ DATA
   // The host fields stay stable until the acknowledge, so the bank and half
-  // of a read are taken from the request itself.
+  // of a read are taken from the request itself. The data holds until the
+  // next host read, because the register file loads it a cycle after the
+  // acknowledge.
   always @(posedge clk) begin
     if (ws_hs_rd_s2)
       ws_hs_rdata_q <= bank_half ? ws_bk_data[bank_sel][GQ_ROW_W-1:GQ_WORD_W] :

@@ -57,6 +57,31 @@ module gq_wstore_bank (
   assign ws_sc_wb_en = ws_sc_wb_mask_q & ~ws_sc_wb_dirty_q;
   assign ws_sc_req   = !ws_sc_wb_q || |ws_sc_wb_en;
 
+  // HOST REQUEST COPY
+  // The bank takes the host fields from its own registers. The register
+  // file holds them for the whole command and asks one cycle before the
+  // request can be granted, so the copies are always current at the grant.
+  reg                     ws_hs_we_q;
+  reg                     ws_hs_half_q;
+  reg [GQ_ROW_ADDR_W-1:0] ws_hs_row_q;
+  reg [    GQ_WORD_W-1:0] ws_hs_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ws_hs_we_q   <= 1'b0;
+      ws_hs_half_q <= 1'b0;
+      ws_hs_row_q  <= {GQ_ROW_ADDR_W{1'b0}};
+    end else begin
+      ws_hs_we_q   <= hs_we;
+      ws_hs_half_q <= hs_half;
+      ws_hs_row_q  <= hs_row;
+    end
+  end
+
+  always @(posedge clk) begin
+    ws_hs_wdata_q <= hs_wdata;
+  end
+
   // PORT ARBITER
   // Loads come first and are never held off. The host is refused on the
   // active bank before it gets here, so on that bank the walk follows loads.
@@ -71,7 +96,7 @@ module gq_wstore_bank (
   assign ws_hs_gnt = ws_free && !ld_req && hs_req;
   assign ws_wk_gnt = ws_free && !ld_req && !hs_req && wk_req;
   assign ws_sc_gnt = ws_free && !ld_req && !hs_req && !wk_req && ws_sc_req;
-  assign ws_hs_wr  = ws_hs_gnt && hs_we;
+  assign ws_hs_wr  = ws_hs_gnt && ws_hs_we_q;
   assign ws_sc_wr  = ws_sc_gnt && ws_sc_wb_q;
 
   // RAM CONTROL
@@ -94,10 +119,10 @@ module gq_wstore_bank (
       ws_addr = ld_row;
       ws_en   = 2'b11;
     end else if (ws_hs_gnt) begin
-      ws_addr  = hs_row;
-      ws_en    = hs_we ? {hs_half, !hs_half} : 2'b11;
-      ws_we    = hs_we;
-      ws_wdata = {hs_wdata, hs_wdata};
+      ws_addr  = ws_hs_row_q;
+      ws_en    = ws_hs_we_q ? {ws_hs_half_q, !ws_hs_half_q} : 2'b11;
+      ws_we    = ws_hs_we_q;
+      ws_wdata = {ws_hs_wdata_q, ws_hs_wdata_q};
     end else if (ws_wk_gnt) begin
       ws_addr = wk_row;
       ws_en   = 2'b11;
@@ -178,8 +203,8 @@ module gq_wstore_bank (
 
   assign ws_sc_rd_gnt   = ws_sc_gnt && !ws_sc_wb_q;
   assign ws_sc_fix      = ws_sc_s2 && |ws_dec_corr;
-  assign ws_hw_mask     = {hs_half, !hs_half};
-  assign ws_hw_hit_now  = (ws_hs_wr && hs_row == ws_sc_row_s2) ? ws_hw_mask : 2'b00;
+  assign ws_hw_mask     = {ws_hs_half_q, !ws_hs_half_q};
+  assign ws_hw_hit_now  = (ws_hs_wr && ws_hs_row_q == ws_sc_row_s2) ? ws_hw_mask : 2'b00;
   assign ws_hw_hit_last = (ws_hw_s1 && ws_hw_row_s1 == ws_sc_row_s2) ? ws_hw_mask_s1 : 2'b00;
 
   // A corrected row rewinds the read pointer to the row after it and drops
@@ -196,7 +221,7 @@ module gq_wstore_bank (
       ws_sc_s1      <= ws_sc_rd_gnt && !ws_sc_fix;
       ws_sc_s2      <= ws_sc_s1 && !ws_sc_fix;
       ws_hw_s1      <= ws_hs_wr;
-      ws_hw_row_s1  <= hs_row;
+      ws_hw_row_s1  <= ws_hs_row_q;
       ws_hw_mask_s1 <= ws_hw_mask;
       if (ws_sc_fix) ws_sc_ptr_q <= ws_sc_row_s2 + 1'b1;
       else if (ws_sc_rd_gnt) ws_sc_ptr_q <= ws_sc_ptr_q + 1'b1;
@@ -222,7 +247,7 @@ module gq_wstore_bank (
       ws_sc_wb_dirty_q <= ws_hw_hit_now | ws_hw_hit_last;
     end else if (ws_sc_wb_q) begin
       if (ws_sc_wr || ws_sc_wb_en == 2'b00) ws_sc_wb_q <= 1'b0;
-      if (ws_hs_wr && hs_row == ws_sc_wb_row_q) ws_sc_wb_dirty_q <= ws_sc_wb_dirty_q | ws_hw_mask;
+      if (ws_hs_wr && ws_hs_row_q == ws_sc_wb_row_q) ws_sc_wb_dirty_q <= ws_sc_wb_dirty_q | ws_hw_mask;
     end
   end
 

@@ -317,6 +317,7 @@ module gq_regs (
   reg           rg_err_q;
   reg           rg_cmd_q;
   reg           rg_cmd_bad_q;
+  reg           rg_cmd_we_q;  // bank command direction, kept off the data register
   reg  [AW-1:0] rg_addr_q;
   reg  [DW-1:0] rg_wdata_q;
 
@@ -344,6 +345,7 @@ module gq_regs (
       rg_err_q     <= 1'b0;
       rg_cmd_q     <= 1'b0;
       rg_cmd_bad_q <= 1'b0;
+      rg_cmd_we_q  <= 1'b0;
       rg_addr_q    <= {AW{1'b0}};
       rg_wdata_q   <= {DW{1'b0}};
     end else begin
@@ -353,6 +355,7 @@ module gq_regs (
         rg_err_q <= !rg_addr_ok || rg_strb_err || (rg_is_cmd && rg_cmd_write == rg_cmd_read);
         rg_cmd_q <= rg_is_cmd && rg_cmd_write != rg_cmd_read;
         rg_cmd_bad_q <= rg_is_cmd && rg_cmd_write == rg_cmd_read;
+        rg_cmd_we_q <= rg_cmd_write;
         rg_addr_q <= rg_word_addr;
         rg_wdata_q <= pwdata;
       end
@@ -474,7 +477,7 @@ module gq_regs (
       .clk            (clk),
       .rst_n          (rst_n),
       .rg_cmd_vld     (rg_vld_q && rg_cmd_q),
-      .rg_cmd_we      (rg_wdata_q[GQ_BANK_CMD_WRITE]),
+      .rg_cmd_we      (rg_cmd_we_q),
       .rg_cmd_bad     (rg_done && rg_cmd_bad_q),
       .rg_bank_sel    (rg_bank_sel),
       .bank_ack       (bank_ack),

@@ -313,12 +313,47 @@ module gq_regs_cfg (
   assign rg_bank_half = rg_bank_word[GQ_BANK_ADDR_HALF];
   assign rg_bank_row  = rg_bank_word[GQ_BANK_ADDR_ROW_LSB+:GQ_ROW_ADDR_W];
 
-  // A bank read loads every data word at once. It never meets an APB write,
-  // because the bank command holds the bus until it is done.
+  // BANK_DATA write copy and load
+  // The data words take their APB data from a copy that loads only for their
+  // own offsets, and a bank read is loaded one cycle after the command ends
+  // from flops replicated per byte. A single flop would drive every data
+  // word's mux, which synthesis does not buffer across the register copies.
+  // The late load is not seen at the bus: the next access cannot complete
+  // before the second cycle after the command, and a bank read never meets
+  // an APB write because the command holds the bus until it is done.
+  localparam BANK_DATA_HI = GQ_R_BANK_DATA0 + BANK_WORDS * WORD_BYTES;
+  localparam BYTES = DW / 8;
+  localparam LOAD_COPIES = BANK_WORDS * BYTES;
+
+  wire                   bank_data_setup;
+  reg  [         DW-1:0] rg_bdata_wdata_q;
+  reg  [LOAD_COPIES-1:0] rg_bank_load_q;
+
+  assign bank_data_setup = rg_setup && rg_setup_addr >= GQ_R_BANK_DATA0 &&
+      {{PAD_W{1'b0}}, rg_setup_addr} < BANK_DATA_HI;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_bdata_wdata_q <= {DW{1'b0}};
+      rg_bank_load_q   <= {LOAD_COPIES{1'b0}};
+    end else begin
+      if (bank_data_setup) rg_bdata_wdata_q <= rg_setup_data;
+      rg_bank_load_q <= {LOAD_COPIES{rg_bank_load}};
+    end
+  end
+
   genvar k;
+  genvar b;
   generate
     for (k = 0; k < BANK_WORDS; k = k + 1) begin : g_bank_data
       localparam [AW-1:0] ADDR = GQ_R_BANK_DATA0 + k * WORD_BYTES;
+
+      wire [DW-1:0] data_d;
+
+      for (b = 0; b < BYTES; b = b + 1) begin : g_byte
+        assign data_d[b*8+:8] = rg_bank_load_q[k*BYTES+b] ? bank_rdata[k*DW+b*8+:8] :
+            rg_bdata_wdata_q[b*8+:8];
+      end
 
       gq_tmr_reg #(
           .W  (DW),
@@ -326,8 +361,8 @@ module gq_regs_cfg (
       ) u_data (
           .clk  (clk),
           .rst_n(rst_n),
-          .we   (wr_hit(ADDR) || rg_bank_load),
-          .d    (rg_bank_load ? bank_rdata[k*DW+:DW] : rg_wr_data),
+          .we   (wr_hit(ADDR) || rg_bank_load_q[k*BYTES]),
+          .d    (data_d),
           .q    (rg_bank_wdata[k*DW+:DW])
       );
     end

@@ -409,6 +409,8 @@ module tb_gq_regs;
   logic   [  2:0] ref_dma;  // DONE ERROR REFUSED
   logic   [ 10:0] ref_irq;
   logic           ref_bank_status;
+  logic           ref_load_pend;  // bank read data lands one edge after the command
+  logic   [255:0] ref_load_data;
   bit             ref_clear_open;
   longint         ref_key_cyc;
   logic           irq_expect;
@@ -435,6 +437,7 @@ module tb_gq_regs;
     ref_dma         = '0;
     ref_irq         = '0;
     ref_bank_status = 1'b0;
+    ref_load_pend = 1'b0;
     ref_clear_open  = 1'b0;
     irq_expect      = 1'b0;
     wk_expect_vld   = 1'b0;
@@ -616,6 +619,11 @@ module tb_gq_regs;
       wk_expect_vld = int'(wk_reg_idx) < NREG;
       if (wk_expect_vld) wk_expect = ref_cfg[digest_addr(int'(wk_reg_idx))];
 
+      if (ref_load_pend) begin
+        for (int k = 0; k < 8; k++) ref_cfg[A_BANK_DATA0+4*k] = ref_load_data[32*k+:32];
+        ref_load_pend = 1'b0;
+      end
+
       // write of this cycle, then events, so an event beats its clear
       if (wr_ok) begin
         case (reg_kind(
@@ -645,8 +653,10 @@ module tb_gq_regs;
         ref_bank_status = 1'b1;
       if (is_cmd) begin
         ref_bank_status = bank_err;
-        if (!bank_err && data[1])
-          for (int k = 0; k < 8; k++) ref_cfg[A_BANK_DATA0+4*k] = bank_rdata[32*k+:32];
+        if (!bank_err && data[1]) begin
+          ref_load_pend = 1'b1;
+          ref_load_data = bank_rdata;
+        end
       end
       ref_events();
     end
@@ -740,7 +750,9 @@ module tb_gq_regs;
   bit           bank_we;
   logic [255:0] bank_data;
 
-  // The request is sampled at the falling edge, where it is settled.
+  // The request is sampled at the falling edge, where it is settled. Read
+  // data holds from the acknowledge until the next request, as the weight
+  // store's does.
   initial begin
     bank_ack   = 1'b0;
     bank_err   = 1'b0;
@@ -749,6 +761,7 @@ module tb_gq_regs;
     forever begin
       @(negedge clk);
       if (rst_n && rg_bank_req === 1'b1) begin
+        bank_rdata = {8{$urandom()}};
         bank_key  = int'({rg_bank_sel, rg_bank_row, rg_bank_half});
         bank_we   = rg_bank_we;
         bank_data = rg_bank_wdata;
@@ -761,9 +774,8 @@ module tb_gq_regs;
           else bank_rdata = bank_mem.exists(bank_key) ? bank_mem[bank_key] : '0;
         end
         @(negedge clk);
-        bank_ack   = 1'b0;
-        bank_err   = 1'b0;
-        bank_rdata = {8{$urandom()}};
+        bank_ack = 1'b0;
+        bank_err = 1'b0;
       end
     end
   end
