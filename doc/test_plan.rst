@@ -218,6 +218,26 @@ Top-level tests
        disarm), refused bank commands, ``IRQ_RAW``, ``IRQ_ENABLE`` and the
        ``irq`` pin, and a W1C or WC in the cycle of a framing fault. No
        counter can reach saturation in a simulation.
+
+       The bank port is also driven in bursts with no idle cycle, each setup
+       phase in the cycle after the previous completion, which a port
+       monitor in the test asserts. Four bursts start in the first cycle
+       after reset: a write command and a read command with the reset
+       address (refused, the write a protected write), address, data and a
+       write command followed by read-back through a read command, and a
+       read command inside the init pass, which must load the zero word.
+       Two bursts at the full rate, one idle and one under traffic, write
+       six words over both halves and rows from 0 to 511 of the inactive
+       bank, refuse a command with both bits, one with neither and a read and
+       a write to the active bank, and read every word back with the
+       ``BANK_DATA`` reads in the first cycles after the read command. A
+       ``BANK_DATA`` write right after a read command must win over the
+       loaded word, and a write command right after a read command must
+       store the loaded word. Every ``pslverr``, ``BANK_STATUS``,
+       ``DISARM_CAUSE.PROT`` and ``BANK_DATA`` value is checked against the
+       register descriptions and the model. Every ``BANK_CMD`` must complete
+       within 40 cycles of its setup phase, or of the 1,024-cycle bound of
+       the init pass when it was set up before that.
    * - ``stale_midtick``
      - default
      - Each cavity in turn stops after sample 2 of a window and goes stale in

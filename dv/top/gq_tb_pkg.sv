@@ -35,6 +35,7 @@ package gq_tb_pkg;
   `include "gq_image.svh"
   `include "gq_scoreboard.svh"
   `include "gq_apb_master.svh"
+  `include "gq_apb_step.svh"
   `include "gq_stream_driver.svh"
   `include "gq_timing_receiver.svh"
   `include "gq_axi_memory.svh"

@@ -1,6 +1,10 @@
 class gq_tests_ctrl extends gq_tests_feature;
   int key;
   int digest_value;
+  gq_apb_step run_steps[$];
+  bit port_watch;
+  longint port_setups[$];
+  longint port_completions[$];
 
   localparam int STALL_STALE_LIMIT = 240;  // above the 166-cycle sample period
   localparam int STALL_WINDOWS = 6;
@@ -1449,6 +1453,11 @@ class gq_tests_ctrl extends gq_tests_feature;
     // FIRST CYCLE AFTER RESET, THEN RESET VALUES
     env.reset(4, 1, 1);
     check_reset_values('hC0DE_0001, 1);
+
+    // BANK PORT FROM THE FIRST CYCLE AFTER RESET, THEN AT THE FULL APB RATE
+    bank_first_after_reset();
+    bank_full_rate("bank port at the full APB rate");
+
     env.reset(6, 0, 0);
     check_reset_values(0, 0);
 
@@ -1561,9 +1570,349 @@ class gq_tests_ctrl extends gq_tests_feature;
     expect_register(gq_regs::MODULE_FAULT, -1, 0, "W1C 60 cycles after a framing fault");
     frame_fault_with_write(gq_regs::FAULT_FRAME, 0, 60);
     expect_register(gq_regs::FAULT_FRAME, -1, 0, "WC 60 cycles after a framing fault");
+
+    // BANK PORT AT THE FULL APB RATE UNDER TRAFFIC
+    // The burst starts at a trigger, so the evaluation's layer loads run beside it.
+    env.write(gq_regs::DISARM_CAUSE, 'h3F);
+    env.wait_evals(env.sb.evals_seen + 1);
+    gq_log::info(
+        $sformatf(
+        "bank port burst from cycle %0d, trigger in cycle %0d", vif.cycle, env.sb.last_ref_cycle));
+    bank_full_rate("bank port at the full APB rate under traffic");
     env.write(gq_regs::DISARM_CAUSE, 'h3F);
     env.write(gq_regs::IRQ_STATUS, 'h7FF);
     env.finish();
+  endtask
+
+  // BANK PORT AT THE APB EDGES
+  // Each run goes out as one burst, every setup phase in the cycle after the previous
+  // completion. Reads are held against the model by the scoreboard and against the values
+  // below, which follow from the register descriptions.
+  function void add_write(int addr, int data, bit error = 0);
+    gq_apb_step step = new(1, addr, data, 0, error);
+    run_steps.push_back(step);
+  endfunction
+
+  function void add_read(int addr, int expected, int mask = -1, bit error = 0);
+    gq_apb_step step = new(0, addr, expected, mask, error);
+    run_steps.push_back(step);
+  endfunction
+
+  function void add_word_write(int bank, int row, int half, int word[8]);
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, row, half));
+    for (int k = 0; k < 8; k++) add_write(gq_regs::bank_data(k), word[k]);
+    add_write(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_WRITE"));
+  endfunction
+
+  function void add_word_read(int bank, int row, int half, int word[8]);
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, row, half));
+    add_write(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_READ"));
+    for (int k = 0; k < 8; k++) add_read(gq_regs::bank_data(k), word[k]);
+  endfunction
+
+  function void random_word(output int word[8]);
+    for (int k = 0; k < 8; k++) word[k] = $urandom() | 1;
+  endfunction
+
+  task drive_step(gq_apb_step step);
+    int waits = 0;
+    @(posedge vif.clk);
+    vif.psel <= 1;
+    vif.penable <= 0;
+    vif.pwrite <= step.write;
+    vif.paddr <= 12'(step.addr);
+    vif.pwdata <= step.write ? step.data : $urandom();
+    vif.pstrb <= step.write ? 4'hF : 4'h0;
+    @(negedge vif.clk);
+    step.setup = vif.cycle;
+    @(posedge vif.clk);
+    vif.penable <= 1;
+    forever begin
+      @(negedge vif.clk);
+      if (vif.pready === 1'b1) break;
+      waits++;
+      if (waits > env.apb.stuck_limit) return;
+      @(posedge vif.clk);
+    end
+    step.completed = 1;
+    step.done = vif.cycle;
+    step.waits = waits;
+    step.rdata = vif.prdata;
+    step.pslverr = vif.pslverr;
+    if (step.write) begin
+      env.sb.post_write(step.addr, step.data, 4'hF, step.pslverr, step.done);
+    end else begin
+      env.sb.strict_read[step.done] = 1;
+      env.sb.post_read(step.addr, step.rdata, step.pslverr, step.done);
+    end
+    env.apb.check_waits(step.write, step.addr, waits, step.setup);
+  endtask
+
+  // Port view of a burst, taken at every falling edge independently of the driver
+  task watch_port();
+    port_setups.delete();
+    port_completions.delete();
+    while (port_watch) begin
+      @(negedge vif.clk);
+      if (vif.psel === 1'b1 && vif.penable === 1'b0) port_setups.push_back(vif.cycle);
+      if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1)
+        port_completions.push_back(vif.cycle);
+    end
+  endtask
+
+  // The caller holds the master's lock.
+  task drive_steps(string what);
+    port_watch = 1;
+    fork
+      watch_port();
+      begin
+        foreach (run_steps[n]) begin
+          drive_step(run_steps[n]);
+          if (!run_steps[n].completed) break;
+        end
+        @(posedge vif.clk);
+        env.apb.idle();
+        port_watch = 0;
+      end
+    join
+    check_steps(what);
+  endtask
+
+  task check_steps(string what);
+    int bank_waits = 0;
+    foreach (run_steps[n]) begin
+      gq_apb_step step = run_steps[n];
+      string kind = "read";
+      string name;
+      if (step.write) kind = "write";
+      name = $sformatf("%s, transfer %0d (%s 0x%03x)", what, n, kind, step.addr);
+      if (!step.completed) begin
+        gq_log::error($sformatf(
+                      "%s: no pready within %0d cycles, run stopped", name, env.apb.stuck_limit));
+        return;
+      end
+      if (step.pslverr != step.error)
+        gq_log::error($sformatf("%s: pslverr %0d, expected %0d", name, step.pslverr, step.error));
+      if (!step.write && ((step.rdata ^ step.data) & step.mask) != 0)
+        gq_log::error(
+            $sformatf(
+            "%s: 0x%08x, expected 0x%08x under mask 0x%08x", name, step.rdata, step.data, step.mask
+            ));
+      if (step.write && step.addr == gq_regs::BANK_CMD && step.waits > bank_waits)
+        bank_waits = step.waits;
+    end
+
+    // SETUP RIGHT AFTER EVERY COMPLETION
+    if (port_setups.size() != run_steps.size() || port_completions.size() != run_steps.size()) begin
+      gq_log::error($sformatf(
+                    "%s: port saw %0d setups and %0d completions for %0d transfers",
+                    what,
+                    port_setups.size(),
+                    port_completions.size(),
+                    run_steps.size()
+                    ));
+      return;
+    end
+    foreach (run_steps[n]) begin
+      if (port_completions[n] != run_steps[n].done)
+        gq_log::error($sformatf(
+                      "%s: transfer %0d completed in %0d at the port, %0d in the driver",
+                      what,
+                      n,
+                      port_completions[n],
+                      run_steps[n].done
+                      ));
+      if (n > 0 && port_setups[n] != port_completions[n-1] + 1)
+        gq_log::error($sformatf(
+                      "%s: setup of transfer %0d in cycle %0d, previous completion in %0d",
+                      what,
+                      n,
+                      port_setups[n],
+                      port_completions[n-1]
+                      ));
+    end
+    gq_log::info($sformatf(
+                 "%s: %0d transfers back to back, longest BANK_CMD wait %0d cycles",
+                 what,
+                 run_steps.size(),
+                 bank_waits
+                 ));
+  endtask
+
+  // The burst starts with its setup phase in the first cycle after reset.
+  task steps_after_reset(string what);
+    fork
+      env.reset(4, 0, 0);
+      begin
+        wait (vif.rst_n === 1'b0);
+        wait (vif.rst_n === 1'b1);
+        @(negedge vif.clk);
+        env.apb.lock.get(1);
+        repeat (2) @(posedge vif.clk);
+        drive_steps(what);
+        env.apb.lock.put(1);
+      end
+    join
+    if (run_steps[0].setup != vif.first_cycle)
+      gq_log::error($sformatf(
+                    "%s: first setup in cycle %0d, first cycle after reset %0d",
+                    what,
+                    run_steps[0].setup,
+                    vif.first_cycle
+                    ));
+    foreach (run_steps[n])
+      if (run_steps[n].addr == gq_regs::BANK_CMD && run_steps[n].completed) begin
+        gq_log::info($sformatf(
+                     "%s: first BANK_CMD completed %0d cycles after the first cycle",
+                     what,
+                     run_steps[n].done - vif.first_cycle
+                     ));
+        break;
+      end
+  endtask
+
+  task bank_first_after_reset();
+    int write_cmd = gq_regs::field("BANK_CMD_WRITE");
+    int read_cmd = gq_regs::field("BANK_CMD_READ");
+    int refused = gq_regs::field("BANK_STATUS_REFUSED");
+    int reset_cause = gq_regs::field("CAUSE_RESET");
+    int prot = gq_regs::field("CAUSE_PROT");
+    int word[8];
+    int junk[8];
+    int zero[8] = '{default: 0};
+    random_word(word);
+    random_word(junk);
+
+    // COMMANDS WITH THE RESET ADDRESS
+    // BANK_ADDR resets to bank 0, the active bank, so the command is refused. The write is a
+    // protected write.
+    run_steps.delete();
+    add_write(gq_regs::BANK_CMD, write_cmd, 1);
+    add_read(gq_regs::BANK_STATUS, refused);
+    add_read(gq_regs::DISARM_CAUSE, reset_cause | prot);
+    add_read(gq_regs::bank_data(0), 0);
+    steps_after_reset("write command first after reset");
+
+    run_steps.delete();
+    add_write(gq_regs::BANK_CMD, read_cmd, 1);
+    add_read(gq_regs::BANK_STATUS, refused);
+    add_read(gq_regs::DISARM_CAUSE, reset_cause);
+    add_read(gq_regs::bank_data(0), 0);
+    steps_after_reset("read command first after reset");
+
+    // ADDRESS, DATA AND WRITE FROM THE FIRST CYCLE
+    run_steps.delete();
+    add_word_write(1, 5, 1, word);
+    add_read(gq_regs::BANK_STATUS, 0);
+    for (int k = 0; k < 8; k++) add_write(gq_regs::bank_data(k), junk[k]);
+    add_word_read(1, 5, 1, word);
+    add_word_read(1, 5, 0, zero);
+    add_read(gq_regs::BANK_STATUS, 0);
+    add_read(gq_regs::DISARM_CAUSE, reset_cause);
+    steps_after_reset("address, data and write first after reset");
+
+    // READ COMMAND INSIDE THE INIT PASS
+    // The read must wait for the pass, so it loads the zero word the pass wrote.
+    run_steps.delete();
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(1, 9, 0));
+    for (int k = 0; k < 8; k++) add_write(gq_regs::bank_data(k), junk[k]);
+    add_write(gq_regs::BANK_CMD, read_cmd);
+    for (int k = 0; k < 8; k++) add_read(gq_regs::bank_data(k), 0);
+    add_read(gq_regs::BANK_STATUS, 0);
+    steps_after_reset("read command inside the init pass");
+  endtask
+
+  // Writes, refusals and reads of the bank port with no idle cycle. The caller clears
+  // DISARM_CAUSE.PROT first.
+  task bank_full_rate(string what);
+    int bank = 1 - env.active_bank;
+    int active = env.active_bank;
+    int write_cmd = gq_regs::field("BANK_CMD_WRITE");
+    int read_cmd = gq_regs::field("BANK_CMD_READ");
+    int refused = gq_regs::field("BANK_STATUS_REFUSED");
+    int prot = gq_regs::field("CAUSE_PROT");
+    int rows[6] = '{0, 0, 1, 255, 256, 511};
+    int halves[6] = '{0, 1, 0, 1, 0, 1};
+    int words[6][8];
+    int junk[8];
+    int mixed_low[8];
+    int mixed_high[8];
+    foreach (words[n]) random_word(words[n]);
+    random_word(junk);
+    run_steps.delete();
+
+    // WRITES
+    foreach (rows[n]) begin
+      add_word_write(bank, rows[n], halves[n], words[n]);
+      if (n == 0) add_read(gq_regs::BANK_STATUS, 0);
+    end
+
+    // REFUSED COMMANDS
+    // Both bits neither load BANK_DATA nor store it, and only the write to the active bank
+    // counts as a protected write.
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, rows[0], halves[0]));
+    for (int k = 0; k < 8; k++) add_write(gq_regs::bank_data(k), junk[k]);
+    add_write(gq_regs::BANK_CMD, write_cmd | read_cmd, 1);
+    add_read(gq_regs::BANK_STATUS, refused);
+    add_read(gq_regs::bank_data(0), junk[0]);
+    add_read(gq_regs::DISARM_CAUSE, 0, prot);
+    add_write(gq_regs::BANK_CMD, 0, 1);
+    add_read(gq_regs::BANK_STATUS, refused);
+    add_write(gq_regs::BANK_CMD, read_cmd);
+    add_read(gq_regs::BANK_STATUS, 0);
+    for (int k = 0; k < 8; k++) add_read(gq_regs::bank_data(k), words[0][k]);
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(active, 3, 1));
+    add_write(gq_regs::BANK_CMD, read_cmd, 1);
+    add_read(gq_regs::BANK_STATUS, refused);
+    add_read(gq_regs::DISARM_CAUSE, 0, prot);
+    add_read(gq_regs::bank_data(7), words[0][7]);
+    add_write(gq_regs::BANK_CMD, write_cmd, 1);
+    add_read(gq_regs::BANK_STATUS, refused);
+    add_read(gq_regs::DISARM_CAUSE, prot, prot);
+    add_read(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(active, 3, 1));
+
+    // READ BACK
+    for (int n = 1; n < 6; n++) add_word_read(bank, rows[n], halves[n], words[n]);
+
+    // BANK_DATA WRITES RIGHT AFTER A READ COMMAND
+    // The write completes after the load, so it must win in its own word.
+    mixed_low = words[2];
+    mixed_low[0] = junk[1];
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, rows[2], halves[2]));
+    add_write(gq_regs::BANK_CMD, read_cmd);
+    add_write(gq_regs::bank_data(0), mixed_low[0]);
+    for (int k = 0; k < 8; k++) add_read(gq_regs::bank_data(k), mixed_low[k]);
+    add_write(gq_regs::BANK_CMD, write_cmd);
+    mixed_high = words[3];
+    mixed_high[7] = junk[2];
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, rows[3], halves[3]));
+    add_write(gq_regs::BANK_CMD, read_cmd);
+    add_write(gq_regs::bank_data(7), mixed_high[7]);
+    add_write(gq_regs::BANK_CMD, write_cmd);
+
+    // WRITE COMMANDS RIGHT AFTER A READ COMMAND
+    // A copy to row 400 through BANK_DATA, then a write-back of the word just read, which
+    // stores the copy's data if the write takes BANK_DATA from before the load.
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, rows[4], halves[4]));
+    add_write(gq_regs::BANK_CMD, read_cmd);
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, 400, 0));
+    add_write(gq_regs::BANK_CMD, write_cmd);
+    add_write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, rows[5], halves[5]));
+    add_write(gq_regs::BANK_CMD, read_cmd);
+    add_write(gq_regs::BANK_CMD, write_cmd);
+    add_read(gq_regs::BANK_STATUS, 0);
+
+    // EVERY CHANGED WORD
+    add_word_read(bank, rows[2], halves[2], mixed_low);
+    add_word_read(bank, rows[3], halves[3], mixed_high);
+    add_word_read(bank, 400, 0, words[4]);
+    add_word_read(bank, rows[5], halves[5], words[5]);
+    add_word_read(bank, rows[0], halves[0], words[0]);
+    add_read(gq_regs::BANK_STATUS, 0);
+
+    env.apb.lock.get(1);
+    drive_steps(what);
+    env.apb.lock.put(1);
   endtask
 
   task check_irq(bit wanted, string what);
