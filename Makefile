@@ -204,8 +204,9 @@ lint-verilator-%: rtl/build_%.f rtl/gq_top.f
 lint-slang-%: rtl/build_%.f rtl/gq_top.f
 	$(SLANG) --std 1364-2005 $(SLANG_FLAGS) -f $< --top gq_top
 
+# The upset hooks of a bound checker reach the flops of its copy by upward names.
 lint-checkers-%: rtl/build_%.f rtl/gq_top.f
-	$(SLANG) $(SLANG_FLAGS) -f $< $(CHECKERS) --top gq_top
+	$(SLANG) $(SLANG_FLAGS) -Wno-upward-name -f $< $(CHECKERS) --top gq_top
 
 # ELABORATION
 elab: rtl/gq_top.f syn/fakeram_stubs.v

@@ -30,13 +30,29 @@ module gq_decide_chk #(
   // that loads the flipped value, since no logic property holds across it.
   bit upset_active = 1'b0;
 
+  // UPSET HOOKS
+  // The flops of a cavity sit in its generate block of the bound copy, which these reach by
+  // upward names.
+  for (genvar c = 0; c < N_CAV; c++) begin : g_hook
+    task automatic tb_upset(int unit, int bitpos);
+      case (unit)
+        0: g_cav[c].cnt_r[bitpos%8] = ~g_cav[c].cnt_r[bitpos%8];
+        1: g_cav[c].trip_r = ~g_cav[c].trip_r;
+        default: g_cav[c].cause_r[bitpos%3] = ~g_cav[c].cause_r[bitpos%3];
+      endcase
+    endtask
+
+    function automatic logic [11:0] tb_state();
+      return {g_cav[c].cnt_r, g_cav[c].cause_r, g_cav[c].trip_r};
+    endfunction
+  end
 
   // STEP FROM THE VOTE
   // Every copy must load a function of the voted state and the shared inputs
   // alone. Two healthy copies then agree and outvote a faulty third, which is
   // the property the vote proof shows for the whole path.
   logic [N_CAV*8-1:0] want_cnt;
-  logic [N_CAV-1:0] want_trip;
+  logic [  N_CAV-1:0] want_trip;
   logic [N_CAV*3-1:0] want_cause;
 
   always_comb begin

@@ -227,58 +227,46 @@ module gq_upset_agent #(
 `endif
 
   // DECISION COPIES
-  // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops have no
-  // task of their own, so the value is deposited. Verilator 5.052 stops with an internal fault
-  // on these deposits in the 8-layer build, so only builds that define GQ_UPSET_DECIDE have
-  // them.
-`ifdef GQ_UPSET_DECIDE
-  localparam int KIND_DECIDE = 4;
-
+  // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops are
+  // reached through tasks of the bound checker of each copy. A direct deposit here is not used,
+  // because Verilator 5.052 leaves a dangling reference, and then faults, when this module is
+  // specialized by a parameter and names a flop inside a generate block of a copy that is not.
   initial bus.decide_hooks = 1'b1;
+
+  localparam int KIND_DECIDE = 4;
 
   for (c = 0; c < N_CAV; c++) begin : g_decide
     always @(bus.requests) begin
+      logic [11:0] state0;
+      logic [11:0] state1;
+      logic [11:0] state2;
       `GQ_UP_HIT(bus.kind == KIND_DECIDE && bus.index == c) begin
         if (bus.op == 0) begin
           open_windows(bus.copies[2:0], 1'b0);
-          case (bus.unit)
-            0: begin
-              if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_decide0.g_cav[c].cnt_r, bus.bit0);
-              if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_decide1.g_cav[c].cnt_r, bus.bit0);
-              if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_decide2.g_cav[c].cnt_r, bus.bit0);
-            end
-            1: begin
-              if (bus.copies[0]) `GQ_UP_TOGGLE(tb_top.dut.u_decide0.g_cav[c].trip_r);
-              if (bus.copies[1]) `GQ_UP_TOGGLE(tb_top.dut.u_decide1.g_cav[c].trip_r);
-              if (bus.copies[2]) `GQ_UP_TOGGLE(tb_top.dut.u_decide2.g_cav[c].trip_r);
-            end
-            default: begin
-              if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_decide0.g_cav[c].cause_r, bus.bit0);
-              if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_decide1.g_cav[c].cause_r, bus.bit0);
-              if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_decide2.g_cav[c].cause_r, bus.bit0);
-            end
-          endcase
+          if (bus.copies[0]) tb_top.dut.u_decide0.u_decide_chk.g_hook[c].tb_upset(bus.unit, bus.bit0);
+          if (bus.copies[1]) tb_top.dut.u_decide1.u_decide_chk.g_hook[c].tb_upset(bus.unit, bus.bit0);
+          if (bus.copies[2]) tb_top.dut.u_decide2.u_decide_chk.g_hook[c].tb_upset(bus.unit, bus.bit0);
         end
+        state0 = tb_top.dut.u_decide0.u_decide_chk.g_hook[c].tb_state();
+        state1 = tb_top.dut.u_decide1.u_decide_chk.g_hook[c].tb_state();
+        state2 = tb_top.dut.u_decide2.u_decide_chk.g_hook[c].tb_state();
         bus.word = {
           456'd0,
-          8'(tb_top.dut.u_decide2.g_cav[c].cnt_r),
-          8'(tb_top.dut.u_decide1.g_cav[c].cnt_r),
-          8'(tb_top.dut.u_decide0.g_cav[c].cnt_r),
-          8'(tb_top.dut.u_decide2.g_cav[c].cause_r),
-          8'(tb_top.dut.u_decide1.g_cav[c].cause_r),
-          8'(tb_top.dut.u_decide0.g_cav[c].cause_r),
+          state2[11:4],
+          state1[11:4],
+          state0[11:4],
+          8'(state2[3:1]),
+          8'(state1[3:1]),
+          8'(state0[3:1]),
           5'd0,
-          tb_top.dut.u_decide2.g_cav[c].trip_r,
-          tb_top.dut.u_decide1.g_cav[c].trip_r,
-          tb_top.dut.u_decide0.g_cav[c].trip_r
+          state2[0],
+          state1[0],
+          state0[0]
         };
         bus.hits++;
       end
     end
   end
-`else
-  initial bus.decide_hooks = 1'b0;
-`endif
 
   // PERMIT COPIES
   // Unit 0 is the phase counter, 1 the pin flop of cavity index and 2 the summary pin flop.

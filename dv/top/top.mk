@@ -40,9 +40,6 @@ TOP_CFILES += $(MODEL_CFILES) dv/top/gq_regs_dpi.c
 # The raw reset reaches both the synchronizer's asynchronous clear and the flops of the
 # checker bound to it, which lint reports as a net used both ways.
 TOP_VFLAGS += -Idv/top -Idv/model -Wno-SYNCASYNCNET
-# Verilator 5.052 stops with an internal fault on the decision copy deposits in the large
-# build, so only the other builds have them.
-build/top/default/Vtb_top build/top/small/Vtb_top: TOP_VFLAGS += +define+GQ_UPSET_DECIDE
 
 # STIMULUS RECORDS
 # Each scenario file holds the envelope model's arguments. The records are generated, never
