@@ -243,9 +243,12 @@ module gq_upset_agent #(
       `GQ_UP_HIT(bus.kind == KIND_DECIDE && bus.index == c) begin
         if (bus.op == 0) begin
           open_windows(bus.copies[2:0], 1'b0);
-          if (bus.copies[0]) tb_top.dut.u_decide0.u_decide_chk.g_hook[c].tb_upset(bus.unit, bus.bit0);
-          if (bus.copies[1]) tb_top.dut.u_decide1.u_decide_chk.g_hook[c].tb_upset(bus.unit, bus.bit0);
-          if (bus.copies[2]) tb_top.dut.u_decide2.u_decide_chk.g_hook[c].tb_upset(bus.unit, bus.bit0);
+          if (bus.copies[0])
+            tb_top.dut.u_decide0.u_decide_chk.g_hook[c].tb_upset(bus.unit, bus.bit0);
+          if (bus.copies[1])
+            tb_top.dut.u_decide1.u_decide_chk.g_hook[c].tb_upset(bus.unit, bus.bit0);
+          if (bus.copies[2])
+            tb_top.dut.u_decide2.u_decide_chk.g_hook[c].tb_upset(bus.unit, bus.bit0);
         end
         state0 = tb_top.dut.u_decide0.u_decide_chk.g_hook[c].tb_state();
         state1 = tb_top.dut.u_decide1.u_decide_chk.g_hook[c].tb_state();
