@@ -221,10 +221,12 @@ cavity.
   cavity that closes a window other than the open window (see Trigger) or a
   window that has already triggered.
 * Stale. A synchronized cavity that accepts no sample for ``STALE_LIMIT``
-  cycles between opening and closing a window, or completes no window within
-  ``1332 + SKEW_LIMIT`` cycles of its last completed window or of its
-  synchronization, or has not closed the open window ``SKEW_LIMIT`` cycles
-  after the first cavity closed it.
+  cycles between opening and closing a window (the idle timer), or completes
+  no window within ``1332 + SKEW_LIMIT`` cycles of its last completed window
+  or of its synchronization (the completion timer), or has not closed the
+  open window ``SKEW_LIMIT`` cycles after the first cavity closed it (the skew
+  timer). How the timers count through a stall, and the exact cycle of the
+  declaration, are given under Trigger.
 
 A gap, order or stale fault sets the cavity's sticky ``FAULT_CAUSE`` bit,
 increments the cause counter and the cavity's ``FAULT_CAV`` counter, sets
@@ -264,20 +266,47 @@ exception. The block keeps two window buffers, one for windows with an even
 number and one for odd numbers. A window's buffer is held from the acceptance
 of the closing sample that makes it the open window until the network has read
 the window's features, which happens within 64 cycles of the start of its
-evaluation. A beat presented as beat 0 whose sequence number has ``seq[2:0] =
-7`` waits, with ``s_axis_tready`` 0, while the buffer of its window number's
-parity is held by a different window. This applies to every such beat,
-whatever its cavity index, enable and synchronization, and whatever the window
-numbers of the held windows. For example, with windows 10 and 11 held, the
+evaluation. A beat taken as beat 0 (see Checks) whose sequence number has
+``seq[2:0] = 7`` waits, with ``s_axis_tready`` 0, while the buffer of its
+window number's parity is held by a different window. This applies to every
+such beat, whatever its ``TLAST``, cavity index, enable and synchronization,
+and whatever the window numbers of the held windows, so a beat 0 with
+``TLAST`` set can wait and raises its framing fault when it is accepted. A
+beat taken as beat 1 never waits, and neither does a beat dropped after a
+beat 1 without ``TLAST``. For example, with windows 10 and 11 held, the
 closing beat 0 of window 14 waits until window 10 is released. A controller
 that keeps to the 2 MS/s rate never sees this.
 
-The stall bounds the waiting triggers to two, so no trigger is lost however
-fast the stream runs. An evaluation that waits behind earlier evaluations is
-still timed from its own trigger reference cycle (see Latency). The stale timers keep running while ``s_axis_tready`` is 0.
-A controller that keeps the stream ahead of the network therefore stalls for
-most of an evaluation at every window, and with the reset limits its
-cavities fault stale.
+We call a cycle in which a beat waits (``s_axis_tvalid`` 1 and
+``s_axis_tready`` 0) a stall cycle. The idle and completion timers do not
+advance in a stall cycle and hold their value, while the skew timer advances
+in every cycle. A timer counts the cycles after its start event (the
+acceptance of the sample named in the Stale check) in which it advances. The
+cavity is declared stale in the first of these cycles in which the count is
+at or above the limit in effect and the cavity accepts no sample. A limit of
+L is therefore reached in the L-th advancing cycle after the start event (a
+limit of 0 acts as 1), and no idle or completion declaration falls in a stall
+cycle. A sample accepted in the limit cycle takes effect first, and the check
+is made again in the timer's next advancing cycle. A new ``STALE_LIMIT`` or
+``SKEW_LIMIT`` is in effect for every timer from the cycle after its write
+completes, so a timer that is already at or above its new limit declares in
+that cycle, or in its first later advancing cycle.
+
+Because the skew timer runs through a stall, the open window always
+triggers and every stall ends. A well-formed stream loses nothing to this,
+because between the first and the last closing sample of a window it carries
+only closing samples of that window, and those never wait. The stall bounds
+the waiting triggers to two, so no trigger is lost however fast the stream
+runs. An evaluation that waits behind earlier evaluations is still timed from
+its own trigger reference cycle (see Latency).
+
+A controller that keeps the stream ahead of the network is stalled for most
+of an evaluation at every window, and its cavities do not fault stale for it.
+Its evaluations still wait behind each other. If ``E`` is the latency of an
+evaluation that starts at its own reference cycle, a window that closes less
+than about ``2E - DEADLINE`` cycles after the previous one gets a deadline
+miss. The miss disarms the block (cause ``DEADLINE``) and restarts no refill
+count.
 
 Feature arithmetic
 ------------------

@@ -45,6 +45,9 @@ module gq_ingest (
   localparam [POS_W-1:0] POS_CLOSE = {POS_W{1'b1}};
   localparam [GQ_CAV_FIELD_W-1:0] CAV_LIMIT = N_CAV[GQ_CAV_FIELD_W-1:0];
   localparam [WAIT_W-1:0] TICK_CYCLES = GQ_TICK_CYCLES;
+  localparam [WAIT_W-1:0] WAIT_ONE = {{(WAIT_W - 1) {1'b0}}, 1'b1};
+  localparam [WAIT_W-1:0] WAIT_START = WAIT_ONE - TICK_CYCLES;
+  localparam [WAIT_W-1:0] WAIT_TOP = {1'b0, {GQ_LIMIT_W{1'b1}}};
 
   // FRAMING STATES
   localparam [1:0] ST_BEAT0 = 2'd0;
@@ -112,6 +115,7 @@ module gq_ingest (
   assign in_beat1 = ing_state_q == ST_BEAT1;
 
   // A closing beat 0 waits while its slot still holds the window two back.
+  // The idle and completion timers of every cavity hold in such a cycle.
   assign stall = in_beat0 && s_axis_tvalid && bus_pos == POS_CLOSE && ing_held_q[bus_slot] &&
       ing_held_win_q[bus_slot] != bus_win;
 
@@ -224,7 +228,6 @@ module gq_ingest (
 
   // OPEN WINDOW AND SKEW TIMER
   reg [GQ_LIMIT_W-1:0] ing_skew_q;
-  reg [WAIT_W-1:0] ing_wait_limit_q;
   wire skew_fire;
   wire open_pre;
   wire [WIN_W-1:0] open_win_pre;
@@ -249,11 +252,13 @@ module gq_ingest (
       reg ing_have_q;
       reg [GQ_SEQ_W-1:0] ing_next_q;  // expected sequence number
       reg [GQ_LIMIT_W-1:0] ing_idle_q;  // cycles since the latest sample
-      reg [WAIT_W-1:0] ing_wait_q;  // cycles since completion or synchronization
+      reg [WAIT_W-1:0] ing_wait_q;  // cycles since completion or synchronization, less a tick
       reg ing_clean_q;  // window in progress untouched since its sample 0
       reg ing_done_q;  // open window completed and untouched
       wire in_window;
       wire expected;
+      wire idle_due;
+      wire wait_due;
       wire sync_after;
       wire [WIN_W-1:0] next_win_after;
       wire wait_restart;
@@ -266,11 +271,18 @@ module gq_ingest (
       assign in_window = ing_next_q[POS_W-1:0] != POS_OPEN;
       assign expected = ing_open_q && ing_sync_q && ing_next_q[GQ_SEQ_W-1:POS_W] == ing_open_win_q;
 
+      // The completion timer runs a tick behind, so that it meets SKEW_LIMIT
+      // without an adder and a limit write reaches it in the same cycle as the
+      // skew timer.
+      assign idle_due = in_window && ing_idle_q >= cfg_stale_limit;
+      assign wait_due = !ing_wait_q[WAIT_W-1] && ing_wait_q[GQ_LIMIT_W-1:0] >= cfg_skew_limit;
+
       // A sample committed in the limit cycle keeps the cavity alive. A skew
-      // declaration it defers fires in the next cycle.
+      // declaration it defers fires in the next cycle. The skew timer runs
+      // through a stall, because only it can release a closing beat that
+      // waits behind the open window.
       assign stale_fire[c] = cfg_cav_en[c] && ing_sync_q && !this_cav[c] &&
-          ((in_window && ing_idle_q >= cfg_stale_limit) || ing_wait_q >= ing_wait_limit_q ||
-           (skew_fire && expected));
+          ((!stall && (idle_due || wait_due)) || (skew_fire && expected));
 
       assign sync_after = cfg_cav_en[c] && !stale_fire[c] && (this_cav[c] ? inwin : ing_sync_q);
       assign
@@ -288,7 +300,7 @@ module gq_ingest (
           ing_have_q  <= 1'b0;
           ing_next_q  <= {GQ_SEQ_W{1'b0}};
           ing_idle_q  <= {GQ_LIMIT_W{1'b0}};
-          ing_wait_q  <= {WAIT_W{1'b0}};
+          ing_wait_q  <= WAIT_START;
           ing_clean_q <= 1'b0;
           ing_done_q  <= 1'b0;
         end else begin
@@ -300,10 +312,10 @@ module gq_ingest (
           if (this_cav[c]) ing_next_q <= seq_next;
 
           if (this_cav[c]) ing_idle_q <= {{(GQ_LIMIT_W - 1) {1'b0}}, 1'b1};
-          else if (~&ing_idle_q) ing_idle_q <= ing_idle_q + 1'b1;
+          else if (!stall && ~&ing_idle_q) ing_idle_q <= ing_idle_q + 1'b1;
 
-          if (wait_restart) ing_wait_q <= {{(WAIT_W - 1) {1'b0}}, 1'b1};
-          else if (~&ing_wait_q) ing_wait_q <= ing_wait_q + 1'b1;
+          if (wait_restart) ing_wait_q <= WAIT_START;
+          else if (!stall && ing_wait_q != WAIT_TOP) ing_wait_q <= ing_wait_q + 1'b1;
 
           if (this_cav[c] && first) ing_clean_q <= !touch_now[c];
           else if (touch_now[c]) ing_clean_q <= 1'b0;
@@ -319,16 +331,15 @@ module gq_ingest (
   // TRIGGER AND OPEN WINDOW
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_open_q       <= 1'b0;
-      ing_open_win_q   <= {WIN_W{1'b0}};
-      ing_skew_q       <= {GQ_LIMIT_W{1'b0}};
-      ing_trig_seen_q  <= 1'b0;
-      ing_trig_win_q   <= {WIN_W{1'b0}};
-      ing_wait_limit_q <= TICK_CYCLES + GQ_SKEW_RST;
-      ing_en_q         <= {N_CAV{1'b0}};
-      ing_trig         <= 1'b0;
-      ing_trig_slot    <= 1'b0;
-      ing_trig_valid   <= {N_CAV{1'b0}};
+      ing_open_q      <= 1'b0;
+      ing_open_win_q  <= {WIN_W{1'b0}};
+      ing_skew_q      <= {GQ_LIMIT_W{1'b0}};
+      ing_trig_seen_q <= 1'b0;
+      ing_trig_win_q  <= {WIN_W{1'b0}};
+      ing_en_q        <= {N_CAV{1'b0}};
+      ing_trig        <= 1'b0;
+      ing_trig_slot   <= 1'b0;
+      ing_trig_valid  <= {N_CAV{1'b0}};
     end else begin
       ing_open_q <= open_pre && !trig_now;
       if (opening) ing_open_win_q <= win;
@@ -341,9 +352,8 @@ module gq_ingest (
         ing_trig_win_q  <= open_win_pre;
       end
 
-      ing_wait_limit_q <= TICK_CYCLES + {1'b0, cfg_skew_limit};
-      ing_en_q         <= cfg_cav_en;
-      ing_trig         <= trig_now;
+      ing_en_q <= cfg_cav_en;
+      ing_trig <= trig_now;
       if (trig_now) begin
         ing_trig_slot  <= open_win_pre[0];
         ing_trig_valid <= done_next;
