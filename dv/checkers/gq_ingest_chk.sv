@@ -8,6 +8,7 @@ module gq_ingest_chk #(
     input logic [     15:0] bus_seq,
     input logic             in_beat0,
     input logic [      1:0] held,
+    input logic             open,
     input logic [     12:0] held_win0,
     input logic [     12:0] held_win1,
     input logic [N_CAV-1:0] cfg_cav_en,
@@ -58,8 +59,43 @@ module gq_ingest_chk #(
   a_two_windows_at_most :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 2);
 
-  a_stall_needs_triggered_window :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready |-> outstanding > 0);
+  // The open window holds its buffer before it triggers, so it can stall a
+  // closing beat of the other window of its parity too. A window that has
+  // just triggered is counted one cycle after its trigger pulse.
+  a_stall_needs_held_window :
+  assert property (
+      @(posedge clk) disable iff (!rst_n) !s_axis_tready |-> outstanding > 0 || open || ing_trig);
+
+  // STALE TIMERS
+  // The per-cavity timers sit in generate blocks of the bound module, so they
+  // are reached through it by name. The timers and the stall are registered
+  // here and compared in the next cycle, because Verilator takes $past in the
+  // consequent of |=> at the cycle of the antecedent.
+  logic stalled_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stalled_q <= 1'b0;
+    else stalled_q <= s_axis_tvalid && !s_axis_tready;
+  end
+
+  for (genvar c = 0; c < N_CAV; c++) begin : g_timer
+    logic [15:0] idle;
+    logic [16:0] completion;
+    logic [32:0] timers_q;
+
+    assign idle = gq_ingest.g_cav[c].ing_idle_q;
+    assign completion = gq_ingest.g_cav[c].ing_wait_q;
+
+    always @(posedge clk) timers_q <= {idle, completion};
+
+    a_timers_hold_in_stall :
+    assert
+        property (@(posedge clk) disable iff (!rst_n) stalled_q |-> {idle, completion} == timers_q);
+
+    a_stall_declares_by_skew_only :
+    assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready &&
+                     gq_ingest.stale_fire[c] |-> gq_ingest.skew_fire);
+  end
 
   // TRIGGER
   logic [12:0] last_win;
@@ -105,6 +141,7 @@ bind gq_ingest gq_ingest_chk #(
     .bus_seq      (s_axis_tdata[GQ_B0_SEQ_LSB+:GQ_SEQ_W]),
     .in_beat0     (in_beat0),
     .held         (ing_held_q),
+    .open         (ing_open_q),
     .held_win0    (ing_held_win_q[0]),
     .held_win1    (ing_held_win_q[1]),
     .cfg_cav_en   (cfg_cav_en),

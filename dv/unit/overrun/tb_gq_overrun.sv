@@ -8,7 +8,7 @@ module tb_gq_overrun;
   localparam int N_CAV = 8;
   localparam int CAV_W = 3;
   localparam int N_LAYERS = 6;
-  localparam int WATCHDOG_CYCLES = 600000;
+  localparam int WATCHDOG_CYCLES = 4000000;
   localparam int INIT_CYCLES = 900;  // init pass of the memories, triggers wait for it
   localparam int RELEASE_DELAY = 2;  // last layer-0 window to the feature release
   localparam int DECISION_DELAY = 40;  // last-layer window to the head's decision
@@ -219,6 +219,7 @@ module tb_gq_overrun;
     logic        last;
     longint      not_before;
     bit          closes;      // beat 1 of the window's last sample in stream order
+    int          tag;         // nonzero for a beat that a case watches
   } beat_t;
 
   beat_t  beats        [$];
@@ -251,10 +252,12 @@ module tb_gq_overrun;
           b0.last = 1'b0;
           b0.not_before = pace ? start + longint'((w - first) * 8 + k) * SAMPLE_GAP : 0;
           b0.closes = 1'b0;
+          b0.tag = 0;
           b1.data = {16'(k), 16'(c), 16'(w), 16'(k * 7)};
           b1.last = 1'b1;
           b1.not_before = b0.not_before;
           b1.closes = k == 7 && c == last_cav;
+          b1.tag = 0;
           beats.push_back(b0);
           beats.push_back(b1);
         end
@@ -296,14 +299,312 @@ module tb_gq_overrun;
       b0.last = 1'b0;
       b0.not_before = samples[i].at;
       b0.closes = 1'b0;
+      b0.tag = 0;
       b1.data = {16'(samples[i].seq), 48'(samples[i].cav)};
       b1.last = 1'b1;
       b1.not_before = samples[i].at;
       b1.closes = 1'b0;
+      b1.tag = 0;
       beats.push_back(b0);
       beats.push_back(b1);
     end
   endtask
+
+  // STREAM REFERENCE
+  // Framing, sequence checks, window buffers, stall and stale timers, stepped
+  // once per cycle from the rules of the specification. What the block
+  // registers in one cycle is compared in the next. The timers hold the
+  // number of advancing cycles since their start event.
+  typedef struct {
+    bit        sync;
+    bit [15:0] next;
+    int        idle;
+    int        completion;
+    bit        clean;
+    bit        done;
+  } ref_cav_t;
+
+  ref_cav_t ref_cav[N_CAV];
+  int ref_frame_state;  // 0 beat 0, 1 beat 1, 2 dropping
+  bit [15:0] ref_b0_seq;
+  int ref_b0_cav;
+  bit ref_b0_bad;
+  bit ref_open;
+  bit [12:0] ref_open_win;
+  int ref_skew;
+  bit ref_trig_seen;
+  bit [12:0] ref_trig_win;
+  bit ref_held[2];
+  bit [12:0] ref_held_win[2];
+  int ref_triggered[$];  // slots of triggered windows, oldest first
+  logic [N_CAV-1:0] ref_en_prev;
+  logic [N_CAV-1:0] want_gap;
+  logic [N_CAV-1:0] want_order;
+  logic [N_CAV-1:0] want_stale;
+  logic [N_CAV-1:0] want_valid;
+  bit want_frame;
+  bit want_trig;
+  bit want_slot;
+  bit ref_stall;  // the cycle just stepped was a stall cycle
+
+  // Events counted over the whole run, and per case where a case clears them
+  int ref_idle_faults;
+  int ref_completion_faults;
+  int ref_skew_faults;
+  int ref_skew_in_stall;  // skew declarations in stall cycles
+  int ref_held_at_limit;  // stall cycles that held a timer back from its limit
+  int ref_order_faults;
+  int ref_gap_faults;
+  int ref_stream_stale;  // declarations while beats were still queued
+  logic [N_CAV-1:0] ref_stream_stale_mask;
+
+  task automatic ref_reset();
+    foreach (ref_cav[c]) begin
+      ref_cav[c].sync = 0;
+      ref_cav[c].next = '0;
+      ref_cav[c].idle = 0;
+      ref_cav[c].completion = 0;
+      ref_cav[c].clean = 0;
+      ref_cav[c].done = 0;
+    end
+    ref_frame_state = 0;
+    ref_b0_seq = '0;
+    ref_b0_cav = 0;
+    ref_b0_bad = 0;
+    ref_open = 0;
+    ref_open_win = '0;
+    ref_skew = 0;
+    ref_trig_seen = 0;
+    ref_trig_win = '0;
+    ref_held = '{0, 0};
+    ref_held_win = '{'0, '0};
+    ref_triggered.delete();
+    ref_en_prev = '0;
+    want_gap = '0;
+    want_order = '0;
+    want_stale = '0;
+    want_valid = '0;
+    want_frame = 0;
+    want_trig = 0;
+    want_slot = 0;
+    ref_stall = 0;
+  endtask
+
+  task automatic ref_compare();
+    if (ing_flt_gap !== want_gap || ing_flt_order !== want_order || ing_flt_stale !== want_stale ||
+        ing_flt_frame !== want_frame)
+      $fatal(
+          1,
+          "cycle %0d: faults gap %b order %b stale %b frame %b, expected %b %b %b %b",
+          cycle,
+          ing_flt_gap,
+          ing_flt_order,
+          ing_flt_stale,
+          ing_flt_frame,
+          want_gap,
+          want_order,
+          want_stale,
+          want_frame
+      );
+    if (ing_trig !== want_trig)
+      $fatal(1, "cycle %0d: trigger %b, expected %b", cycle, ing_trig, want_trig);
+    if (want_trig && (ing_trig_slot !== want_slot || ing_trig_valid !== want_valid))
+      $fatal(
+          1,
+          "cycle %0d: trigger slot %b valid %b, expected %b %b",
+          cycle,
+          ing_trig_slot,
+          ing_trig_valid,
+          want_slot,
+          want_valid
+      );
+  endtask
+
+  task automatic ref_step();
+    logic [     15:0] bus_seq;
+    int               bus_cav;
+    logic [     12:0] bus_win;
+    bit               stall;
+    bit               commit;
+    int               cav;
+    logic [     15:0] seq;
+    logic [     15:0] seq_next;
+    logic [     15:0] ahead;
+    bit               was_sync;
+    bit               gap;
+    bit               order;
+    bit               fault;
+    bit               inwin;
+    bit               first;
+    bit               last;
+    bit               opening;
+    bit               open_pre;
+    logic [     12:0] open_win_pre;
+    bit               trig;
+    logic [N_CAV-1:0] sync_after;
+    logic [N_CAV-1:0] expect_after;
+    logic [N_CAV-1:0] done_next;
+    logic [N_CAV-1:0] touch;
+
+    ref_compare();
+
+    // Stall and framing
+    bus_seq = s_axis_tdata[63:48];
+    bus_cav = int'(s_axis_tdata[47:40]);
+    bus_win = bus_seq[15:3];
+    stall = s_axis_tvalid && ref_frame_state == 0 && bus_seq[2:0] == 3'd7 && ref_held[bus_win[0]] &&
+        ref_held_win[bus_win[0]] != bus_win;
+    if (s_axis_tready !== !stall)
+      $fatal(1, "cycle %0d: s_axis_tready %b, expected %b", cycle, s_axis_tready, !stall);
+    ref_stall = stall;
+
+    want_frame = 0;
+    commit = 0;
+    if (s_axis_tvalid && !stall) begin
+      case (ref_frame_state)
+        0:
+        if (s_axis_tlast) begin
+          want_frame = 1;
+        end else begin
+          ref_b0_seq = bus_seq;
+          ref_b0_cav = bus_cav;
+          ref_b0_bad = bus_cav >= N_CAV;
+          want_frame = ref_b0_bad;
+          ref_frame_state = 1;
+        end
+        1:
+        if (s_axis_tlast) begin
+          ref_frame_state = 0;
+          commit = !ref_b0_bad && cav_en[ref_b0_cav];
+        end else begin
+          want_frame = 1;
+          ref_frame_state = 2;
+        end
+        default: if (s_axis_tlast) ref_frame_state = 0;
+      endcase
+    end
+    cav = ref_b0_cav;
+    seq = ref_b0_seq;
+    seq_next = seq + 16'd1;
+
+    // Timers and stale declarations
+    if (ref_open) ref_skew++;
+    for (int c = 0; c < N_CAV; c++) begin
+      bit idle_due;
+      bit completion_due;
+      bit skew_due;
+      if (!stall) begin
+        ref_cav[c].idle++;
+        ref_cav[c].completion++;
+      end
+      idle_due = ref_cav[c].next[2:0] != 3'd0 && ref_cav[c].idle >= int'(stale_limit);
+      completion_due = ref_cav[c].completion >= TICK + int'(skew_limit);
+      skew_due = ref_open && ref_cav[c].next[15:3] == ref_open_win && ref_skew >= int'(skew_limit);
+      want_stale[c] = cav_en[c] && ref_cav[c].sync && !(commit && cav == c) &&
+          ((!stall && (idle_due || completion_due)) || skew_due);
+      if (stall && cav_en[c] && ref_cav[c].sync &&
+          ((ref_cav[c].next[2:0] != 3'd0 && ref_cav[c].idle + 1 >= int'(stale_limit)) ||
+           ref_cav[c].completion + 1 >= TICK + int'(skew_limit)))
+        ref_held_at_limit++;
+      if (want_stale[c]) begin
+        if (skew_due) ref_skew_faults++;
+        else if (idle_due) ref_idle_faults++;
+        else ref_completion_faults++;
+        if (skew_due && stall) ref_skew_in_stall++;
+        if (beats.size() > 0) begin
+          ref_stream_stale++;
+          ref_stream_stale_mask[c] = 1;
+        end
+      end
+    end
+
+    // Sample checks
+    gap = 0;
+    order = 0;
+    fault = 0;
+    inwin = 0;
+    first = 0;
+    last = 0;
+    was_sync = 0;
+    if (commit) begin
+      was_sync = ref_cav[cav].sync;
+      ahead = seq - ref_cav[cav].next;
+      gap = was_sync && ahead != 0 && ahead < 16'd32768;
+      order = was_sync && ahead >= 16'd32768;
+      if (was_sync && ahead == 0 && seq[2:0] == 3'd7) begin
+        if (ref_open) order = seq[15:3] != ref_open_win;
+        else order = ref_trig_seen && seq[15:3] == ref_trig_win;
+      end
+      fault = gap || order;
+      inwin = !fault && (was_sync || seq[2:0] == 3'd0);
+      first = inwin && seq[2:0] == 3'd0;
+      last  = inwin && seq[2:0] == 3'd7;
+    end
+    want_gap   = '0;
+    want_order = '0;
+    if (commit && gap) begin
+      want_gap[cav] = 1;
+      ref_gap_faults++;
+    end
+    if (commit && order) begin
+      want_order[cav] = 1;
+      ref_order_faults++;
+    end
+
+    // Open window and trigger
+    opening = commit && last && !ref_open;
+    open_pre = ref_open || opening;
+    open_win_pre = ref_open ? ref_open_win : seq[15:3];
+    for (int c = 0; c < N_CAV; c++) begin
+      bit this_cav;
+      logic [12:0] next_win;
+      this_cav = commit && cav == c;
+      touch[c] = cav_en[c] && !ref_en_prev[c];
+      sync_after[c] = cav_en[c] && !want_stale[c] && (this_cav ? inwin : ref_cav[c].sync);
+      next_win = this_cav ? seq_next[15:3] : ref_cav[c].next[15:3];
+      expect_after[c] = open_pre && sync_after[c] && next_win == open_win_pre;
+      if (this_cav && last) done_next[c] = ref_cav[c].clean && !touch[c];
+      else done_next[c] = ref_cav[c].done && !touch[c] && !want_stale[c] && !(this_cav && fault);
+    end
+    trig = open_pre && expect_after == '0;
+
+    // State updates
+    for (int c = 0; c < N_CAV; c++) begin
+      bit this_cav;
+      this_cav = commit && cav == c;
+      ref_cav[c].sync = sync_after[c];
+      if (this_cav) begin
+        ref_cav[c].next = seq_next;
+        ref_cav[c].idle = 0;
+        if (last || (inwin && !was_sync)) ref_cav[c].completion = 0;
+      end
+      if (this_cav && first) ref_cav[c].clean = !touch[c];
+      else if (touch[c]) ref_cav[c].clean = 0;
+      ref_cav[c].done = done_next[c] && !trig;
+    end
+    if (feat_release && ref_triggered.size() > 0) ref_held[ref_triggered.pop_front()] = 0;
+    if (opening) begin
+      ref_held[seq[3]] = 1;
+      ref_held_win[seq[3]] = seq[15:3];
+      ref_open_win = seq[15:3];
+      ref_skew = 0;
+    end
+    if (trig) begin
+      ref_trig_seen = 1;
+      ref_trig_win  = open_win_pre;
+      ref_triggered.push_back(int'(open_win_pre[0]));
+    end
+    ref_open = open_pre && !trig;
+    ref_en_prev = cav_en;
+    want_trig = trig;
+    want_slot = open_win_pre[0];
+    want_valid = done_next;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) ref_reset();
+    else ref_step();
+  end
 
   // Refill count of cavity 0 after every evaluation, and the valid masks of
   // the triggers, in order.
@@ -425,10 +726,12 @@ module tb_gq_overrun;
     b0.last = 1'b0;
     b0.not_before = 0;
     b0.closes = 1'b0;
+    b0.tag = 0;
     b1.data = '0;
     b1.last = 1'b1;
     b1.not_before = 0;
     b1.closes = 1'b0;
+    b1.tag = 0;
     beats.push_back(b0);
     beats.push_back(b1);
     send_windows(14, 2, 8'h01, 0);
@@ -600,6 +903,375 @@ module tb_gq_overrun;
     end
   end
 
+  // WATCHED BEATS
+  // First cycle presented, cycles waited and cycle accepted, by tag
+  longint tag_seen    [int];
+  longint tag_waited  [int];
+  longint tag_accepted[int];
+  longint stale_cycles[$];  // cycles of stale declarations seen at the outputs
+  longint frame_cycles[$];  // cycles of framing faults
+
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && beats.size() > 0 && beats[0].tag != 0) begin
+      int tag;
+      tag = beats[0].tag;
+      if (!tag_seen.exists(tag)) begin
+        tag_seen[tag]   = cycle;
+        tag_waited[tag] = 0;
+      end
+      if (s_axis_tready) tag_accepted[tag] = cycle;
+      else tag_waited[tag]++;
+    end
+    if (rst_n && ing_flt_stale != '0) stale_cycles.push_back(cycle - 1);
+    if (rst_n && ing_flt_frame) frame_cycles.push_back(cycle - 1);
+  end
+
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Presents the queued beat tagged tag from cycle at on.
+  task automatic release_tag(int tag, longint at);
+    foreach (beats[i]) if (beats[i].tag == tag) beats[i].not_before = at;
+  endtask
+
+  task automatic add_beat(logic [63:0] data, logic last, longint at, int tag);
+    beat_t b;
+    b.data = data;
+    b.last = last;
+    b.not_before = at;
+    b.closes = 1'b0;
+    b.tag = tag;
+    beats.push_back(b);
+  endtask
+
+  // Both beats of a sample, the tag on beat 0 and tag + 1 on beat 1
+  task automatic add_sample(int cav, logic [15:0] seq, longint at, int tag);
+    add_beat({seq, 8'(cav), 8'h00, 32'(seq)}, 1'b0, at, tag);
+    add_beat({seq, 16'(cav), 32'(at)}, 1'b1, at, tag == 0 ? 0 : tag + 1);
+  endtask
+
+  task automatic clear_case();
+    tag_seen.delete();
+    tag_waited.delete();
+    tag_accepted.delete();
+    stale_cycles.delete();
+    frame_cycles.delete();
+    ref_stream_stale = 0;
+    ref_stream_stale_mask = '0;
+    ref_order_faults = 0;
+    ref_gap_faults = 0;
+    ref_skew_in_stall = 0;
+    ref_held_at_limit = 0;
+  endtask
+
+  task automatic wait_tag(int tag, string what);
+    int guard;
+    guard = 0;
+    while (!tag_accepted.exists(
+        tag
+    )) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 100000) $fatal(1, "%s: watched beat %0d never accepted", what, tag);
+    end
+  endtask
+
+  // A closing beat 0 whose sequence number has bit 4 flipped reads as window
+  // 8 and waits for the buffer of window 10, with the closing beats of the
+  // cavities after it queued behind it. Only the skew timer can release
+  // window 10, so it must run through the stall.
+  task automatic run_corrupt_close();
+    longint start;
+    do_reset();
+    clear_case();
+    cav_en = '1;
+    stale_limit = 16'd400;
+    skew_limit = 16'd192;
+    start = cycle + 4;
+    for (int w = 9; w < 13; w++) begin
+      for (int k = 0; k < 8; k++) begin
+        for (int c = 0; c < N_CAV; c++) begin
+          logic [15:0] seq;
+          longint at;
+          seq = 16'(w * 8 + k);
+          at  = start + longint'((w - 9) * 8 + k) * SAMPLE_GAP;
+          if (w == 10 && k == 7 && c == 3) add_sample(c, seq ^ 16'h0010, at, 1);
+          else add_sample(c, seq, at, 0);
+        end
+      end
+    end
+    wait_drained(200000);
+    if (tag_waited[1] == 0) $fatal(1, "corrupt close: the corrupt closing beat never waited");
+    if (ref_stream_stale_mask != 8'hF8 || ref_stream_stale != 5 || ref_skew_in_stall != 5)
+      $fatal(
+          1,
+          "corrupt close: %0d stale faults (mask %b, %0d in stall cycles), expected cavities 3 to 7 by the skew timer in a stall"
+              ,
+          ref_stream_stale,
+          ref_stream_stale_mask,
+          ref_skew_in_stall
+      );
+    if (triggers != 4 || starts != 4)
+      $fatal(1, "corrupt close: %0d triggers and %0d evaluations, expected 4", triggers, starts);
+    $display("corrupt close: beat waited %0d cycles, skew declared cavities 3 to 7 in the stall",
+             tag_waited[1]);
+  endtask
+
+  // Full rate with cavity 5 silent after sample 86. Window 10 stays open for
+  // cavity 5 while the closing beat 0 of window 11 waits for the buffer of
+  // window 9. The skew timer closes window 10 during that stall, so the
+  // closing samples of window 11 find no other window open.
+  task automatic run_dead_cavity();
+    do_reset();
+    clear_case();
+    cav_en = '1;
+    stale_limit = 16'd400;
+    skew_limit = 16'd192;
+    for (int seq = 8 * 8; seq < 13 * 8; seq++)
+      for (int c = 0; c < N_CAV; c++)
+        if (!(c == 5 && seq > 86))
+          add_sample(c, 16'(seq), 0, (c == 0 && seq == 11 * 8 + 7) ? 1 : 0);
+    wait_drained(200000);
+    if (tag_waited[1] == 0) $fatal(1, "dead cavity: the closing beat 0 of window 11 never waited");
+    if (ref_order_faults != 0 || ref_gap_faults != 0)
+      $fatal(
+          1,
+          "dead cavity: %0d order and %0d gap faults, expected none",
+          ref_order_faults,
+          ref_gap_faults
+      );
+    if (ref_stream_stale != 1 || ref_stream_stale_mask != 8'h20 || ref_skew_in_stall != 1)
+      $fatal(
+          1,
+          "dead cavity: %0d stale faults (mask %b, %0d in stall cycles), expected cavity 5 alone, in a stall"
+              ,
+          ref_stream_stale,
+          ref_stream_stale_mask,
+          ref_skew_in_stall
+      );
+    if (triggers != 5 || starts != 5)
+      $fatal(1, "dead cavity: %0d triggers and %0d evaluations, expected 5", triggers, starts);
+    $display("dead cavity: cavity 5 stale by the skew timer in a stall, no order fault");
+  endtask
+
+  // One cavity at full rate, windows 10 and 11 held. The closing beat 0 of
+  // window 12 is held back until gap cycles after sample 94 was accepted, so
+  // that it stalls from there. With STALE_LIMIT at gap the idle count reaches
+  // the limit exactly as the stall starts, and the declaration waits for the
+  // first advancing cycle, which is the one that accepts the beat. With
+  // STALE_LIMIT at gap - 1 it falls in the cycle before the stall.
+  task automatic run_idle_at_stall(int limit_less);
+    localparam int GAP = 40;
+    longint t6;
+    longint want;
+    do_reset();
+    clear_case();
+    cav_en = 8'h01;
+    stale_limit = 16'hFFFF;
+    skew_limit = 16'd192;
+    for (int seq = 10 * 8; seq < 12 * 8 + 7; seq++)
+      add_sample(0, 16'(seq), 0, seq == 12 * 8 + 6 ? 1 : 0);
+    add_sample(0, 16'(12 * 8 + 7), NEVER, 3);
+    wait_tag(2, "idle at stall");
+    t6 = tag_accepted[2];
+    release_tag(3, t6 + GAP);
+    release_tag(4, t6 + GAP);
+    stale_limit = 16'(GAP - limit_less);
+    wait_tag(3, "idle at stall");
+    repeat (4) @(negedge clk);
+    if (tag_seen[3] != t6 + GAP || tag_waited[3] == 0)
+      $fatal(
+          1,
+          "idle at stall: beat presented in cycle %0d, expected %0d, and waited %0d cycles",
+          tag_seen[3],
+          t6 + GAP,
+          tag_waited[3]
+      );
+    want = limit_less != 0 ? t6 + GAP - 1 : tag_accepted[3];
+    if (stale_cycles.size() != 1 || stale_cycles[0] != want)
+      $fatal(
+          1,
+          "idle at stall, limit %0d: %0d declarations, first in cycle %0d, expected one in cycle %0d"
+              ,
+          stale_limit,
+          stale_cycles.size(),
+          stale_cycles.size() > 0 ? stale_cycles[0] : -1,
+          want
+      );
+    stale_limit = 16'hFFFF;
+    wait_drained(200000);
+    $display("idle at stall, limit %0d: declared in cycle %0d, the stall ran from %0d to %0d",
+             GAP - limit_less, want, tag_seen[3], tag_accepted[3]);
+  endtask
+
+  // A lower STALE_LIMIT is in effect from the cycle after the write, and a
+  // timer already above it declares there, or in the first advancing cycle
+  // when that cycle is a stall.
+  task automatic run_limit_write();
+    longint write_cycle;
+    // no stall
+    do_reset();
+    clear_case();
+    cav_en = 8'h01;
+    stale_limit = 16'd1000;
+    skew_limit = 16'd192;
+    for (int seq = 10 * 8; seq < 10 * 8 + 4; seq++) add_sample(0, 16'(seq), 0, 0);
+    while (beats.size() > 0) @(negedge clk);
+    repeat (300) @(negedge clk);
+    stale_limit = 16'd100;
+    write_cycle = cycle;
+    repeat (4) @(negedge clk);
+    if (stale_cycles.size() != 1 || stale_cycles[0] != write_cycle)
+      $fatal(
+          1,
+          "limit write: %0d declarations, first in cycle %0d, expected one in cycle %0d",
+          stale_cycles.size(),
+          stale_cycles.size() > 0 ? stale_cycles[0] : -1,
+          write_cycle
+      );
+
+    // during a stall, with the idle count at 39 when it starts
+    do_reset();
+    clear_case();
+    cav_en = 8'h01;
+    stale_limit = 16'hFFFF;
+    for (int seq = 10 * 8; seq < 12 * 8 + 7; seq++)
+      add_sample(0, 16'(seq), 0, seq == 12 * 8 + 6 ? 1 : 0);
+    add_sample(0, 16'(12 * 8 + 7), NEVER, 3);
+    wait_tag(2, "limit write");
+    release_tag(3, tag_accepted[2] + 40);
+    release_tag(4, tag_accepted[2] + 40);
+    while (!tag_seen.exists(3)) @(negedge clk);
+    repeat (100) @(negedge clk);
+    if (tag_accepted.exists(3)) $fatal(1, "limit write: the stall ended too early for the case");
+    stale_limit = 16'd5;
+    wait_tag(3, "limit write");
+    repeat (4) @(negedge clk);
+    if (stale_cycles.size() != 1 || stale_cycles[0] != tag_accepted[3])
+      $fatal(
+          1,
+          "limit write in a stall: %0d declarations, first in cycle %0d, expected one in cycle %0d",
+          stale_cycles.size(),
+          stale_cycles.size() > 0 ? stale_cycles[0] : -1,
+          tag_accepted[3]
+      );
+    stale_limit = 16'hFFFF;
+    wait_drained(200000);
+    $display("limit write: declared in the first cycle of the new limit, or after the stall");
+  endtask
+
+  // A beat 0 with TLAST set and seq[2:0] = 7 waits for its parity buffer and
+  // raises its framing fault when accepted. A beat of the same look that is
+  // dropped after a beat 1 without TLAST does not wait.
+  task automatic run_misframed_close();
+    do_reset();
+    clear_case();
+    cav_en = 8'h01;
+    stale_limit = 16'hFFFF;
+    skew_limit = 16'd192;
+    for (int seq = 10 * 8; seq < 12 * 8; seq++) add_sample(0, 16'(seq), 0, 0);
+    // beat 0 of sample 96 with TLAST set
+    add_beat({16'(12 * 8 + 7), 8'd0, 8'h00, 32'd0}, 1'b1, 0, 1);
+    // beat 1 without TLAST, then a closing beat 0 look-alike, dropped
+    add_beat({16'(12 * 8), 8'd0, 8'h00, 32'd0}, 1'b0, 0, 0);
+    add_beat('0, 1'b0, 0, 0);
+    add_beat({16'(13 * 8 + 7), 8'd0, 8'h00, 32'd0}, 1'b0, 0, 3);
+    add_beat('0, 1'b1, 0, 0);
+    wait_drained(200000);
+    if (tag_waited[1] == 0) $fatal(1, "misframed close: the beat 0 with TLAST set never waited");
+    if (tag_waited[3] != 0)
+      $fatal(1, "misframed close: a dropped beat waited %0d cycles", tag_waited[3]);
+    if (frame_cycles.size() != 2 || frame_cycles[0] != tag_accepted[1])
+      $fatal(
+          1,
+          "misframed close: %0d framing faults, first in cycle %0d, expected two, the first in cycle %0d"
+              ,
+          frame_cycles.size(),
+          frame_cycles.size() > 0 ? frame_cycles[0] : -1,
+          tag_accepted[1]
+      );
+    $display("misframed close: the TLAST beat 0 waited %0d cycles, the dropped beat none",
+             tag_waited[1]);
+  endtask
+
+  // Random stream of four enabled cavities with bursts, pauses, silent
+  // stretches, lost, repeated and corrupted samples, framing errors, samples
+  // of disabled and absent cavities, and limit writes at random cycles,
+  // checked cycle by cycle against the reference.
+  task automatic run_random_stream(int instants);
+    longint at;
+    logic [15:0] seq;
+    longint next_write;
+    int silent_cav;
+    int silent_left;
+    do_reset();
+    clear_case();
+    ref_idle_faults = 0;
+    ref_completion_faults = 0;
+    ref_skew_faults = 0;
+    cav_en = 8'h0F;
+    stale_limit = 16'd300;
+    skew_limit = 16'd150;
+    at = cycle + 4;
+    seq = 16'(16 * 8);
+    silent_cav = 0;
+    silent_left = 0;
+    for (int n = 0; n < instants; n++) begin
+      int pace;
+      pace = $urandom_range(0, 99);
+      if (pace < 60) at += 0;
+      else if (pace < 95) at += SAMPLE_GAP;
+      else if (pace < 99) at += $urandom_range(200, 400);
+      else at += $urandom_range(1500, 2500);
+      if (silent_left == 0 && $urandom_range(0, 199) == 0) begin
+        silent_cav  = $urandom_range(0, 3);
+        silent_left = $urandom_range(10, 40);
+      end
+      for (int c = 0; c < 6; c++) begin
+        int kind;
+        if (c >= 4 && $urandom_range(0, 19) != 0) continue;
+        if (c == silent_cav && silent_left > 0) continue;
+        kind = $urandom_range(0, 999);
+        if (seq[2:0] == 3'd7 && kind < 40) add_sample(c, seq ^ 16'h0010, at, 0);
+        else if (kind < 45) continue;
+        else if (kind < 50) add_sample(c, seq - 16'd1, at, 0);
+        else if (kind < 55) add_sample(c, seq ^ (16'd1 << $urandom_range(0, 5)), at, 0);
+        else if (kind < 58) add_beat({seq, 8'(c), 8'h00, 32'd0}, 1'b1, at, 0);
+        else if (kind < 61) begin
+          add_beat({seq, 8'(c), 8'h00, 32'd0}, 1'b0, at, 0);
+          add_beat('0, 1'b0, at, 0);
+          add_beat({seq, 8'(c), 8'h00, 32'd0}, 1'b1, at, 0);
+        end else if (kind < 64) add_sample(N_CAV + c, seq, at, 0);
+        else add_sample(c, seq, at, 0);
+      end
+      if (silent_left > 0) silent_left--;
+      seq++;
+    end
+    next_write = cycle + $urandom_range(20, 600);
+    while (beats.size() > 0) begin
+      @(negedge clk);
+      if (cycle >= next_write) begin
+        if ($urandom_range(0, 1) == 0) begin
+          int pick;
+          pick = $urandom_range(0, 19);
+          if (pick < 2) stale_limit = 16'($urandom_range(0, 20));
+          else if (pick < 5) stale_limit = 16'($urandom_range(20, 170));
+          else stale_limit = 16'($urandom_range(170, 600));
+        end else skew_limit = 16'($urandom_range(0, 300));
+        next_write = cycle + $urandom_range(20, 600);
+      end
+    end
+    wait_drained(2000000);
+    $display(
+        "random stream: %0d instants, %0d triggers, stale faults %0d idle, %0d completion, %0d skew (%0d in stall cycles), %0d order, %0d gap, %0d stall cycles that held a timer back from its limit",
+        instants, triggers, ref_idle_faults, ref_completion_faults, ref_skew_faults,
+        ref_skew_in_stall, ref_order_faults, ref_gap_faults, ref_held_at_limit);
+    if (ref_idle_faults == 0 || ref_completion_faults == 0 || ref_skew_faults == 0 ||
+        ref_skew_in_stall == 0 || ref_held_at_limit == 0)
+      $fatal(
+          1, "random stream: a kind of stale declaration or a held timer at its limit never came"
+      );
+  endtask
+
   // PHASES
   task automatic do_reset();
     rst_n = 0;
@@ -706,22 +1378,37 @@ module tb_gq_overrun;
     if (misses == 0 || on_time == 0) $fatal(1, "decisions were not both late and on time");
     $display("deadline misses raised %0d", window_misses);
 
-    // Default limits: the stalls are longer than STALE_LIMIT, so cavities
-    // fault stale and windows are lost to the stream, but every trigger still
-    // reaches an evaluation.
-    check_latency = 0;
+    // Default limits: the stalls are longer than STALE_LIMIT, but the idle
+    // and completion timers hold through them, so no window is lost and no
+    // cavity faults stale while the stream runs. Once it stops, every cavity
+    // faults stale by the completion timer.
+    if (stale_faults != 0) $fatal(1, "%0d stale faults with the largest limits", stale_faults);
+    clear_case();
     stale_limit = 16'd400;
-    skew_limit = 16'd192;
-    run_phase("eight cavities at full rate, default limits", '1, 40, 0, 0);
-    run_phase("one cavity at full rate, default limits", 8'h01, 60, 0, 0);
-    $display("stale faults with default limits %0d", stale_faults);
+    skew_limit  = 16'd192;
+    run_phase("eight cavities at full rate, default limits", '1, 40, 0, 1);
+    run_phase("one cavity at full rate, default limits", 8'h01, 60, 0, 1);
+    if (ref_stream_stale != 0)
+      $fatal(1, "%0d stale faults while the stream ran with default limits", ref_stream_stale);
+    if (stale_faults != 9)
+      $fatal(1, "%0d stale faults after the streams with default limits, expected 9", stale_faults);
+    $display("stale faults with default limits: none while the stream ran, %0d after it",
+             stale_faults);
 
+    check_latency = 0;
     stale_limit = 16'hFFFF;
-    skew_limit  = 16'hFFFF;
+    skew_limit = 16'hFFFF;
     run_refill_faults();
     run_enable_release();
     run_parity_stall();
     run_dropped_trigger();
+    run_corrupt_close();
+    run_dead_cavity();
+    run_idle_at_stall(0);
+    run_idle_at_stall(1);
+    run_limit_write();
+    run_misframed_close();
+    run_random_stream(2000);
     $display("PASS overrun");
     $finish;
   end
