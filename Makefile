@@ -204,8 +204,11 @@ lint-verilator-%: rtl/build_%.f rtl/gq_top.f
 lint-slang-%: rtl/build_%.f rtl/gq_top.f
 	$(SLANG) --std 1364-2005 $(SLANG_FLAGS) -f $< --top gq_top
 
+# The ingest checker reads the per-cavity timers in generate blocks of the module it is bound
+# to by that module's name, because a bind port list cannot gather a parameterized number of
+# them, so upward names are allowed in the checkers.
 lint-checkers-%: rtl/build_%.f rtl/gq_top.f
-	$(SLANG) $(SLANG_FLAGS) -f $< $(CHECKERS) --top gq_top
+	$(SLANG) $(SLANG_FLAGS) -Wno-upward-name -f $< $(CHECKERS) --top gq_top
 
 # ELABORATION
 elab: rtl/gq_top.f syn/fakeram_stubs.v

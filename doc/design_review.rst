@@ -196,9 +196,10 @@ Rows marked open in the last column have no test yet.
   the clear window at a mask write. The single pulses that feed this state
   are not covered (rows 19 and 20).
 * Stream stall. Rows 17, 18 and 22 apply. We also worked a stall that holds
-  a closing beat for most of an evaluation, which faults the cavities inside
-  their windows stale as the specification says, and a stall while the
-  previous window is still open, which the skew timer releases.
+  a closing beat for most of an evaluation, which faulted the cavities inside
+  their windows stale as the specification then said (the stale timers now
+  hold in a stall, see below), and a stall while the previous window is
+  still open, which the skew timer releases.
 
 We recomputed the budgets that the specification and the plan give, by
 arithmetic and not by simulation. The plan's schedule puts the decision at
@@ -354,3 +355,95 @@ of the refill count, the clear window and the FIFO count all check.
      - low, open rule
      - Accepted. The RTL already behaves this way.
      - unit test ``hist_small`` (a double-bit error in the unused word)
+
+Stale timers in a stall
+-----------------------
+
+The stale timers used to run while ``s_axis_tready`` was 0, so a controller
+that sent a short burst ahead of the rate had every cavity faulted stale by
+the block's own stall. The change holds the timers in a stall cycle. It was
+reviewed at the sizes of the default build in the same way as the changes
+above, with the rule as first proposed, which held all three timers. Rows 27
+to 31 changed that rule, and the specification (Stream format, Trigger) now
+gives the result.
+
+The review also worked these cases and found no fault: the first cavity's
+closing beat held with no window open, a resynchronization behind a held
+beat, a ``CAV_EN`` enable or disable during a stall, source silence just
+before and just after a stall, a beat waiting across the release of reset, a
+buffer that is never released, the refill and window validity rules, and the
+trigger queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 27
+     - Default build, armed, eight cavities at 2 MS/s. Cavities 0 to 2 close
+       window 10 (sample 87), so it opens and the skew timer starts. Cavity
+       3's closing beat 0 arrives with bit 4 of its sequence number flipped
+       and reads 71 (window 8). The even buffer is held by window 10, so the
+       beat waits, and the closing beats of cavities 3 to 7 are queued behind
+       it. Only the skew limit can release window 10, and the rule froze that
+       timer. The stall never ends, no trigger, deadline miss or fault comes,
+       and the block stays armed while neither the network nor the backstop
+       sees another sample. A disabled cavity that streams 16 samples off, a
+       resent old sample and a cavity index of ``N_CAV`` or more do the same.
+     - high
+     - The skew timer always advances, so the open window always triggers and
+       every stall ends. Only the idle and completion timers hold in a stall
+       cycle. A well-formed stream loses nothing, because between the first
+       and the last closing sample of a window it carries only closing samples
+       of that window, and those never wait.
+     - unit test ``overrun`` (corrupt closing beat, random stream)
+   * - 28
+     - Full rate, evaluation 8 running and window 9 waiting with the odd
+       buffer. The source of cavity 5 stops after sample 86 and the other
+       seven cavities close window 10. Cavity 0's closing beat of window 11
+       waits for the buffer of window 9. With the skew timer frozen, window
+       10 is still open when that beat is accepted, so seven healthy cavities
+       get order faults for one silent one.
+     - medium
+     - As row 27.
+     - unit test ``overrun`` (silent cavity at full rate)
+   * - 29
+     - With the stale faults gone, the specification still said that a
+       controller running ahead of the network has its cavities fault stale.
+       Such a burst can still disarm the block through a deadline miss. A
+       window that closes while an earlier evaluation still runs gets a miss
+       when the two windows close less than about ``2E - DEADLINE`` cycles
+       apart (``E`` the latency of an evaluation that starts at once), and the
+       miss disarms without restarting any refill count.
+     - medium
+     - The sentence is replaced by this outcome.
+     - unit test ``overrun`` (bursts at full rate with the reset limits)
+   * - 30
+     - The cycle of a stale declaration next to a stall was undefined, for an
+       idle limit reached exactly as a stall starts and for ``STALE_LIMIT``
+       written lower during a stall while the count is above it. The cycle
+       matters, because it can be a trigger reference cycle and it decides
+       which evaluations count toward the refill.
+     - low
+     - A timer counts its advancing cycles and declares in the first of them
+       at or above the limit in effect, so no idle or completion declaration
+       falls in a stall cycle. A new ``STALE_LIMIT`` or ``SKEW_LIMIT`` is in
+       effect for all three timers from the cycle after its write. The
+       completion timer used to see a new ``SKEW_LIMIT`` one cycle later, and
+       the RTL was changed so that it compares with the register directly.
+     - unit test ``overrun`` (idle limit at a stall, limit writes, random
+       stream), assertions of the ingest checker
+   * - 31
+     - It was unclear which misframed beats wait, which now also decides the
+       stale timing: a beat 0 with ``TLAST`` set and ``seq[2:0] = 7`` while
+       its parity buffer is held, and beats dropped after a beat 1 without
+       ``TLAST``.
+     - low
+     - Every beat taken as beat 0 with ``seq[2:0] = 7`` waits, whatever its
+       ``TLAST``, cavity index, enable and synchronization. A beat 1 and a
+       dropped beat never wait. The RTL already behaves this way.
+     - unit test ``overrun`` (misframed closing beats)
