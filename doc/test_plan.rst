@@ -174,11 +174,14 @@ Top-level tests
    * - ``stream_overrun``
      - default
      - Twelve windows back to back at the full AXI rate. ``s_axis_tready``
-       falls, only ever on a closing beat 0. ``EVAL_COUNT`` gives one
-       evaluation per window, and the drained tick records hold every
-       evaluation against the model. Evaluations that end more than 40
-       cycles past ``DEADLINE`` must have counted misses, and none may be
-       counted for evaluations that ended in time.
+       falls, only ever on a closing beat 0, and beats wait longer than
+       ``STALE_LIMIT``. The idle and completion timers hold while a beat
+       waits, so no fault of any kind is counted and every window of the
+       burst has one evaluation with all cavities valid. ``EVAL_COUNT`` and
+       the drained tick records hold every evaluation against the model.
+       Evaluations that end more than 40 cycles past ``DEADLINE`` must have
+       counted misses, and none may be counted for evaluations that ended in
+       time.
    * - ``trip_fifo``
      - default
      - A policy trip of every cavity in one cycle gives records in cavity
@@ -197,9 +200,23 @@ Top-level tests
      - default
      - Six windows at the full AXI rate with ``STALE_LIMIT`` at 240, so
        closing beats 0 wait with ``s_axis_tready`` low for longer than the
-       limit. Every stale fault the model declares must fall in a cycle in
-       which a beat waits, because the stale timers keep running, and the
-       fault counters, causes and ``DISARM_CAUSE`` must match the model.
+       limit. The idle and completion timers hold in every such cycle, so
+       the model declares no stale fault, the fault counters and causes read
+       zero, every evaluation from the burst on has all cavities valid, and
+       the counters, causes, ``DISARM_CAUSE`` and the drained tick records
+       (scores and features of the burst) match the model.
+   * - ``burst_catchup``
+     - default
+     - The disarmed block with every cavity enabled gets no beat for two
+       windows, then the three windows it missed back to back at the full
+       AXI rate. ``SKEW_LIMIT`` is raised to 2,000 for the pause, because
+       at 192 the completion limit of 1,524 cycles alone would make every
+       cavity stale. No fault of any kind follows, each window of the burst
+       has one evaluation with all cavities valid, ``EVAL_COUNT`` and the
+       drained tick records match the model, and the deadline misses equal
+       the evaluations that end late. An evaluation ending within 40 cycles
+       after latency ``DEADLINE`` + 1 cannot be classified and fails the
+       test.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and

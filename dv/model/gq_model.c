@@ -43,8 +43,9 @@ struct stream {
     int synced;
     uint16_t expected; /* next sequence number while synced */
     int in_window;     /* samples 0 to 6 of the current window accepted */
-    long long last_accept;
-    long long window_base; /* last completed window or synchronization */
+    long long accept_cycle; /* latest sample */
+    long long accept_time;
+    long long window_time; /* last completed window or synchronization */
     int current_invalid;
     struct gq_sample_values window[8];
 
@@ -112,6 +113,10 @@ struct model {
     uint32_t policy;
     uint32_t stale_limit;
     uint32_t skew_limit;
+    uint32_t stale_limit_before; /* in effect up to the cycle of the latest limit write */
+    uint32_t skew_limit_before;
+    long long limit_cycle;
+    long long limit_time;
     uint32_t deadline;
     uint32_t digest;
     uint32_t digest_before; /* DIGEST before its latest write */
@@ -175,6 +180,8 @@ struct model {
     int window_open;
     uint16_t open_window;
     long long open_cycle;
+    long long stalls; /* stall cycles since reset */
+    long long last_stall;
     int have_triggered;
     uint16_t last_triggered;
 
@@ -616,32 +623,76 @@ static int expected_in_open(int cav)
            (uint16_t)(stream->expected >> 3) == model->open_window;
 }
 
-/* earliest stale time of a cavity, or NEVER */
-static long long stale_due(int cav)
+/* The idle and completion timers hold in a stall cycle, so they count timer time, the cycle
+   less the stall cycles up to it. The skew timer counts cycles. Every timer starts in a
+   cycle with a beat accepted, which is never a stall cycle. */
+static long long timer_time(long long cycle)
+{
+    return cycle - model->stalls;
+}
+
+static long long limit_of(uint32_t limit)
+{
+    return limit ? (long long)limit : 1;
+}
+
+/* Declaration cycle of the earliest timer under the given limits if no further stall
+   comes. A timer declares in the first cycle in which it advances with its count at or
+   above the limit and no sample of the cavity accepted. With new limits it declares no
+   earlier than the cycle after their write. */
+static long long due_with(int cav, uint32_t stale_limit, uint32_t skew_limit, int new_limits)
 {
     const struct stream *stream = &model->stream[cav];
-    long long due = NEVER;
-    long long candidate;
+    long long held = stream->window_time + TICK_CYCLES + (long long)skew_limit;
+    long long skew;
+    long long due;
 
-    if (!enabled(cav) || !stream->synced)
-        return NEVER;
-    if (stream->in_window)
-        due = stream->last_accept + (long long)model->stale_limit;
-    candidate = stream->window_base + TICK_CYCLES + (long long)model->skew_limit;
-    if (due == NEVER || candidate < due)
-        due = candidate;
+    if (stream->in_window && stream->accept_time + limit_of(stale_limit) < held)
+        held = stream->accept_time + limit_of(stale_limit);
+    if (new_limits && model->limit_cycle != NEVER && held <= model->limit_time)
+        held = model->limit_time + 1;
+
+    /* Samples of a cavity are two beats apart, and a stall ends with a beat 0, so the cycle
+       after a sample that postpones the declaration never brings another sample. */
+    if (held == stream->accept_time)
+        held++;
+    due = held + model->stalls;
+
     if (expected_in_open(cav)) {
-        candidate = model->open_cycle + (long long)model->skew_limit;
-        if (candidate < due)
-            due = candidate;
+        skew = model->open_cycle + limit_of(skew_limit);
+        if (new_limits && model->limit_cycle != NEVER && skew <= model->limit_cycle)
+            skew = model->limit_cycle + 1;
+        if (skew == stream->accept_cycle)
+            skew++;
+        if (skew < due)
+            due = skew;
     }
     return due;
 }
 
-/* Timers due at or before the target fire first, in time order, each at its
-   own cycle. */
-static void advance_to(long long cycle)
+/* earliest declaration cycle of a cavity, or NEVER */
+static long long stale_due(int cav)
 {
+    const struct stream *stream = &model->stream[cav];
+    long long before;
+
+    if (!enabled(cav) || !stream->synced)
+        return NEVER;
+    if (model->limit_cycle != NEVER) {
+        before = due_with(cav, model->stale_limit_before, model->skew_limit_before, 0);
+        if (before <= model->limit_cycle)
+            return before;
+    }
+    return due_with(cav, model->stale_limit, model->skew_limit, 1);
+}
+
+/* Timers due before the target fire first, in time order, each at its own cycle. One due in
+   the target cycle itself waits for that cycle's inputs unless the target is inclusive,
+   because a sample accepted in the limit cycle comes first. */
+static void advance_to(long long cycle, int inclusive)
+{
+    long long last = inclusive ? cycle : cycle - 1;
+
     for (;;) {
         long long earliest = NEVER;
         long long fire;
@@ -650,7 +701,7 @@ static void advance_to(long long cycle)
         for (c = 0; c < model->config.n_cav; c++) {
             long long due = stale_due(c);
 
-            if (due != NEVER && due <= cycle && (earliest == NEVER || due < earliest))
+            if (due != NEVER && due <= last && (earliest == NEVER || due < earliest))
                 earliest = due;
         }
         if (model->release_cycle != NEVER && model->release_cycle < cycle &&
@@ -661,7 +712,6 @@ static void advance_to(long long cycle)
         }
         if (earliest == NEVER)
             break;
-        /* a limit written below the time already passed fires now */
         fire = earliest < model->now ? model->now : earliest;
         push_waiting(fire);
         for (c = 0; c < model->config.n_cav; c++)
@@ -687,7 +737,7 @@ static int enter(long long cycle)
         note_error(message);
         return 0;
     }
-    advance_to(cycle);
+    advance_to(cycle, 0);
     return 1;
 }
 
@@ -854,7 +904,7 @@ static void close_window(int cav, uint16_t window, long long cycle)
     stream->pending_window = window;
     stream->pending_invalid = stream->current_invalid;
     stream->in_window = 0;
-    stream->window_base = cycle;
+    stream->window_time = timer_time(cycle);
 
     if (!model->window_open) {
         model->window_open = 1;
@@ -911,6 +961,8 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->module_fault.cycle = NEVER;
     model->last_event_edge = NEVER;
     model->release_cycle = NEVER;
+    model->last_stall = NEVER;
+    model->limit_cycle = NEVER;
     model->fifo_ovf.cycle = NEVER;
     model->cause_base = 1u << GQ_CAUSE_RESET_BIT;
     for (j = 0; j < 16; j++)
@@ -1118,10 +1170,15 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
             model->policy = data & 1;
             break;
         case GQ_R_STALE_LIMIT:
-            model->stale_limit = data & 0xFFFF;
-            break;
         case GQ_R_SKEW_LIMIT:
-            model->skew_limit = data & 0xFFFF;
+            model->stale_limit_before = model->stale_limit;
+            model->skew_limit_before = model->skew_limit;
+            model->limit_cycle = cycle;
+            model->limit_time = timer_time(cycle);
+            if (addr == GQ_R_STALE_LIMIT)
+                model->stale_limit = data & 0xFFFF;
+            else
+                model->skew_limit = data & 0xFFFF;
             break;
         case GQ_R_DEADLINE:
             model->deadline = data & 0xFFFF;
@@ -1355,7 +1412,7 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
         }
     } else if ((number & 7) == 0) {
         stream->synced = 1;
-        stream->window_base = cycle;
+        stream->window_time = timer_time(cycle);
     } else {
         return hit;
     }
@@ -1365,7 +1422,8 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
         stream->current_invalid = 0;
     }
     stream->window[number & 7] = values;
-    stream->last_accept = cycle;
+    stream->accept_cycle = cycle;
+    stream->accept_time = timer_time(cycle);
     stream->expected = (uint16_t)(number + 1);
     if ((number & 7) == 7)
         close_window(cav, (uint16_t)(number >> 3), cycle);
@@ -1385,7 +1443,29 @@ void gqm_frame_fault(long long cycle)
 
 void gqm_advance(long long cycle)
 {
-    enter(cycle);
+    if (enter(cycle))
+        advance_to(cycle, 1);
+}
+
+/* An idle or completion timer due in the stall cycle declares in the next cycle without a
+   stall. */
+void gqm_stall(long long cycle)
+{
+    if (!model) {
+        fprintf(stderr, "gq_model: call before gqm_reset\n");
+        return;
+    }
+    if (cycle < model->now || cycle <= model->last_stall) {
+        char message[160];
+
+        snprintf(message, sizeof(message), "stall in cycle %lld after cycle %lld", cycle,
+                 cycle < model->now ? model->now : model->last_stall);
+        note_error(message);
+        return;
+    }
+    advance_to(cycle, 0);
+    model->stalls++;
+    model->last_stall = cycle;
 }
 
 void gqm_tick(long long cycle, long long tm_time)

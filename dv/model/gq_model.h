@@ -17,6 +17,7 @@ int gqm_bank_write(int bank, int row, int half, const int *data);
 int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq, int ri, int rq);
 void gqm_frame_fault(long long cycle);
 void gqm_advance(long long cycle);
+void gqm_stall(long long cycle);
 void gqm_tick(long long cycle, long long tm_time);
 int gqm_swap_effect(long long cycle);
 void gqm_uncorrectable(long long cycle, int memory, int cav_mask);

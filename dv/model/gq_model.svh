@@ -87,6 +87,7 @@ import "DPI-C" function int gqm_sample(
 );
 import "DPI-C" function void gqm_frame_fault(longint cycle);
 import "DPI-C" function void gqm_advance(longint cycle);
+import "DPI-C" function void gqm_stall(longint cycle);
 import "DPI-C" function void gqm_tick(
   longint cycle,
   longint tm_time

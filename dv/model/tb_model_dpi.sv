@@ -55,6 +55,7 @@ module tb_model_dpi;
           ) == 0 && valid == 1 && ref_cycle == 10 + 166 * 7 && flags == 0, "evaluation record");
     check(features[0][7:0] == 8'h7F && scores[0] == 0, "features and score of an empty bank");
     check(gqm_disarm_cause() == 32'h3, "disarm causes");
+    gqm_stall(longint'(10 + 166 * 8));
     check(gqm_error() == "", "no API misuse");
 
     if (failures == 0) $display("PASS model_dpi");

@@ -1035,6 +1035,118 @@ static void test_review_rules(void)
     test_check(gqm_error()[0] == 0, "no API misuse in the review rules test");
 }
 
+/* STALE TIMERS IN A STALL */
+
+static void stall_cycles(long long first, int count)
+{
+    int k;
+
+    for (k = 0; k < count; k++)
+        gqm_stall(first + k);
+    now = first + count - 1;
+}
+
+/* FAULT_STALE once every input of the cycle is in */
+static uint32_t stale_after(long long cycle)
+{
+    int data;
+    int mask;
+
+    advance(cycle);
+    gqm_apb_read(GQ_R_FAULT_STALE, cycle, &data, &mask);
+    return (uint32_t)data;
+}
+
+static void test_stall(void)
+{
+    struct source source;
+    long long ref_cycle;
+    long long features[8];
+    long long last;
+    long long first_close = 0;
+    int scores[8];
+    int valid;
+    int flags;
+    int k;
+    int c;
+
+    now = 0;
+    memset(&source, 0, sizeof(source));
+    gqm_reset(8, 32, 6, now);
+    apb(GQ_R_CAV_EN, 0x03);
+    send_window(&source, 0x03, -1, -1);
+    test_check(gqm_eval_count() == 1, "stall test synchronized");
+
+    /* idle timer: 300 stall cycles after sample 2 move both faults by 300 */
+    for (k = 0; k < 3; k++) {
+        for (c = 0; c < 2; c++)
+            sample_at(now + 2, c, source.seq);
+        source.seq++;
+        now += 40;
+    }
+    last = now - 40;
+    stall_cycles(last + 100, 300);
+    test_check(stale_after(last - 2 + 400 + 299) == 0, "no idle fault while its stall cycles are owed");
+    test_check(stale_after(last - 2 + 400 + 300) == 1, "idle fault of cavity 0 later by the stall");
+    test_check(stale_after(last + 400 + 299) == 1 && stale_after(last + 400 + 300) == 2,
+               "idle fault of cavity 1 later by the stall");
+
+    /* skew timer runs through a stall */
+    source.seq = (uint16_t)((source.seq + 7) & ~7);
+    send_window(&source, 0x03, -1, -1);
+    for (k = 0; k < 8; k++) {
+        for (c = 0; c < 2; c++) {
+            now += 2;
+            if (k == 7 && c == 1)
+                continue;
+            sample_at(now, c, source.seq);
+            if (k == 7)
+                first_close = now;
+        }
+        source.seq++;
+        now += 150;
+    }
+    test_check(gqm_eval_count() == 2, "no trigger while cavity 1 is expected");
+    advance(first_close + 99);
+    stall_cycles(first_close + 100, 200);
+    test_check(stale_after(first_close + 299) == 3 && gqm_eval_count() == 3, "skew fault inside a stall");
+    gqm_eval_get(2, &ref_cycle, &valid, features, scores, &flags);
+    test_check(ref_cycle == first_close + 192 && valid == 0x01, "skew trigger at SKEW_LIMIT through a stall");
+
+    /* completion timer: 100 stall cycles between windows */
+    send_window(&source, 0x03, -1, -1);
+    last = now - 150;
+    stall_cycles(last + 500, 100);
+    test_check(stale_after(last - 2 + 1524 + 99) == 3 && stale_after(last - 2 + 1524 + 100) == 4,
+               "completion fault later by the stall");
+    test_check(stale_after(last + 1524 + 100) == 5, "completion fault of both cavities");
+
+    /* a sample accepted in the limit cycle comes first, and the check is made again */
+    apb(GQ_R_CAV_EN, 0x01);
+    source.seq = (uint16_t)((source.seq + 7) & ~7);
+    send_window(&source, 0x01, -1, -1);
+    last = now - 150;
+    for (k = 1; k <= 4; k++)
+        sample_at(last + 300 * k, 0, source.seq++);
+    sample_at(last + 1524, 0, source.seq++);
+    test_check(stale_after(last + 1524) == 5, "no completion fault with a sample in the limit cycle");
+    test_check(stale_after(last + 1525) == 6, "completion fault in the next cycle");
+
+    /* a limit below the count declares in the cycle after its write */
+    source.seq = (uint16_t)((source.seq + 7) & ~7);
+    send_window(&source, 0x01, -1, -1);
+    last = now - 150 + 50;
+    sample_at(last, 0, source.seq++);
+    now = last + 300;
+    test_check(gqm_apb_write(GQ_R_STALE_LIMIT, 100, now) == 0, "STALE_LIMIT write");
+    test_check(stale_after(last + 300) == 6, "no idle fault in the cycle of the limit write");
+    test_check(stale_after(last + 301) == 7, "idle fault in the cycle after the limit write");
+    test_check(gqm_error()[0] == 0, "no API misuse in the stall test");
+
+    gqm_stall(now - 1);
+    test_check(gqm_error()[0] != 0, "a stall reported out of order is a misuse");
+}
+
 void test_block(void)
 {
     int before = test_failures;
@@ -1049,5 +1161,6 @@ void test_block(void)
     test_arming();
     test_trip_push();
     test_review_rules();
+    test_stall();
     printf("block model: %d failures\n", test_failures - before);
 }

@@ -66,6 +66,11 @@ class gq_scoreboard;
   bit               stale_primed;
   longint           stale_cycles      [$];
 
+  // STREAM STALLS
+  int               stall_cycles;  // cycles with a beat waiting on s_axis_tready
+  int               stall_run;
+  int               longest_stall;
+
   // SETTLING OF EVENT-DRIVEN REGISTERS
   int               watched           [$];
   int               snapshot[int];
@@ -134,6 +139,7 @@ class gq_scoreboard;
   // Stop feeding the model while the block is in reset.
   function void enter_reset();
     model_live = 0;
+    stall_run = 0;
     pending.delete();
     check_index.delete();
     check_due.delete();
@@ -236,6 +242,7 @@ class gq_scoreboard;
     forever begin
       @(negedge vif.clk);
       flush(vif.cycle - 1);
+      note_stall(vif.cycle);
       if (monitor != null) monitor.sample();
     end
   endtask
@@ -284,6 +291,21 @@ class gq_scoreboard;
         gq_log::error($sformatf("model reports a misuse: %s", message));
       end
     end
+  endfunction
+
+  // A beat waiting with s_axis_tready low holds the model's idle and completion timers in that
+  // cycle. The cycle goes to the model once the events before it are in and ahead of its own
+  // events.
+  function void note_stall(longint cycle);
+    if (!model_live || cycle < epoch_cycle || !vif.active() || vif.s_axis_tvalid !== 1'b1 ||
+        vif.s_axis_tready !== 1'b0) begin
+      stall_run = 0;
+      return;
+    end
+    gqm_stall(cycle);
+    stall_cycles++;
+    stall_run++;
+    if (stall_run > longest_stall) longest_stall = stall_run;
   endfunction
 
   function void process(gq_event ev);
@@ -639,6 +661,11 @@ class gq_scoreboard;
                  trips_by_cause[1],
                  trips_by_cause[2],
                  swaps_seen
+                 ));
+    gq_log::info($sformatf(
+                 "STALLS %0d cycles with a beat waiting on s_axis_tready, the longest %0d cycles",
+                 stall_cycles,
+                 longest_stall
                  ));
     gq_log::info($sformatf(
                  "REGISTERS %0d reads checked, %0d read while settling, %0d writes",

@@ -5,6 +5,7 @@ class gq_tests_ctrl extends gq_tests_feature;
   localparam int STALL_STALE_LIMIT = 240;  // above the 166-cycle sample period
   localparam int STALL_WINDOWS = 6;
   localparam int STALL_DEADLINE = 8000;
+  localparam int CATCHUP_SKEW_LIMIT = 2000;  // completion limit 3332, past a two-window pause
 
   function new(gq_env env);
     super.new(env);
@@ -21,6 +22,7 @@ class gq_tests_ctrl extends gq_tests_feature;
       "deadline_miss": deadline_miss();
       "skew_release": skew_release();
       "stream_overrun": stream_overrun();
+      "burst_catchup": burst_catchup();
       "trip_fifo": trip_fifo();
       "trip_fifo_full": trip_fifo_full();
       "stale_stall": stale_stall();
@@ -571,8 +573,6 @@ class gq_tests_ctrl extends gq_tests_feature;
     after_disarm(c, "deadline miss");
 
     // STREAM FAULT
-    // The burst stalls closing beats past STALE_LIMIT, and the stale faults restart the refill
-    // counts, so arming waits for a full refill.
     env.wait_refill(all_cav);
     arm_and_trip("arming after the deadline miss");
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_DISARM"));
@@ -651,15 +651,19 @@ class gq_tests_ctrl extends gq_tests_feature;
   endtask
 
   // OVERRUN
-  // Windows go out back to back at the full AXI rate. EVAL_COUNT is polled to time the end of
-  // every evaluation, and a rise of DEADLINE_MISS is reported to the model as the testbench
-  // sees it. The counter's own value is held against bounds from those end times.
-  task overrun(int windows, bit expect_late);
+  // Windows go out back to back at the full AXI rate, after a pause of the given cycles with
+  // no beat. EVAL_COUNT is polled to time the end of every evaluation, and a rise of
+  // DEADLINE_MISS is reported to the model as the testbench sees it. The counter's own value
+  // is held against bounds from those end times. With exact set, every evaluation must end
+  // clear of those bounds, so that the misses equal the late evaluations.
+  task overrun(int windows, bit expect_late, int pause = 0, bit exact = 0);
     int first;
     int evals_before;
     int count, value;
     int misses_start, misses_seen, misses;
     int late, maybe_late;
+    int in_burst;
+    int first_key, last_key;
     longint done;
     longint limit;
     longint end_cycle[int];
@@ -673,9 +677,14 @@ class gq_tests_ctrl extends gq_tests_feature;
       gq_log::error($sformatf("EVAL_COUNT %0d before the burst, model %0d", count, evals_before));
     scores_off();
     first = window_start_after(env.stream.next_k + 1);
+    first_key = 8 * first + env.stream.cavity_order[0];
+    last_key = 8 * (first + 8 * windows - 1) + env.stream.cavity_order[n_cav-1];
+    env.stream.accepted_at[first_key] = -1;
+    env.stream.accepted_at[last_key] = -1;
+    if (pause > 0) env.stream.stall_at[first] = pause;
     env.stream.burst_from = first;
     env.stream.burst_to = first + 8 * windows;
-    limit = vif.cycle + longint'(windows + 8) * env.TICK;
+    limit = vif.cycle + pause + longint'(windows + 8) * env.TICK;
     while ((env.stream.next_k < first + 8 * windows || count < env.sb.evals_seen) &&
            vif.cycle < limit) begin
       env.apb.read_unchecked(gq_regs::EVAL_COUNT, value, done);
@@ -726,6 +735,10 @@ class gq_tests_ctrl extends gq_tests_feature;
                  misses,
                  env.stream.ready_waits - waits_before
                  ));
+    if (exact && maybe_late != late)
+      gq_log::error($sformatf(
+                    "%0d evaluations ended within 40 cycles after DEADLINE + 1, so the misses cannot be decided",
+                    maybe_late - late));
     if (misses < late)
       gq_log::error($sformatf("%0d late evaluations but %0d deadline misses", late, misses));
     if (misses > maybe_late)
@@ -746,12 +759,57 @@ class gq_tests_ctrl extends gq_tests_feature;
       gq_log::error($sformatf("MAX_LATENCY %0d and %0d misses disagree", value & 'hFFFF, misses));
     env.write(gq_regs::MAX_LATENCY, 0);
 
-    // No trigger lost: one evaluation per window, read where no trigger is near.
+    // No trigger lost: one evaluation per window, read where no trigger is near. The first
+    // window closes after the first sample of the burst, and the last closes with its last.
     env.wait_evals(env.sb.evals_seen + 2);
     wait_after_decisions();
     env.read(gq_regs::EVAL_COUNT, value);
     if (value != gqm_eval_count())
       gq_log::error($sformatf("EVAL_COUNT %0d after the burst, model %0d", value, gqm_eval_count()));
+    in_burst = 0;
+    for (int e = evals_before; e < env.sb.evals_seen; e++) begin
+      longint ref_cycle;
+      longint features[8];
+      int scores[8];
+      int valid, flags;
+      void'(gqm_eval_get(e, ref_cycle, valid, features, scores, flags));
+      if (ref_cycle < env.stream.accepted_at[first_key] ||
+          ref_cycle > env.stream.accepted_at[last_key])
+        continue;
+      in_burst++;
+      if (valid != all_cav)
+        gq_log::error($sformatf("evaluation %0d of the burst has valid windows 0x%02x", e, valid));
+    end
+    if (env.stream.accepted_at[first_key] < 0 || env.stream.accepted_at[last_key] < 0)
+      gq_log::error("the burst was not sent whole");
+    else if (in_burst != windows)
+      gq_log::error($sformatf("%0d evaluations for a burst of %0d windows", in_burst, windows));
+    gq_log::info($sformatf("stalls: %0d cycles with a beat waiting, the longest %0d cycles",
+                           env.sb.stall_cycles, env.sb.longest_stall));
+  endtask
+
+  // Faults of every kind read zero in the block and in the model.
+  task expect_no_faults(string what);
+    int counters[5] = '{
+        gq_regs::FAULT_GAP,
+        gq_regs::FAULT_ORDER,
+        gq_regs::FAULT_STALE,
+        gq_regs::FAULT_FRAME,
+        gq_regs::MODULE_FAULT
+    };
+    foreach (counters[k]) begin
+      expect_register(counters[k], -1, 0, what);
+      expect_model(counters[k], what);
+    end
+    for (int c = 0; c < n_cav; c++) begin
+      expect_register(gq_regs::fault_cause(c), -1, 0, $sformatf("%s, cause of cavity %0d", what, c));
+      expect_model(gq_regs::fault_cause(c), $sformatf("%s, cause of cavity %0d", what, c));
+      expect_register(gq_regs::fault_cav(c), -1, 0, $sformatf("%s, faults of cavity %0d", what, c));
+      expect_model(gq_regs::fault_cav(c), $sformatf("%s, faults of cavity %0d", what, c));
+    end
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_STREAM"), 0, {what, ", stream cause"});
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), 0, {what, ", stream interrupt"});
+    expect_model(gq_regs::DISARM_CAUSE, {what, ", disarm cause"});
   endtask
 
   task stream_overrun();
@@ -768,6 +826,7 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.wait_evals(4);
     overrun(12, 1);
     if (env.stream.ready_waits == 0) gq_log::error("s_axis_tready never held a beat");
+    expect_no_faults("after the burst");
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_DEADLINE"), gq_regs::field(
                     "CAUSE_DEADLINE"), "deadline cause");
     expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DEADLINE"), gq_regs::field(
@@ -786,6 +845,43 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
     wait_dma(gq_regs::field("DMA_STATUS_DONE"), 100000);
     check_drain(base, capture_trip, 0);
+    env.finish();
+  endtask
+
+  // CATCH-UP AFTER A PAUSE
+  // The controller sends nothing for two windows and then the three windows it owes back to
+  // back at the full AXI rate, with every cavity enabled and the block disarmed. At the reset
+  // SKEW_LIMIT the pause alone would outlast the completion limit of 1332 + SKEW_LIMIT
+  // cycles, so SKEW_LIMIT is raised for it. No fault of any kind may follow, every window gets
+  // one evaluation, the deadline misses are exactly the evaluations that end late, and the
+  // drained tick records hold the scores of the burst.
+  task burst_catchup();
+    gq_record rec = env.load_record(record_name("steady"));
+    longint unsigned base = 64'h0000_0006_0000_0000;
+    int capture_trip;
+    if (rec == null) return;
+    bring_up(rec, all_cav);
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
+    env.write(gq_regs::PM_POST, 0);
+    env.write(gq_regs::SKEW_LIMIT, CATCHUP_SKEW_LIMIT);
+    env.wait_evals(4);
+    overrun(3, 0, 2 * env.TICK, 1);
+    expect_no_faults("after the catch-up");
+    expect_armed(0, "after the catch-up");
+    wait_after_decisions();
+    env.write(gq_regs::SKEW_LIMIT, 192);
+
+    env.wait_evals(env.sb.evals_seen + 3);
+    capture_trip = env.sb.trips_seen;
+    force_backstop_trip(0);
+    wait_frozen(4);
+    env.memory.expect_drain(base);
+    env.write(gq_regs::DMA_ADDR_LO, int'(base[31:0]));
+    env.write(gq_regs::DMA_ADDR_HI, int'(base[63:32]));
+    env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
+    wait_dma(gq_regs::field("DMA_STATUS_DONE"), 100000);
+    check_drain(base, capture_trip, 0);
+    expect_no_faults("at the end");
     env.finish();
   endtask
 
@@ -1198,23 +1294,31 @@ class gq_tests_ctrl extends gq_tests_feature;
   // STALE TIMERS IN A STALL
   // A burst at the full AXI rate runs ahead of the network, so closing beats 0 wait with
   // s_axis_tready low for most of an evaluation. STALE_LIMIT is set well below that wait, and
-  // the timers keep running in it, so the cavities inside their window fault stale while a
-  // beat waits. Every cycle in which the model declares a stale fault must be such a cycle, and
-  // the fault registers must match the model. DEADLINE is raised for the burst, so that the
+  // the idle and completion timers hold in every cycle with a beat waiting, so no cavity may
+  // fault stale. The fault registers must match the model and read zero, and the drained tick
+  // records hold the scores of every evaluation of the burst. DEADLINE is raised for the burst, so that the
   // queued evaluations count no miss, which the model would not know of.
   task stale_stall();
     gq_record rec = env.load_record(record_name("steady"));
+    longint unsigned base = 64'h0000_0005_0000_0000;
     bit stalled[longint];
     int first, value;
     int in_stall = 0;
+    int run = 0;
+    int longest = 0;
+    int capture_trip;
+    int evals_before;
     longint limit, done;
     if (rec == null) return;
     bring_up(rec, all_cav);
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
+    env.write(gq_regs::PM_POST, 0);
     env.wait_evals(4);
     env.write(gq_regs::DEADLINE, STALL_DEADLINE);
     env.write(gq_regs::STALE_LIMIT, STALL_STALE_LIMIT);
     wait_after_decisions();
     scores_off();
+    evals_before = env.sb.evals_seen;
     env.sb.stale_cycles.delete();
     env.sb.stale_primed = 0;
     env.sb.watch_stale = 1;
@@ -1224,7 +1328,11 @@ class gq_tests_ctrl extends gq_tests_feature;
     limit = vif.cycle + longint'(STALL_WINDOWS + 8) * env.TICK;
     while (env.stream.next_k < first + 8 * STALL_WINDOWS && vif.cycle < limit) begin
       @(negedge vif.clk);
-      if (vif.s_axis_tvalid === 1'b1 && vif.s_axis_tready === 1'b0) stalled[vif.cycle] = 1;
+      if (vif.s_axis_tvalid === 1'b1 && vif.s_axis_tready === 1'b0) begin
+        stalled[vif.cycle] = 1;
+        run++;
+        if (run > longest) longest = run;
+      end else run = 0;
     end
     env.wait_cycles(STALL_STALE_LIMIT + 16);
     env.sb.watch_stale = 0;
@@ -1244,22 +1352,40 @@ class gq_tests_ctrl extends gq_tests_feature;
     foreach (env.sb.stale_cycles[n]) begin
       longint cycle = env.sb.stale_cycles[n];
       if (stalled.exists(cycle)) in_stall++;
-      gq_log::info($sformatf("model stale fault in cycle %0d, %s", cycle,
-                             stalled.exists(cycle) ? "a beat waiting" : "no beat waiting"));
+      gq_log::error($sformatf("model stale fault in cycle %0d, %s", cycle,
+                              stalled.exists(cycle) ? "a beat waiting" : "no beat waiting"));
     end
-    gq_log::info($sformatf("%0d cycles with a beat waiting, %0d cycles with model stale faults, %0d of them in a stall",
-                           stalled.size(), env.sb.stale_cycles.size(), in_stall));
+    gq_log::info($sformatf(
+                 "%0d cycles with a beat waiting, the longest wait %0d cycles, %0d cycles with model stale faults, %0d of them in a stall",
+                 stalled.size(), longest, env.sb.stale_cycles.size(), in_stall));
     if (stalled.size() == 0) gq_log::error("s_axis_tready never held a beat");
-    if (in_stall == 0) gq_log::error("no stale fault was declared while a beat waited");
-    expect_model(gq_regs::FAULT_STALE, "stale faults after the burst");
-    expect_model(gq_regs::FAULT_GAP, "gap faults after the burst");
-    expect_model(gq_regs::FAULT_ORDER, "order faults after the burst");
-    for (int c = 0; c < n_cav; c++) begin
-      expect_model(gq_regs::fault_cav(c), $sformatf("faults of cavity %0d", c));
-      expect_model(gq_regs::fault_cause(c), $sformatf("fault cause of cavity %0d", c));
-    end
+    if (longest <= STALL_STALE_LIMIT)
+      gq_log::error($sformatf("no beat waited longer than STALE_LIMIT (%0d), the longest %0d",
+                              STALL_STALE_LIMIT, longest));
+    expect_no_faults("after the burst");
     expect_model(gq_regs::DISARM_CAUSE, "disarm cause after the burst");
+    for (int e = evals_before; e < env.sb.evals_seen; e++) begin
+      longint ref_cycle;
+      longint features[8];
+      int scores[8];
+      int valid, flags;
+      void'(gqm_eval_get(e, ref_cycle, valid, features, scores, flags));
+      if (valid != all_cav)
+        gq_log::error($sformatf("evaluation %0d from the burst on has valid windows 0x%02x", e,
+                                valid));
+    end
+
+    // Every evaluation of the burst, read back from the post-mortem buffer.
     env.wait_evals(env.sb.evals_seen + 3);
+    capture_trip = env.sb.trips_seen;
+    force_backstop_trip(0);
+    wait_frozen(4);
+    env.memory.expect_drain(base);
+    env.write(gq_regs::DMA_ADDR_LO, int'(base[31:0]));
+    env.write(gq_regs::DMA_ADDR_HI, int'(base[63:32]));
+    env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
+    wait_dma(gq_regs::field("DMA_STATUS_DONE"), 100000);
+    check_drain(base, capture_trip, 0);
     env.finish();
   endtask
 

@@ -31,7 +31,7 @@ TOP_TESTS += $(addprefix c5_32_5:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c2_16_7:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c8_16_6:,$(MATRIX_TESTS))
 TOP_TESTS += default:trip_fifo_full
-TOP_TESTS += default:stale_stall
+TOP_TESTS += default:stale_stall default:burst_catchup
 TOP_TESTS += default:fault_refill default:swap_edge_event default:parity_stall
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
