@@ -400,7 +400,8 @@ trigger queue.
        cycle. A well-formed stream loses nothing, because between the first
        and the last closing sample of a window it carries only closing samples
        of that window, and those never wait.
-     - unit test ``overrun`` (corrupt closing beat, random stream)
+     - unit test ``overrun`` (corrupt closing beat, random stream), top-level
+       open
    * - 28
      - Full rate, evaluation 8 running and window 9 waiting with the odd
        buffer. The source of cavity 5 stops after sample 86 and the other
@@ -410,7 +411,7 @@ trigger queue.
        get order faults for one silent one.
      - medium
      - As row 27.
-     - unit test ``overrun`` (silent cavity at full rate)
+     - unit test ``overrun`` (silent cavity at full rate), top-level open
    * - 29
      - With the stale faults gone, the specification still said that a
        controller running ahead of the network has its cavities fault stale.
@@ -421,7 +422,9 @@ trigger queue.
        miss disarms without restarting any refill count.
      - medium
      - The sentence is replaced by this outcome.
-     - unit test ``overrun`` (bursts at full rate with the reset limits)
+     - unit test ``overrun`` (bursts at full rate with the reset limits),
+       ``default.stream_overrun``, ``default.burst_catchup``,
+       ``default.stale_stall``
    * - 30
      - The cycle of a stale declaration next to a stall was undefined, for an
        idle limit reached exactly as a stall starts and for ``STALE_LIMIT``
@@ -436,7 +439,7 @@ trigger queue.
        completion timer used to see a new ``SKEW_LIMIT`` one cycle later, and
        the RTL was changed so that it compares with the register directly.
      - unit test ``overrun`` (idle limit at a stall, limit writes, random
-       stream), assertions of the ingest checker
+       stream), assertions of the ingest checker, top-level open
    * - 31
      - It was unclear which misframed beats wait, which now also decides the
        stale timing: a beat 0 with ``TLAST`` set and ``seq[2:0] = 7`` while
@@ -446,4 +449,4 @@ trigger queue.
      - Every beat taken as beat 0 with ``seq[2:0] = 7`` waits, whatever its
        ``TLAST``, cavity index, enable and synchronization. A beat 1 and a
        dropped beat never wait. The RTL already behaves this way.
-     - unit test ``overrun`` (misframed closing beats)
+     - unit test ``overrun`` (misframed closing beats), top-level open

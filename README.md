@@ -164,13 +164,13 @@ requirements' figures.
 | network against onnxruntime | within 1 LSB | every score of the seven weight sets on every scenario record | `make model-onnx` |
 | energy balance on steady cavities | every 128-sample mean of Pd within 1/8 of the forward term | largest 0.071 over 100 blocks; the collapse lifts it to 19.8 times the forward term | `make test-default.pd_residual` |
 | trip records on clear and re-trip | one record per trip edge, in order | 208 cases in the unit test (8 cavities, offsets 0 to 12, two orders); at the top level 8 cavities with policy, burst and backstop re-trips | `make test-ctrl`, `make test-default.trip_retrip` |
-| windows back to back at the full AXI rate | no trigger lost, one deadline miss at latency `DEADLINE` + 1 for every evaluation whose decisions are late | unit test: 150 windows, 150 evaluations, 1,200 late decisions, 150 misses, and a trigger dropped from the queue still raises its miss; top level: a 12-window burst gives 10 evaluations, 9 of them late and 9 misses | `make test-overrun`, `make test-default.stream_overrun` |
+| windows back to back at the full AXI rate | no trigger lost, one deadline miss at latency `DEADLINE` + 1 for every evaluation whose decisions are late | unit test: 150 windows, 150 evaluations, 1,200 late decisions, 150 misses, and a trigger dropped from the queue still raises its miss; top level: a burst of 12 windows, no window lost, 14 evaluations over the test, 13 of them late and 13 misses | `make test-overrun`, `make test-default.stream_overrun` |
 | deadline miss with `DEADLINE` below the schedule | one miss per evaluation, `DEADLINE_MISS` and `DISARM_CAUSE` change at the edge ending latency `DEADLINE` + 1 | as specified, read at latencies 17 and 18 with `DEADLINE` 16 | `make test-default.deadline_miss` |
 | stream fault of an armed block | refill restarts, a window completed before the fault is invalid, no arming before `RF` new valid evaluations | as specified over 263 evaluations with no score mismatch | `make test-default.fault_refill` |
 | closing beat 0 against the window buffer of its parity | waits while that buffer is held by another window | waited 951 cycles, past the end of the evaluation that held it | `make test-default.parity_stall` |
 | disarm event at the edge of an arming swap | the bank changes, the flag stays clear, `ARM_STATUS` bit 12 reads 0 | as specified for an event one edge before, at and one edge after the swap | `make test-default.swap_edge_event`, `make test-ctrl` |
 | trip records into a full FIFO | a `TRIP_POP` in the trip cycle or the push cycle frees an entry, a later one does not, and `IRQ_STATUS.TRIP` is set for every edge | 5 cases; FIFO state, `TRIP_COUNT`, `IRQ_STATUS` and all five words of every popped record equal to the model | `make test-default.trip_fifo_full` |
-| stale timers while `s_axis_tready` is 0 | keep running | 16 stale faults, each in a cycle with a beat waiting; counters, causes and `DISARM_CAUSE` equal to the model | `make test-default.stale_stall` |
+| stale timers while a beat waits on `s_axis_tready` | idle and completion timers hold, the skew timer runs | unit test: ready, faults and triggers equal to the testbench's own stream reference in every cycle, over directed cases (a corrupt closing beat and a silent cavity released by the skew timer in a stall, idle limits reached as a stall starts, limit writes in and out of a stall, misframed closing beats) and a random stream of 2,000 sample instants (11 skew declarations in stall cycles, 60 stall cycles that held a timer back from its limit). Top level: no stale fault over 1,814 stall cycles, the longest 496, with counters, causes and `DISARM_CAUSE` equal to the model | `make test-overrun`, `make test-default.stale_stall` |
 | network trip on a quench record with thresholds fixed per weight set | one trip, of the quench cavity, inside its precursor | default: evaluation 182 of 150 to 199, permit drop 523 cycles after the reference; small: 76 of 50 to 99, 117 cycles; c2_16_7: 307 of 280 to 329, 177 cycles | `make test-default.e2e_quench`, `make test-small.e2e_quench`, `make test-c2_16_7.e2e_quench` |
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24); 30 of 30 cover points reached, `seq` through a second evaluation at step 245 | `make formal` |
@@ -242,12 +242,11 @@ weakness found by a test, a probe or by reading.
   Verilator 5.052 stops with an internal fault on those deposits in the
   8-layer build.
 - A controller that keeps the stream ahead of the network is stalled for most
-  of an evaluation at every window, which is longer than the reset
-  `STALE_LIMIT`, so its cavities fault stale and windows are lost (166 stale
-  faults in `make test-overrun`, and at the top level 16 stale faults in a
-  burst of six windows, each declared while a beat waited,
-  `make test-default.stale_stall`). Raising `STALE_LIMIT` and `SKEW_LIMIT`
-  avoids it.
+  of an evaluation at every window. Its cavities no longer fault stale for
+  it, but evaluations that wait behind others end late and raise deadline
+  misses, which disarm the block (13 misses for a burst of 12 windows in
+  `make test-default.stream_overrun`, 3 for three windows caught up after a
+  pause in `make test-default.burst_catchup`).
 - The steady bound of `pd_residual` is checked on the model's Pd. The block's
   Pd is tied to it through the backstop levels only, not sample by sample.
 - The weight sets are trained on twelve records of one envelope model, and
@@ -267,7 +266,9 @@ weakness found by a test, a probe or by reading.
 - `make coverage` counts the unit tests and the default build only. The other
   six builds run the same RTL with other parameters and carry no counters.
 - The reference model does not cover `s_axis_tready`, so `parity_stall`
-  checks the stall against the specification's rule alone. The reference
+  checks the stall against the specification's rule alone. The `overrun` unit
+  test checks it in every cycle against a stream reference of its own, which
+  was written alongside the RTL and is not independent of it. The reference
   cycle of a `CAV_EN` release is checked in the model self-test only.
 - The specification says the armed flag is cleared in the cycle after a
   disarming event. The model and the RTL both read this as the flag reading 0
@@ -295,3 +296,8 @@ weakness found by a test, a probe or by reading.
   unit tests and the top-level tests `fault_refill`, `swap_edge_event`,
   `parity_stall`, `deadline_miss` and `stream_overrun`. The top-level check
   of a `CAV_EN` release's reference cycle is missing.
+- Design review rows 27 to 31 (stale timers in a stall) are built and covered
+  by the `overrun` unit test. At the top level only the outcome of a burst is
+  tested (`stale_stall`, `stream_overrun`, `burst_catchup`). No top-level test
+  yet has a skew declaration in a stall, a declaration at the edge of a stall
+  or a misframed closing beat that waits.
