@@ -396,7 +396,19 @@ Unit tests
        drops it from the queue. Gap faults while a window is evaluated and
        while it waits for a late cavity, with the refill count after every
        evaluation and every trigger's valid mask, and a ``CAV_EN`` write
-       that releases the trigger.
+       that releases the trigger. A stream reference in the testbench,
+       written from the specification, predicts ``s_axis_tready``, every
+       fault output and every trigger with its slot and valid mask, and is
+       compared in every cycle. Cases with the reset limits check the stale
+       timers in a stall: bursts with no stale fault while the stream runs,
+       a closing beat with a corrupt sequence number and a silent cavity,
+       both released by the skew timer in a stall, idle limits reached as a
+       stall starts and one cycle before, ``STALE_LIMIT`` lowered below the
+       count outside and inside a stall, and misframed closing beats. A
+       random stream of four cavities with bursts, pauses, lost, repeated
+       and corrupted samples, framing errors and limit writes must produce
+       every kind of stale declaration, a skew declaration in a stall and a
+       stall that holds a timer back from its limit.
    * - ``pm``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race.
