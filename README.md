@@ -181,7 +181,7 @@ requirements' figures.
 | synthesis at 3.0 ns, large build | no negative slack | 955,468 cells, 230,510 um2, 116,337 flops, 166 fakeram macros; setup WC -641 ps (TNS -190,276 ps, 812 endpoints, the same two groups), BC +1,458 ps; hold WC +67 ps, BC +25 ps. Same RTL as the default row | `make synth SYN_BUILD=large` |
 | synthesis at 3.0 ns, small build | no negative slack | 520,884 cells, 117,645 um2, 70 fakeram macros; setup WC -4,992 ps, BC -828 ps; hold WC +67 ps, BC +30 ps. Older RTL, before the CRC rewrite, not run again | `make synth SYN_BUILD=small` |
 | failing setup endpoints by unit, default build | none | WC: `u_regs/u_cfg/g_bank_data[*].u_data` 768, worst -239 ps; `u_net/u_wstore/g_bank[*].u_bank` 44, worst -641 ps, all from the APB write-data register `rg_wdata_q`. BC: none | `make synth` (`failing setup endpoints` lines) |
-| units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,482 / +1,717, `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,152 / +1,804, `gq_seq` +1,655 / +1,730, `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,461 / +1,641, `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,202 / +1,579 (with its write-data copies), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>` |
+| units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,482 / +1,717, `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,152 / +1,804, `gq_seq` +1,655 / +1,730, `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,473 / +1,649 (with the timers held in a stall), `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,202 / +1,579 (with its write-data copies), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>` |
 | voted copies in the netlist | three flops for every voted bit | default: 227 `gq_tmr_reg` instances (5,732 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy | `make synth` (copy check of `syn/sta.tcl`) |
 | netlist from unknown state | every control output known after reset | pass, small build, 3,000 cycles after reset | `make gl-reset` |
 | layout of one unit (MAC row, default build) | every net routed, no DRC, no negative slack | 5,010 cells, 612 um2, 0 unrouted nets, 0 DRC; setup WC +1,564 ps, BC +2,025 ps; hold WC +94 ps, BC +52 ps | `make pnr` |
