@@ -204,7 +204,9 @@ lint-verilator-%: rtl/build_%.f rtl/gq_top.f
 lint-slang-%: rtl/build_%.f rtl/gq_top.f
 	$(SLANG) --std 1364-2005 $(SLANG_FLAGS) -f $< --top gq_top
 
-# The upset hooks of a bound checker reach the flops of its copy by upward names.
+# Bound checkers reach into generate blocks of the module they are bound to by upward names:
+# the decision checker's upset hooks reach the copy's flops, and the ingest checker reads the
+# per-cavity timers, which a bind port list cannot gather for a parameterized count.
 lint-checkers-%: rtl/build_%.f rtl/gq_top.f
 	$(SLANG) $(SLANG_FLAGS) -Wno-upward-name -f $< $(CHECKERS) --top gq_top
 
