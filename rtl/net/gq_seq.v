@@ -136,7 +136,7 @@ module gq_seq (
   input wire [N_CAV-1:0] flt_cav;
   input wire hs_init_done;
   input wire ws_init_done;
-  output reg sq_init_done;
+  output wire sq_init_done;
   output wire sq_win;
   output wire [GQ_LAYER_W-1:0] sq_win_layer;
   output wire [CAV_W-1:0] sq_win_cav;
@@ -156,31 +156,48 @@ module gq_seq (
   output wire sq_dec_vld;
   output wire [CAV_W-1:0] sq_dec_cav;
   output wire [GQ_SCORE_W-1:0] sq_dec_score;
-  output reg sq_eval_done;
+  output wire sq_eval_done;
   output wire [N_CAV-1:0] sq_eval_valid;
   output reg [GQ_OFS_W-1:0] sq_eval_latency;
-  output reg sq_boundary;
+  output wire sq_boundary;
   output reg sq_deadline_miss;
   output reg [GQ_OFS_W-1:0] sq_max_latency;
 
-  // INIT DONE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sq_init_done <= 1'b0;
-    else sq_init_done <= hs_init_done && ws_init_done;
-  end
+  // VOTED STATE
+  // Everything that decides which cavity a window or a decision belongs to,
+  // and whether it is issued, is held in three copies that reload the vote
+  // every cycle. The latency counters only time and report, so they stay
+  // single.
+  localparam TQ_W = 2 + 2 * N_CAV + GQ_OFS_W;
+  localparam SCHED_W = 5 + PRE_W + GQ_LAYER_W + CYC_W + STEP_W + WCAV_W;
+  localparam EVAL_W = 1 + 2 * N_CAV;
+  localparam DM_N = 3;
+  localparam DM_W = DM_N * (2 + GQ_OFS_W);
 
   // TRIGGER QUEUE
   // Entry 0 is the oldest. Ages count cycles since the reference cycle. Two
   // entries cover every case the two window buffers allow.
-  reg                 sq_tq0_q;
-  reg                 sq_tq1_q;
-  reg                 sq_tq0_slot_q;
-  reg                 sq_tq1_slot_q;
-  reg  [   N_CAV-1:0] sq_tq0_mask_q;
-  reg  [   N_CAV-1:0] sq_tq1_mask_q;
-  reg  [GQ_OFS_W-1:0] sq_tq0_age_q;
-  reg  [GQ_OFS_W-1:0] sq_tq1_age_q;
-  reg  [         1:0] sq_state_q;
+  wire                sq_tq0_q;
+  wire                sq_tq1_q;
+  wire                sq_tq0_slot_q;
+  wire                sq_tq1_slot_q;
+  wire [   N_CAV-1:0] sq_tq0_mask_q;
+  wire [   N_CAV-1:0] sq_tq1_mask_q;
+  wire [   N_CAV-1:0] sq_tq0_skip_q;
+  wire [   N_CAV-1:0] sq_tq1_skip_q;
+  wire [GQ_OFS_W-1:0] sq_tq0_age_q;
+  wire [GQ_OFS_W-1:0] sq_tq1_age_q;
+  reg                 sq_tq0_d;
+  reg                 sq_tq1_d;
+  reg                 sq_tq0_slot_d;
+  reg                 sq_tq1_slot_d;
+  reg  [   N_CAV-1:0] sq_tq0_mask_d;
+  reg  [   N_CAV-1:0] sq_tq1_mask_d;
+  reg  [   N_CAV-1:0] sq_tq0_skip_d;
+  reg  [   N_CAV-1:0] sq_tq1_skip_d;
+  reg  [GQ_OFS_W-1:0] sq_tq0_age_d;
+  reg  [GQ_OFS_W-1:0] sq_tq1_age_d;
+  wire [         1:0] sq_state_q;
   wire                sq_start;
   wire [GQ_OFS_W-1:0] sq_tq0_age;
   wire [GQ_OFS_W-1:0] sq_tq1_age;
@@ -189,50 +206,93 @@ module gq_seq (
   assign sq_tq1_age = sq_tq1_age_q == C_AGE_MAX ? C_AGE_MAX : sq_tq1_age_q + 1'b1;
   assign sq_start   = sq_state_q == ST_IDLE && sq_tq0_q && sq_tq0_age_q >= C_AGE_START;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_tq0_q      <= 1'b0;
-      sq_tq1_q      <= 1'b0;
-      sq_tq0_slot_q <= 1'b0;
-      sq_tq1_slot_q <= 1'b0;
-      sq_tq0_mask_q <= {N_CAV{1'b0}};
-      sq_tq1_mask_q <= {N_CAV{1'b0}};
-      sq_tq0_age_q  <= {GQ_OFS_W{1'b0}};
-      sq_tq1_age_q  <= {GQ_OFS_W{1'b0}};
-    end else begin
-      sq_tq0_age_q <= sq_tq0_age;
-      sq_tq1_age_q <= sq_tq1_age;
+  always @(*) begin
+    sq_tq0_d      = sq_tq0_q;
+    sq_tq1_d      = sq_tq1_q;
+    sq_tq0_slot_d = sq_tq0_slot_q;
+    sq_tq1_slot_d = sq_tq1_slot_q;
+    sq_tq0_mask_d = sq_tq0_mask_q;
+    sq_tq1_mask_d = sq_tq1_mask_q;
+    sq_tq0_age_d  = sq_tq0_age;
+    sq_tq1_age_d  = sq_tq1_age;
 
-      if (sq_start) begin
-        sq_tq0_q      <= sq_tq1_q || trig;
-        sq_tq0_slot_q <= sq_tq1_q ? sq_tq1_slot_q : trig_slot;
-        sq_tq0_mask_q <= sq_tq1_q ? sq_tq1_mask_q : trig_valid;
-        sq_tq0_age_q  <= sq_tq1_q ? sq_tq1_age : C_AGE_NEW;
-        sq_tq1_q      <= sq_tq1_q && trig;
-        sq_tq1_slot_q <= trig_slot;
-        sq_tq1_mask_q <= trig_valid;
-        sq_tq1_age_q  <= C_AGE_NEW;
-      end else if (trig && !sq_tq0_q) begin
-        sq_tq0_q      <= 1'b1;
-        sq_tq0_slot_q <= trig_slot;
-        sq_tq0_mask_q <= trig_valid;
-        sq_tq0_age_q  <= C_AGE_NEW;
-      end else if (trig && !sq_tq1_q) begin
-        sq_tq1_q      <= 1'b1;
-        sq_tq1_slot_q <= trig_slot;
-        sq_tq1_mask_q <= trig_valid;
-        sq_tq1_age_q  <= C_AGE_NEW;
-      end
+    if (sq_start) begin
+      sq_tq0_d      = sq_tq1_q || trig;
+      sq_tq0_slot_d = sq_tq1_q ? sq_tq1_slot_q : trig_slot;
+      sq_tq0_mask_d = sq_tq1_q ? sq_tq1_mask_q : trig_valid;
+      sq_tq0_age_d  = sq_tq1_q ? sq_tq1_age : C_AGE_NEW;
+      sq_tq1_d      = sq_tq1_q && trig;
+      sq_tq1_slot_d = trig_slot;
+      sq_tq1_mask_d = trig_valid;
+      sq_tq1_age_d  = C_AGE_NEW;
+    end else if (trig && !sq_tq0_q) begin
+      sq_tq0_d      = 1'b1;
+      sq_tq0_slot_d = trig_slot;
+      sq_tq0_mask_d = trig_valid;
+      sq_tq0_age_d  = C_AGE_NEW;
+    end else if (trig && !sq_tq1_q) begin
+      sq_tq1_d      = 1'b1;
+      sq_tq1_slot_d = trig_slot;
+      sq_tq1_mask_d = trig_valid;
+      sq_tq1_age_d  = C_AGE_NEW;
     end
   end
 
+  // STREAM FAULTS
+  // A cavity that faults after a trigger must not count that evaluation
+  // toward its refill, because its window predates the discontinuity. The
+  // mark follows the trigger through the queue into the evaluation.
+  wire [N_CAV-1:0] sq_skip_q;
+  reg  [N_CAV-1:0] sq_skip_d;
+
+  always @(*) begin
+    if (sq_start) begin
+      sq_skip_d     = sq_tq0_skip_q | flt_cav;
+      sq_tq0_skip_d = (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
+      sq_tq1_skip_d = flt_cav;
+    end else begin
+      sq_skip_d     = sq_skip_q | flt_cav;
+      sq_tq0_skip_d = (sq_tq0_q ? sq_tq0_skip_q : {N_CAV{1'b0}}) | flt_cav;
+      sq_tq1_skip_d = (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
+    end
+  end
+
+  gq_tmr_reg #(
+      .W  (TQ_W),
+      .RST({TQ_W{1'b0}})
+  ) u_tq0 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({sq_tq0_d, sq_tq0_slot_d, sq_tq0_mask_d, sq_tq0_skip_d, sq_tq0_age_d}),
+      .q    ({sq_tq0_q, sq_tq0_slot_q, sq_tq0_mask_q, sq_tq0_skip_q, sq_tq0_age_q})
+  );
+
+  gq_tmr_reg #(
+      .W  (TQ_W),
+      .RST({TQ_W{1'b0}})
+  ) u_tq1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({sq_tq1_d, sq_tq1_slot_d, sq_tq1_mask_d, sq_tq1_skip_d, sq_tq1_age_d}),
+      .q    ({sq_tq1_q, sq_tq1_slot_q, sq_tq1_mask_q, sq_tq1_skip_q, sq_tq1_age_q})
+  );
+
   // STATE
-  reg  [           2:0] sq_pre_q;
-  reg  [     PRE_W-1:0] sq_pre_tmr_q;
-  reg  [GQ_LAYER_W-1:0] sq_layer_q;
-  reg  [     CYC_W-1:0] sq_lcyc_q;
-  reg  [    STEP_W-1:0] sq_step_q;
-  reg  [    WCAV_W-1:0] sq_wcav_q;
+  wire [           2:0] sq_pre_q;
+  wire [     PRE_W-1:0] sq_pre_tmr_q;
+  wire [GQ_LAYER_W-1:0] sq_layer_q;
+  wire [     CYC_W-1:0] sq_lcyc_q;
+  wire [    STEP_W-1:0] sq_step_q;
+  wire [    WCAV_W-1:0] sq_wcav_q;
+  reg  [           1:0] sq_state_d;
+  reg  [           2:0] sq_pre_d;
+  reg  [     PRE_W-1:0] sq_pre_tmr_d;
+  reg  [GQ_LAYER_W-1:0] sq_layer_d;
+  reg  [     CYC_W-1:0] sq_lcyc_d;
+  reg  [    STEP_W-1:0] sq_step_d;
+  reg  [    WCAV_W-1:0] sq_wcav_d;
   wire                  sq_run;
   wire                  sq_layer0;
   wire                  sq_last_layer;
@@ -261,74 +321,83 @@ module gq_seq (
   assign sq_pre_layer = sq_pre_q == PR_LOAD0 ? {GQ_LAYER_W{1'b0}} :
       sq_pre_q == PR_LOAD1 ? {{(GQ_LAYER_W - 1) {1'b0}}, 1'b1} : C_HEAD;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_state_q   <= ST_INIT;
-      sq_pre_q     <= PR_LOAD0;
-      sq_pre_tmr_q <= {PRE_W{1'b0}};
-      sq_layer_q   <= {GQ_LAYER_W{1'b0}};
-      sq_lcyc_q    <= {CYC_W{1'b0}};
-      sq_step_q    <= {STEP_W{1'b0}};
-      sq_wcav_q    <= {WCAV_W{1'b0}};
-    end else begin
-      if (sq_pre_tmr_q != {PRE_W{1'b0}}) sq_pre_tmr_q <= sq_pre_tmr_q - 1'b1;
+  always @(*) begin
+    sq_state_d   = sq_state_q;
+    sq_pre_d     = sq_pre_q;
+    sq_pre_tmr_d = sq_pre_tmr_q;
+    sq_layer_d   = sq_layer_q;
+    sq_lcyc_d    = sq_lcyc_q;
+    sq_step_d    = sq_step_q;
+    sq_wcav_d    = sq_wcav_q;
 
-      case (sq_state_q)
-        ST_INIT: begin
-          if (sq_init_done) begin
-            sq_state_q   <= ST_PRE;
-            sq_pre_q     <= PR_LOAD0;
-            sq_pre_tmr_q <= C_PRE_WAIT;
-          end
+    if (sq_pre_tmr_q != {PRE_W{1'b0}}) sq_pre_tmr_d = sq_pre_tmr_q - 1'b1;
+
+    case (sq_state_q)
+      ST_INIT: begin
+        if (sq_init_done) begin
+          sq_state_d   = ST_PRE;
+          sq_pre_d     = PR_LOAD0;
+          sq_pre_tmr_d = C_PRE_WAIT;
         end
+      end
 
-        ST_PRE: begin
-          if (sq_pre_ld) begin
-            sq_pre_q <= sq_pre_q + 1'b1;
-            sq_pre_tmr_q <= sq_pre_q == PR_LOAD0 ? C_PRE_L0 :
-                sq_pre_q == PR_LOAD1 ? C_PRE_L1 : C_PRE_HEAD;
-          end else if (sq_pre_flip) begin
-            sq_pre_q <= PR_LOAD1;
-          end else if (sq_pre_q == PR_DONE && sq_pre_tmr_q == {PRE_W{1'b0}}) begin
-            sq_state_q <= ST_IDLE;
-          end
+      ST_PRE: begin
+        if (sq_pre_ld) begin
+          sq_pre_d = sq_pre_q + 1'b1;
+          sq_pre_tmr_d = sq_pre_q == PR_LOAD0 ? C_PRE_L0 :
+              sq_pre_q == PR_LOAD1 ? C_PRE_L1 : C_PRE_HEAD;
+        end else if (sq_pre_flip) begin
+          sq_pre_d = PR_LOAD1;
+        end else if (sq_pre_q == PR_DONE && sq_pre_tmr_q == {PRE_W{1'b0}}) begin
+          sq_state_d = ST_IDLE;
         end
+      end
 
-        ST_IDLE: begin
-          if (sq_start) begin
-            sq_state_q <= ST_RUN;
-            sq_layer_q <= {GQ_LAYER_W{1'b0}};
-            sq_lcyc_q  <= {CYC_W{1'b0}};
-            sq_step_q  <= {STEP_W{1'b0}};
-            sq_wcav_q  <= {WCAV_W{1'b0}};
-          end
+      ST_IDLE: begin
+        if (sq_start) begin
+          sq_state_d = ST_RUN;
+          sq_layer_d = {GQ_LAYER_W{1'b0}};
+          sq_lcyc_d  = {CYC_W{1'b0}};
+          sq_step_d  = {STEP_W{1'b0}};
+          sq_wcav_d  = {WCAV_W{1'b0}};
         end
+      end
 
-        default: begin
-          if (sq_lcyc_q == sq_layer_end) begin
-            sq_lcyc_q <= {CYC_W{1'b0}};
-            sq_step_q <= {STEP_W{1'b0}};
-            sq_wcav_q <= {WCAV_W{1'b0}};
-            if (sq_last_layer) begin
-              sq_state_q   <= ST_PRE;
-              sq_pre_q     <= PR_LOAD0;
-              sq_pre_tmr_q <= C_PRE_WAIT;
-            end else begin
-              sq_layer_q <= sq_layer_q + 1'b1;
-            end
+      default: begin
+        if (sq_lcyc_q == sq_layer_end) begin
+          sq_lcyc_d = {CYC_W{1'b0}};
+          sq_step_d = {STEP_W{1'b0}};
+          sq_wcav_d = {WCAV_W{1'b0}};
+          if (sq_last_layer) begin
+            sq_state_d   = ST_PRE;
+            sq_pre_d     = PR_LOAD0;
+            sq_pre_tmr_d = C_PRE_WAIT;
           end else begin
-            sq_lcyc_q <= sq_lcyc_q + 1'b1;
-            if (sq_step_end) begin
-              sq_step_q <= {STEP_W{1'b0}};
-              if (sq_wcav_q != C_NCAV) sq_wcav_q <= sq_wcav_q + 1'b1;
-            end else begin
-              sq_step_q <= sq_step_q + 1'b1;
-            end
+            sq_layer_d = sq_layer_q + 1'b1;
+          end
+        end else begin
+          sq_lcyc_d = sq_lcyc_q + 1'b1;
+          if (sq_step_end) begin
+            sq_step_d = {STEP_W{1'b0}};
+            if (sq_wcav_q != C_NCAV) sq_wcav_d = sq_wcav_q + 1'b1;
+          end else begin
+            sq_step_d = sq_step_q + 1'b1;
           end
         end
-      endcase
-    end
+      end
+    endcase
   end
+
+  gq_tmr_reg #(
+      .W  (SCHED_W),
+      .RST({ST_INIT, PR_LOAD0, {(SCHED_W - 5) {1'b0}}})
+  ) u_sched (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({sq_state_d, sq_pre_d, sq_pre_tmr_d, sq_layer_d, sq_lcyc_d, sq_step_d, sq_wcav_d}),
+      .q    ({sq_state_q, sq_pre_q, sq_pre_tmr_q, sq_layer_q, sq_lcyc_q, sq_step_q, sq_wcav_q})
+  );
 
   // WINDOWS, LOADS AND FLIPS
   wire sq_run_ld;
@@ -341,56 +410,38 @@ module gq_seq (
   assign sq_ld_layer  = sq_run ? sq_layer_q + 1'b1 : sq_pre_layer;
   assign sq_wt_flip   = sq_pre_flip || (sq_run && !sq_layer0 && sq_lcyc_q == C_FLIP);
 
-  // STREAM FAULTS
-  // A cavity that faults after a trigger must not count that evaluation
-  // toward its refill, because its window predates the discontinuity. The
-  // mark follows the trigger through the queue into the evaluation.
-  reg [N_CAV-1:0] sq_tq0_skip_q;
-  reg [N_CAV-1:0] sq_tq1_skip_q;
-  reg [N_CAV-1:0] sq_skip_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_tq0_skip_q <= {N_CAV{1'b0}};
-      sq_tq1_skip_q <= {N_CAV{1'b0}};
-      sq_skip_q     <= {N_CAV{1'b0}};
-    end else begin
-      if (sq_start) begin
-        sq_skip_q     <= sq_tq0_skip_q | flt_cav;
-        sq_tq0_skip_q <= (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
-        sq_tq1_skip_q <= flt_cav;
-      end else begin
-        sq_skip_q     <= sq_skip_q | flt_cav;
-        sq_tq0_skip_q <= (sq_tq0_q ? sq_tq0_skip_q : {N_CAV{1'b0}}) | flt_cav;
-        sq_tq1_skip_q <= (sq_tq1_q ? sq_tq1_skip_q : {N_CAV{1'b0}}) | flt_cav;
-      end
-    end
-  end
-
   // EVALUATION
-  reg                sq_slot_q;
-  reg [   N_CAV-1:0] sq_valid_q;
-  reg [GQ_OFS_W-1:0] sq_lat_q;
+  wire             sq_slot_q;
+  wire [N_CAV-1:0] sq_valid_q;
+  wire             sq_slot_d;
+  wire [N_CAV-1:0] sq_valid_d;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_slot_q    <= 1'b0;
-      sq_valid_q   <= {N_CAV{1'b0}};
-      sq_lat_q     <= {GQ_OFS_W{1'b0}};
-      sq_eval_done <= 1'b0;
-      sq_boundary  <= 1'b0;
-    end else begin
-      if (sq_start) begin
-        sq_slot_q  <= sq_tq0_slot_q;
-        sq_valid_q <= sq_tq0_mask_q;
-        sq_lat_q   <= sq_tq0_age;
-      end else if (sq_lat_q != C_AGE_MAX) begin
-        sq_lat_q <= sq_lat_q + 1'b1;
-      end
-      sq_eval_done <= sq_done_next;
-      sq_boundary  <= sq_bound_next;
-    end
-  end
+  assign sq_slot_d  = sq_start ? sq_tq0_slot_q : sq_slot_q;
+  assign sq_valid_d = sq_start ? sq_tq0_mask_q : sq_valid_q;
+
+  gq_tmr_reg #(
+      .W  (EVAL_W),
+      .RST({EVAL_W{1'b0}})
+  ) u_eval (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({sq_slot_d, sq_valid_d, sq_skip_d}),
+      .q    ({sq_slot_q, sq_valid_q, sq_skip_q})
+  );
+
+  // The init flag gates the first preload and boundary, done moves the rings
+  // on and the boundary lets a swap in, so each is voted like the schedule.
+  gq_tmr_reg #(
+      .W  (3),
+      .RST(3'b000)
+  ) u_events (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({hs_init_done && ws_init_done, sq_done_next, sq_bound_next}),
+      .q    ({sq_init_done, sq_eval_done, sq_boundary})
+  );
 
   assign sq_slot       = sq_slot_q;
   assign sq_valid      = sq_valid_q;
@@ -407,13 +458,12 @@ module gq_seq (
   // Every trigger gets its own timer, kept apart from the queue, that stops
   // at the last decision of its evaluation. A trigger lost from the queue or
   // an evaluation that never finishes still raises its miss.
-  localparam DM_N = 3;
   localparam CAV_LAST = N_CAV - 1;
   localparam [CAV_W-1:0] C_CAV_LAST = CAV_LAST[CAV_W-1:0];
 
-  reg     [         DM_N-1:0] sq_dm_vld_q;
-  reg     [         DM_N-1:0] sq_dm_late_q;
-  reg     [DM_N*GQ_OFS_W-1:0] sq_dm_age_q;
+  wire    [         DM_N-1:0] sq_dm_vld_q;
+  wire    [         DM_N-1:0] sq_dm_late_q;
+  wire    [DM_N*GQ_OFS_W-1:0] sq_dm_age_q;
   reg     [         DM_N-1:0] dm_vld;
   reg     [         DM_N-1:0] dm_late;
   reg     [DM_N*GQ_OFS_W-1:0] dm_age;
@@ -465,26 +515,32 @@ module gq_seq (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_dm_vld_q  <= {DM_N{1'b0}};
-      sq_dm_late_q <= {DM_N{1'b0}};
-      sq_dm_age_q  <= {DM_N * GQ_OFS_W{1'b0}};
-    end else begin
-      sq_dm_vld_q  <= dm_vld;
-      sq_dm_late_q <= dm_late;
-      sq_dm_age_q  <= dm_age;
-    end
-  end
+  gq_tmr_reg #(
+      .W  (DM_W),
+      .RST({DM_W{1'b0}})
+  ) u_deadline (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({dm_vld, dm_late, dm_age}),
+      .q    ({sq_dm_vld_q, sq_dm_late_q, sq_dm_age_q})
+  );
 
+  // LATENCY
   // The latency counter runs from the reference cycle, so a decision's
   // figure is the counter value in its strobe cycle.
+  reg [GQ_OFS_W-1:0] sq_lat_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sq_lat_q         <= {GQ_OFS_W{1'b0}};
       sq_deadline_miss <= 1'b0;
       sq_max_latency   <= {GQ_OFS_W{1'b0}};
       sq_eval_latency  <= {GQ_OFS_W{1'b0}};
     end else begin
+      if (sq_start) sq_lat_q <= sq_tq0_age;
+      else if (sq_lat_q != C_AGE_MAX) sq_lat_q <= sq_lat_q + 1'b1;
+
       sq_deadline_miss <= dm_due;
 
       if (max_lat_clr) sq_max_latency <= hd_vld ? sq_lat_q : {GQ_OFS_W{1'b0}};

@@ -459,8 +459,9 @@ module tb_gq_overrun;
     $display("parity stall: window 14 waited for the buffer of window 10");
   endtask
 
-  // A trigger dropped from the queue by an upset still raises its miss at
-  // latency DEADLINE + 1.
+  // A trigger dropped from the queue still raises its miss at latency
+  // DEADLINE + 1. The queue is voted, so the drop takes upsets of two copies
+  // of the entry's valid bit, its top bit.
   task automatic run_dropped_trigger();
     longint ref_cycle;
     longint miss_cycles[$];
@@ -480,7 +481,8 @@ module tb_gq_overrun;
       if (guard > 100000) $fatal(1, "dropped trigger: three triggers never came");
     end
     if (!u_seq.sq_tq1_q) $fatal(1, "dropped trigger: the third trigger is not waiting second");
-    u_seq.sq_tq1_q = 1'b0;
+    u_seq.u_tq1.u_copy_a.tb_upset($bits(u_seq.u_tq1.u_copy_a.state_q) - 1);
+    u_seq.u_tq1.u_copy_b.tb_upset($bits(u_seq.u_tq1.u_copy_b.state_q) - 1);
     ref_cycle = closes_sent[2];
     guard = 0;
     while (cycle < ref_cycle + 3000) begin
