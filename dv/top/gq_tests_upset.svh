@@ -593,8 +593,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     voted_running = 0;
     env.wait_cycles(250);
     gq_log::info($sformatf(
-                 "single-copy upsets: %0d configuration and arm registers, %0d decision copies, %0d permit copies"
-                     ,
+                 "single-copy upsets: %0d voted registers, %0d decision copies, %0d permit copies",
                  voted_upsets[0],
                  voted_upsets[1],
                  voted_upsets[2]
@@ -604,12 +603,14 @@ class gq_tests_upset extends gq_tests_ctrl;
     voted_control(c);
   endtask
 
-  // Two copies of one cavity's trip latch, then of the armed flag. The model is stopped, and
-  // the pins and registers are checked here against the rules for a set latch and a clear flag.
-  // Assertions are turned off first, because the arm checker rightly flags an armed flag that
-  // falls with no disarm event.
+  // Two copies of one cavity's trip latch, then of the armed flag, then of the first deadline
+  // timer's valid bit. The model is stopped, and the pins and registers are checked here against
+  // the rules for a set latch, a clear flag and a timer that runs with no trigger. Assertions are
+  // turned off first, because the arm checker rightly flags an armed flag that falls with no
+  // disarm event.
   task voted_control(int c);
-    int value, pins_high;
+    int value, pins_high, misses, evals;
+    longint limit;
     logic [511:0] copies;
     $assertoff;
     env.sb.enter_reset();
@@ -652,6 +653,29 @@ class gq_tests_upset extends gq_tests_ctrl;
     else gq_log::info("control: two armed flag copies clear the armed state");
     up.peek(gq_upset::KIND_TMR, 0, 0, 0, copies);
     if (copies[127:0] != 0) gq_log::error("armed flag copies disagree after the control");
+
+    // The last decision clears its timer, so just after an evaluation ends no timer runs until
+    // the next trigger. The third bit from the top of the unit is the first timer's valid bit.
+    env.apb.read_value(gq_regs::DEADLINE_MISS, misses);
+    env.apb.read_value(gq_regs::EVAL_COUNT, evals);
+    limit = vif.cycle + 2 * env.TICK;
+    do env.apb.read_value(gq_regs::EVAL_COUNT, value); while (value == evals && vif.cycle < limit);
+    if (value == evals)
+      gq_log::error("no evaluation ended before the control of the deadline timers");
+    @(negedge vif.clk);
+    up.upset(gq_upset::KIND_TMR, up.vif.tmr_deadline, 0, up.vif.tmr_width[up.vif.tmr_deadline] - 3,
+             3'b011);
+    env.wait_cycles(3 * env.TICK);
+    env.apb.read_value(gq_regs::DEADLINE_MISS, value);
+    if (value == misses)
+      gq_log::error(
+          $sformatf(
+          "two upset copies of a deadline timer's valid bit: DEADLINE_MISS still %0d", value));
+    else
+      gq_log::info($sformatf(
+                   "control: two deadline timer copies raise %0d deadline misses in three ticks",
+                   value - misses
+                   ));
   endtask
 
   // DOUBLE-BIT ERRORS IN THE DEEPEST RING

@@ -58,6 +58,8 @@ module gq_upset_agent #(
   localparam int TMR_EXTRA = 5 + N_CAV;
 `endif
   localparam int TMR_BASE_EXTRA = TMR_FIXED + TMR_PER_CAV * N_CAV;
+  localparam int TMR_SEQ_BASE = TMR_BASE_EXTRA + TMR_EXTRA;
+  localparam int TMR_SEQ = 6;
 
   // WEIGHT BANKS
   initial begin
@@ -144,7 +146,7 @@ module gq_upset_agent #(
 `endif
 
   // VOTED REGISTERS
-  initial bus.tmr_count = TMR_BASE_EXTRA + TMR_EXTRA;
+  initial bus.tmr_count = TMR_SEQ_BASE + TMR_SEQ;
 
   `GQ_UP_TMR(0, tb_top.dut.u_arm.u_armed)
   `GQ_UP_TMR(1, tb_top.dut.u_arm.u_active_bank)
@@ -225,6 +227,16 @@ module gq_upset_agent #(
     `GQ_UP_TMR(TMR_BASE_EXTRA + 5 + c, tb_top.dut.u_net.u_hist.u_refill.g_cav[c].u_count)
   end
 `endif
+
+  // SEQUENCER
+  initial bus.tmr_deadline = TMR_SEQ_BASE + 5;
+
+  `GQ_UP_TMR(TMR_SEQ_BASE, tb_top.dut.u_net.u_seq.u_tq0)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 1, tb_top.dut.u_net.u_seq.u_tq1)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 2, tb_top.dut.u_net.u_seq.u_sched)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 3, tb_top.dut.u_net.u_seq.u_eval)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 4, tb_top.dut.u_net.u_seq.u_events)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 5, tb_top.dut.u_net.u_seq.u_deadline)
 
   // DECISION COPIES
   // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops have no
