@@ -807,7 +807,12 @@ once and repaired at the next edge:
   the refill counts is derived,
 * every cavity's refill count and the enable edge that restarts it,
 * the clear-key window,
-* the configuration registers, the decision state and the permit phase.
+* the configuration registers, the decision state and the permit phase,
+* the sequencer's trigger queue (valid bit, slot, cavity mask, skip marks and
+  age of both entries), its schedule (state, preload step and timer, layer,
+  layer cycle, step and window cavity), the slot, mask and skip marks of the
+  running evaluation, its init, done and boundary flags, and its three
+  deadline timers (valid, late and age).
 
 The permit pin flops are one per output copy and are voted by the external
 interlock. The CRC accumulator, state and result of the walk are single
@@ -816,6 +821,14 @@ flops. A flip there changes the walk's result, which then differs from
 already fails the digest and the flip turns that wrong result into exactly
 ``DIGEST``. The walk's start request and the bank-change restart come from
 voted state, so one flip can neither drop nor raise them.
+
+The sequencer's window, load and flip strobes, the window's layer and cavity
+and the load layer are decoded from the voted schedule in the same cycle and
+have no flop of their own. One upset in the sequencer therefore cannot skip,
+repeat, stall or misdirect a window, and it cannot drop a trigger or a
+deadline timer. Its latency counter only feeds ``MAX_LATENCY`` and the
+latency of the tick record, and its deadline miss flop is an event like the
+others in the table, so both are single.
 
 Every other flop is single. The table lists, by unit, each group in which
 one upset can change a score, a decision or an evaluation, and what covers
@@ -853,24 +866,26 @@ trip by up to ``PERSIST`` evaluations.
      - one layer output of one cavity in one evaluation, stored in the next
        ring unless it is the last layer
      - one-tick lifetime for the last layer, otherwise as the row above
-   * - head pipeline and the sequencer's decision register
+   * - head pipeline
      - one score of one cavity in one evaluation
      - one-tick lifetime, persistence in part
+   * - layer and cavity tags of the MAC passes (history feed, array,
+       requantizer, head)
+     - one layer output written for another cavity or layer, or one
+       cavity's decision delivered to another, which then gets two in the
+       evaluation while the first gets none
+     - not covered. A decision taken from the last cavity raises a deadline
+       miss, which disarms. The deadline timers then stay one trigger
+       behind, so every later evaluation raises a miss until reset
    * - weight register set, head constants and the layer load path behind
        the bank decoders
      - one layer of every cavity in one evaluation, the set being reloaded
        for every layer of every evaluation. Errors below the last layer are
        stored in the rings
      - not covered. The digest covers the banks, not the register set
-   * - sequencer schedule, trigger queue and latency counters
-     - windows, decisions or the evaluation of one trigger can be skipped,
-       repeated, sent to the wrong cavity or stalled
-     - an evaluation whose decisions are not all in by ``DEADLINE``,
-       running or waiting, raises a deadline miss, which disarms. The miss
-       timers are kept apart from the queue, so a trigger dropped from the
-       queue still raises its miss. A misrouted decision and a decision
-       missing for a cavity other than the last are not covered. None of
-       these cases has been simulated
+   * - sequencer latency counter
+     - the latency of one evaluation in ``MAX_LATENCY`` and the tick record
+     - reporting only, no effect on scores, permits or arming
    * - ingest: framing, sequence and window tracking, stream timers
      - a stream fault raised or lost, or one window marked valid or invalid
        wrongly

@@ -257,9 +257,10 @@ Top-level tests
        cause) and permit copy (phase, pin flops) upset at random cycles
        during arming swaps, network and backstop trips, clears and
        protected writes. Nothing seen at the ports changes. As a control,
-       two copies of one trip latch and then of the armed flag are upset,
-       and the latch must set and drop the permit, and the block must read
-       disarmed.
+       two copies of one trip latch, then of the armed flag, then of the
+       first deadline timer's valid bit just after an evaluation ends are
+       upset. The latch must set and drop the permit, the block must read
+       disarmed, and ``DEADLINE_MISS`` must rise within three ticks.
    * - ``seu_layer0``
      - default
      - Single-bit errors in the layer-0 history ring between evaluations,
@@ -506,6 +507,24 @@ flip in a word that the schedule never reads is still counted.
    * - ``u_regs.u_clear_win``
      - 7
      - clear-key window, cycles left
+   * - ``u_net.u_seq.u_tq0``, ``u_tq1``
+     - 2 ``N_CAV`` + 18
+     - trigger queue entry 0 (oldest) and 1: valid, slot, cavity mask, skip
+       marks and age, from the top bit down
+   * - ``u_net.u_seq.u_sched``
+     - 30 (default, large)
+     - schedule: state, preload step, preload timer, layer, layer cycle,
+       step and window cavity, from the top bit down
+   * - ``u_net.u_seq.u_eval``
+     - 2 ``N_CAV`` + 1
+     - running evaluation: slot, cavity mask and skip marks
+   * - ``u_net.u_seq.u_events``
+     - 3
+     - init done, evaluation done and boundary flags (bits 2 to 0)
+   * - ``u_net.u_seq.u_deadline``
+     - 54
+     - deadline timers 2 to 0: valid bits 53:51, late bits 50:48, ages
+       47:0 (16 bits each, timer 0 lowest)
    * - ``u_regs.u_cfg.u_scratch``, ``u_digest``
      - 32
      - ``SCRATCH``, ``DIGEST``
