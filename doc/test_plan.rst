@@ -258,9 +258,10 @@ Top-level tests
        during arming swaps, network and backstop trips, clears and
        protected writes. Nothing seen at the ports changes. As a control,
        two copies of one trip latch, then of the armed flag, then of the
-       first deadline timer's valid bit just after an evaluation ends are
+       first deadline timer's valid bit after the stream has stopped are
        upset. The latch must set and drop the permit, the block must read
-       disarmed, and ``DEADLINE_MISS`` must rise within three ticks.
+       disarmed, and ``DEADLINE_MISS`` must rise from 0 within ``DEADLINE``
+       + 16 cycles.
    * - ``seu_layer0``
      - default
      - Single-bit errors in the layer-0 history ring between evaluations,

@@ -609,8 +609,7 @@ class gq_tests_upset extends gq_tests_ctrl;
   // turned off first, because the arm checker rightly flags an armed flag that falls with no
   // disarm event.
   task voted_control(int c);
-    int value, pins_high, misses, evals;
-    longint limit;
+    int value, pins_high, misses;
     logic [511:0] copies;
     $assertoff;
     env.sb.enter_reset();
@@ -654,28 +653,26 @@ class gq_tests_upset extends gq_tests_ctrl;
     up.peek(gq_upset::KIND_TMR, 0, 0, 0, copies);
     if (copies[127:0] != 0) gq_log::error("armed flag copies disagree after the control");
 
-    // The last decision clears its timer, so just after an evaluation ends no timer runs until
-    // the next trigger. The third bit from the top of the unit is the first timer's valid bit.
+    // The stream was stopped at the end of the test and every evaluation has ended, so no timer
+    // runs and no trigger comes. A late bit is set only with a miss, so while DEADLINE_MISS reads
+    // 0 every late bit is clear, and a timer made valid now is late within DEADLINE cycles. The
+    // third bit from the top of the unit is the first timer's valid bit.
     env.apb.read_value(gq_regs::DEADLINE_MISS, misses);
-    env.apb.read_value(gq_regs::EVAL_COUNT, evals);
-    limit = vif.cycle + 2 * env.TICK;
-    do env.apb.read_value(gq_regs::EVAL_COUNT, value); while (value == evals && vif.cycle < limit);
-    if (value == evals)
-      gq_log::error("no evaluation ended before the control of the deadline timers");
+    if (misses != 0)
+      gq_log::error($sformatf("DEADLINE_MISS reads %0d before the control of the timers", misses));
     @(negedge vif.clk);
     up.upset(gq_upset::KIND_TMR, up.vif.tmr_deadline, 0, up.vif.tmr_width[up.vif.tmr_deadline] - 3,
              3'b011);
-    env.wait_cycles(3 * env.TICK);
+    env.wait_cycles(env.sb.deadline + 16);
     env.apb.read_value(gq_regs::DEADLINE_MISS, value);
     if (value == misses)
       gq_log::error(
           $sformatf(
           "two upset copies of a deadline timer's valid bit: DEADLINE_MISS still %0d", value));
     else
-      gq_log::info($sformatf(
-                   "control: two deadline timer copies raise %0d deadline misses in three ticks",
-                   value - misses
-                   ));
+      gq_log::info(
+          $sformatf(
+          "control: two copies of a deadline timer's valid bit raise %0d miss", value - misses));
   endtask
 
   // DOUBLE-BIT ERRORS IN THE DEEPEST RING
