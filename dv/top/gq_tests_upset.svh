@@ -509,7 +509,8 @@ class gq_tests_upset extends gq_tests_ctrl;
   // A pin flop is upset just after the edge, so that the monitor sees the copy differ for one
   // cycle. The other state is upset between edges.
   bit voted_running;
-  int voted_upsets  [3];
+  int voted_upsets[3];
+  int sequencer_upsets;
 
   task plant_voted_single();
     int choice = $urandom_range(99, 0);
@@ -520,6 +521,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       up.upset(gq_upset::KIND_TMR, number, 0, $urandom_range(up.vif.tmr_width[number] - 1, 0),
                copy);
       voted_upsets[0]++;
+      if (number >= up.vif.tmr_sequencer) sequencer_upsets++;
     end else if (choice < 80 && up.vif.decide_hooks) begin
       @(negedge vif.clk);
       up.upset(gq_upset::KIND_DECIDE, $urandom_range(2, 0), $urandom_range(n_cav - 1, 0),
@@ -593,8 +595,10 @@ class gq_tests_upset extends gq_tests_ctrl;
     voted_running = 0;
     env.wait_cycles(250);
     gq_log::info($sformatf(
-                 "single-copy upsets: %0d voted registers, %0d decision copies, %0d permit copies",
+                 "single-copy upsets: %0d voted registers (%0d in the sequencer), %0d decision copies, %0d permit copies"
+                     ,
                  voted_upsets[0],
+                 sequencer_upsets,
                  voted_upsets[1],
                  voted_upsets[2]
                  ));

@@ -229,7 +229,10 @@ module gq_upset_agent #(
 `endif
 
   // SEQUENCER
-  initial bus.tmr_deadline = TMR_SEQ_BASE + 5;
+  initial begin
+    bus.tmr_sequencer = TMR_SEQ_BASE;
+    bus.tmr_deadline  = TMR_SEQ_BASE + 5;
+  end
 
   `GQ_UP_TMR(TMR_SEQ_BASE, tb_top.dut.u_net.u_seq.u_tq0)
   `GQ_UP_TMR(TMR_SEQ_BASE + 1, tb_top.dut.u_net.u_seq.u_tq1)
