@@ -67,8 +67,9 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
   fully received windows.
 - A triplicated decision path and arm monitor voted 2-of-3, with each copy in
   its own preserved instance, and toggling permits with an 8-cycle period.
-  The disarm causes, the digest result, the swap outcome, the refill counts
-  and the clear-key window are voted too.
+  The disarm causes, the digest result, the swap outcome, the refill counts,
+  the clear-key window and the sequencer's queue, schedule and deadline
+  timers are voted too.
 - One trip record per trip edge, in edge order, in a 16-entry FIFO.
 - Post-mortem capture of 512 tick records in three SECDED memories, drained
   by an AXI4 master with up to four bursts outstanding.
@@ -159,7 +160,7 @@ requirements' figures.
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
 | single-bit errors in SRAM, default build | corrected, counted, nothing at the ports changes | 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, and every error counted by its class counter within three cycles of its word being rewritten; counters read 63, 120 and 60 (large build 66, 120, 60). Passes on c3_16_8, c5_32_5, c2_16_7 and c8_16_6 too | `make test-default.seu_sram` and the `seu_sram` test of each build |
 | double-bit error in the deepest ring, flagged and disarmed | within one tick (1,332 cycles) | flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches; no network trip afterwards, refill restart and re-arm only after the full refill | `make test-default.dbe_deep_history` |
-| one upset copy of any voted register | no score, permit or record changes | 908 register, 558 decision-copy and 392 permit-copy single upsets with no change; the two-copy controls drop the permit and clear the armed state. Large build: no change (no decision-copy deposits there) | `make test-default.seu_voted` |
+| one upset copy of any voted register | no score, permit or record changes | 929 register (drawn from every voted register, the sequencer's six among them), 527 decision-copy and 356 permit-copy single upsets with no change; the two-copy controls drop the permit, clear the armed state and raise one deadline miss. Large build: 3,367 register and 3,419 permit-copy upsets with no change (no decision-copy deposits there) | `make test-default.seu_voted`, `make test-large.seu_voted` |
 | scores within 2 LSB of the float64 model | 99 % of ticks on every scenario record | worst record per weight set: default 100 %, small 100 %, large 99.56 %, c3_16_8 99.56 %, c5_32_5 99.11 %, c2_16_7 100 %, c8_16_6 99.17 % | `make model-float` |
 | network against onnxruntime | within 1 LSB | every score of the seven weight sets on every scenario record | `make model-onnx` |
 | energy balance on steady cavities | every 128-sample mean of Pd within 1/8 of the forward term | largest 0.071 over 100 blocks; the collapse lifts it to 19.8 times the forward term | `make test-default.pd_residual` |
@@ -174,15 +175,15 @@ requirements' figures.
 | network trip on a quench record with thresholds fixed per weight set | one trip, of the quench cavity, inside its precursor | default: evaluation 182 of 150 to 199, permit drop 523 cycles after the reference; small: 76 of 50 to 99, 117 cycles; c2_16_7: 307 of 280 to 329, 177 cycles | `make test-default.e2e_quench`, `make test-small.e2e_quench`, `make test-c2_16_7.e2e_quench` |
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24); 30 of 30 cover points reached, `seq` through a second evaluation at step 245 | `make formal` |
-| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 30 killed, `m11` proved equivalent with eqy, `m42` survived and is waived with its reason; `m01` and `m41` left the table when their lines went, and `m52` to `m55` were drawn in their place (see `dv/mutants/README.rst`) | `make mutants` |
+| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m41` and `m42` left the table when their lines went, and `m52` to `m56` were drawn in their place. `m56` was run alone (`run.sh --one`), the other rows by `make mutants` before the last RTL changes (see `dv/mutants/README.rst`) | `make mutants` |
 | CI command, eight cores | half an hour | 1,120 s (3,382 s with the stages one after another) | `.ci/run` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 64 runs (the unit tests and the default build) | `make coverage` |
 | synthesis at 3.0 ns, default build | no negative slack | 929,241 cells, 185,122 um2 with macros, 114,472 flops, 106 fakeram macros; setup WC -641 ps (TNS -185,887 ps, 812 endpoints), BC +1,458 ps; hold WC +67 ps, BC +25 ps (ideal clock). RTL before the last register and interrupt changes | `make synth` |
 | synthesis at 3.0 ns, large build | no negative slack | 955,468 cells, 230,510 um2, 116,337 flops, 166 fakeram macros; setup WC -641 ps (TNS -190,276 ps, 812 endpoints, the same two groups), BC +1,458 ps; hold WC +67 ps, BC +25 ps. Same RTL as the default row | `make synth SYN_BUILD=large` |
 | synthesis at 3.0 ns, small build | no negative slack | 520,884 cells, 117,645 um2, 70 fakeram macros; setup WC -4,992 ps, BC -828 ps; hold WC +67 ps, BC +30 ps. Older RTL, before the CRC rewrite, not run again | `make synth SYN_BUILD=small` |
 | failing setup endpoints by unit, default build | none | WC: `u_regs/u_cfg/g_bank_data[*].u_data` 768, worst -239 ps; `u_net/u_wstore/g_bank[*].u_bank` 44, worst -641 ps, all from the APB write-data register `rg_wdata_q`. BC: none | `make synth` (`failing setup endpoints` lines) |
-| units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,482 / +1,717, `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,152 / +1,804, `gq_seq` +1,655 / +1,730, `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,461 / +1,641, `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,202 / +1,579 (with its write-data copies), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>` |
-| voted copies in the netlist | three flops for every voted bit | default: 227 `gq_tmr_reg` instances (5,732 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy | `make synth` (copy check of `syn/sta.tcl`) |
+| units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,482 / +1,717, `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,152 / +1,804, `gq_seq` +1,676 / +1,739 (with its voted state, 565 flops), `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,461 / +1,641, `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,202 / +1,579 (with its write-data copies), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>` |
+| voted copies in the netlist | three flops for every voted bit | default: 227 `gq_tmr_reg` instances (5,732 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy. RTL before the sequencer's voted state | `make synth` (copy check of `syn/sta.tcl`) |
 | netlist from unknown state | every control output known after reset | pass, small build, 3,000 cycles after reset | `make gl-reset` |
 | layout of one unit (MAC row, default build) | every net routed, no DRC, no negative slack | 5,010 cells, 612 um2, 0 unrouted nets, 0 DRC; setup WC +1,564 ps, BC +2,025 ps; hold WC +94 ps, BC +52 ps | `make pnr` |
 | layout of the decision copy, default build | every net routed, no DRC, no negative slack | 1,588 cells, 167 um2, 0 unrouted, 0 DRC; setup WC +1,703 ps, BC +2,077 ps; hold WC +57 ps, BC +100 ps | `make pnr PNR_UNIT=gq_decide` |
@@ -230,10 +231,24 @@ weakness found by a test, a probe or by reading.
   head pipelines, and the weight register set. One upset there can change a
   score, and a value stored in a history ring then carries the error into the
   cavity's scores for up to the receptive field. Persistence covers a single
-  corrupted score only in part. See "Single upsets" in doc/interface.rst.
-- Counters, sticky status bits, the APB request registers, the sequencer, the
-  ingest state, the backstop compare stage and the digest walk's accumulator
-  are single flops. No test upsets them.
+  corrupted score only in part. The layer and cavity tags that travel with
+  each MAC pass are single too, so one upset there can deliver a cavity's
+  decision to another cavity. See "Single upsets" in doc/interface.rst.
+- Counters, sticky status bits, the APB request registers, the sequencer's
+  latency counter, the ingest state, the backstop compare stage and the
+  digest walk's accumulator are single flops. No test upsets them.
+- The deadline timers stop at every decision of the last cavity, whichever
+  trigger it belongs to. When that decision never comes (lost in the head
+  pipeline by one upset, or a trigger dropped from the voted queue by two),
+  the timers stay one trigger behind, and every later evaluation then raises
+  a miss until reset, although the Latency section of the specification
+  allows one miss per late evaluation only. A probe outside the suite (the
+  sequencer alone in Icarus, one last decision withheld) gave a miss at each
+  of the seven later evaluations.
+- The upset agent does not reach four voted registers that the test plan
+  lists or that `gq_arm.v` holds: the walk's bank and done
+  (`u_net.u_wstore.u_walk.u_bank`, `u_done`) and the arm monitor's previous
+  bank and walk start (`u_arm.u_prev_bank`, `u_wk_start`).
 - A word with a single-bit error is counted at every read until it is
   rewritten, as the specification states, so `ECC_CORR_*` counts reads, not
   upsets (`ECC_CORR_WBANK` read 65 for 60 planted errors in
@@ -259,9 +274,6 @@ weakness found by a test, a probe or by reading.
 - The proofs hold at the wrapper sizes only (2 cavities, and 16 channels and 4
   layers for the sequencer). The decision bound of the default and large
   builds is measured by the top-level tests, not proved.
-- Mutant `m42` (the sequencer's preload timer counting up) is waived: it only
-  delays when the engine takes the next trigger after a boundary, which the
-  specification does not bound, and no specified result changes.
 - No 32-bit counter can saturate in simulation, so saturation is tested in the
   register unit test only.
 - `make coverage` counts the unit tests and the default build only. The other
@@ -275,8 +287,8 @@ weakness found by a test, a probe or by reading.
   has that cycle as its trip cycle (`make test-default.trip_fifo_full`). The
   wording should say so.
 - The deadline monitor times each evaluation by its last cavity's decision,
-  so a decision lost for another cavity raises no miss. The
-  "Single upsets" section of the specification lists this.
+  so a decision lost for another cavity in the head pipeline raises no miss.
+  The "Single upsets" section of the specification lists this.
 - The sequencer's saturating age and latency counters only saturate while no
   trigger waits, and their value is then discarded, so no test can see the
   saturation. The branch for a fourth outstanding trigger is reached only by
