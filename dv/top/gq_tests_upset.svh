@@ -509,7 +509,8 @@ class gq_tests_upset extends gq_tests_ctrl;
   // A pin flop is upset just after the edge, so that the monitor sees the copy differ for one
   // cycle. The other state is upset between edges.
   bit voted_running;
-  int voted_upsets  [3];
+  int voted_upsets[3];
+  int sequencer_upsets;
 
   task plant_voted_single();
     int choice = $urandom_range(99, 0);
@@ -520,6 +521,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       up.upset(gq_upset::KIND_TMR, number, 0, $urandom_range(up.vif.tmr_width[number] - 1, 0),
                copy);
       voted_upsets[0]++;
+      if (number >= up.vif.tmr_sequencer) sequencer_upsets++;
     end else if (choice < 80 && up.vif.decide_hooks) begin
       @(negedge vif.clk);
       up.upset(gq_upset::KIND_DECIDE, $urandom_range(2, 0), $urandom_range(n_cav - 1, 0),
@@ -593,9 +595,10 @@ class gq_tests_upset extends gq_tests_ctrl;
     voted_running = 0;
     env.wait_cycles(250);
     gq_log::info($sformatf(
-                 "single-copy upsets: %0d configuration and arm registers, %0d decision copies, %0d permit copies"
+                 "single-copy upsets: %0d voted registers (%0d in the sequencer), %0d decision copies, %0d permit copies"
                      ,
                  voted_upsets[0],
+                 sequencer_upsets,
                  voted_upsets[1],
                  voted_upsets[2]
                  ));
@@ -604,12 +607,13 @@ class gq_tests_upset extends gq_tests_ctrl;
     voted_control(c);
   endtask
 
-  // Two copies of one cavity's trip latch, then of the armed flag. The model is stopped, and
-  // the pins and registers are checked here against the rules for a set latch and a clear flag.
-  // Assertions are turned off first, because the arm checker rightly flags an armed flag that
-  // falls with no disarm event.
+  // Two copies of one cavity's trip latch, then of the armed flag, then of the first deadline
+  // timer's valid bit. The model is stopped, and the pins and registers are checked here against
+  // the rules for a set latch, a clear flag and a timer that runs with no trigger. Assertions are
+  // turned off first, because the arm checker rightly flags an armed flag that falls with no
+  // disarm event.
   task voted_control(int c);
-    int value, pins_high;
+    int value, pins_high, misses;
     logic [511:0] copies;
     $assertoff;
     env.sb.enter_reset();
@@ -652,6 +656,27 @@ class gq_tests_upset extends gq_tests_ctrl;
     else gq_log::info("control: two armed flag copies clear the armed state");
     up.peek(gq_upset::KIND_TMR, 0, 0, 0, copies);
     if (copies[127:0] != 0) gq_log::error("armed flag copies disagree after the control");
+
+    // The stream was stopped at the end of the test and every evaluation has ended, so no timer
+    // runs and no trigger comes. A late bit is set only with a miss, so while DEADLINE_MISS reads
+    // 0 every late bit is clear, and a timer made valid now is late within DEADLINE cycles. The
+    // third bit from the top of the unit is the first timer's valid bit.
+    env.apb.read_value(gq_regs::DEADLINE_MISS, misses);
+    if (misses != 0)
+      gq_log::error($sformatf("DEADLINE_MISS reads %0d before the control of the timers", misses));
+    @(negedge vif.clk);
+    up.upset(gq_upset::KIND_TMR, up.vif.tmr_deadline, 0, up.vif.tmr_width[up.vif.tmr_deadline] - 3,
+             3'b011);
+    env.wait_cycles(env.sb.deadline + 16);
+    env.apb.read_value(gq_regs::DEADLINE_MISS, value);
+    if (value == misses)
+      gq_log::error(
+          $sformatf(
+          "two upset copies of a deadline timer's valid bit: DEADLINE_MISS still %0d", value));
+    else
+      gq_log::info(
+          $sformatf(
+          "control: two copies of a deadline timer's valid bit raise %0d miss", value - misses));
   endtask
 
   // DOUBLE-BIT ERRORS IN THE DEEPEST RING
