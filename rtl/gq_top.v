@@ -4,57 +4,57 @@ module gq_top #(
     parameter N_CH     = 32,
     parameter N_LAYERS = 6
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // LLRF stream
-    input  wire                 s_axis_tvalid,
-    output wire                 s_axis_tready,
-    input  wire [63:0]          s_axis_tdata,
-    input  wire                 s_axis_tlast,
+    input  wire        s_axis_tvalid,
+    output wire        s_axis_tready,
+    input  wire [63:0] s_axis_tdata,
+    input  wire        s_axis_tlast,
 
     // configuration
-    input  wire                 psel,
-    input  wire                 penable,
-    input  wire                 pwrite,
-    input  wire [11:0]          paddr,
-    input  wire [31:0]          pwdata,
-    input  wire [3:0]           pstrb,
-    input  wire [2:0]           pprot,
-    output wire [31:0]          prdata,
-    output wire                 pready,
-    output wire                 pslverr,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [11:0] paddr,
+    input  wire [31:0] pwdata,
+    input  wire [ 3:0] pstrb,
+    input  wire [ 2:0] pprot,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
 
     // post-mortem write master
-    output wire [3:0]           m_axi_awid,
-    output wire [63:0]          m_axi_awaddr,
-    output wire [7:0]           m_axi_awlen,
-    output wire [2:0]           m_axi_awsize,
-    output wire [1:0]           m_axi_awburst,
-    output wire [3:0]           m_axi_awcache,
-    output wire [2:0]           m_axi_awprot,
-    output wire                 m_axi_awvalid,
-    input  wire                 m_axi_awready,
-    output wire [63:0]          m_axi_wdata,
-    output wire [7:0]           m_axi_wstrb,
-    output wire                 m_axi_wlast,
-    output wire                 m_axi_wvalid,
-    input  wire                 m_axi_wready,
-    input  wire [3:0]           m_axi_bid,
-    input  wire [1:0]           m_axi_bresp,
-    input  wire                 m_axi_bvalid,
-    output wire                 m_axi_bready,
+    output wire [ 3:0] m_axi_awid,
+    output wire [63:0] m_axi_awaddr,
+    output wire [ 7:0] m_axi_awlen,
+    output wire [ 2:0] m_axi_awsize,
+    output wire [ 1:0] m_axi_awburst,
+    output wire [ 3:0] m_axi_awcache,
+    output wire [ 2:0] m_axi_awprot,
+    output wire        m_axi_awvalid,
+    input  wire        m_axi_awready,
+    output wire [63:0] m_axi_wdata,
+    output wire [ 7:0] m_axi_wstrb,
+    output wire        m_axi_wlast,
+    output wire        m_axi_wvalid,
+    input  wire        m_axi_wready,
+    input  wire [ 3:0] m_axi_bid,
+    input  wire [ 1:0] m_axi_bresp,
+    input  wire        m_axi_bvalid,
+    output wire        m_axi_bready,
 
     // machine timing
-    input  wire [63:0]          tm_time,
-    input  wire                 tm_tick,
+    input wire [63:0] tm_time,
+    input wire        tm_tick,
 
     // interlock outputs
-    output wire [N_CAV-1:0]     permit0,
-    output wire [N_CAV-1:0]     permit1,
-    output wire [N_CAV-1:0]     permit2,
-    output wire [2:0]           permit_sum,
-    output wire                 irq
+    output wire [N_CAV-1:0] permit0,
+    output wire [N_CAV-1:0] permit1,
+    output wire [N_CAV-1:0] permit2,
+    output wire [      2:0] permit_sum,
+    output wire             irq
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most are not used here
@@ -65,180 +65,180 @@ module gq_top #(
   localparam NF = N_CAV * GQ_N_FEAT;
 
   // RESET
-  wire                          rst_sync_n;
-  wire                          rst_port_n;
+  wire                        rst_sync_n;
+  wire                        rst_port_n;
 
   // REGISTER OUTPUTS
-  wire [N_CAV-1:0]              rg_cav_en;
-  wire                          rg_policy;
-  wire [GQ_LIMIT_W-1:0]         rg_stale_limit;
-  wire [GQ_LIMIT_W-1:0]         rg_skew_limit;
-  wire [GQ_LIMIT_W-1:0]         rg_deadline;
-  wire [31:0]                   rg_digest;
-  wire [GQ_SCORE_W-1:0]         rg_trip_hi;
-  wire [GQ_SCORE_W-1:0]         rg_trip_lo;
-  wire [GQ_PERSIST_W-1:0]       rg_persist;
-  wire [NF*GQ_RAW_W-1:0]        rg_norm_off;
-  wire [NF*GQ_SCL_W-1:0]        rg_norm_scl;
-  wire [NF*GQ_FSHIFT_W-1:0]     rg_norm_shf;
-  wire [N_CAV*GQ_CAL_W-1:0]     rg_cal_kf;
-  wire [N_CAV*GQ_CAL_W-1:0]     rg_cal_kr;
-  wire [N_CAV*GQ_CAL_W-1:0]     rg_cal_ku;
-  wire [N_CAV*GQ_ANGLE_W-1:0]   rg_phi_ref;
-  wire [N_CAV*32-1:0]           rg_bs_pd;
-  wire [N_CAV*32-1:0]           rg_bs_d;
-  wire [N_CAV*32-1:0]           rg_bs_pr;
-  wire [N_CAV-1:0]              rg_touch;
-  wire                          rg_prot_wr;
-  wire                          rg_swap_req;
-  wire                          rg_swap_bank;
-  wire [GQ_CAUSE_W-1:0]         rg_cause_clr;
-  wire                          rg_clear_vld;
-  wire [N_CAV-1:0]              rg_clear_mask;
-  wire                          rg_trip_pop;
-  wire                          rg_max_lat_clr;
-  wire                          rg_bank_req;
-  wire                          rg_bank_we;
-  wire                          rg_bank_sel;
-  wire [GQ_ROW_ADDR_W-1:0]      rg_bank_row;
-  wire                          rg_bank_half;
-  wire [GQ_WORD_W-1:0]          rg_bank_wdata;
-  wire                          rg_bank_wr;
-  wire                          rg_bank_wr_bank;
-  wire [31:0]                   rg_wk_reg_data;
-  wire                          rg_pm_capture;
-  wire                          rg_pm_unfreeze;
-  wire [GQ_PM_ADDR_W-1:0]       rg_pm_post;
-  wire [GQ_DMA_ADDR_W-1:0]      rg_dma_addr;
-  wire                          rg_dma_start;
+  wire [           N_CAV-1:0] rg_cav_en;
+  wire                        rg_policy;
+  wire [      GQ_LIMIT_W-1:0] rg_stale_limit;
+  wire [      GQ_LIMIT_W-1:0] rg_skew_limit;
+  wire [      GQ_LIMIT_W-1:0] rg_deadline;
+  wire [                31:0] rg_digest;
+  wire [      GQ_SCORE_W-1:0] rg_trip_hi;
+  wire [      GQ_SCORE_W-1:0] rg_trip_lo;
+  wire [    GQ_PERSIST_W-1:0] rg_persist;
+  wire [     NF*GQ_RAW_W-1:0] rg_norm_off;
+  wire [     NF*GQ_SCL_W-1:0] rg_norm_scl;
+  wire [  NF*GQ_FSHIFT_W-1:0] rg_norm_shf;
+  wire [  N_CAV*GQ_CAL_W-1:0] rg_cal_kf;
+  wire [  N_CAV*GQ_CAL_W-1:0] rg_cal_kr;
+  wire [  N_CAV*GQ_CAL_W-1:0] rg_cal_ku;
+  wire [N_CAV*GQ_ANGLE_W-1:0] rg_phi_ref;
+  wire [        N_CAV*32-1:0] rg_bs_pd;
+  wire [        N_CAV*32-1:0] rg_bs_d;
+  wire [        N_CAV*32-1:0] rg_bs_pr;
+  wire [           N_CAV-1:0] rg_touch;
+  wire                        rg_prot_wr;
+  wire                        rg_swap_req;
+  wire                        rg_swap_bank;
+  wire [      GQ_CAUSE_W-1:0] rg_cause_clr;
+  wire                        rg_clear_vld;
+  wire [           N_CAV-1:0] rg_clear_mask;
+  wire                        rg_trip_pop;
+  wire                        rg_max_lat_clr;
+  wire                        rg_bank_req;
+  wire                        rg_bank_we;
+  wire                        rg_bank_sel;
+  wire [   GQ_ROW_ADDR_W-1:0] rg_bank_row;
+  wire                        rg_bank_half;
+  wire [       GQ_WORD_W-1:0] rg_bank_wdata;
+  wire                        rg_bank_wr;
+  wire                        rg_bank_wr_bank;
+  wire [                31:0] rg_wk_reg_data;
+  wire                        rg_pm_capture;
+  wire                        rg_pm_unfreeze;
+  wire [    GQ_PM_ADDR_W-1:0] rg_pm_post;
+  wire [   GQ_DMA_ADDR_W-1:0] rg_dma_addr;
+  wire                        rg_dma_start;
 
   // INGEST
-  wire                          ing_smp_vld;
-  wire [CAV_W-1:0]              ing_smp_cav;
-  wire [GQ_SEQ_W-1:0]           ing_smp_seq;
-  wire [GQ_SMP_W-1:0]           ing_smp_data;
-  wire                          ing_smp_disc;
-  wire                          ing_smp_inwin;
-  wire                          ing_smp_first;
-  wire                          ing_smp_last;
-  wire                          ing_trig;
-  wire                          ing_trig_slot;
-  wire [N_CAV-1:0]              ing_trig_valid;
-  wire [N_CAV-1:0]              ing_flt_gap;
-  wire [N_CAV-1:0]              ing_flt_order;
-  wire [N_CAV-1:0]              ing_flt_stale;
-  wire                          ing_flt_frame;
-  wire                          ing_drop;
-  wire [N_CAV-1:0]              ing_flt_cav;
+  wire                        ing_smp_vld;
+  wire [           CAV_W-1:0] ing_smp_cav;
+  wire [        GQ_SEQ_W-1:0] ing_smp_seq;
+  wire [        GQ_SMP_W-1:0] ing_smp_data;
+  wire                        ing_smp_disc;
+  wire                        ing_smp_inwin;
+  wire                        ing_smp_first;
+  wire                        ing_smp_last;
+  wire                        ing_trig;
+  wire                        ing_trig_slot;
+  wire [           N_CAV-1:0] ing_trig_valid;
+  wire [           N_CAV-1:0] ing_flt_gap;
+  wire [           N_CAV-1:0] ing_flt_order;
+  wire [           N_CAV-1:0] ing_flt_stale;
+  wire                        ing_flt_frame;
+  wire                        ing_drop;
+  wire [           N_CAV-1:0] ing_flt_cav;
 
   assign ing_flt_cav = ing_flt_gap | ing_flt_order | ing_flt_stale;
 
   // FEATURES AND BACKSTOP
-  wire                          fe_smp_vld;
-  wire [CAV_W-1:0]              fe_smp_cav;
-  wire [GQ_PWR_W-1:0]           fe_smp_pd;
-  wire [GQ_D_W-1:0]             fe_smp_d;
-  wire [GQ_PWR_W-1:0]           fe_smp_pr;
-  wire [GQ_FEAT_W-1:0]          fe_rd_feat;
-  wire                          fe_sat_vld;
-  wire [CAV_W-1:0]              fe_sat_cav;
-  wire [3:0]                    fe_sat_cnt;
-  wire [N_CAV-1:0]              bs_hit;
-  wire [N_CAV-1:0]              bs_level;
+  wire                             fe_smp_vld;
+  wire [                CAV_W-1:0] fe_smp_cav;
+  wire [             GQ_PWR_W-1:0] fe_smp_pd;
+  wire [               GQ_D_W-1:0] fe_smp_d;
+  wire [             GQ_PWR_W-1:0] fe_smp_pr;
+  wire [            GQ_FEAT_W-1:0] fe_rd_feat;
+  wire                             fe_sat_vld;
+  wire [                CAV_W-1:0] fe_sat_cav;
+  wire [                      3:0] fe_sat_cnt;
+  wire [                N_CAV-1:0] bs_hit;
+  wire [                N_CAV-1:0] bs_level;
 
   // NETWORK ENGINE
-  wire                          net_feat_rd;
-  wire                          net_feat_slot;
-  wire [CAV_W-1:0]              net_feat_cav;
-  wire                          net_feat_release;
-  wire                          net_dec_vld;
-  wire [CAV_W-1:0]              net_dec_cav;
-  wire [GQ_SCORE_W-1:0]         net_dec_score;
-  wire                          net_eval_done;
-  wire [N_CAV-1:0]              net_eval_valid;
-  wire [GQ_OFS_W-1:0]           net_eval_latency;
-  wire                          net_boundary;
-  wire [N_CAV*REFILL_W-1:0]     net_refill_cnt;
-  wire [N_CAV-1:0]              net_refill_full;
-  wire                          net_deadline_miss;
-  wire [GQ_OFS_W-1:0]           net_max_latency;
-  wire                          net_ws_corr;
-  wire                          net_ws_uncorr;
-  wire                          net_hs_corr;
-  wire                          net_hs_uncorr;
-  wire                          net_init_done;
-  wire                          net_feat_vld;
-  wire [CAV_W-1:0]              net_feat_use_cav;
-  wire [GQ_FEAT_W-1:0]          net_feat_use;
-  wire                          net_bank_ack;
-  wire                          net_bank_err;
-  wire [GQ_WORD_W-1:0]          net_bank_rdata;
-  wire                          net_wk_done;
-  wire [31:0]                   net_wk_crc;
-  wire [CRC_REG_W-1:0]          net_wk_reg_idx;
+  wire                             net_feat_rd;
+  wire                             net_feat_slot;
+  wire [                CAV_W-1:0] net_feat_cav;
+  wire                             net_feat_release;
+  wire                             net_dec_vld;
+  wire [                CAV_W-1:0] net_dec_cav;
+  wire [           GQ_SCORE_W-1:0] net_dec_score;
+  wire                             net_eval_done;
+  wire [                N_CAV-1:0] net_eval_valid;
+  wire [             GQ_OFS_W-1:0] net_eval_latency;
+  wire                             net_boundary;
+  wire [       N_CAV*REFILL_W-1:0] net_refill_cnt;
+  wire [                N_CAV-1:0] net_refill_full;
+  wire                             net_deadline_miss;
+  wire [             GQ_OFS_W-1:0] net_max_latency;
+  wire                             net_ws_corr;
+  wire                             net_ws_uncorr;
+  wire                             net_hs_corr;
+  wire                             net_hs_uncorr;
+  wire                             net_init_done;
+  wire                             net_feat_vld;
+  wire [                CAV_W-1:0] net_feat_use_cav;
+  wire [            GQ_FEAT_W-1:0] net_feat_use;
+  wire                             net_bank_ack;
+  wire                             net_bank_err;
+  wire [            GQ_WORD_W-1:0] net_bank_rdata;
+  wire                             net_wk_done;
+  wire [                     31:0] net_wk_crc;
+  wire [            CRC_REG_W-1:0] net_wk_reg_idx;
 
   // ARM MONITOR
-  wire                          arm_armed;
-  wire                          arm_active_bank;
-  wire                          arm_bank_change;
-  wire                          arm_wk_start;
-  wire                          arm_wk_bank;
-  wire [GQ_CAUSE_W-1:0]         arm_cause;
-  wire [31:0]                   arm_status;
-  wire [31:0]                   arm_crc_result;
+  wire                             arm_armed;
+  wire                             arm_active_bank;
+  wire                             arm_bank_change;
+  wire                             arm_wk_start;
+  wire                             arm_wk_bank;
+  wire [           GQ_CAUSE_W-1:0] arm_cause;
+  wire [                     31:0] arm_status;
+  wire [                     31:0] arm_crc_result;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                          arm_swap_done;  // read by the bound checkers only
+  wire                             arm_swap_done;  // read by the bound checkers only
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                          arm_swap_take;
-  wire                          arm_disarm;
+  wire                             arm_swap_take;
+  wire                             arm_disarm;
 
   // DECISION COPIES AND VOTE
-  wire [N_CAV*GQ_PERSIST_W-1:0] dc0_cnt;
-  wire [N_CAV*GQ_PERSIST_W-1:0] dc1_cnt;
-  wire [N_CAV*GQ_PERSIST_W-1:0] dc2_cnt;
-  wire [N_CAV-1:0]              dc0_trip;
-  wire [N_CAV-1:0]              dc1_trip;
-  wire [N_CAV-1:0]              dc2_trip;
+  wire [   N_CAV*GQ_PERSIST_W-1:0] dc0_cnt;
+  wire [   N_CAV*GQ_PERSIST_W-1:0] dc1_cnt;
+  wire [   N_CAV*GQ_PERSIST_W-1:0] dc2_cnt;
+  wire [                N_CAV-1:0] dc0_trip;
+  wire [                N_CAV-1:0] dc1_trip;
+  wire [                N_CAV-1:0] dc2_trip;
   wire [N_CAV*GQ_TRIP_CAUSE_W-1:0] dc0_cause;
   wire [N_CAV*GQ_TRIP_CAUSE_W-1:0] dc1_cause;
   wire [N_CAV*GQ_TRIP_CAUSE_W-1:0] dc2_cause;
-  wire [N_CAV*GQ_PERSIST_W-1:0] vt_cnt;
-  wire [N_CAV-1:0]              vt_trip;
+  wire [   N_CAV*GQ_PERSIST_W-1:0] vt_cnt;
+  wire [                N_CAV-1:0] vt_trip;
   wire [N_CAV*GQ_TRIP_CAUSE_W-1:0] vt_cause;
-  wire [GQ_PHASE_W-1:0]         pmt0_phase;
-  wire [GQ_PHASE_W-1:0]         pmt1_phase;
-  wire [GQ_PHASE_W-1:0]         pmt2_phase;
-  wire [GQ_PHASE_W-1:0]         vt_phase;
+  wire [           GQ_PHASE_W-1:0] pmt0_phase;
+  wire [           GQ_PHASE_W-1:0] pmt1_phase;
+  wire [           GQ_PHASE_W-1:0] pmt2_phase;
+  wire [           GQ_PHASE_W-1:0] vt_phase;
 
   // TIMEBASE AND TRIP RECORDS
-  wire [GQ_TS_W-1:0]            tm_stamp;
-  wire [GQ_OFS_W-1:0]           tm_offset;
-  wire [N_CAV-1:0]              tf_trip_rise;
-  wire [4:0]                    tf_count;
-  wire                          tf_overflow;
-  wire [5*32-1:0]               tf_rec;
-  wire [5*32-1:0]               tf_push_rec;
-  wire [N_CAV*GQ_SCORE_W-1:0]   tf_last_score;
+  wire [              GQ_TS_W-1:0] tm_stamp;
+  wire [             GQ_OFS_W-1:0] tm_offset;
+  wire [                N_CAV-1:0] tf_trip_rise;
+  wire [                      4:0] tf_count;
+  wire                             tf_overflow;
+  wire [                 5*32-1:0] tf_rec;
+  wire [                 5*32-1:0] tf_push_rec;
+  wire [     N_CAV*GQ_SCORE_W-1:0] tf_last_score;
 
   // POST-MORTEM
-  wire                          pm_rd_req;
-  wire [GQ_PM_ADDR_W-1:0]       pm_rd_addr;
-  wire [1:0]                    pm_rd_word;
-  wire                          pm_rd_vld;
-  wire [GQ_WORD_W-1:0]          pm_rd_data;
-  wire                          pm_rd_uncorr;
-  wire                          pm_frozen;
-  wire [31:0]                   pm_status;
-  wire [GQ_PM_ADDR_W-1:0]       pm_oldest;
-  wire [4*64-1:0]               pm_header;
-  wire                          pm_corr;
-  wire                          pm_uncorr;
-  wire [$clog2(N_CAV+1)-1:0]    pm_missed;
-  wire                          pm_freeze_event;
-  wire                          dma_busy;
-  wire                          dma_done_event;
-  wire                          dma_err_event;
-  wire [31:0]                   dma_status;
+  wire                             pm_rd_req;
+  wire [         GQ_PM_ADDR_W-1:0] pm_rd_addr;
+  wire [                      1:0] pm_rd_word;
+  wire                             pm_rd_vld;
+  wire [            GQ_WORD_W-1:0] pm_rd_data;
+  wire                             pm_rd_uncorr;
+  wire                             pm_frozen;
+  wire [                     31:0] pm_status;
+  wire [         GQ_PM_ADDR_W-1:0] pm_oldest;
+  wire [                 4*64-1:0] pm_header;
+  wire                             pm_corr;
+  wire                             pm_uncorr;
+  wire [      $clog2(N_CAV+1)-1:0] pm_missed;
+  wire                             pm_freeze_event;
+  wire                             dma_busy;
+  wire                             dma_done_event;
+  wire                             dma_err_event;
+  wire [                     31:0] dma_status;
 
   // RESET SYNCHRONIZER
   gq_reset_sync u_reset_sync (
@@ -254,171 +254,171 @@ module gq_top #(
       .N_CH    (N_CH),
       .N_LAYERS(N_LAYERS)
   ) u_regs (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .paddr            (paddr),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .pprot            (pprot),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .irq              (irq),
-      .rg_cav_en        (rg_cav_en),
-      .rg_policy        (rg_policy),
-      .rg_stale_limit   (rg_stale_limit),
-      .rg_skew_limit    (rg_skew_limit),
-      .rg_deadline      (rg_deadline),
-      .rg_digest        (rg_digest),
-      .rg_trip_hi       (rg_trip_hi),
-      .rg_trip_lo       (rg_trip_lo),
-      .rg_persist       (rg_persist),
-      .rg_norm_off      (rg_norm_off),
-      .rg_norm_scl      (rg_norm_scl),
-      .rg_norm_shf      (rg_norm_shf),
-      .rg_cal_kf        (rg_cal_kf),
-      .rg_cal_kr        (rg_cal_kr),
-      .rg_cal_ku        (rg_cal_ku),
-      .rg_phi_ref       (rg_phi_ref),
-      .rg_bs_pd         (rg_bs_pd),
-      .rg_bs_d          (rg_bs_d),
-      .rg_bs_pr         (rg_bs_pr),
-      .rg_touch         (rg_touch),
-      .rg_prot_wr       (rg_prot_wr),
-      .rg_swap_req      (rg_swap_req),
-      .rg_swap_bank     (rg_swap_bank),
-      .rg_cause_clr     (rg_cause_clr),
-      .rg_clear_vld     (rg_clear_vld),
-      .rg_clear_mask    (rg_clear_mask),
-      .rg_trip_pop      (rg_trip_pop),
-      .rg_max_lat_clr   (rg_max_lat_clr),
-      .rg_bank_req      (rg_bank_req),
-      .rg_bank_we       (rg_bank_we),
-      .rg_bank_sel      (rg_bank_sel),
-      .rg_bank_row      (rg_bank_row),
-      .rg_bank_half     (rg_bank_half),
-      .rg_bank_wdata    (rg_bank_wdata),
-      .rg_bank_wr       (rg_bank_wr),
-      .rg_bank_wr_bank  (rg_bank_wr_bank),
-      .bank_ack         (net_bank_ack),
-      .bank_err         (net_bank_err),
-      .bank_rdata       (net_bank_rdata),
-      .wk_reg_idx       (net_wk_reg_idx),
-      .rg_wk_reg_data   (rg_wk_reg_data),
-      .rg_pm_capture    (rg_pm_capture),
-      .rg_pm_unfreeze   (rg_pm_unfreeze),
-      .rg_pm_post       (rg_pm_post),
-      .rg_dma_addr      (rg_dma_addr),
-      .rg_dma_start     (rg_dma_start),
-      .init_done        (net_init_done),
-      .armed            (arm_armed),
-      .arm_status       (arm_status),
-      .arm_crc_result   (arm_crc_result),
-      .arm_cause        (arm_cause),
-      .arm_swap_take    (arm_swap_take),
-      .arm_disarm       (arm_disarm),
-      .flt_gap          (ing_flt_gap),
-      .flt_order        (ing_flt_order),
-      .flt_stale        (ing_flt_stale),
-      .flt_frame        (ing_flt_frame),
-      .drop             (ing_drop),
-      .sat_vld          (fe_sat_vld),
-      .sat_cav          (fe_sat_cav),
-      .sat_cnt          (fe_sat_cnt),
-      .trip_state       (vt_trip),
-      .trip_rise        (tf_trip_rise),
-      .trip_fifo_count  (tf_count),
-      .trip_fifo_ovf    (tf_overflow),
-      .trip_rec         (tf_rec),
-      .last_score       (tf_last_score),
-      .refill_cnt       (net_refill_cnt),
-      .eval_done        (net_eval_done),
-      .deadline_miss    (net_deadline_miss),
-      .max_latency      (net_max_latency),
-      .ws_corr          (net_ws_corr),
-      .ws_uncorr        (net_ws_uncorr),
-      .hs_corr          (net_hs_corr),
-      .hs_uncorr        (net_hs_uncorr),
-      .pm_corr          (pm_corr),
-      .pm_uncorr        (pm_uncorr),
-      .pm_missed        (pm_missed),
-      .pm_status        (pm_status),
-      .pm_freeze_event  (pm_freeze_event),
-      .dma_status       (dma_status),
-      .dma_done_event   (dma_done_event),
-      .dma_err_event    (dma_err_event)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .irq            (irq),
+      .rg_cav_en      (rg_cav_en),
+      .rg_policy      (rg_policy),
+      .rg_stale_limit (rg_stale_limit),
+      .rg_skew_limit  (rg_skew_limit),
+      .rg_deadline    (rg_deadline),
+      .rg_digest      (rg_digest),
+      .rg_trip_hi     (rg_trip_hi),
+      .rg_trip_lo     (rg_trip_lo),
+      .rg_persist     (rg_persist),
+      .rg_norm_off    (rg_norm_off),
+      .rg_norm_scl    (rg_norm_scl),
+      .rg_norm_shf    (rg_norm_shf),
+      .rg_cal_kf      (rg_cal_kf),
+      .rg_cal_kr      (rg_cal_kr),
+      .rg_cal_ku      (rg_cal_ku),
+      .rg_phi_ref     (rg_phi_ref),
+      .rg_bs_pd       (rg_bs_pd),
+      .rg_bs_d        (rg_bs_d),
+      .rg_bs_pr       (rg_bs_pr),
+      .rg_touch       (rg_touch),
+      .rg_prot_wr     (rg_prot_wr),
+      .rg_swap_req    (rg_swap_req),
+      .rg_swap_bank   (rg_swap_bank),
+      .rg_cause_clr   (rg_cause_clr),
+      .rg_clear_vld   (rg_clear_vld),
+      .rg_clear_mask  (rg_clear_mask),
+      .rg_trip_pop    (rg_trip_pop),
+      .rg_max_lat_clr (rg_max_lat_clr),
+      .rg_bank_req    (rg_bank_req),
+      .rg_bank_we     (rg_bank_we),
+      .rg_bank_sel    (rg_bank_sel),
+      .rg_bank_row    (rg_bank_row),
+      .rg_bank_half   (rg_bank_half),
+      .rg_bank_wdata  (rg_bank_wdata),
+      .rg_bank_wr     (rg_bank_wr),
+      .rg_bank_wr_bank(rg_bank_wr_bank),
+      .bank_ack       (net_bank_ack),
+      .bank_err       (net_bank_err),
+      .bank_rdata     (net_bank_rdata),
+      .wk_reg_idx     (net_wk_reg_idx),
+      .rg_wk_reg_data (rg_wk_reg_data),
+      .rg_pm_capture  (rg_pm_capture),
+      .rg_pm_unfreeze (rg_pm_unfreeze),
+      .rg_pm_post     (rg_pm_post),
+      .rg_dma_addr    (rg_dma_addr),
+      .rg_dma_start   (rg_dma_start),
+      .init_done      (net_init_done),
+      .armed          (arm_armed),
+      .arm_status     (arm_status),
+      .arm_crc_result (arm_crc_result),
+      .arm_cause      (arm_cause),
+      .arm_swap_take  (arm_swap_take),
+      .arm_disarm     (arm_disarm),
+      .flt_gap        (ing_flt_gap),
+      .flt_order      (ing_flt_order),
+      .flt_stale      (ing_flt_stale),
+      .flt_frame      (ing_flt_frame),
+      .drop           (ing_drop),
+      .sat_vld        (fe_sat_vld),
+      .sat_cav        (fe_sat_cav),
+      .sat_cnt        (fe_sat_cnt),
+      .trip_state     (vt_trip),
+      .trip_rise      (tf_trip_rise),
+      .trip_fifo_count(tf_count),
+      .trip_fifo_ovf  (tf_overflow),
+      .trip_rec       (tf_rec),
+      .last_score     (tf_last_score),
+      .refill_cnt     (net_refill_cnt),
+      .eval_done      (net_eval_done),
+      .deadline_miss  (net_deadline_miss),
+      .max_latency    (net_max_latency),
+      .ws_corr        (net_ws_corr),
+      .ws_uncorr      (net_ws_uncorr),
+      .hs_corr        (net_hs_corr),
+      .hs_uncorr      (net_hs_uncorr),
+      .pm_corr        (pm_corr),
+      .pm_uncorr      (pm_uncorr),
+      .pm_missed      (pm_missed),
+      .pm_status      (pm_status),
+      .pm_freeze_event(pm_freeze_event),
+      .dma_status     (dma_status),
+      .dma_done_event (dma_done_event),
+      .dma_err_event  (dma_err_event)
   );
 
   // INGEST
   gq_ingest #(
       .N_CAV(N_CAV)
   ) u_ingest (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .rst_port_n      (rst_port_n),
-      .s_axis_tvalid   (s_axis_tvalid),
-      .s_axis_tready   (s_axis_tready),
-      .s_axis_tdata    (s_axis_tdata),
-      .s_axis_tlast    (s_axis_tlast),
-      .cfg_cav_en      (rg_cav_en),
-      .cfg_stale_limit (rg_stale_limit),
-      .cfg_skew_limit  (rg_skew_limit),
-      .cfg_touch       (rg_touch),
-      .feat_release    (net_feat_release),
-      .ing_smp_vld     (ing_smp_vld),
-      .ing_smp_cav     (ing_smp_cav),
-      .ing_smp_seq     (ing_smp_seq),
-      .ing_smp_data    (ing_smp_data),
-      .ing_smp_disc    (ing_smp_disc),
-      .ing_smp_inwin   (ing_smp_inwin),
-      .ing_smp_first   (ing_smp_first),
-      .ing_smp_last    (ing_smp_last),
-      .ing_trig        (ing_trig),
-      .ing_trig_slot   (ing_trig_slot),
-      .ing_trig_valid  (ing_trig_valid),
-      .ing_flt_gap     (ing_flt_gap),
-      .ing_flt_order   (ing_flt_order),
-      .ing_flt_stale   (ing_flt_stale),
-      .ing_flt_frame   (ing_flt_frame),
-      .ing_drop        (ing_drop)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .rst_port_n     (rst_port_n),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tlast   (s_axis_tlast),
+      .cfg_cav_en     (rg_cav_en),
+      .cfg_stale_limit(rg_stale_limit),
+      .cfg_skew_limit (rg_skew_limit),
+      .cfg_touch      (rg_touch),
+      .feat_release   (net_feat_release),
+      .ing_smp_vld    (ing_smp_vld),
+      .ing_smp_cav    (ing_smp_cav),
+      .ing_smp_seq    (ing_smp_seq),
+      .ing_smp_data   (ing_smp_data),
+      .ing_smp_disc   (ing_smp_disc),
+      .ing_smp_inwin  (ing_smp_inwin),
+      .ing_smp_first  (ing_smp_first),
+      .ing_smp_last   (ing_smp_last),
+      .ing_trig       (ing_trig),
+      .ing_trig_slot  (ing_trig_slot),
+      .ing_trig_valid (ing_trig_valid),
+      .ing_flt_gap    (ing_flt_gap),
+      .ing_flt_order  (ing_flt_order),
+      .ing_flt_stale  (ing_flt_stale),
+      .ing_flt_frame  (ing_flt_frame),
+      .ing_drop       (ing_drop)
   );
 
   // FEATURE FRONT END
   gq_feature #(
       .N_CAV(N_CAV)
   ) u_feature (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .smp_vld      (ing_smp_vld),
-      .smp_cav      (ing_smp_cav),
-      .smp_seq      (ing_smp_seq),
-      .smp_data     (ing_smp_data),
-      .smp_disc     (ing_smp_disc),
-      .smp_inwin    (ing_smp_inwin),
-      .smp_first    (ing_smp_first),
-      .smp_last     (ing_smp_last),
-      .cfg_norm_off (rg_norm_off),
-      .cfg_norm_scl (rg_norm_scl),
-      .cfg_norm_shf (rg_norm_shf),
-      .cfg_cal_kf   (rg_cal_kf),
-      .cfg_cal_kr   (rg_cal_kr),
-      .cfg_cal_ku   (rg_cal_ku),
-      .cfg_phi_ref  (rg_phi_ref),
-      .rd_en        (net_feat_rd),
-      .rd_slot      (net_feat_slot),
-      .rd_cav       (net_feat_cav),
-      .fe_rd_feat   (fe_rd_feat),
-      .fe_smp_vld   (fe_smp_vld),
-      .fe_smp_cav   (fe_smp_cav),
-      .fe_smp_pd    (fe_smp_pd),
-      .fe_smp_d     (fe_smp_d),
-      .fe_smp_pr    (fe_smp_pr),
-      .fe_sat_vld   (fe_sat_vld),
-      .fe_sat_cav   (fe_sat_cav),
-      .fe_sat_cnt   (fe_sat_cnt)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .smp_vld     (ing_smp_vld),
+      .smp_cav     (ing_smp_cav),
+      .smp_seq     (ing_smp_seq),
+      .smp_data    (ing_smp_data),
+      .smp_disc    (ing_smp_disc),
+      .smp_inwin   (ing_smp_inwin),
+      .smp_first   (ing_smp_first),
+      .smp_last    (ing_smp_last),
+      .cfg_norm_off(rg_norm_off),
+      .cfg_norm_scl(rg_norm_scl),
+      .cfg_norm_shf(rg_norm_shf),
+      .cfg_cal_kf  (rg_cal_kf),
+      .cfg_cal_kr  (rg_cal_kr),
+      .cfg_cal_ku  (rg_cal_ku),
+      .cfg_phi_ref (rg_phi_ref),
+      .rd_en       (net_feat_rd),
+      .rd_slot     (net_feat_slot),
+      .rd_cav      (net_feat_cav),
+      .fe_rd_feat  (fe_rd_feat),
+      .fe_smp_vld  (fe_smp_vld),
+      .fe_smp_cav  (fe_smp_cav),
+      .fe_smp_pd   (fe_smp_pd),
+      .fe_smp_d    (fe_smp_d),
+      .fe_smp_pr   (fe_smp_pr),
+      .fe_sat_vld  (fe_sat_vld),
+      .fe_sat_cav  (fe_sat_cav),
+      .fe_sat_cnt  (fe_sat_cnt)
   );
 
   // CLASSICAL BACKSTOP

@@ -1,5 +1,8 @@
 // Block-wide constants shared by every unit.
 
+// Tables aligned by hand, so the formatter skips this file.
+// verilog_format: off
+
 // STREAM FORMAT
 localparam GQ_AXIS_W       = 64;
 localparam GQ_SEQ_W        = 16;

@@ -1,5 +1,8 @@
 // Sizes derived from the build parameters N_CAV, N_CH and N_LAYERS.
 
+// Tables aligned by hand, so the formatter skips this file.
+// verilog_format: off
+
 localparam N_LANE       = GQ_MAC_N / N_CH;
 localparam CAV_W        = (N_CAV > 1) ? $clog2(N_CAV) : 1;
 localparam CH_BYTES     = N_CH;

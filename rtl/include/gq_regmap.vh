@@ -1,5 +1,8 @@
 // APB register offsets and fields.
 
+// Tables aligned by hand, so the formatter skips this file.
+// verilog_format: off
+
 localparam GQ_APB_ADDR_W       = 12;
 
 // IDENTIFICATION AND CONTROL

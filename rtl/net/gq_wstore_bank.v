@@ -247,7 +247,8 @@ module gq_wstore_bank (
       ws_sc_wb_dirty_q <= ws_hw_hit_now | ws_hw_hit_last;
     end else if (ws_sc_wb_q) begin
       if (ws_sc_wr || ws_sc_wb_en == 2'b00) ws_sc_wb_q <= 1'b0;
-      if (ws_hs_wr && ws_hs_row_q == ws_sc_wb_row_q) ws_sc_wb_dirty_q <= ws_sc_wb_dirty_q | ws_hw_mask;
+      if (ws_hs_wr && ws_hs_row_q == ws_sc_wb_row_q)
+        ws_sc_wb_dirty_q <= ws_sc_wb_dirty_q | ws_hw_mask;
     end
   end
 
