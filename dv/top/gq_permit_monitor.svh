@@ -3,8 +3,8 @@ class gq_permit_monitor;
   gq_scoreboard    sb;
   int              n_cav;
 
-  bit              up             [8];
-  longint          reported_for   [8];
+  bit              up                                                                     [8];
+  longint          reported_for                                                           [8];
   int              sum_mismatch;
   bit              irq_before;
   int              copy_errors;
@@ -18,10 +18,10 @@ class gq_permit_monitor;
   int              backstop_worst;
   int              net_drops;
   int              backstop_drops;
-  int              drop_cav       [$];
-  longint          drop_cycle     [$];
-  longint          drop_event     [$];
-  int              drop_cause     [$];
+  int              drop_cav                                                               [$];
+  longint          drop_cycle                                                             [$];
+  longint          drop_event                                                             [$];
+  int              drop_cause                                                             [$];
 
   localparam int COPY_ERROR_LIMIT = 10;
 

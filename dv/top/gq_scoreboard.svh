@@ -2,84 +2,84 @@ typedef class gq_apb_master;
 typedef class gq_permit_monitor;
 
 class gq_scoreboard;
-  virtual gq_tb_if  vif;
-  gq_apb_master     apb;
+  virtual gq_tb_if vif;
+  gq_apb_master apb;
   gq_permit_monitor monitor;
-  int               n_cav;
-  int               n_ch;
-  int               n_layers;
-  int               rf;
+  int n_cav;
+  int n_ch;
+  int n_layers;
+  int rf;
 
   // MODEL EPOCH
-  bit               model_live;
-  longint           epoch_cycle;
-  int               resets;
-  gq_event          pending           [$];
-  int               arrivals;
-  string            model_error_seen;
+  bit model_live;
+  longint epoch_cycle;
+  int resets;
+  gq_event pending[$];
+  int arrivals;
+  string model_error_seen;
 
   // SHADOWS OF WRITTEN REGISTERS
-  int               cav_en;
-  int               deadline;
-  int               irq_enable;
-  bit               swap_pending;
-  int               swap_target;
-  int               swaps_seen;
-  bit               last_swap_armed;
-  longint           last_swap_cycle;
+  int cav_en;
+  int deadline;
+  int irq_enable;
+  bit swap_pending;
+  int swap_target;
+  int swaps_seen;
+  bit last_swap_armed;
+  longint last_swap_cycle;
 
   // EVALUATIONS
-  int               evals_seen;
-  longint           last_ref_cycle;
-  int               evals_checked;
-  int               score_compares;
-  int               score_errors;
-  int               check_index       [$];
-  longint           check_due         [$];
-  bit               score_checks;
-  int               score_skip;  // cavities whose scores are unknown after a double-bit error
-  bit               read_free[int];  // registers a test checks itself
-  longint           tick_cycles       [$];
-  longint           tick_times        [$];
+  int evals_seen;
+  longint last_ref_cycle;
+  int evals_checked;
+  int score_compares;
+  int score_errors;
+  int check_index[$];
+  longint check_due[$];
+  bit score_checks;
+  int score_skip;  // cavities whose scores are unknown after a double-bit error
+  bit read_free[int];  // registers a test checks itself
+  longint tick_cycles[$];
+  longint tick_times[$];
 
   // TRIPS AND EXPECTED PERMITS
-  int               trips_seen;
-  int               trips_pushed;  // records whose push or loss has been logged
-  int               fifo_trips        [$];  // model trips held in the trip FIFO, oldest first
-  int               trips_by_cause    [3];
-  bit               every_decision_late;  // DEADLINE below the schedule, one miss an evaluation
-  int               misses_posted;
-  int               samples_seen;
-  int               backstop_hits;
-  bit               exp_up            [8];
-  longint           exp_cycle         [8];
-  int               exp_bound         [8];
-  int               exp_cause         [8];
-  longint           record_cycle      [8];
-  longint           up_seen           [8];  // latest cycle the model had the permit up
-  longint           down_seen         [8];  // latest cycle the model had an enabled latch set
-  int               record_cause      [8];
+  int trips_seen;
+  int trips_pushed;  // records whose push or loss has been logged
+  int fifo_trips[$];  // model trips held in the trip FIFO, oldest first
+  int trips_by_cause[3];
+  bit every_decision_late;  // DEADLINE below the schedule, one miss an evaluation
+  int misses_posted;
+  int samples_seen;
+  int backstop_hits;
+  bit exp_up[8];
+  longint exp_cycle[8];
+  int exp_bound[8];
+  int exp_cause[8];
+  longint record_cycle[8];
+  longint up_seen[8];  // latest cycle the model had the permit up
+  longint down_seen[8];  // latest cycle the model had an enabled latch set
+  int record_cause[8];
 
   // STALE FAULT CYCLES
-  bit               watch_stale;  // log every cycle in which the model's FAULT_STALE rises
-  int               stale_count;
-  bit               stale_primed;
-  longint           stale_cycles      [$];
+  bit watch_stale;  // log every cycle in which the model's FAULT_STALE rises
+  int stale_count;
+  bit stale_primed;
+  longint stale_cycles[$];
 
   // STREAM STALLS
-  int               stall_cycles;  // cycles with a beat waiting on s_axis_tready
-  int               stall_run;
-  int               longest_stall;
+  int stall_cycles;  // cycles with a beat waiting on s_axis_tready
+  int stall_run;
+  int longest_stall;
 
   // SETTLING OF EVENT-DRIVEN REGISTERS
-  int               watched           [$];
-  int               snapshot[int];
-  longint           settle_until[int];
-  longint           last_snapshot;
-  int               reads_checked;
-  int               reads_unsettled;
-  bit               strict_read[longint];  // reads completing in these cycles get no settle time
-  int               writes_checked;
+  int watched[$];
+  int snapshot[int];
+  longint settle_until[int];
+  longint last_snapshot;
+  int reads_checked;
+  int reads_unsettled;
+  bit strict_read[longint];  // reads completing in these cycles get no settle time
+  int writes_checked;
 
   localparam int SAMPLE_SETTLE = 128;
   localparam int NET_TARGET = 800;
@@ -139,7 +139,7 @@ class gq_scoreboard;
   // Stop feeding the model while the block is in reset.
   function void enter_reset();
     model_live = 0;
-    stall_run = 0;
+    stall_run  = 0;
     pending.delete();
     check_index.delete();
     check_due.delete();
@@ -324,7 +324,7 @@ class gq_scoreboard;
       end
       EV_FRAME: gqm_frame_fault(ev.cycle);
       EV_ERROR: gqm_uncorrectable(ev.cycle, ev.addr, ev.cav);
-      EV_MISS: repeat (ev.data) gqm_deadline_miss(ev.cycle);
+      EV_MISS:  repeat (ev.data) gqm_deadline_miss(ev.cycle);
       EV_TICK: begin
         gqm_tick(ev.cycle, ev.tm_time);
         tick_cycles.push_back(ev.cycle);
@@ -364,8 +364,11 @@ class gq_scoreboard;
     end else if (((ev.data ^ expected) & mask) != 0) begin
       if (record_freedom(addr, ev.data, expected)) begin
         gq_log::debug($sformatf("read of 0x%03x within the block's timing freedom", addr));
-      end else if (settle_until.exists(addr) && ev.cycle <= settle_until[addr] &&
-                   !strict_read.exists(ev.cycle)) begin
+      end else if (settle_until.exists(
+              addr
+          ) && ev.cycle <= settle_until[addr] && !strict_read.exists(
+              ev.cycle
+          )) begin
         reads_unsettled++;
         gq_log::note($sformatf(
                      "read of 0x%03x while it settles: 0x%08x, model 0x%08x mask 0x%08x",

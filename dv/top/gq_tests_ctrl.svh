@@ -62,12 +62,9 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.apb.lock.get(1);
     @(negedge vif.clk);
     if (vif.cycle > wanted - 2)
-      gq_log::error($sformatf(
-                    "write to 0x%03x wanted in cycle %0d, asked for in cycle %0d",
-                    addr,
-                    wanted,
-                    vif.cycle
-                    ));
+      gq_log::error(
+          $sformatf(
+          "write to 0x%03x wanted in cycle %0d, asked for in cycle %0d", addr, wanted, vif.cycle));
     while (vif.cycle < wanted - 2) @(negedge vif.clk);
     drive_write(addr, data, done);
     @(posedge vif.clk);
@@ -81,12 +78,9 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.apb.lock.get(1);
     @(negedge vif.clk);
     if (vif.cycle > wanted - 2)
-      gq_log::error($sformatf(
-                    "read of 0x%03x wanted in cycle %0d, asked for in cycle %0d",
-                    addr,
-                    wanted,
-                    vif.cycle
-                    ));
+      gq_log::error(
+          $sformatf(
+          "read of 0x%03x wanted in cycle %0d, asked for in cycle %0d", addr, wanted, vif.cycle));
     while (vif.cycle < wanted - 2) @(negedge vif.clk);
     @(posedge vif.clk);
     vif.psel <= 1;
@@ -98,7 +92,7 @@ class gq_tests_ctrl extends gq_tests_feature;
     vif.penable <= 1;
     @(negedge vif.clk);
     if (vif.pready !== 1'b1) gq_log::error($sformatf("read of 0x%03x took a wait state", addr));
-    done  = vif.cycle;
+    done = vif.cycle;
     value = vif.prdata;
     env.sb.strict_read[done] = 1;
     env.sb.post_read(addr, value, vif.pslverr, done);
@@ -275,9 +269,10 @@ class gq_tests_ctrl extends gq_tests_feature;
                           env.sb.trips_seen - trips_before
                           ));
           expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 1, $sformatf(
-                          "cavity %0d, policy re-trip %0d cycles after the clear", c, set - cleared));
-          drain_records($sformatf("cavity %0d, policy re-trip %0d cycles after the clear", c,
-                                  set - cleared));
+                          "cavity %0d, policy re-trip %0d cycles after the clear", c, set - cleared
+                          ));
+          drain_records($sformatf(
+                        "cavity %0d, policy re-trip %0d cycles after the clear", c, set - cleared));
         end
       end
     end
@@ -287,8 +282,14 @@ class gq_tests_ctrl extends gq_tests_feature;
     // clear by offset cycles, so both trips fall within 6 to 16 cycles.
     for (int c = 0; c < n_cav; c++) begin
       for (int offset = 2; offset <= 12; offset++) begin
-        int addrs[$] = '{gq_regs::CLEAR_KEY, gq_regs::POLICY, gq_regs::POLICY,
-                         gq_regs::CLEAR_MASK, gq_regs::POLICY, gq_regs::POLICY};
+        int addrs[$] = '{
+            gq_regs::CLEAR_KEY,
+            gq_regs::POLICY,
+            gq_regs::POLICY,
+            gq_regs::CLEAR_MASK,
+            gq_regs::POLICY,
+            gq_regs::POLICY
+        };
         int datas[$] = '{key, 1, 0, 1 << c, 1, 0};
         int gaps[$] = '{0, 2, 2, 2, offset, 2};
         longint dones[$];
@@ -302,8 +303,8 @@ class gq_tests_ctrl extends gq_tests_feature;
           gq_log::error("model records still arriving after the burst of writes");
         expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 2, $sformatf(
                         "cavity %0d, two policy trips %0d cycles apart", c, dones[4] - dones[1]));
-        drain_records($sformatf("cavity %0d, two policy trips %0d cycles apart", c,
-                                dones[4] - dones[1]));
+        drain_records($sformatf(
+                      "cavity %0d, two policy trips %0d cycles apart", c, dones[4] - dones[1]));
       end
     end
 
@@ -328,7 +329,7 @@ class gq_tests_ctrl extends gq_tests_feature;
 
           // The latch falls with the clear, also where the model takes the hit in the same
           // cycle, so the permit may toggle until the hit sets it again within its budget.
-          env.sb.up_seen[c] = cleared;
+          env.sb.up_seen[c]   = cleared;
           env.sb.exp_cycle[c] = cleared;
           env.sb.exp_bound[c] = gq_scoreboard::BACKSTOP_TARGET;
           while (vif.cycle < predicted + 4) @(negedge vif.clk);
@@ -339,16 +340,18 @@ class gq_tests_ctrl extends gq_tests_feature;
           env.wait_model_trips(trips_before + 1, 1);
           if (env.sb.trips_seen != trips_before + 1)
             gq_log::error($sformatf(
-                          "cavity %0d backstop re-trip %0d cycles after the clear: %0d model records",
+                          "cavity %0d backstop re-trip %0d cycles after the clear: %0d model records"
+                              ,
                           c,
                           hit - cleared,
                           env.sb.trips_seen - trips_before
                           ));
-          expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 1, $sformatf(
-                          "cavity %0d, backstop re-trip %0d cycles after the clear", c, hit - cleared
-                          ));
-          drain_records($sformatf("cavity %0d, backstop re-trip %0d cycles after the clear", c,
-                                  hit - cleared));
+          expect_register(
+              gq_regs::TRIP_FIFO_STAT, 'h1F, 1, $sformatf(
+              "cavity %0d, backstop re-trip %0d cycles after the clear", c, hit - cleared));
+          drain_records($sformatf(
+                        "cavity %0d, backstop re-trip %0d cycles after the clear", c, hit - cleared
+                        ));
         end
       end
     end
@@ -358,7 +361,8 @@ class gq_tests_ctrl extends gq_tests_feature;
         if (offset >= 2 && !policy_done[c][offset]) missing++;
         if (!backstop_done[c][offset]) missing++;
       end
-    if (missing != 0) gq_log::error($sformatf("%0d cavity and offset pairs were not reached", missing));
+    if (missing != 0)
+      gq_log::error($sformatf("%0d cavity and offset pairs were not reached", missing));
     env.finish();
   endtask
 
@@ -500,11 +504,18 @@ class gq_tests_ctrl extends gq_tests_feature;
       int rec_words[5];
       if (n == off) continue;
       env.pop_trip(rec_words);
-      if (gq_regs::get("TRIP_REC0_CAV", rec_words[0]) != n ||
-          gq_regs::get("TRIP_REC0_CAUSE", rec_words[0]) != gq_regs::field("TRIP_CAUSE_POLICY") ||
-          gq_regs::get("TRIP_REC0_ARMED", rec_words[0]) != 0)
-        gq_log::error($sformatf("policy trip record 0x%08x, expected cavity %0d, policy, disarmed",
-                                rec_words[0], n));
+      if (gq_regs::get(
+              "TRIP_REC0_CAV", rec_words[0]
+          ) != n || gq_regs::get(
+              "TRIP_REC0_CAUSE", rec_words[0]
+          ) != gq_regs::field(
+              "TRIP_CAUSE_POLICY"
+          ) || gq_regs::get(
+              "TRIP_REC0_ARMED", rec_words[0]
+          ) != 0)
+        gq_log::error(
+            $sformatf(
+            "policy trip record 0x%08x, expected cavity %0d, policy, disarmed", rec_words[0], n));
     end
 
     // CLEAR REFUSED WHILE THE POLICY DROPS
@@ -590,17 +601,20 @@ class gq_tests_ctrl extends gq_tests_feature;
       while (env.stream.next_k <= k + 1) @(negedge vif.clk);
       revealed = env.stream.accepted_at[8*(k+1)+gap_cav];
       limit = revealed + env.TICK;
-      do env.apb.read_value(gq_regs::STATUS, value);
-      while ((value & gq_regs::field("STATUS_ARMED")) != 0 && vif.cycle < limit);
+      do
+      env.apb.read_value(gq_regs::STATUS, value);
+      while ((value & gq_regs::field(
+          "STATUS_ARMED"
+      )) != 0 && vif.cycle < limit);
       if ((value & gq_regs::field("STATUS_ARMED")) != 0)
         gq_log::error("armed flag still set a tick after the gap was revealed");
       else
-        gq_log::info($sformatf("disarm seen %0d cycles after the gap was revealed",
-                               vif.cycle - revealed));
+        gq_log::info($sformatf(
+                     "disarm seen %0d cycles after the gap was revealed", vif.cycle - revealed));
     end
     check_disarmed("CAUSE_STREAM", "stream fault");
-    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), gq_regs::field(
-                    "IRQ_STREAM"), "stream interrupt");
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), gq_regs::field("IRQ_STREAM"),
+                    "stream interrupt");
     after_disarm(c, "stream fault");
     env.write(gq_regs::IRQ_STATUS, 'h7FF);
     env.finish();
@@ -622,8 +636,13 @@ class gq_tests_ctrl extends gq_tests_feature;
       int rec[5];
       env.pop_trip(rec);
       env.wait_cycles(2);
-      if (gq_regs::get("TRIP_REC0_ARMED", rec[0]) != 1 ||
-          gq_regs::get("TRIP_REC0_CAUSE", rec[0]) != gq_regs::field("TRIP_CAUSE_NET"))
+      if (gq_regs::get(
+              "TRIP_REC0_ARMED", rec[0]
+          ) != 1 || gq_regs::get(
+              "TRIP_REC0_CAUSE", rec[0]
+          ) != gq_regs::field(
+              "TRIP_CAUSE_NET"
+          ))
         gq_log::error($sformatf("%s: record 0x%08x is not an armed network trip", what, rec[0]));
     end
   endtask
@@ -648,8 +667,13 @@ class gq_tests_ctrl extends gq_tests_feature;
     expect_trips(0, {what, ", clear after the disarm"});
     force_backstop_trip(c);
     env.pop_trip(rec);
-    if (gq_regs::get("TRIP_REC0_ARMED", rec[0]) != 0 ||
-        gq_regs::get("TRIP_REC0_CAUSE", rec[0]) != gq_regs::field("TRIP_CAUSE_BACKSTOP"))
+    if (gq_regs::get(
+            "TRIP_REC0_ARMED", rec[0]
+        ) != 0 || gq_regs::get(
+            "TRIP_REC0_CAUSE", rec[0]
+        ) != gq_regs::field(
+            "TRIP_CAUSE_BACKSTOP"
+        ))
       gq_log::error($sformatf("%s: record 0x%08x after the disarm", what, rec[0]));
     env.clear_trips(1 << c);
   endtask
@@ -675,7 +699,7 @@ class gq_tests_ctrl extends gq_tests_feature;
     wait_after_decisions();
     env.apb.read_unchecked(gq_regs::EVAL_COUNT, count, done);
     env.apb.read_unchecked(gq_regs::DEADLINE_MISS, misses_start, done);
-    misses_seen = misses_start;
+    misses_seen  = misses_start;
     evals_before = env.sb.evals_seen;
     if (count != evals_before)
       gq_log::error($sformatf("EVAL_COUNT %0d before the burst, model %0d", count, evals_before));
@@ -723,8 +747,10 @@ class gq_tests_ctrl extends gq_tests_feature;
       int valid, flags;
       void'(gqm_eval_get(e, ref_cycle, valid, features, scores, flags));
       if (!end_cycle.exists(e)) continue;
-      gq_log::info($sformatf("evaluation %0d ended %0d cycles after its trigger reference", e,
-                             end_cycle[e] - ref_cycle));
+      gq_log::info(
+          $sformatf(
+          "evaluation %0d ended %0d cycles after its trigger reference", e, end_cycle[e] - ref_cycle
+          ));
       if (end_cycle[e] > ref_cycle + env.sb.deadline + 1) maybe_late++;
       if (end_cycle[e] > ref_cycle + env.sb.deadline + 40) late++;
     end
@@ -741,16 +767,16 @@ class gq_tests_ctrl extends gq_tests_feature;
                  ));
     if (exact && maybe_late != late)
       gq_log::error($sformatf(
-                    "%0d evaluations ended within 40 cycles after DEADLINE + 1, so the misses cannot be decided",
-                    maybe_late - late));
+                    "%0d evaluations ended within 40 cycles after DEADLINE + 1, so the misses cannot be decided"
+                        ,
+                    maybe_late - late
+                    ));
     if (misses < late)
       gq_log::error($sformatf("%0d late evaluations but %0d deadline misses", late, misses));
     if (misses > maybe_late)
-      gq_log::error($sformatf(
-                    "%0d deadline misses from %0d evaluations that may have been late",
-                    misses,
-                    maybe_late
-                    ));
+      gq_log::error(
+          $sformatf(
+          "%0d deadline misses from %0d evaluations that may have been late", misses, maybe_late));
     if (expect_late && late == 0) gq_log::error("the burst made no decision late");
     if (env.stream.ready_waits_other != 0)
       gq_log::error($sformatf(
@@ -769,7 +795,8 @@ class gq_tests_ctrl extends gq_tests_feature;
     wait_after_decisions();
     env.read(gq_regs::EVAL_COUNT, value);
     if (value != gqm_eval_count())
-      gq_log::error($sformatf("EVAL_COUNT %0d after the burst, model %0d", value, gqm_eval_count()));
+      gq_log::error($sformatf("EVAL_COUNT %0d after the burst, model %0d", value, gqm_eval_count()
+                    ));
     in_burst = 0;
     for (int e = evals_before; e < env.sb.evals_seen; e++) begin
       longint ref_cycle;
@@ -788,8 +815,11 @@ class gq_tests_ctrl extends gq_tests_feature;
       gq_log::error("the burst was not sent whole");
     else if (in_burst != windows)
       gq_log::error($sformatf("%0d evaluations for a burst of %0d windows", in_burst, windows));
-    gq_log::info($sformatf("stalls: %0d cycles with a beat waiting, the longest %0d cycles",
-                           env.sb.stall_cycles, env.sb.longest_stall));
+    gq_log::info($sformatf(
+                 "stalls: %0d cycles with a beat waiting, the longest %0d cycles",
+                 env.sb.stall_cycles,
+                 env.sb.longest_stall
+                 ));
   endtask
 
   // Faults of every kind read zero in the block and in the model.
@@ -806,13 +836,16 @@ class gq_tests_ctrl extends gq_tests_feature;
       expect_model(counters[k], what);
     end
     for (int c = 0; c < n_cav; c++) begin
-      expect_register(gq_regs::fault_cause(c), -1, 0, $sformatf("%s, cause of cavity %0d", what, c));
+      expect_register(gq_regs::fault_cause(c), -1, 0, $sformatf("%s, cause of cavity %0d", what, c
+                      ));
       expect_model(gq_regs::fault_cause(c), $sformatf("%s, cause of cavity %0d", what, c));
       expect_register(gq_regs::fault_cav(c), -1, 0, $sformatf("%s, faults of cavity %0d", what, c));
       expect_model(gq_regs::fault_cav(c), $sformatf("%s, faults of cavity %0d", what, c));
     end
-    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_STREAM"), 0, {what, ", stream cause"});
-    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), 0, {what, ", stream interrupt"});
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_STREAM"), 0, {
+                    what, ", stream cause"});
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), 0, {
+                    what, ", stream interrupt"});
     expect_model(gq_regs::DISARM_CAUSE, {what, ", disarm cause"});
   endtask
 
@@ -1027,8 +1060,8 @@ class gq_tests_ctrl extends gq_tests_feature;
         continue;
       end
       if (features[late] != 0)
-        gq_log::error($sformatf("cavity %0d features %016x in its stale window", late,
-                                features[late]));
+        gq_log::error($sformatf(
+                      "cavity %0d features %016x in its stale window", late, features[late]));
       if (first >= 0) begin
         first_close = env.stream.accepted_at[8*k+first];
         if (ref_cycle != first_close + 192)
@@ -1047,8 +1080,9 @@ class gq_tests_ctrl extends gq_tests_feature;
       expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_STREAM"), gq_regs::field(
                       "CAUSE_STREAM"), "stream cause");
       if (gqm_refill(late) > 2)
-        gq_log::error($sformatf("refill of cavity %0d is %0d after its stale window", late,
-                                gqm_refill(late)));
+        gq_log::error($sformatf(
+                      "refill of cavity %0d is %0d after its stale window", late, gqm_refill(late)
+                      ));
       env.write(gq_regs::fault_cause(late), 7);
       env.write(gq_regs::fault_cav(late), 0);
     end
@@ -1069,7 +1103,7 @@ class gq_tests_ctrl extends gq_tests_feature;
       int index = env.sb.evals_seen;
       bit found = 0;
       env.stream.dead_from[c] = k;
-      env.stream.dead_to[c] = k + 10;
+      env.stream.dead_to[c]   = k + 10;
       while (env.stream.next_k <= k + 24) @(negedge vif.clk);
       env.wait_evals(env.sb.evals_seen + 1);
       for (int e = index; e < env.sb.evals_seen; e++) begin
@@ -1081,8 +1115,8 @@ class gq_tests_ctrl extends gq_tests_feature;
         if (valid == (all_cav & ~(1 << c))) found = 1;
       end
       if (!found) gq_log::error($sformatf("no evaluation with only cavity %0d invalid", c));
-      expect_register(gq_regs::fault_cause(c), -1, gq_regs::field("FAULT_CAUSE_STALE"),
-                      $sformatf("stale cause of cavity %0d", c));
+      expect_register(gq_regs::fault_cause(c), -1, gq_regs::field("FAULT_CAUSE_STALE"), $sformatf(
+                      "stale cause of cavity %0d", c));
       expect_register(gq_regs::fault_cav(c), -1, 1, $sformatf("faults of cavity %0d", c));
       expect_register(gq_regs::FAULT_STALE, -1, c + 1, "stale faults");
       expect_register(gq_regs::FAULT_GAP, -1, 0, "gap faults");
@@ -1108,8 +1142,13 @@ class gq_tests_ctrl extends gq_tests_feature;
       int rec_words[5];
       env.pop_trip(rec_words);
       if (gq_regs::get("TRIP_REC0_CAV", rec_words[0]) != c)
-        gq_log::error($sformatf("record %0d of one cycle is of cavity %0d", c, gq_regs::get(
-                                "TRIP_REC0_CAV", rec_words[0])));
+        gq_log::error($sformatf(
+                      "record %0d of one cycle is of cavity %0d",
+                      c,
+                      gq_regs::get(
+                          "TRIP_REC0_CAV", rec_words[0]
+                      )
+                      ));
     end
 
     // FILL AND OVERFLOW
@@ -1179,8 +1218,8 @@ class gq_tests_ctrl extends gq_tests_feature;
       env.clear_trips(all_cav);
       wait_after_decisions();
       write_pair(gq_regs::POLICY, drop, gq_regs::TRIP_POP, 0, gap, set, popped);
-      if (popped != set + gap) gq_log::error($sformatf("%s: pop completed in %0d, POLICY in %0d",
-                                                       what, popped, set));
+      if (popped != set + gap)
+        gq_log::error($sformatf("%s: pop completed in %0d, POLICY in %0d", what, popped, set));
       env.write(gq_regs::POLICY, 0);
       check_full_outcome(what, gap == 2);
     end
@@ -1243,8 +1282,9 @@ class gq_tests_ctrl extends gq_tests_feature;
     end
     gq_log::info($sformatf("%s: model pushed %0d and lost %0d records", what, pushed, lost));
     if (pushed != (one_fits ? 1 : 0) || lost != n_cav - pushed || (one_fits && newest != 0))
-      gq_log::error($sformatf("%s: the stimulus missed its case, model pushed %0d, lost %0d",
-                              what, pushed, lost));
+      gq_log::error(
+          $sformatf(
+          "%s: the stimulus missed its case, model pushed %0d, lost %0d", what, pushed, lost));
     expect_model(gq_regs::TRIP_FIFO_STAT, what);
     expect_model(gq_regs::TRIP_COUNT, what);
     expect_model(gq_regs::IRQ_STATUS, what);
@@ -1259,13 +1299,21 @@ class gq_tests_ctrl extends gq_tests_feature;
     int value, expected, mask;
     longint done;
     bit error;
-    while (env.sb.settle_until.exists(addr) && vif.cycle <= env.sb.settle_until[addr] + 2)
+    while (env.sb.settle_until.exists(
+        addr
+    ) && vif.cycle <= env.sb.settle_until[addr] + 2)
       @(negedge vif.clk);
     env.apb.read(addr, value, error, done);
     void'(gqm_apb_read(addr, done, expected, mask));
     if (error || ((value ^ expected) & mask) != 0)
-      gq_log::error($sformatf("%s: register 0x%03x reads 0x%08x, model 0x%08x under 0x%08x",
-                              what, addr, value, expected, mask));
+      gq_log::error($sformatf(
+                    "%s: register 0x%03x reads 0x%08x, model 0x%08x under 0x%08x",
+                    what,
+                    addr,
+                    value,
+                    expected,
+                    mask
+                    ));
   endtask
 
   // Pops records and holds all five words of each against the model's oldest record.
@@ -1288,9 +1336,21 @@ class gq_tests_ctrl extends gq_tests_feature;
       end
       if (!same)
         gq_log::error($sformatf(
-                      "%s: record %0d reads %08x %08x %08x %08x %08x, model %08x %08x %08x %08x %08x",
-                      what, n, rec[0], rec[1], rec[2], rec[3], rec[4], expected[0], expected[1],
-                      expected[2], expected[3], expected[4]));
+                      "%s: record %0d reads %08x %08x %08x %08x %08x, model %08x %08x %08x %08x %08x"
+                          ,
+                      what,
+                      n,
+                      rec[0],
+                      rec[1],
+                      rec[2],
+                      rec[3],
+                      rec[4],
+                      expected[0],
+                      expected[1],
+                      expected[2],
+                      expected[3],
+                      expected[4]
+                      ));
       env.write(gq_regs::TRIP_POP, 0);
     end
   endtask
@@ -1343,7 +1403,8 @@ class gq_tests_ctrl extends gq_tests_feature;
 
     // The block works off the evaluations queued in the burst before scores are read again.
     limit = vif.cycle + 16 * env.TICK;
-    do env.apb.read_unchecked(gq_regs::EVAL_COUNT, value, done);
+    do
+      env.apb.read_unchecked(gq_regs::EVAL_COUNT, value, done);
     while (value < gqm_eval_count() && vif.cycle < limit);
     env.apb.read_unchecked(gq_regs::MAX_LATENCY, value, done);
     gq_log::info($sformatf("MAX_LATENCY %0d after the burst", value & 'hFFFF));
@@ -1356,16 +1417,29 @@ class gq_tests_ctrl extends gq_tests_feature;
     foreach (env.sb.stale_cycles[n]) begin
       longint cycle = env.sb.stale_cycles[n];
       if (stalled.exists(cycle)) in_stall++;
-      gq_log::error($sformatf("model stale fault in cycle %0d, %s", cycle,
-                              stalled.exists(cycle) ? "a beat waiting" : "no beat waiting"));
+      gq_log::error($sformatf(
+                    "model stale fault in cycle %0d, %s",
+                    cycle,
+                    stalled.exists(
+                        cycle
+                    ) ? "a beat waiting" : "no beat waiting"
+                    ));
     end
     gq_log::info($sformatf(
-                 "%0d cycles with a beat waiting, the longest wait %0d cycles, %0d cycles with model stale faults, %0d of them in a stall",
-                 stalled.size(), longest, env.sb.stale_cycles.size(), in_stall));
+                 "%0d cycles with a beat waiting, the longest wait %0d cycles, %0d cycles with model stale faults, %0d of them in a stall"
+                     ,
+                 stalled.size(),
+                 longest,
+                 env.sb.stale_cycles.size(),
+                 in_stall
+                 ));
     if (stalled.size() == 0) gq_log::error("s_axis_tready never held a beat");
     if (longest <= STALL_STALE_LIMIT)
-      gq_log::error($sformatf("no beat waited longer than STALE_LIMIT (%0d), the longest %0d",
-                              STALL_STALE_LIMIT, longest));
+      gq_log::error($sformatf(
+                    "no beat waited longer than STALE_LIMIT (%0d), the longest %0d",
+                    STALL_STALE_LIMIT,
+                    longest
+                    ));
     expect_no_faults("after the burst");
     expect_model(gq_regs::DISARM_CAUSE, "disarm cause after the burst");
     for (int e = evals_before; e < env.sb.evals_seen; e++) begin
@@ -1375,8 +1449,8 @@ class gq_tests_ctrl extends gq_tests_feature;
       int valid, flags;
       void'(gqm_eval_get(e, ref_cycle, valid, features, scores, flags));
       if (valid != all_cav)
-        gq_log::error($sformatf("evaluation %0d from the burst on has valid windows 0x%02x", e,
-                                valid));
+        gq_log::error($sformatf(
+                      "evaluation %0d from the burst on has valid windows 0x%02x", e, valid));
     end
 
     // Every evaluation of the burst, read back from the post-mortem buffer.
@@ -1431,7 +1505,8 @@ class gq_tests_ctrl extends gq_tests_feature;
     expect_register(gq_regs::STATUS, gq_regs::field("STATUS_PM_FROZEN"), gq_regs::field(
                     "STATUS_PM_FROZEN"), "STATUS frozen bit");
     env.read(gq_regs::IRQ_STATUS, value);
-    if ((value & gq_regs::field("IRQ_PM_FROZEN")) == 0) gq_log::error("IRQ_STATUS.PM_FROZEN not set");
+    if ((value & gq_regs::field("IRQ_PM_FROZEN")) == 0)
+      gq_log::error("IRQ_STATUS.PM_FROZEN not set");
 
     // TRIP WHILE FROZEN, THEN UNFREEZE
     force_backstop_trip(2);
@@ -1448,14 +1523,14 @@ class gq_tests_ctrl extends gq_tests_feature;
     // SLVERR ON ONE BURST
     env.memory.b_delay_max = 60;
     env.memory.error_burst = 5;
-    env.memory.error_code = 2;
+    env.memory.error_code  = 2;
     start_drain(base, base);
     wait_dma(gq_regs::field("DMA_STATUS_ERROR"), 100000);
     check_error_stop(2, "SLVERR");
 
     // DECERR NEXT TO A 4 KB BOUNDARY
     env.memory.error_burst = 200;
-    env.memory.error_code = 3;
+    env.memory.error_code  = 3;
     start_drain(base + 'h1_0F80, base + 'h1_0F80);
     wait_dma(gq_regs::field("DMA_STATUS_ERROR"), 100000);
     check_error_stop(3, "DECERR");
@@ -1466,8 +1541,8 @@ class gq_tests_ctrl extends gq_tests_feature;
     wait_dma(gq_regs::field("DMA_STATUS_DONE"), 100000);
     expect_dma(gq_regs::field("DMA_STATUS_DONE"), "clean drain");
     if (env.memory.bursts != 385 || env.memory.beats != 6160)
-      gq_log::error($sformatf("drain wrote %0d bursts and %0d beats", env.memory.bursts,
-                              env.memory.beats));
+      gq_log::error($sformatf(
+                    "drain wrote %0d bursts and %0d beats", env.memory.bursts, env.memory.beats));
     check_drain(base + 'h2_0F80, capture_trip, 2);
     expect_missed(missed, "after the drains");
 
@@ -1479,8 +1554,10 @@ class gq_tests_ctrl extends gq_tests_feature;
       longint limit = vif.cycle + 20000;
       while (env.memory.outstanding < 3 && vif.cycle < limit) @(negedge vif.clk);
       if (env.memory.outstanding < 3) gq_log::error("no drain with three bursts outstanding");
-      gq_log::info($sformatf("reset with %0d bursts outstanding after %0d", env.memory.outstanding,
-                             env.memory.bursts));
+      gq_log::info(
+          $sformatf(
+          "reset with %0d bursts outstanding after %0d", env.memory.outstanding, env.memory.bursts
+          ));
     end
     env.reset(3, 1);
     env.memory.b_delay_max = 0;
@@ -1508,8 +1585,9 @@ class gq_tests_ctrl extends gq_tests_feature;
     start_drain(base + 'h5_0000, base + 'h5_0000);
     wait_dma(gq_regs::field("DMA_STATUS_DONE"), 100000);
     if (env.memory.bursts != 385 || env.memory.beats != 6160)
-      gq_log::error($sformatf("drain after reset wrote %0d bursts and %0d beats",
-                              env.memory.bursts, env.memory.beats));
+      gq_log::error(
+          $sformatf(
+          "drain after reset wrote %0d bursts and %0d beats", env.memory.bursts, env.memory.beats));
     check_drain(base + 'h5_0000, capture_trip, 1);
     expect_missed(0, "after reset");
     env.finish();
@@ -1528,12 +1606,19 @@ class gq_tests_ctrl extends gq_tests_feature;
   task check_error_stop(int code, string what);
     int value;
     env.read(gq_regs::DMA_STATUS, value);
-    if ((value & 'hF) != gq_regs::field("DMA_STATUS_ERROR") ||
-        gq_regs::get("DMA_STATUS_BRESP", value) != code)
+    if ((value & 'hF) != gq_regs::field(
+            "DMA_STATUS_ERROR"
+        ) || gq_regs::get(
+            "DMA_STATUS_BRESP", value
+        ) != code)
       gq_log::error($sformatf("%s: DMA_STATUS 0x%08x", what, value));
     if (env.memory.responses != env.memory.bursts || env.memory.outstanding != 0)
-      gq_log::error($sformatf("%s: drain stopped with %0d of %0d responses", what,
-                              env.memory.responses, env.memory.bursts));
+      gq_log::error($sformatf(
+                    "%s: drain stopped with %0d of %0d responses",
+                    what,
+                    env.memory.responses,
+                    env.memory.bursts
+                    ));
     if (env.memory.bursts >= 385) gq_log::error($sformatf("%s: the drain did not stop", what));
     gq_log::info($sformatf("%s: drain stopped after %0d bursts", what, env.memory.bursts));
     env.read(gq_regs::IRQ_STATUS, value);
@@ -1570,8 +1655,25 @@ class gq_tests_ctrl extends gq_tests_feature;
     gq_record rec = env.load_record(record_name("steady"));
     int value;
     bit error;
-    int holes[$] = '{'h08C, 'h090, 'h09C, 'h0C0, 'h0FC, 'h10C, 'h120, 'h17C, 'h1BC, 'h260,
-                     'h300, 'h3FC, 'h600, 'h7FC, 'h88C, 'h900, 'hFFC};
+    int holes[$] = '{
+        'h08C,
+        'h090,
+        'h09C,
+        'h0C0,
+        'h0FC,
+        'h10C,
+        'h120,
+        'h17C,
+        'h1BC,
+        'h260,
+        'h300,
+        'h3FC,
+        'h600,
+        'h7FC,
+        'h88C,
+        'h900,
+        'hFFC
+    };
     int read_only[$];
     if (rec == null) return;
     env.stream.set_record(rec);
@@ -1588,9 +1690,17 @@ class gq_tests_ctrl extends gq_tests_feature;
     check_reset_values(0, 0);
 
     // WRITES TO READ-ONLY REGISTERS
-    read_only = '{gq_regs::ID, gq_regs::BUILD, gq_regs::STATUS, gq_regs::ARM_STATUS,
-                  gq_regs::CRC_RESULT, gq_regs::TRIP_STATUS, gq_regs::IRQ_RAW,
-                  gq_regs::BANK_STATUS, gq_regs::PM_STATUS};
+    read_only = '{
+        gq_regs::ID,
+        gq_regs::BUILD,
+        gq_regs::STATUS,
+        gq_regs::ARM_STATUS,
+        gq_regs::CRC_RESULT,
+        gq_regs::TRIP_STATUS,
+        gq_regs::IRQ_RAW,
+        gq_regs::BANK_STATUS,
+        gq_regs::PM_STATUS
+    };
     for (int n = 0; n < 5; n++) read_only.push_back(gq_regs::trip_rec(n));
     for (int c = 0; c < n_cav; c++) begin
       read_only.push_back(gq_regs::refill(c));
@@ -1606,8 +1716,8 @@ class gq_tests_ctrl extends gq_tests_feature;
     foreach (holes[n]) begin
       read_error(holes[n], value, error);
       if (!error || value != 0)
-        gq_log::error($sformatf("read of unused 0x%03x: pslverr %0d data 0x%08x", holes[n], error,
-                                value));
+        gq_log::error($sformatf(
+                      "read of unused 0x%03x: pslverr %0d data 0x%08x", holes[n], error, value));
       write_strobe(holes[n], -1, 4'hF, error);
       if (!error) gq_log::error($sformatf("write to unused 0x%03x without pslverr", holes[n]));
     end
@@ -1618,24 +1728,43 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.write(gq_regs::DISARM_CAUSE, 'h3F);
     expect_register(gq_regs::DISARM_CAUSE, -1, 0, "causes cleared");
     begin
-      int targets[$] = '{gq_regs::CAV_EN, gq_regs::POLICY, gq_regs::TRIP_HI, gq_regs::DIGEST,
-                         gq_regs::DEADLINE, gq_regs::norm_off(0, 0), gq_regs::cal_kf(1),
-                         gq_regs::bs_pr(2), gq_regs::SCRATCH, gq_regs::IRQ_ENABLE,
-                         gq_regs::DISARM_CAUSE, gq_regs::IRQ_STATUS};
+      int targets[$] = '{
+          gq_regs::CAV_EN,
+          gq_regs::POLICY,
+          gq_regs::TRIP_HI,
+          gq_regs::DIGEST,
+          gq_regs::DEADLINE,
+          gq_regs::norm_off(0, 0),
+          gq_regs::cal_kf(1),
+          gq_regs::bs_pr(2),
+          gq_regs::SCRATCH,
+          gq_regs::IRQ_ENABLE,
+          gq_regs::DISARM_CAUSE,
+          gq_regs::IRQ_STATUS
+      };
       bit [3:0] strobes[$] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'hE, 4'h8};
       foreach (targets[t])
-        foreach (strobes[s]) begin
-          write_strobe(targets[t], 'h0F0F_0F0F, strobes[s], error);
-          if (!error)
-            gq_log::error($sformatf("write to 0x%03x with pstrb 0x%h without pslverr", targets[t],
-                                    strobes[s]));
-        end
+      foreach (strobes[s]) begin
+        write_strobe(targets[t], 'h0F0F_0F0F, strobes[s], error);
+        if (!error)
+          gq_log::error($sformatf(
+                        "write to 0x%03x with pstrb 0x%h without pslverr", targets[t], strobes[s]));
+      end
     end
     expect_register(gq_regs::DISARM_CAUSE, -1, 0, "causes after partial writes");
     begin
-      int targets[$] = '{gq_regs::CAV_EN, gq_regs::POLICY, gq_regs::TRIP_HI, gq_regs::DIGEST,
-                         gq_regs::DEADLINE, gq_regs::norm_off(0, 0), gq_regs::cal_kf(1),
-                         gq_regs::bs_pr(2), gq_regs::SCRATCH, gq_regs::IRQ_ENABLE};
+      int targets[$] = '{
+          gq_regs::CAV_EN,
+          gq_regs::POLICY,
+          gq_regs::TRIP_HI,
+          gq_regs::DIGEST,
+          gq_regs::DEADLINE,
+          gq_regs::norm_off(0, 0),
+          gq_regs::cal_kf(1),
+          gq_regs::bs_pr(2),
+          gq_regs::SCRATCH,
+          gq_regs::IRQ_ENABLE
+      };
       int unchanged[$] = '{0, 0, 'h7F, 0, 784, 0, 0, 'h7FFFFFFF, 0, 0};
       foreach (targets[t]) expect_register(targets[t], -1, unchanged[t], "after partial writes");
     end
@@ -1690,8 +1819,8 @@ class gq_tests_ctrl extends gq_tests_feature;
     frame_fault_with_write(gq_regs::FAULT_FRAME, 0, 0);
     expect_register(gq_regs::FAULT_FRAME, -1, 1, "WC in the cycle of a framing fault");
     frame_fault_with_write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), 0);
-    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), gq_regs::field(
-                    "IRQ_STREAM"), "W1C in the cycle of a stream fault");
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_STREAM"), gq_regs::field("IRQ_STREAM"),
+                    "W1C in the cycle of a stream fault");
     frame_fault_with_write(gq_regs::MODULE_FAULT, 1, 60);
     expect_register(gq_regs::MODULE_FAULT, -1, 0, "W1C 60 cycles after a framing fault");
     frame_fault_with_write(gq_regs::FAULT_FRAME, 0, 60);
@@ -2043,7 +2172,8 @@ class gq_tests_ctrl extends gq_tests_feature;
 
   task check_irq(bit wanted, string what);
     env.wait_cycles(4);
-    if (vif.irq !== wanted) gq_log::error($sformatf("%s: irq %b, expected %0d", what, vif.irq, wanted));
+    if (vif.irq !== wanted)
+      gq_log::error($sformatf("%s: irq %b, expected %0d", what, vif.irq, wanted));
   endtask
 
   task frame_fault_with_write(int addr, int data, int write_offset);
@@ -2062,8 +2192,8 @@ class gq_tests_ctrl extends gq_tests_feature;
         vif.s_axis_tlast  <= 1;
         @(negedge vif.clk);
         if (vif.cycle != beat_cycle || vif.s_axis_tready !== 1'b1)
-          gq_log::error($sformatf("lone beat 0 in cycle %0d, ready %b", vif.cycle,
-                                  vif.s_axis_tready));
+          gq_log::error($sformatf("lone beat 0 in cycle %0d, ready %b", vif.cycle, vif.s_axis_tready
+                        ));
         env.sb.post_frame_fault(vif.cycle);
         @(posedge vif.clk);
         vif.s_axis_tvalid <= 0;
@@ -2072,30 +2202,95 @@ class gq_tests_ctrl extends gq_tests_feature;
     join
     env.stream.pause = 0;
     if (done != beat_cycle + write_offset)
-      gq_log::error($sformatf("write to 0x%03x completed in %0d, the beat in %0d", addr, done,
-                              beat_cycle));
+      gq_log::error($sformatf(
+                    "write to 0x%03x completed in %0d, the beat in %0d", addr, done, beat_cycle));
   endtask
 
   // Reset values of the specification's register tables. The scoreboard holds the same reads
   // against the model.
   task check_reset_values(int scratch, int dropped);
-    int regs[$];
+    int regs  [$];
     int values[$];
-    int masks[$];
+    int masks [$];
     int value;
-    regs = '{gq_regs::ID, gq_regs::BUILD, gq_regs::SCRATCH, gq_regs::STATUS, gq_regs::CAV_EN,
-             gq_regs::POLICY, gq_regs::STALE_LIMIT, gq_regs::SKEW_LIMIT, gq_regs::DEADLINE,
-             gq_regs::DIGEST, gq_regs::SWAP, gq_regs::ARM_STATUS, gq_regs::CRC_RESULT,
-             gq_regs::DISARM_CAUSE, gq_regs::TRIP_HI, gq_regs::TRIP_LO, gq_regs::PERSIST,
-             gq_regs::TRIP_STATUS, gq_regs::CLEAR_KEY, gq_regs::CLEAR_MASK,
-             gq_regs::TRIP_FIFO_STAT, gq_regs::TRIP_POP, gq_regs::MAX_LATENCY,
-             gq_regs::IRQ_STATUS, gq_regs::IRQ_ENABLE, gq_regs::IRQ_RAW, gq_regs::MODULE_FAULT,
-             gq_regs::BANK_ADDR, gq_regs::BANK_CMD, gq_regs::BANK_STATUS, gq_regs::PM_CTRL,
-             gq_regs::PM_POST, gq_regs::PM_STATUS, gq_regs::DMA_ADDR_LO, gq_regs::DMA_ADDR_HI,
-             gq_regs::DMA_CTRL, gq_regs::DMA_STATUS};
-    values = '{'h47514453, n_cav | env.n_ch << 8 | env.n_layers << 16 | 1 << 24, scratch, 0, 0,
-               0, 400, 192, 784, 0, 0, 0, 0, 1, 'h7F, 'h7F, 4, all_cav, 0, 0, 0, 0, 0, 0, 0,
-               'h21, 0, 0, 0, 0, 0, 64, 0, 0, 0, 0, 0};
+    regs = '{
+        gq_regs::ID,
+        gq_regs::BUILD,
+        gq_regs::SCRATCH,
+        gq_regs::STATUS,
+        gq_regs::CAV_EN,
+        gq_regs::POLICY,
+        gq_regs::STALE_LIMIT,
+        gq_regs::SKEW_LIMIT,
+        gq_regs::DEADLINE,
+        gq_regs::DIGEST,
+        gq_regs::SWAP,
+        gq_regs::ARM_STATUS,
+        gq_regs::CRC_RESULT,
+        gq_regs::DISARM_CAUSE,
+        gq_regs::TRIP_HI,
+        gq_regs::TRIP_LO,
+        gq_regs::PERSIST,
+        gq_regs::TRIP_STATUS,
+        gq_regs::CLEAR_KEY,
+        gq_regs::CLEAR_MASK,
+        gq_regs::TRIP_FIFO_STAT,
+        gq_regs::TRIP_POP,
+        gq_regs::MAX_LATENCY,
+        gq_regs::IRQ_STATUS,
+        gq_regs::IRQ_ENABLE,
+        gq_regs::IRQ_RAW,
+        gq_regs::MODULE_FAULT,
+        gq_regs::BANK_ADDR,
+        gq_regs::BANK_CMD,
+        gq_regs::BANK_STATUS,
+        gq_regs::PM_CTRL,
+        gq_regs::PM_POST,
+        gq_regs::PM_STATUS,
+        gq_regs::DMA_ADDR_LO,
+        gq_regs::DMA_ADDR_HI,
+        gq_regs::DMA_CTRL,
+        gq_regs::DMA_STATUS
+    };
+    values = '{
+        'h47514453,
+        n_cav | env.n_ch << 8 | env.n_layers << 16 | 1 << 24,
+        scratch,
+        0,
+        0,
+        0,
+        400,
+        192,
+        784,
+        0,
+        0,
+        0,
+        0,
+        1,
+        'h7F,
+        'h7F,
+        4,
+        all_cav,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        0,
+        'h21,
+        0,
+        0,
+        0,
+        0,
+        0,
+        64,
+        0,
+        0,
+        0,
+        0,
+        0
+    };
     foreach (regs[n]) masks.push_back(-1);
     masks[3] = ~1;  // INIT_DONE rises during the sweep
     for (int n = 0; n < 8; n++) begin
@@ -2109,9 +2304,17 @@ class gq_tests_ctrl extends gq_tests_feature;
       masks.push_back(-1);
     end
     for (int c = 0; c < n_cav; c++) begin
-      int per_cav[$] = '{gq_regs::fault_cav(c), gq_regs::sat_cav(c), gq_regs::fault_cause(c),
-                         gq_regs::refill(c), gq_regs::score(c), gq_regs::cal_kf(c),
-                         gq_regs::cal_kr(c), gq_regs::cal_ku(c), gq_regs::phi_ref(c)};
+      int per_cav[$] = '{
+          gq_regs::fault_cav(c),
+          gq_regs::sat_cav(c),
+          gq_regs::fault_cause(c),
+          gq_regs::refill(c),
+          gq_regs::score(c),
+          gq_regs::cal_kf(c),
+          gq_regs::cal_kr(c),
+          gq_regs::cal_ku(c),
+          gq_regs::phi_ref(c)
+      };
       foreach (per_cav[n]) begin
         regs.push_back(per_cav[n]);
         values.push_back(0);
@@ -2136,8 +2339,8 @@ class gq_tests_ctrl extends gq_tests_feature;
     foreach (regs[n]) begin
       env.read(regs[n], value);
       if ((value & masks[n]) != (values[n] & masks[n]))
-        gq_log::error($sformatf("0x%03x reads 0x%08x, reset value 0x%08x", regs[n], value,
-                                values[n]));
+        gq_log::error($sformatf("0x%03x reads 0x%08x, reset value 0x%08x", regs[n], value, values[n]
+                      ));
     end
   endtask
 endclass

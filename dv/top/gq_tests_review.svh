@@ -35,7 +35,7 @@ class gq_tests_review extends gq_tests_cover;
     begin
       int k = window_start_after(env.stream.next_k + 8);
       longint fault;
-      env.stream.repeat_at[8*k+last] = 1;
+      env.stream.repeat_at[8*k+last]   = 1;
       env.stream.accepted_at[8*k+last] = -1;
       while (env.stream.next_k <= k) @(negedge vif.clk);
       fault = env.stream.accepted_at[8*k+last];
@@ -55,7 +55,7 @@ class gq_tests_review extends gq_tests_cover;
       longint features[8];
       int scores[8];
       int valid, flags;
-      env.stream.repeat_at[8*k+first] = 1;
+      env.stream.repeat_at[8*k+first]   = 1;
       env.stream.accepted_at[8*k+first] = -1;
       while (env.stream.next_k <= k) @(negedge vif.clk);
       fault = env.stream.accepted_at[8*k+first];
@@ -67,8 +67,13 @@ class gq_tests_review extends gq_tests_cover;
         index--;
       end
       void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
-      gq_log::info($sformatf("fault of cavity %0d at %0d, trigger reference %0d, valid 0x%02x",
-                             first, fault, ref_cycle, valid));
+      gq_log::info($sformatf(
+                   "fault of cavity %0d at %0d, trigger reference %0d, valid 0x%02x",
+                   first,
+                   fault,
+                   ref_cycle,
+                   valid
+                   ));
       if (ref_cycle < fault || valid[first] || features[first] != 0)
         gq_log::error($sformatf(
                       "evaluation at %0d after the fault at %0d: valid 0x%02x, features %016x",
@@ -89,17 +94,17 @@ class gq_tests_review extends gq_tests_cover;
     wait_after_decisions();
     refill_now(first, -1, "four evaluations after the fault");
     if (gqm_refill(first) == 0 || gqm_refill(first) >= rf)
-      gq_log::error($sformatf("model refill %0d four evaluations after the fault",
-                              gqm_refill(first)));
+      gq_log::error($sformatf("model refill %0d four evaluations after the fault", gqm_refill(first)
+                    ));
     env.arm(armed);
     expect_armed(0, "swap before the refill");
-    expect_register(gq_regs::ARM_STATUS,
-                    gq_regs::field("ARM_LAST_REFILL") | gq_regs::field("ARM_LAST_ARMED"), 0,
-                    "outcome of the swap before the refill");
+    expect_register(gq_regs::ARM_STATUS, gq_regs::field("ARM_LAST_REFILL") | gq_regs::field(
+                    "ARM_LAST_ARMED"), 0, "outcome of the swap before the refill");
     env.wait_refill(all_cav);
     if (env.sb.evals_seen - resync < rf)
-      gq_log::error($sformatf("refill complete %0d evaluations after the faults",
-                              env.sb.evals_seen - resync));
+      gq_log::error($sformatf(
+                    "refill complete %0d evaluations after the faults", env.sb.evals_seen - resync
+                    ));
     wait_after_decisions();
     refill_now(first, rf, "refill complete");
     refill_now(last, rf, "refill complete");
@@ -114,8 +119,9 @@ class gq_tests_review extends gq_tests_cover;
     int value;
     env.read(gq_regs::refill(c), value);
     if (value != gqm_refill(c) || (wanted >= 0 && value != wanted))
-      gq_log::error($sformatf("%s: REFILL[%0d] %0d, model %0d, expected %0d", what, c, value,
-                              gqm_refill(c), wanted));
+      gq_log::error(
+          $sformatf(
+          "%s: REFILL[%0d] %0d, model %0d, expected %0d", what, c, value, gqm_refill(c), wanted));
   endtask
 
   // DISARM EVENTS AT A SWAP'S EDGE
@@ -149,11 +155,17 @@ class gq_tests_review extends gq_tests_cover;
     longint done;
     int seen = env.sb.swaps_seen;
     int ready = gq_regs::field("ARM_READY");
-    int outcome = gq_regs::field("ARM_LAST_CAUSE") | gq_regs::field("ARM_LAST_ARMED") |
-        gq_regs::field("ARM_ARMED");
+    int outcome = gq_regs::field(
+        "ARM_LAST_CAUSE"
+    ) | gq_regs::field(
+        "ARM_LAST_ARMED"
+    ) | gq_regs::field(
+        "ARM_ARMED"
+    );
     int wanted_outcome;
-    string what = place ? $sformatf("framing fault %0d edges after the swap's edge", offset) :
-        "swap with no event";
+    string what = place ? $sformatf(
+        "framing fault %0d edges after the swap's edge", offset
+    ) : "swap with no event";
 
     wait_after_decisions();
     env.stop_stream_at_window();
@@ -162,7 +174,8 @@ class gq_tests_review extends gq_tests_cover;
     env.write(gq_regs::MODULE_FAULT, 1);
     env.write(gq_regs::SWAP, env.active_bank);
     limit = vif.cycle + 20 * env.TICK;
-    do env.apb.read_unchecked(gq_regs::ARM_STATUS, value, done);
+    do
+      env.apb.read_unchecked(gq_regs::ARM_STATUS, value, done);
     while ((value & ready) == 0 && vif.cycle < limit);
     if ((value & ready) == 0) begin
       gq_log::error({what, ": the walk did not finish with the stream paused"});
@@ -188,8 +201,12 @@ class gq_tests_review extends gq_tests_cover;
       if (!place_frame_fault(wanted)) return;
       read_at(gq_regs::ARM_STATUS, ref_cycle + distance - 1, value, done);
       if ((value >> 16 & 'hFF) != swaps)
-        gq_log::error($sformatf("%s: swap count %0d in the cycle before the predicted swap, %0d before",
-                                what, value >> 16 & 'hFF, swaps));
+        gq_log::error($sformatf(
+                      "%s: swap count %0d in the cycle before the predicted swap, %0d before",
+                      what,
+                      value >> 16 & 'hFF,
+                      swaps
+                      ));
     end
 
     limit = vif.cycle + 4 * env.TICK;
@@ -206,11 +223,19 @@ class gq_tests_review extends gq_tests_cover;
       return;
     end
     if (swap_cycle != ref_cycle + distance)
-      gq_log::error($sformatf("%s: swap %0d cycles after the trigger reference, before %0d", what,
-                              swap_cycle - ref_cycle, distance));
+      gq_log::error($sformatf(
+                    "%s: swap %0d cycles after the trigger reference, before %0d",
+                    what,
+                    swap_cycle - ref_cycle,
+                    distance
+                    ));
     if (env.stream.frame_fault_at != wanted)
-      gq_log::error($sformatf("%s: framing fault accepted in cycle %0d, wanted %0d", what,
-                              env.stream.frame_fault_at, wanted));
+      gq_log::error($sformatf(
+                    "%s: framing fault accepted in cycle %0d, wanted %0d",
+                    what,
+                    env.stream.frame_fault_at,
+                    wanted
+                    ));
 
     // Event before the swap's edge: the cause is pending. At it: the flag stays clear and never
     // rose. After it: the swap arms and the event clears the flag at the next edge.
@@ -219,16 +244,21 @@ class gq_tests_review extends gq_tests_cover;
     env.wait_cycles(4);
     void'(gqm_apb_read(gq_regs::ARM_STATUS, vif.cycle, expected, mask));
     if ((expected & outcome) != wanted_outcome)
-      gq_log::error($sformatf("%s: model ARM_STATUS 0x%08x, the rule gives 0x%08x under 0x%08x",
-                              what, expected, wanted_outcome, outcome));
+      gq_log::error($sformatf(
+                    "%s: model ARM_STATUS 0x%08x, the rule gives 0x%08x under 0x%08x",
+                    what,
+                    expected,
+                    wanted_outcome,
+                    outcome
+                    ));
     void'(gqm_apb_read(gq_regs::IRQ_STATUS, vif.cycle, expected, mask));
     if (((expected & gq_regs::field("IRQ_DISARM")) != 0) != (offset > 0))
       gq_log::error($sformatf("%s: model IRQ_STATUS 0x%08x", what, expected));
     expect_register(gq_regs::ARM_STATUS, outcome, wanted_outcome, what);
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_STREAM"), gq_regs::field(
                     "CAUSE_STREAM"), what);
-    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DISARM"), offset > 0 ?
-                    gq_regs::field("IRQ_DISARM") : 0, {what, ", disarm interrupt"});
+    expect_register(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_DISARM"), offset > 0 ? gq_regs::field(
+                    "IRQ_DISARM") : 0, {what, ", disarm interrupt"});
     expect_armed(0, what);
     expect_model(gq_regs::ARM_STATUS, what);
     expect_model(gq_regs::IRQ_STATUS, what);
@@ -260,8 +290,9 @@ class gq_tests_review extends gq_tests_cover;
     if (!place_frame_fault(wanted)) return;
     read_at(gq_regs::STATUS, wanted + 2, value, done);
     if (env.stream.frame_fault_at != wanted)
-      gq_log::error($sformatf("framing fault accepted in cycle %0d, wanted %0d",
-                              env.stream.frame_fault_at, wanted));
+      gq_log::error(
+          $sformatf(
+          "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at, wanted));
     if ((value & gq_regs::field("STATUS_ARMED")) != 0)
       gq_log::error("armed flag set in the second cycle after a framing fault");
   endtask
@@ -311,12 +342,13 @@ class gq_tests_review extends gq_tests_cover;
       else not_ended = done;
     end
     while (env.stream.accepted_at[key] < 0 && vif.cycle < limit) @(negedge vif.clk);
-    accepted = env.stream.accepted_at[key];
+    accepted  = env.stream.accepted_at[key];
 
     // At the full rate the beat is presented in the cycle after the sample before it.
     presented = env.stream.accepted_at[key_before] + 1;
     gq_log::info($sformatf(
-                 "evaluation of W ended between %0d and %0d, closing beat 0 of W + 5 presented in %0d, its sample accepted in %0d",
+                 "evaluation of W ended between %0d and %0d, closing beat 0 of W + 5 presented in %0d, its sample accepted in %0d"
+                     ,
                  not_ended,
                  ended,
                  presented,

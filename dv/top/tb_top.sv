@@ -91,9 +91,9 @@ module tb_top #(
 
   // TEST DISPATCH
   initial begin
-    string         test_name;
-    int            seed;
-    gq_env         env;
+    string          test_name;
+    int             seed;
+    gq_env          env;
     gq_tests_review tests;
 
     // Reset falls after time 0, so that the asynchronous reset sees an edge before the clock.

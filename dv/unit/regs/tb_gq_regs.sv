@@ -401,9 +401,9 @@ module tb_gq_regs;
   endfunction
 
   // REFERENCE STATE
-  logic   [ 31:0] ref_cfg                                    [int];
-  logic   [ 31:0] ref_cnt                                    [int];
-  logic   [  2:0] ref_fault_cause                            [N_CAV];
+  logic   [ 31:0] ref_cfg                                                           [int];
+  logic   [ 31:0] ref_cnt                                                           [int];
+  logic   [  2:0] ref_fault_cause                                                   [N_CAV];
   logic           ref_frame;
   logic           ref_ovf;
   logic   [  2:0] ref_dma;  // DONE ERROR REFUSED
@@ -417,7 +417,7 @@ module tb_gq_regs;
   logic   [ 31:0] wk_expect;
   bit             wk_expect_vld;
   int             bank_active;  // bank the responder refuses
-  logic   [255:0] bank_mem                                   [int];
+  logic   [255:0] bank_mem                                                          [int];
   int             bank_reqs;
 
   function automatic void ref_reset();
@@ -437,7 +437,7 @@ module tb_gq_regs;
     ref_dma         = '0;
     ref_irq         = '0;
     ref_bank_status = 1'b0;
-    ref_load_pend = 1'b0;
+    ref_load_pend   = 1'b0;
     ref_clear_open  = 1'b0;
     irq_expect      = 1'b0;
     wk_expect_vld   = 1'b0;
@@ -762,8 +762,8 @@ module tb_gq_regs;
       @(negedge clk);
       if (rst_n && rg_bank_req === 1'b1) begin
         bank_rdata = {8{$urandom()}};
-        bank_key  = int'({rg_bank_sel, rg_bank_row, rg_bank_half});
-        bank_we   = rg_bank_we;
+        bank_key = int'({rg_bank_sel, rg_bank_row, rg_bank_half});
+        bank_we = rg_bank_we;
         bank_data = rg_bank_wdata;
         bank_reqs++;
         repeat ($urandom_range(1, 12)) @(negedge clk);
