@@ -293,12 +293,23 @@ Top-level tests
      - Single copies of every voted register, decision copy (count, trip,
        cause) and permit copy (phase, pin flops) upset at random cycles
        during arming swaps, network and backstop trips, clears and
-       protected writes. Nothing seen at the ports changes. As a control,
-       two copies of one trip latch, then of the armed flag, then of the
-       first deadline timer's valid bit after the stream has stopped are
-       upset. The latch must set and drop the permit, the block must read
-       disarmed, and ``DEADLINE_MISS`` must rise from 0 within ``DEADLINE``
-       + 16 cycles.
+       protected writes. Nothing seen at the ports changes. The walk's bank
+       and done, the previous bank and the walk start get one register
+       draw in eight, taken in turn, and every one during an arming swap.
+       Each must be upset at least once during a swap, and every register
+       upset must leave the upset copy differing from the other two. As a
+       control, after
+       the stream has stopped, two copies of the previous bank, then of one
+       trip latch, then of the armed flag, then of the first deadline
+       timer's valid bit are upset. Every refill count must fall from
+       ``RF`` to 0 with the active bank and ``FAULT_CAV`` unchanged, the
+       latch must set and drop the permit, the block must read disarmed,
+       and ``DEADLINE_MISS`` must rise from 0 within ``DEADLINE`` + 16
+       cycles. The walk start has no control. With no swap pending a walk
+       shows nothing at the ports (a probe outside the suite read the same
+       ``ARM_STATUS`` and ``CRC_RESULT`` for 20,000 cycles after two copies
+       were upset), and with a swap pending it would only restart the walk,
+       which delays the swap by an amount the specification leaves open.
    * - ``seu_layer0``
      - default
      - Single-bit errors in the layer-0 history ring between evaluations,

@@ -509,19 +509,40 @@ class gq_tests_upset extends gq_tests_ctrl;
   // A pin flop is upset just after the edge, so that the monitor sees the copy differ for one
   // cycle. The other state is upset between edges.
   bit voted_running;
+  bit swap_running;
   int voted_upsets[3];
   int sequencer_upsets;
+  int walk_upsets[4];  // walk bank, walk done, previous bank, walk start
+  int walk_upsets_in_swap[4];
+  string walk_names[4] = '{"walk bank", "walk done", "previous bank", "walk start"};
+  int walk_turn;
+  int voted_missed;
 
   task plant_voted_single();
     int choice = $urandom_range(99, 0);
     int copy = 1 << $urandom_range(2, 0);
     if (choice < 50) begin
       int number = $urandom_range(up.vif.tmr_count - 1, 0);
+      int walk_unit;
+      logic [511:0] copies;
+
+      // One draw in eight goes to the four walk and bank-change units in turn, and every draw
+      // while an arming swap runs, because a uniform draw over all units can leave one of them
+      // without an upset during a swap.
+      if (swap_running || $urandom_range(7, 0) == 0) number = up.vif.tmr_walk + walk_turn++ % 4;
+      walk_unit = number - up.vif.tmr_walk;
+
       @(negedge vif.clk);
       up.upset(gq_upset::KIND_TMR, number, 0, $urandom_range(up.vif.tmr_width[number] - 1, 0),
                copy);
+      up.peek(gq_upset::KIND_TMR, number, 0, 0, copies);
+      if (copies[127:0] == 0) voted_missed++;
       voted_upsets[0]++;
       if (number >= up.vif.tmr_sequencer) sequencer_upsets++;
+      if (walk_unit >= 0 && walk_unit < 4) begin
+        walk_upsets[walk_unit]++;
+        if (swap_running) walk_upsets_in_swap[walk_unit]++;
+      end
     end else if (choice < 80 && up.vif.decide_hooks) begin
       @(negedge vif.clk);
       up.upset(gq_upset::KIND_DECIDE, $urandom_range(2, 0), $urandom_range(n_cav - 1, 0),
@@ -565,7 +586,9 @@ class gq_tests_upset extends gq_tests_ctrl;
     for (int r = 0; r < 2; r++) begin
       int trips = env.sb.trips_by_cause[0];
       longint limit;
+      swap_running = 1;
       env.arm(armed);
+      swap_running = 0;
       expect_armed(1, $sformatf("arming for round %0d", r));
       limit = vif.cycle + 5 * env.TICK;
       while (env.sb.trips_by_cause[0] < trips + n_cav && vif.cycle < limit) @(negedge vif.clk);
@@ -589,7 +612,9 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.write(gq_regs::TRIP_HI, 'h7F);
     env.write(gq_regs::TRIP_LO, 'h7F);
     env.write_digest(env.active_bank, value);
+    swap_running = 1;
     env.arm(armed);
+    swap_running = 0;
     expect_armed(1, "arming with levels that never trip");
     env.wait_evals(env.sb.evals_seen + 3);
     voted_running = 0;
@@ -602,6 +627,26 @@ class gq_tests_upset extends gq_tests_ctrl;
                  voted_upsets[1],
                  voted_upsets[2]
                  ));
+    gq_log::info($sformatf(
+                 "single-copy upsets: walk bank %0d, walk done %0d, previous bank %0d, walk start %0d"
+                     ,
+                 walk_upsets[0],
+                 walk_upsets[1],
+                 walk_upsets[2],
+                 walk_upsets[3]
+                 ));
+    gq_log::info($sformatf(
+                 "of these during arming swaps: %0d, %0d, %0d, %0d",
+                 walk_upsets_in_swap[0],
+                 walk_upsets_in_swap[1],
+                 walk_upsets_in_swap[2],
+                 walk_upsets_in_swap[3]
+                 ));
+    foreach (walk_upsets[k])
+      if (walk_upsets_in_swap[k] == 0)
+        gq_log::error($sformatf("no upset of the %s during an arming swap", walk_names[k]));
+    if (voted_missed != 0)
+      gq_log::error($sformatf("%0d voted register upsets left every copy equal", voted_missed));
     env.finish();
     expect_armed(1, "armed before the control");
     voted_control(c);
@@ -618,6 +663,8 @@ class gq_tests_upset extends gq_tests_ctrl;
     $assertoff;
     env.sb.enter_reset();
     env.permits.paused = 1;
+    refill_control();
+
     if (up.vif.decide_hooks) begin
       @(negedge vif.clk);
       up.upset(gq_upset::KIND_DECIDE, 1, c, 0, 3'b011);
@@ -677,6 +724,65 @@ class gq_tests_upset extends gq_tests_ctrl;
       gq_log::info(
           $sformatf(
           "control: two copies of a deadline timer's valid bit raise %0d miss", value - misses));
+  endtask
+
+  // Two copies of the previous bank make the active bank look changed for one cycle, so every
+  // refill count restarts and the active bank stays. The stale fault that follows the end of the
+  // stream also restarts the counts, so this comes first and the fault counters must not move.
+  task refill_control();
+    int status_before, status_after, value, full, cleared, faults_before, faults_after;
+    env.apb.read_value(gq_regs::ARM_STATUS, status_before);
+    full = 0;
+    faults_before = 0;
+    for (int k = 0; k < n_cav; k++) begin
+      env.apb.read_value(gq_regs::refill(k), value);
+      if (value == env.rf) full++;
+      env.apb.read_value(gq_regs::fault_cav(k), value);
+      faults_before += value;
+    end
+    if (full != n_cav)
+      gq_log::error($sformatf(
+                    "%0d of %0d refill counts read %0d before the control of the previous bank",
+                    full,
+                    n_cav,
+                    env.rf
+                    ));
+
+    @(negedge vif.clk);
+    up.upset(gq_upset::KIND_TMR, up.vif.tmr_walk + 2, 0, 0, 3'b011);
+    env.wait_cycles(4);
+
+    cleared = 0;
+    faults_after = 0;
+    for (int k = 0; k < n_cav; k++) begin
+      env.apb.read_value(gq_regs::refill(k), value);
+      if (value == 0) cleared++;
+      env.apb.read_value(gq_regs::fault_cav(k), value);
+      faults_after += value;
+    end
+    env.apb.read_value(gq_regs::ARM_STATUS, status_after);
+    if (faults_after != faults_before)
+      gq_log::error($sformatf(
+                    "FAULT_CAV counts rose from %0d to %0d during the control of the previous bank",
+                    faults_before,
+                    faults_after
+                    ));
+    else if (cleared != n_cav)
+      gq_log::error($sformatf(
+                    "two upset copies of the previous bank: %0d of %0d refill counts restarted",
+                    cleared,
+                    n_cav
+                    ));
+    else if (((status_after ^ status_before) & gq_regs::field("ARM_BANK")) != 0)
+      gq_log::error($sformatf(
+                    "two upset copies of the previous bank moved the active bank: ARM_STATUS 0x%08x then 0x%08x"
+                        ,
+                    status_before,
+                    status_after
+                    ));
+    else
+      gq_log::info($sformatf(
+                   "control: two previous bank copies restart all %0d refill counts", n_cav));
   endtask
 
   // DOUBLE-BIT ERRORS IN THE DEEPEST RING

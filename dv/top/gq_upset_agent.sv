@@ -58,7 +58,9 @@ module gq_upset_agent #(
   localparam int TMR_EXTRA = 5 + N_CAV;
 `endif
   localparam int TMR_BASE_EXTRA = TMR_FIXED + TMR_PER_CAV * N_CAV;
-  localparam int TMR_SEQ_BASE = TMR_BASE_EXTRA + TMR_EXTRA;
+  localparam int TMR_WALK_BASE = TMR_BASE_EXTRA + TMR_EXTRA;
+  localparam int TMR_WALK = 4;
+  localparam int TMR_SEQ_BASE = TMR_WALK_BASE + TMR_WALK;
   localparam int TMR_SEQ = 6;
 
   // WEIGHT BANKS
@@ -227,6 +229,14 @@ module gq_upset_agent #(
     `GQ_UP_TMR(TMR_BASE_EXTRA + 5 + c, tb_top.dut.u_net.u_hist.u_refill.g_cav[c].u_count)
   end
 `endif
+
+  // DIGEST WALK AND BANK CHANGE
+  initial bus.tmr_walk = TMR_WALK_BASE;
+
+  `GQ_UP_TMR(TMR_WALK_BASE, tb_top.dut.u_net.u_wstore.u_walk.u_bank)
+  `GQ_UP_TMR(TMR_WALK_BASE + 1, tb_top.dut.u_net.u_wstore.u_walk.u_done)
+  `GQ_UP_TMR(TMR_WALK_BASE + 2, tb_top.dut.u_arm.u_prev_bank)
+  `GQ_UP_TMR(TMR_WALK_BASE + 3, tb_top.dut.u_arm.u_wk_start)
 
   // SEQUENCER
   initial begin

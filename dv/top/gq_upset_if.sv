@@ -28,6 +28,7 @@ interface gq_upset_if;
   int           hist_base                                                          [  8] [2];
   int           tmr_count;
   int           tmr_width                                                          [256];
+  int           tmr_walk;  // first of the walk and bank-change units
   int           tmr_sequencer;  // first of the sequencer's units, the last ones
   int           tmr_deadline;  // unit of the sequencer's deadline timers
   bit           decide_hooks;  // decision copies can be upset
