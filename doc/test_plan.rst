@@ -341,12 +341,13 @@ Upset tests
 The upset tests reach the storage of the block from the testbench. An agent
 module in ``tb_top`` calls ``tb_flip`` of the RAM wrapper in every weight
 bank, history ring and post-mortem memory, ``tb_upset`` of each copy of a
-voted register, and deposits a flipped value into the decision and permit
-copies, which have no task. The classes post their requests to it through
-an interface. Nothing is added to the RTL for this. Verilator 5.052 stops
-with an internal fault on the deposits into the decision copies in the large
-build, so that build upsets only the voted registers and the permit copies,
-and its ``seu_voted`` has no trip latch control.
+voted register, the upset hooks of the decision checker bound to each
+decision copy, and deposits a flipped value into the permit copies, which
+have no task. The classes post their requests to it through an interface.
+Nothing is added to the RTL for this. The decision copies are reached
+through their bound checker because Verilator 5.052 stops with an internal
+fault on a direct deposit into them from the agent in the large build, where
+only the agent is specialized by a parameter.
 
 We keep every single-bit error a single-bit error. A word is hit again only
 after its earlier error is gone, and only one error per memory class is
