@@ -1,35 +1,62 @@
-// Single-copy upsets in the flattened netlist and a trace of the permit pins.
+// Single-copy upsets in the netlist and a trace of the output pins.
 module gl_upset #(
     parameter N_CAV = 8
 ) (
     input wire             clk,
+    input wire             s_axis_tready,
+    input wire [     31:0] prdata,
+    input wire             pready,
+    input wire             pslverr,
+    input wire [      3:0] m_axi_awid,
+    input wire [     63:0] m_axi_awaddr,
+    input wire [      7:0] m_axi_awlen,
+    input wire [      2:0] m_axi_awsize,
+    input wire [      1:0] m_axi_awburst,
+    input wire [      3:0] m_axi_awcache,
+    input wire [      2:0] m_axi_awprot,
+    input wire             m_axi_awvalid,
+    input wire [     63:0] m_axi_wdata,
+    input wire [      7:0] m_axi_wstrb,
+    input wire             m_axi_wlast,
+    input wire             m_axi_wvalid,
+    input wire             m_axi_bready,
     input wire [N_CAV-1:0] permit0,
     input wire [N_CAV-1:0] permit1,
     input wire [N_CAV-1:0] permit2,
-    input wire [      2:0] permit_sum
+    input wire [      2:0] permit_sum,
+    input wire             irq
 );
 
-  reg     old_value;
+  reg old_value;
 
   // The netlist names of the flops come from the build, one flip task each.
   `include "gl_upset_names.vh"
 
   longint cycle = 0;
-  longint start = 40_000;
+  longint start = 10_000;
   longint period = 1_500;
   int     mode = 0;
   int     trace = 0;
   int     flips = 0;
   string  trace_name;
 
-  logic [3*N_CAV+2:0] pins;
-  logic [3*N_CAV+2:0] pins_last;
+  // OUTPUT PINS
+  `define GL_PINS \
+    {s_axis_tready, prdata, pready, pslverr, m_axi_awid, m_axi_awaddr, m_axi_awlen, \
+     m_axi_awsize, m_axi_awburst, m_axi_awcache, m_axi_awprot, m_axi_awvalid, m_axi_wdata, \
+     m_axi_wstrb, m_axi_wlast, m_axi_wvalid, m_axi_bready, permit0, permit1, permit2, \
+     permit_sum, irq}
 
-  assign pins = {permit0, permit1, permit2, permit_sum};
+  localparam PINS_W = $bits(`GL_PINS);
+
+  logic [PINS_W-1:0] pins;
+  logic [PINS_W-1:0] pins_last;
+
+  assign pins = `GL_PINS;
 
   // SETUP
   // Mode 1 flips one copy of each voted flop, mode 2 flips two copies of the
-  // trip latch at once and must change a permit.
+  // trip latch at once and must change the pins.
   initial begin
     void'($value$plusargs("gl_upset=%d", mode));
     void'($value$plusargs("gl_upset_start=%d", start));
@@ -37,10 +64,10 @@ module gl_upset #(
     if ($value$plusargs("gl_trace=%s", trace_name)) trace = $fopen(trace_name, "w");
   end
 
-  // PERMIT TRACE
+  // PIN TRACE
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (trace != 0 && pins !== pins_last) $fdisplay(trace, "%0d %b", cycle, pins);
+    if (trace != 0 && pins !== pins_last) $fdisplay(trace, "%0d %h", cycle, pins);
     pins_last <= pins;
   end
 
@@ -77,9 +104,27 @@ endmodule
 bind gq_top gl_upset #(
     .N_CAV(`GL_N_CAV)
 ) u_gl_upset (
-    .clk       (clk),
-    .permit0   (permit0),
-    .permit1   (permit1),
-    .permit2   (permit2),
-    .permit_sum(permit_sum)
+    .clk          (clk),
+    .s_axis_tready(s_axis_tready),
+    .prdata       (prdata),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_bready (m_axi_bready),
+    .permit0      (permit0),
+    .permit1      (permit1),
+    .permit2      (permit2),
+    .permit_sum   (permit_sum),
+    .irq          (irq)
 );

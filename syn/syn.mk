@@ -9,6 +9,7 @@ SYN_UNIT ?=
 PNR_BUILD ?= default
 PNR_UNIT ?= gq_mac_row
 GL_BUILD ?= small
+GL_NETLIST ?= $(call syn_results,$(GL_BUILD))/1_2_yosys.v
 IVERILOG ?= iverilog
 VVP ?= vvp
 
@@ -35,85 +36,119 @@ pnr: syn-check-flow rtl/gq_top.f
 	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
 	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
-# The synthesized netlist starts from unknown state in Icarus.
-GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# GATE-LEVEL CHECKS
+# Both checks run on the netlist of GL_BUILD, with its hierarchy as synthesis
+# kept it. GL_NETLIST can name a netlist made elsewhere.
+GL_DIR = $(SYN_DIR)/gl_$(GL_BUILD)
+GL_N_CAV = $(shell sed -n 's/^-GN_CAV=//p' rtl/build_$(GL_BUILD).f)
 
 # A netlist that is missing is synthesized. One that is present is used as
 # it is, so run make synth first after an RTL change.
 $(foreach build,$(BUILDS),$(eval $(call syn_results,$(build))/1_2_yosys.v: | syn-check-flow ; \
   $$(call syn_flow,$(build)) synth))
 
-gl-reset: $(call syn_results,$(GL_BUILD))/1_2_yosys.v
-	@mkdir -p build/syn/gl_reset_$(GL_BUILD)
-	$(IVERILOG) -g2012 -s gl_reset_tb -o build/syn/gl_reset_$(GL_BUILD)/sim \
-	  -Pgl_reset_tb.N_CAV=$$(sed -n 's/^-GN_CAV=//p' rtl/build_$(GL_BUILD).f) \
-	  $(GL_CELLS) syn/fakeram_models.v $(call syn_results,$(GL_BUILD))/1_2_yosys.v syn/gl_reset_tb.v
-	$(VVP) -n build/syn/gl_reset_$(GL_BUILD)/sim | tee build/syn/gl_reset_$(GL_BUILD)/run.log
-	@grep -qx 'PASS gl_reset' build/syn/gl_reset_$(GL_BUILD)/run.log
+# RESET FROM UNKNOWN STATE
+# Icarus runs the PDK cell models, whose flops start unknown.
+GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gl-reset: $(GL_NETLIST)
+	@mkdir -p $(GL_DIR)
+	$(IVERILOG) -g2012 -s gl_reset_tb -o $(GL_DIR)/reset_sim -Pgl_reset_tb.N_CAV=$(GL_N_CAV) \
+	  $(GL_CELLS) syn/fakeram_models.v $(GL_NETLIST) syn/gl_reset_tb.v
+	$(VVP) -n $(GL_DIR)/reset_sim | tee $(GL_DIR)/reset.log
+	@grep -qx 'PASS gl_reset' $(GL_DIR)/reset.log
 
 # GATE-LEVEL SMOKE TEST
-# Verilator runs the netlist once Yosys has put the Liberty function of every
-# cell in its place. The checkers bind to RTL modules and stay out, and so
-# does the upset agent, which reaches into the RTL hierarchy. A second
-# run flips single copies of voted flops and must leave the permit pins as
-# they were, and a control run flips two copies and must change them.
-GL_SMOKE_BUILD ?= default
-GL_SMOKE_DIR = build/syn/gl_smoke_$(GL_SMOKE_BUILD)
+# Verilator takes no UDP tables, so the PDK models are replaced by one module
+# per cell made from its Liberty function. Verilator needs about 25 kB per
+# cell when it takes the netlist whole, so every instance of gq_top with at
+# least GL_BLOCK_CELLS cells under it is verilated alone, one at a time, into
+# a library with a wrapper, and the top build takes the wrappers. The
+# checkers bind to RTL modules and stay out, and so does the upset agent,
+# which reaches into the RTL hierarchy. A second run flips single copies of
+# voted flops and must leave every output pin as it was, and a control run
+# flips two copies and must change them.
 GL_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GL_CELL_LIBS = $(foreach kind,AO INVBUF OA SEQ SIMPLE,$(wildcard $(GL_LIB_DIR)/asap7sc7p5t_$(kind)_RVT_TT_nldm_*.lib*))
-GL_MACRO_LIBS = $(wildcard $(GL_LIB_DIR)/fakeram*.lib)
-GL_PARAMS = $(shell sed -n 's/^-G/-G/p' rtl/build_$(GL_SMOKE_BUILD).f)
-GL_N_CAV = $(shell sed -n 's/^-GN_CAV=//p' rtl/build_$(GL_SMOKE_BUILD).f)
-GL_VFLAGS = --binary --timing --assert --x-initial unique --x-assign unique -CFLAGS -O1 -j 2 \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -Wno-MULTIDRIVEN $(TOP_VFLAGS) \
-  -I$(GL_SMOKE_DIR) -DGL_N_CAV=$(GL_N_CAV) $(GL_PARAMS)
-GL_RUN = $(GL_SMOKE_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1 +test=smoke
+GL_PARAMS = $(shell sed -n 's/^-G/-G/p' rtl/build_$(GL_BUILD).f)
+GL_BLOCK_CELLS ?= 2000
+GL_BLOCK_VFLAGS = --x-initial unique --x-assign unique -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
+  -Wno-MULTIDRIVEN
+GL_VFLAGS = --cc --exe --main --timing --assert $(GL_BLOCK_VFLAGS) -Wno-PINNOTFOUND $(TOP_VFLAGS) \
+  -I$(GL_DIR) -DGL_N_CAV=$(GL_N_CAV) $(GL_PARAMS)
+GL_MAKE_VARS = OPT_FAST=-O1 OPT_SLOW=-O0
+GL_RUN = $(GL_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1 +test=smoke
 
-# The script is one make variable because a backslash-newline inside the
-# quoted script reaches Yosys as a command of its own. The netlist marks its
-# kept modules keep_hierarchy, which flatten honours, so the marks are
-# cleared first and the flop names then carry the whole instance path.
-GL_FLATTEN = read_liberty -ignore_miss_func $(GL_CELL_LIBS); read_liberty -lib $(GL_MACRO_LIBS); \
-  read_verilog $<; hierarchy -top gq_top; setattr -mod -unset keep_hierarchy; \
-  setattr -unset keep_hierarchy; flatten; write_verilog -noattr $@
-
-$(GL_SMOKE_DIR)/gl.v: $(call syn_results,$(GL_SMOKE_BUILD))/1_2_yosys.v
+# Cells with no Liberty function, such as the clock gates, get no module, so
+# a netlist that uses one does not build.
+$(GL_DIR)/cells.v:
 	@mkdir -p $(@D)
-	$(YOSYS) -q -l $(@D)/flatten.log -p '$(GL_FLATTEN)'
+	$(YOSYS) -q -p 'read_liberty -ignore_miss_func $(GL_CELL_LIBS); write_verilog -noattr $@'
 
-# One flop per target, taken by name from the flattened netlist. A missing
-# name leaves a reference without a name, and the build then fails.
-$(GL_SMOKE_DIR)/gl_upset_names.vh: $(GL_SMOKE_DIR)/gl.v
-	for target in armed_b:'u_armed\.u_copy_b\.' trip_b:'u_decide1\.dc_trip(\[0\])?\$$' \
-	    trip_c:'u_decide2\.dc_trip(\[0\])?\$$' phase_b:'u_permit1\.pmt_phase\[0\]\$$'; do \
-	  name=$$(grep -m 1 -oE "^ *reg \\\\[^ ]*$${target#*:}[^ ]*\.IQN " $< | sed 's/^ *reg //'); \
-	  printf 'task gl_flip_%s;\n  begin\n    old_value = $$root.tb_top.dut.%s;\n' "$${target%%:*}" "$$name"; \
+# Each flop is taken by its RTL instance path and register name. A name that
+# is not found stops the build, and so does a flop inside a block, because a
+# hierarchical reference cannot reach into a library.
+GL_UPSET_FLOPS = armed_b:u_arm.u_armed.u_copy_b:q trip_b:u_decide1:dc_trip trip_c:u_decide2:dc_trip \
+  phase_b:u_permit1:pmt_phase
+
+$(GL_DIR)/gl_upset_names.vh: $(GL_NETLIST) syn/gl_flop.awk
+	@mkdir -p $(@D)
+	for flop in $(GL_UPSET_FLOPS); do \
+	  IFS=: read -r label rtl_path register <<< "$$flop"; \
+	  name=$$(awk -v rtl_path="$$rtl_path" -v register="$$register" -f syn/gl_flop.awk $<); \
+	  printf 'task gl_flip_%s;\n  begin\n    old_value = $$root.tb_top.dut.%s;\n' "$$label" "$$name"; \
 	  printf '    $$root.tb_top.dut.%s = ~old_value;\n  end\nendtask\n' "$$name"; \
 	done > $@.part
 	mv $@.part $@
 
-$(GL_SMOKE_DIR)/Vtb_top: $(GL_SMOKE_DIR)/gl.v $(GL_SMOKE_DIR)/gl_upset_names.vh $(TOP_RECORDS)
+# BLOCKS
+$(GL_DIR)/blocks.txt: $(GL_NETLIST) syn/gl_split.awk
+	rm -rf $(GL_DIR)/modules $(GL_DIR)/top.v $(GL_DIR)/gl_block_*
+	mkdir -p $(GL_DIR)/modules
+	: > $@
+	awk -v minimum=$(GL_BLOCK_CELLS) -v directory=$(GL_DIR) -f syn/gl_split.awk $< $<
+
+$(GL_DIR)/blocks.done: $(GL_DIR)/blocks.txt $(GL_DIR)/cells.v
+	while read -r library module; do \
+	  echo "BLOCK $$library $$module"; \
+	  { $(VERILATOR) --cc --lib-create $$library --prefix V$$library $(GL_BLOCK_VFLAGS) \
+	      --top-module "$$module" -y $(GL_DIR)/modules "$(GL_DIR)/modules/$$module.v" \
+	      $(GL_DIR)/cells.v syn/fakeram_models.v -Mdir $(GL_DIR)/$$library \
+	    && $(MAKE) --no-print-directory -j2 -C $(GL_DIR)/$$library -f V$$library.mk \
+	      $(GL_MAKE_VARS) lib$$library.a; } > $(GL_DIR)/$$library.log 2>&1 \
+	  || { tail -n 20 $(GL_DIR)/$$library.log; exit 1; }; \
+	done < $<
+	touch $@
+
+# TOP BUILD
+gl_block_files = $(foreach library,$(shell cut -d ' ' -f 1 $(GL_DIR)/blocks.txt), \
+  $(GL_DIR)/$(library)/$(library).sv $(abspath $(GL_DIR)/$(library)/lib$(library).a))
+
+$(GL_DIR)/Vtb_top: $(GL_DIR)/blocks.done $(GL_DIR)/gl_upset_names.vh $(TOP_RECORDS) $(TOP_FILES) \
+  $(TOP_CFILES) syn/gl_upset.sv syn/gl_upset_agent.sv
 	$(VERILATOR) $(GL_VFLAGS) --top-module tb_top -Mdir $(@D) \
 	  $(filter-out dv/checkers/% dv/top/gq_upset_agent.sv,$(TOP_FILES)) syn/gl_upset_agent.sv \
-	  $(TOP_CFILES) $< syn/fakeram_models.v syn/gl_upset.sv \
-	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
+	  $(TOP_CFILES) $(GL_DIR)/cells.v $(GL_DIR)/top.v $(gl_block_files) syn/fakeram_models.v \
+	  syn/gl_upset.sv > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
+	$(MAKE) --no-print-directory -j2 -C $(@D) -f Vtb_top.mk $(GL_MAKE_VARS) >> $(@D)/build.log 2>&1 \
+	  || { tail -n 20 $(@D)/build.log; exit 1; }
 
-gl-smoke: $(GL_SMOKE_DIR)/Vtb_top
-	cd $(GL_SMOKE_DIR) && rm -f *.trace run_*.log
-	$(GL_RUN) +gl_trace=$(GL_SMOKE_DIR)/clean.trace > $(GL_SMOKE_DIR)/run_clean.log 2>&1 || true
-	$(GL_RUN) +gl_trace=$(GL_SMOKE_DIR)/upset.trace +gl_upset=1 > $(GL_SMOKE_DIR)/run_upset.log 2>&1 || true
-	$(GL_RUN) +gl_trace=$(GL_SMOKE_DIR)/control.trace +gl_upset=2 > $(GL_SMOKE_DIR)/run_control.log 2>&1 || true
-	@cd $(GL_SMOKE_DIR); fail=0; \
+gl-smoke: $(GL_DIR)/Vtb_top
+	cd $(GL_DIR) && rm -f *.trace run_*.log
+	$(GL_RUN) +gl_trace=$(GL_DIR)/clean.trace > $(GL_DIR)/run_clean.log 2>&1 || true
+	$(GL_RUN) +gl_trace=$(GL_DIR)/upset.trace +gl_upset=1 > $(GL_DIR)/run_upset.log 2>&1 || true
+	$(GL_RUN) +gl_trace=$(GL_DIR)/control.trace +gl_upset=2 > $(GL_DIR)/run_control.log 2>&1 || true
+	@cd $(GL_DIR); fail=0; \
 	for run in clean upset; do \
 	  grep -qx 'PASS smoke' run_$$run.log || { echo "FAIL gl-smoke: $$run run does not pass smoke"; fail=1; }; \
 	  grep -m 1 -E 'walltime' run_$$run.log || true; \
 	done; \
 	flips=$$(sed -n 's/^UPSETS //p' run_upset.log); \
 	[ "$${flips:-0}" -ge 3 ] || { echo "FAIL gl-smoke: $${flips:-no} upsets injected"; fail=1; }; \
-	cmp -s clean.trace upset.trace || { echo "FAIL gl-smoke: single-copy upsets changed the permit pins"; fail=1; }; \
-	[ -s clean.trace ] || { echo "FAIL gl-smoke: empty permit trace"; fail=1; }; \
-	! cmp -s clean.trace control.trace || { echo "FAIL gl-smoke: two-copy upsets left the permits alone"; fail=1; }; \
-	[ $$fail -eq 0 ] && echo "PASS gl-smoke: $$flips single-copy upsets, permit trace of $$(wc -l < clean.trace) changes unchanged"
+	[ -s clean.trace ] || { echo "FAIL gl-smoke: empty pin trace"; fail=1; }; \
+	cmp -s clean.trace upset.trace || { echo "FAIL gl-smoke: single-copy upsets changed the output pins"; fail=1; }; \
+	! cmp -s clean.trace control.trace || { echo "FAIL gl-smoke: two-copy upsets left the output pins alone"; fail=1; }; \
+	[ $$fail -eq 0 ] && echo "PASS gl-smoke: $$flips single-copy upsets, pin trace of $$(wc -l < clean.trace) changes unchanged"
 
 .PHONY: synth pnr gl-reset gl-smoke syn-check-flow
