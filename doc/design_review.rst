@@ -123,8 +123,8 @@ Second review
      - proof ``vote``, unit tests ``ctrl`` and ``tmr``, ``default.seu_voted``
        (one copy of every voted register upset at random cycles), and the
        copy check of ``make synth``, which found three flops for every voted
-       bit of the small build. The netlist upset run ``make gl-smoke`` exists
-       but has not run.
+       bit of the small build, and ``make gl-smoke``, which upsets single
+       copies in the small build's netlist with no change at the pins.
    * - 12
      - A dead cavity kept counting refill, because every evaluation counted
        whatever its data, so the block could arm on filler history.

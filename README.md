@@ -86,7 +86,7 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
 | `dv/mutants/` | mutation table and its scripts |
 | `dv/tests/cases/` | weight sets (generated, with their generator in `dv/model`) and stimulus scenarios |
 | `doc/` | specification, design review, test plan |
-| `syn/` | elaboration checks, synthesis and layout configuration, gate-level reset check |
+| `syn/` | elaboration checks, synthesis and layout configuration, gate-level checks |
 | `sw/` | C register header `gq_regs.h` |
 
 ## Running the tests
@@ -114,7 +114,7 @@ the last group ends, with a table of each group's result and seconds.
 | `mutants` | the rows of `dv/mutants/mutants.tsv` whose unit is listed in `dv/mutants/mutants.mk`, each applied to a copy of `rtl/` and run against its unit test |
 | `model-float`, `model-onnx` | the scores of every build's weight set on every scenario record against the float64 NumPy model and against onnxruntime |
 | `model-selftest` | reference model self-test, outside CI |
-| `synth`, `pnr`, `gl-reset` | sign-off flow on ASAP7, outside CI |
+| `synth`, `pnr`, `gl-reset`, `gl-smoke` | sign-off flow on ASAP7, outside CI |
 
 The top-level tests run on seven builds. Each build has its own file list,
 weight set and Verilator binary, which all of its tests share.
@@ -183,7 +183,9 @@ requirements' figures.
 | failing setup endpoints by unit, default build | none | WC: `u_regs/u_cfg/g_bank_data[*].u_data` 768, worst -239 ps; `u_net/u_wstore/g_bank[*].u_bank` 44, worst -641 ps, all from the APB write-data register `rg_wdata_q`. BC: none | `make synth` (`failing setup endpoints` lines) |
 | units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,482 / +1,717, `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,152 / +1,804, `gq_seq` +1,655 / +1,730, `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,461 / +1,641, `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,202 / +1,579 (with its write-data copies), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>` |
 | voted copies in the netlist | three flops for every voted bit | default: 227 `gq_tmr_reg` instances (5,732 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy | `make synth` (copy check of `syn/sta.tcl`) |
-| netlist from unknown state | every control output known after reset | pass, small build, 3,000 cycles after reset | `make gl-reset` |
+| netlist from unknown state | every control output known after reset | pass, small build (534,840 cells), 3,000 cycles after reset; 11 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
+| netlist running the smoke test against the reference model | pass | small build, 38,349 cycles, 25 of 25 scores and 160 register reads equal to the model; 49 min with the block builds, 1.6 GB peak, 25 to 80 s per run | `make gl-smoke` |
+| single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1), smoke passes and the trace of every output pin (10,736 changes) equals the clean run; the two-copy control changes the trace and fails the smoke test | `make gl-smoke` |
 | layout of one unit (MAC row, default build) | every net routed, no DRC, no negative slack | 5,010 cells, 612 um2, 0 unrouted nets, 0 DRC; setup WC +1,564 ps, BC +2,025 ps; hold WC +94 ps, BC +52 ps | `make pnr` |
 | layout of the decision copy, default build | every net routed, no DRC, no negative slack | 1,588 cells, 167 um2, 0 unrouted, 0 DRC; setup WC +1,703 ps, BC +2,077 ps; hold WC +57 ps, BC +100 ps | `make pnr PNR_UNIT=gq_decide` |
 | layout of the permit copy, default build | the same | 100 cells, 11 um2, 0 unrouted, 0 DRC; setup WC +2,209 ps, BC +2,313 ps; hold WC +88 ps, BC +119 ps | `make pnr PNR_UNIT=gq_permit` |
@@ -215,14 +217,17 @@ weakness found by a test, a probe or by reading.
   permit copy and the score head of the default build have been laid out.
   Synthesis of the whole block takes about two and a half hours here,
   because ABC runs once for every kept module.
-- `make gl-smoke` (the synthesized default netlist running the smoke test,
-  and single-copy upsets in the netlist) cannot run on this machine.
-  Flattening the default netlist in Yosys stopped at 13.6 GB, and Verilator
-  needed 6.4 GB and more for one third of it, so the run needs well over
-  20 GB. Its testbench and upset agent were run on the RTL in place of the
-  netlist (clean, single-copy and two-copy control runs). `make gl-reset`
-  and `make gl-smoke` use an existing netlist as it is, so run `make synth`
-  first after an RTL change.
+- The gate-level checks have run on the small build only. Icarus needed
+  5.7 GB to compile the small netlist, so the default netlist (934,477
+  cells) would need about 10 GB for `make gl-reset GL_BUILD=default`, which
+  this machine cannot spare. `make gl-smoke` builds each large instance of
+  `gq_top` alone into a Verilator library with a wrapper, because the whole
+  netlist in one Verilator run needs about 25 kB per cell. The wrapper
+  calls the library on every change of its clock, reset or inputs. We have
+  not checked whether the libraries take the random initial state of
+  `+verilator+rand+reset+2`. The upset flops sit outside the libraries, so
+  upsets reach only the top level's own voted flops. Both targets use an
+  existing netlist as it is, so run `make synth` first after an RTL change.
 - `make elab` flattens the design, and Yosys then merges the voted copies.
   Only the synthesis flow, which keeps the hierarchy, preserves them.
 - The network datapath is single flops: the feature front end and its window
