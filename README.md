@@ -160,7 +160,7 @@ requirements' figures.
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
 | single-bit errors in SRAM, default build | corrected, counted, nothing at the ports changes | 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, and every error counted by its class counter within three cycles of its word being rewritten; counters read 63, 120 and 60 (large build 66, 120, 60). Passes on c3_16_8, c5_32_5, c2_16_7 and c8_16_6 too | `make test-default.seu_sram` and the `seu_sram` test of each build |
 | double-bit error in the deepest ring, flagged and disarmed | within one tick (1,332 cycles) | flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches; no network trip afterwards, refill restart and re-arm only after the full refill | `make test-default.dbe_deep_history` |
-| one upset copy of any voted register | no score, permit or record changes | 929 register (drawn from every voted register, the sequencer's six among them), 527 decision-copy and 356 permit-copy single upsets with no change; the two-copy controls drop the permit, clear the armed state and raise one deadline miss. Large build: 3,367 register and 3,419 permit-copy upsets with no change (no decision-copy deposits there) | `make test-default.seu_voted`, `make test-large.seu_voted` |
+| one upset copy of any voted register | no score, permit or record changes | default: 922 register upsets drawn from every voted register (among them the sequencer's six groups, and 38, 38, 36 and 38 on the walk's bank and done, the previous bank and the walk start), 544 decision-copy and 360 permit-copy upsets, none changing a pin, score or record; the two-copy controls restart every refill count, drop the permit, clear the armed state and raise one deadline miss. Large build: 3,429 register, 2,022 decision-copy and 1,352 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
 | scores within 2 LSB of the float64 model | 99 % of ticks on every scenario record | worst record per weight set: default 100 %, small 100 %, large 99.56 %, c3_16_8 99.56 %, c5_32_5 99.11 %, c2_16_7 100 %, c8_16_6 99.17 % | `make model-float` |
 | network against onnxruntime | within 1 LSB | every score of the seven weight sets on every scenario record | `make model-onnx` |
 | energy balance on steady cavities | every 128-sample mean of Pd within 1/8 of the forward term | largest 0.071 over 100 blocks; the collapse lifts it to 19.8 times the forward term | `make test-default.pd_residual` |
@@ -171,11 +171,13 @@ requirements' figures.
 | closing beat 0 against the window buffer of its parity | waits while that buffer is held by another window | waited 951 cycles, past the end of the evaluation that held it | `make test-default.parity_stall` |
 | disarm event at the edge of an arming swap | the bank changes, the flag stays clear, `ARM_STATUS` bit 12 reads 0 | as specified for an event one edge before, at and one edge after the swap | `make test-default.swap_edge_event`, `make test-ctrl` |
 | trip records into a full FIFO | a `TRIP_POP` in the trip cycle or the push cycle frees an entry, a later one does not, and `IRQ_STATUS.TRIP` is set for every edge | 5 cases; FIFO state, `TRIP_COUNT`, `IRQ_STATUS` and all five words of every popped record equal to the model | `make test-default.trip_fifo_full` |
+| bank port at the APB edges | `BANK_CMD` done at most 40 cycles after the init pass, every other access in the cycle after setup | first `BANK_CMD` after reset done 513 to 515 cycles after the first cycle; two runs of 220 transfers with no idle cycle (idle and beside an evaluation) waited 4 cycles at most; every word read back through a read command and `BANK_DATA` equal to the model, a `BANK_DATA` write right after a read command wins over the loaded word | `make test-default.regs_access` |
 | stale timers while a beat waits on `s_axis_tready` | idle and completion timers hold, the skew timer runs | unit test: ready, faults and triggers equal to the testbench's own stream reference in every cycle, over directed cases (a corrupt closing beat and a silent cavity released by the skew timer in a stall, idle limits reached as a stall starts, limit writes in and out of a stall, misframed closing beats) and a random stream of 2,000 sample instants (11 skew declarations in stall cycles, 60 stall cycles that held a timer back from its limit). Top level: no stale fault over 1,814 stall cycles, the longest 496, with counters, causes and `DISARM_CAUSE` equal to the model | `make test-overrun`, `make test-default.stale_stall` |
+| three windows at the full AXI rate after a pause of two windows, every cavity enabled (`SKEW_LIMIT` 2,000 for the pause) | no fault, no lost trigger, scores equal to the model, the specified deadline misses | no fault, one evaluation per window, no score mismatch; 3 late evaluations (latencies 1,075, 1,571 and 995) and 3 misses, as the model gives | `make test-default.burst_catchup` |
 | network trip on a quench record with thresholds fixed per weight set | one trip, of the quench cavity, inside its precursor | default: evaluation 182 of 150 to 199, permit drop 523 cycles after the reference; small: 76 of 50 to 99, 117 cycles; c2_16_7: 307 of 280 to 329, 177 cycles | `make test-default.e2e_quench`, `make test-small.e2e_quench`, `make test-c2_16_7.e2e_quench` |
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24); 30 of 30 cover points reached, `seq` through a second evaluation at step 245 | `make formal` |
-| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m41` and `m42` left the table when their lines went, and `m52` to `m56` were drawn in their place. `m56` was run alone (`run.sh --one`), the other rows by `make mutants` before the last RTL changes (see `dv/mutants/README.rst`) | `make mutants` |
+| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m27`, `m41` and `m42` left the table when their lines went, and `m52` to `m57` were drawn in their place (see `dv/mutants/README.rst`) | `make mutants` |
 | CI command, eight cores | half an hour | 1,120 s (3,382 s with the stages one after another) | `.ci/run` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 64 runs (the unit tests and the default build) | `make coverage` |
 | synthesis at 3.0 ns, default build | no negative slack | 929,241 cells, 185,122 um2 with macros, 114,472 flops, 106 fakeram macros; setup WC -641 ps (TNS -185,887 ps, 812 endpoints), BC +1,458 ps; hold WC +67 ps, BC +25 ps (ideal clock). RTL before the last register and interrupt changes | `make synth` |
@@ -250,23 +252,29 @@ weakness found by a test, a probe or by reading.
   allows one miss per late evaluation only. A probe outside the suite (the
   sequencer alone in Icarus, one last decision withheld) gave a miss at each
   of the seven later evaluations.
-- The upset agent does not reach four voted registers that the test plan
-  lists or that `gq_arm.v` holds: the walk's bank and done
-  (`u_net.u_wstore.u_walk.u_bank`, `u_done`) and the arm monitor's previous
-  bank and walk start (`u_arm.u_prev_bank`, `u_wk_start`).
 - A word with a single-bit error is counted at every read until it is
   rewritten, as the specification states, so `ECC_CORR_*` counts reads, not
   upsets (`ECC_CORR_WBANK` read 65 for 60 planted errors in
   `default.seu_sram`).
-- The large build leaves out the decision-copy upsets of `seu_voted`, because
-  Verilator 5.052 stops with an internal fault on those deposits in the
-  8-layer build.
 - A controller that keeps the stream ahead of the network is stalled for most
   of an evaluation at every window. Its cavities no longer fault stale for
   it, but evaluations that wait behind others end late and raise deadline
   misses, which disarm the block (13 misses for a burst of 12 windows in
   `make test-default.stream_overrun`, 3 for three windows caught up after a
   pause in `make test-default.burst_catchup`).
+- A pause of two windows is longer than the completion limit at the reset
+  `SKEW_LIMIT` (1,332 + 192 cycles), so every cavity faults stale, as the
+  specification requires. `burst_catchup` therefore raises `SKEW_LIMIT` to
+  2,000 before its pause and checks the catch-up with no fault. Its three
+  windows cause no stall; the stall itself is exercised by `stale_stall` and
+  `stream_overrun`.
+- The Checks section of the specification makes a closing sample of a window
+  that has already triggered an order fault, and the reference model takes
+  that as the last triggered window or one up to 4,095 windows behind it.
+  The ingest compares with the last triggered window only. A cavity whose
+  source lags by two windows or more, closing an older window while no window
+  is open, opens that window instead of faulting, and the other cavities
+  then take the order faults. Found by reading, not covered by a test.
 - The steady bound of `pd_residual` is checked on the model's Pd. The block's
   Pd is tied to it through the backstop levels only, not sample by sample.
 - The weight sets are trained on twelve records of one envelope model, and
@@ -302,6 +310,10 @@ weakness found by a test, a probe or by reading.
 - Unit tests that share a testbench under several parameter sets are counted
   once per set. The word-2 arm of the record assembly in `gq_pm.v` cannot be
   taken in `pm_small` and stays a hole of 3 branch points.
+- `make format-check` fails on `dv/top/gq_upset_agent.sv` alone, which
+  Verible cannot parse because of its macro calls followed by `begin`. The
+  include files in `rtl/include` turn the formatter off to keep their tables
+  aligned.
 - The top-level builds run with Verilator's data-flow optimizer off
   (`-fno-dfg`), because its one-hot tables for the SECDED syndromes made g++
   12 take about 4 GB and over half a minute for each of two files of the
