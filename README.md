@@ -180,12 +180,12 @@ requirements' figures.
 | mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m27`, `m41` and `m42` left the table when their lines went, and `m52` to `m57` were drawn in their place (see `dv/mutants/README.rst`) | `make mutants` |
 | CI command, eight cores | half an hour | 1,120 s (3,382 s with the stages one after another) | `.ci/run` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 64 runs (the unit tests and the default build) | `make coverage` |
-| synthesis at 3.0 ns, default build | no negative slack | 929,241 cells, 185,122 um2 with macros, 114,472 flops, 106 fakeram macros; setup WC -641 ps (TNS -185,887 ps, 812 endpoints), BC +1,458 ps; hold WC +67 ps, BC +25 ps (ideal clock). RTL before the last register and interrupt changes | `make synth` |
-| synthesis at 3.0 ns, large build | no negative slack | 955,468 cells, 230,510 um2, 116,337 flops, 166 fakeram macros; setup WC -641 ps (TNS -190,276 ps, 812 endpoints, the same two groups), BC +1,458 ps; hold WC +67 ps, BC +25 ps. Same RTL as the default row | `make synth SYN_BUILD=large` |
-| synthesis at 3.0 ns, small build | no negative slack | 520,884 cells, 117,645 um2, 70 fakeram macros; setup WC -4,992 ps, BC -828 ps; hold WC +67 ps, BC +30 ps. Older RTL, before the CRC rewrite, not run again | `make synth SYN_BUILD=small` |
-| failing setup endpoints by unit, default build | none | WC: `u_regs/u_cfg/g_bank_data[*].u_data` 768, worst -239 ps; `u_net/u_wstore/g_bank[*].u_bank` 44, worst -641 ps, all from the APB write-data register `rg_wdata_q`. BC: none | `make synth` (`failing setup endpoints` lines) |
+| synthesis at 3.0 ns, default build | no negative slack | 936,732 cells, 186,193 um2 with macros, 115,737 flops, 106 fakeram macros; setup WC +1,165 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps (ideal clock); no failing endpoint at either corner. RTL of the landed commit | `make synth` |
+| synthesis at 3.0 ns, large build | no negative slack | 960,784 cells, 231,441 um2, 117,615 flops, 166 fakeram macros; setup WC +1,162 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps; no failing endpoint. RTL of the landed commit | `make synth SYN_BUILD=large` |
+| synthesis at 3.0 ns, small build | no negative slack | 537,141 cells, 119,696 um2, 53,030 flops, 70 fakeram macros; setup WC +1,333 ps, BC +1,643 ps; hold WC +67 ps, BC +30 ps; no failing endpoint. RTL of the landed commit | `make synth SYN_BUILD=small` |
+| failing setup endpoints by unit, default build | none | none at WC or BC. The first run with the registered bank write path (before the sequencer's voted state and the stall rule) gave WC +1,187 ps and BC +1,549 ps; the run before it, without that path, -641 ps on 812 endpoints, all from the APB write-data register | `make synth` (`failing setup endpoints` lines) |
 | units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,482 / +1,717, `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,152 / +1,804, `gq_seq` +1,676 / +1,739 (with its voted state, 565 flops), `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,473 / +1,649 (with the timers held in a stall), `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,202 / +1,579 (with its write-data copies), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>` |
-| voted copies in the netlist | three flops for every voted bit | default: 227 `gq_tmr_reg` instances (5,732 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy. RTL before the sequencer's voted state | `make synth` (copy check of `syn/sta.tcl`) |
+| voted copies in the netlist | three flops for every voted bit | default: 235 `gq_tmr_reg` instances (5,906 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy; large 5,922 bits | `make synth` (copy check of `syn/sta.tcl`) |
 | netlist from unknown state | every control output known after reset | pass, small build (534,840 cells), 3,000 cycles after reset; 11 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
 | netlist running the smoke test against the reference model | pass | small build, 38,349 cycles, 25 of 25 scores and 160 register reads equal to the model; 49 min with the block builds, 1.6 GB peak, 25 to 80 s per run | `make gl-smoke` |
 | single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1), smoke passes and the trace of every output pin (10,736 changes) equals the clean run; the two-copy control changes the trace and fails the smoke test | `make gl-smoke` |
