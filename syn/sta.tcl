@@ -74,17 +74,25 @@ if { $stage == "synth" } {
 set block [ord::get_db_block]
 set area 0.0
 set cells 0
+set macros 0
+set macro_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if { [$master getType] == "CORE_SPACER" || [$master getType] == "CORE_WELLTAP" } {
     continue
   }
   incr cells
-  set area [expr { $area + [ord::dbu_to_microns [$master getWidth]] \
+  set inst_area [expr { [ord::dbu_to_microns [$master getWidth]] \
     * [ord::dbu_to_microns [$master getHeight]] }]
+  set area [expr { $area + $inst_area }]
+  if { [$master isBlock] } {
+    incr macros
+    set macro_area [expr { $macro_area + $inst_area }]
+  }
 }
 puts "cells $cells"
 puts "area [format %.1f $area] um2"
+puts "macros $macros, [format %.1f $macro_area] um2 of the area"
 puts "flops [llength [all_registers -cells]]"
 
 # TRIPLICATION
@@ -205,6 +213,46 @@ if { $stage == "synth" && $::env(DESIGN_NAME) != "gq_top" } {
   if { $pin_faults > 0 } {
     lappend failures "$pin_faults permit pins not driven by their own copy"
   }
+}
+
+# PORT DELAYS
+# Every data port must carry both a minimum and a maximum delay. The
+# constraints are written back out, where each port gets lines of its own,
+# and each line is checked against the port list.
+set written $::env(REPORTS_DIR)/port_delays_$stage.sdc
+write_sdc -no_timestamp $written
+set handle [open $written]
+set delays [dict create]
+foreach line [split [read $handle] "\n"] {
+  if { [regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{([^\}]*)\}\]} \
+    $line -> direction bound names] } {
+    foreach name $names {
+      dict set delays "$direction $bound $name" 1
+    }
+  }
+}
+close $handle
+set ports_checked 0
+set ports_missing 0
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    incr ports_checked
+    foreach bound {min max} {
+      if { ![dict exists $delays "$direction $bound [get_full_name $port]"] } {
+        incr ports_missing
+        if { $ports_missing <= 10 } {
+          puts "port [get_full_name $port] has no $bound $direction delay"
+        }
+      }
+    }
+  }
+}
+puts "ports checked $ports_checked, min or max delays missing $ports_missing"
+if { $ports_checked == 0 } {
+  lappend failures "no data ports found"
+}
+if { $ports_missing > 0 } {
+  lappend failures "$ports_missing port delays missing"
 }
 
 # SLACK

@@ -35,6 +35,23 @@ pnr: syn-check-flow rtl/gq_top.f
 	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
 	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
+# Every unit of the default build in turn, smallest first. A unit written
+# module:build is laid out at that build, because it stays past 40,000 cells
+# in the default build and has no sub-unit of its own. The loop goes on past
+# a failing unit and names every failure at the end.
+PNR_UNITS ?= gq_reset_sync gq_permit gq_vote gq_timebase gq_decide gq_arm gq_trip_fifo \
+  gq_backstop gq_dma gq_mac_row gq_head
+
+pnr-all: syn-check-flow rtl/gq_top.f
+	@failed=""; \
+	for entry in $(PNR_UNITS); do \
+	  unit=$${entry%%:*}; build=$${entry#$$unit}; build=$${build#:}; \
+	  $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit PNR_BUILD=$${build:-default} \
+	    || failed="$$failed $$entry"; \
+	done; \
+	[ -z "$$failed" ] || { echo "FAIL pnr-all:$$failed"; exit 1; }; \
+	echo "PASS pnr-all: $(words $(PNR_UNITS)) units"
+
 # The synthesized netlist starts from unknown state in Icarus.
 GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -116,4 +133,4 @@ gl-smoke: $(GL_SMOKE_DIR)/Vtb_top
 	! cmp -s clean.trace control.trace || { echo "FAIL gl-smoke: two-copy upsets left the permits alone"; fail=1; }; \
 	[ $$fail -eq 0 ] && echo "PASS gl-smoke: $$flips single-copy upsets, permit trace of $$(wc -l < clean.trace) changes unchanged"
 
-.PHONY: synth pnr gl-reset gl-smoke syn-check-flow
+.PHONY: synth pnr pnr-all gl-reset gl-smoke syn-check-flow
