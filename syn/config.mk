@@ -38,3 +38,17 @@ export MACRO_PLACE_HALO = 2 2
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# UNIT SETTINGS
+# A ring alone takes the parameters of the deepest ring of the default build
+# (layer 5, 512 words behind one port), which holds the most macros. The
+# shallower rings differ from it only in depth.
+ifeq ($(GQ_UNIT),gq_hist_ring)
+export SYNTH_SLANG_ARGS += -GDEPTH=512 -GSLOT_W=6 -GCAV_BASE=0
+endif
+
+# The voter is mostly pins (three decision copies in, the voted set out), so
+# its core is sized by the pin count rather than by its cells.
+ifeq ($(GQ_UNIT),gq_vote)
+export CORE_UTILIZATION = 15
+endif
