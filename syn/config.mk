@@ -52,3 +52,10 @@ endif
 ifeq ($(GQ_UNIT),gq_vote)
 export CORE_UTILIZATION = 15
 endif
+
+# Units with RAM macros repair their clock wires and hold in their own step
+# after clock tree synthesis (see cts_macro.tcl).
+ifneq ($(filter $(GQ_UNIT),gq_hist_ring gq_pm_mem gq_wstore_bank),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = syn/cts_macro.tcl
+endif
