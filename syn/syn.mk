@@ -35,12 +35,18 @@ pnr: syn-check-flow rtl/gq_top.f
 	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
 	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
-# Every unit of the default build in turn, smallest first. A unit written
-# module:build is laid out at that build, because it stays past 40,000 cells
-# in the default build and has no sub-unit of its own. The loop goes on past
-# a failing unit and names every failure at the end.
-PNR_UNITS ?= gq_reset_sync gq_permit gq_vote gq_timebase gq_decide gq_arm gq_trip_fifo \
-  gq_backstop gq_dma gq_mac_row gq_head
+# Every unit of the default build in turn, smallest first. Units past 40,000
+# cells are laid out as their sub-units (the feature front end, the weight
+# store, the MAC array, the requantizer, the history rings, the registers and
+# the post-mortem). A unit written module:build is laid out whole at that
+# build. The weight register set has no sub-unit, and the activation buffers
+# and tap registers of the history unit sit outside its rings, so both take
+# the small build. The loop goes on past a failing unit and names every
+# failure at the end.
+PNR_UNITS ?= gq_reset_sync gq_permit gq_vote gq_timebase gq_arm gq_decide gq_backstop \
+  gq_refill gq_crc_walk gq_regs_bank gq_dma gq_regs_cnt gq_requant_lane gq_decimate \
+  gq_featmap gq_mac_row gq_hist_ring gq_pm_mem gq_wstore_bank gq_hist_ring0 gq_seq \
+  gq_ingest gq_sample_calc gq_head gq_trip_fifo gq_regs_cfg gq_wregs:small gq_hist:small
 
 pnr-all: syn-check-flow rtl/gq_top.f
 	@failed=""; \
