@@ -36,6 +36,29 @@ pnr: syn-check-flow rtl/gq_top.f
 	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
 	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
+# Every unit of the default build in turn, smallest first. Units past 40,000
+# cells are laid out as their sub-units (the feature front end, the weight
+# store, the MAC array, the requantizer, the history rings, the registers and
+# the post-mortem). A unit written module:build is laid out whole at that
+# build. The weight register set has no sub-unit, and the activation buffers
+# and tap registers of the history unit sit outside its rings, so both take
+# the small build. The loop goes on past a failing unit and names every
+# failure at the end.
+PNR_UNITS ?= gq_reset_sync gq_permit gq_vote gq_timebase gq_arm gq_decide gq_backstop \
+  gq_refill gq_crc_walk gq_regs_bank gq_dma gq_regs_cnt gq_requant_lane gq_decimate \
+  gq_featmap gq_mac_row gq_hist_ring gq_pm_mem gq_wstore_bank gq_hist_ring0 gq_seq \
+  gq_ingest gq_sample_calc gq_head gq_trip_fifo gq_regs_cfg gq_wregs:small gq_hist:small
+
+pnr-all: syn-check-flow rtl/gq_top.f
+	@failed=""; \
+	for entry in $(PNR_UNITS); do \
+	  unit=$${entry%%:*}; build=$${entry#$$unit}; build=$${build#:}; \
+	  $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit PNR_BUILD=$${build:-default} \
+	    || failed="$$failed $$entry"; \
+	done; \
+	[ -z "$$failed" ] || { echo "FAIL pnr-all:$$failed"; exit 1; }; \
+	echo "PASS pnr-all: $(words $(PNR_UNITS)) units"
+
 # GATE-LEVEL CHECKS
 # Both checks run on the netlist of GL_BUILD, with its hierarchy as synthesis
 # kept it. GL_NETLIST can name a netlist made elsewhere.
@@ -151,4 +174,4 @@ gl-smoke: $(GL_DIR)/Vtb_top
 	! cmp -s clean.trace control.trace || { echo "FAIL gl-smoke: two-copy upsets left the output pins alone"; fail=1; }; \
 	[ $$fail -eq 0 ] && echo "PASS gl-smoke: $$flips single-copy upsets, pin trace of $$(wc -l < clean.trace) changes unchanged"
 
-.PHONY: synth pnr gl-reset gl-smoke syn-check-flow
+.PHONY: synth pnr pnr-all gl-reset gl-smoke syn-check-flow
