@@ -189,37 +189,57 @@ requirements' figures.
 | netlist from unknown state | every control output known after reset | pass, small build (534,840 cells), 3,000 cycles after reset; 11 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
 | netlist running the smoke test against the reference model | pass | small build, 38,349 cycles, 25 of 25 scores and 160 register reads equal to the model; 49 min with the block builds, 1.6 GB peak, 25 to 80 s per run | `make gl-smoke` |
 | single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1), smoke passes and the trace of every output pin (10,736 changes) equals the clean run; the two-copy control changes the trace and fails the smoke test | `make gl-smoke` |
-| layout of one unit (MAC row, default build) | every net routed, no DRC, no negative slack | 5,010 cells, 612 um2, 0 unrouted nets, 0 DRC; setup WC +1,564 ps, BC +2,025 ps; hold WC +94 ps, BC +52 ps | `make pnr` |
-| layout of the decision copy, default build | every net routed, no DRC, no negative slack | 1,588 cells, 167 um2, 0 unrouted, 0 DRC; setup WC +1,703 ps, BC +2,077 ps; hold WC +57 ps, BC +100 ps | `make pnr PNR_UNIT=gq_decide` |
-| layout of the permit copy, default build | the same | 100 cells, 11 um2, 0 unrouted, 0 DRC; setup WC +2,209 ps, BC +2,313 ps; hold WC +88 ps, BC +119 ps | `make pnr PNR_UNIT=gq_permit` |
-| layout of the score head, default build | the same | 13,950 cells, 1,680 um2, 0 unrouted, 0 DRC; setup WC +989 ps, BC +1,770 ps; hold WC +35 ps, BC +26 ps | `make pnr PNR_UNIT=gq_head` |
+| layout of every unit, default build, one at a time | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 10 of 28 units laid out, 9 clean, 1 miss (rows below); 18 not laid out yet (see Known issues) | `make pnr-all`, one unit `make pnr PNR_UNIT=<module>` |
+| layout of `gq_reset_sync` | the same | 17 cells, 2.0 um2, 0 unrouted, 0 DRC; setup WC +2,214 ps, BC +2,314 ps; hold WC +75 ps, BC +34 ps | `make pnr PNR_UNIT=gq_reset_sync` |
+| layout of the permit copy `gq_permit` | the same | 100 cells, 10.8 um2, 0 unrouted, 0 DRC; setup WC +2,209 ps, BC +2,313 ps; hold WC +88 ps, BC +119 ps | `make pnr PNR_UNIT=gq_permit` |
+| layout of the voter `gq_vote` (utilization 15 % for its 396 pins) | the same | 495 cells, 41.9 um2, 0 unrouted, 0 DRC; setup WC +1,702 ps, BC +1,755 ps; hold WC +369 ps, BC +335 ps | `make pnr PNR_UNIT=gq_vote` |
+| layout of `gq_timebase` | the same | 590 cells, 67.2 um2, 0 unrouted, 0 DRC; setup WC +2,090 ps, BC +2,262 ps; hold WC +71 ps, BC +45 ps | `make pnr PNR_UNIT=gq_timebase` |
+| layout of the arm monitor `gq_arm` | the same | 1,359 cells, 154.3 um2, 0 unrouted, 0 DRC; setup WC +1,573 ps, BC +1,699 ps; hold WC +31 ps, BC +42 ps | `make pnr PNR_UNIT=gq_arm` |
+| layout of the decision copy `gq_decide` | the same | 1,588 cells, 167.1 um2, 0 unrouted, 0 DRC; setup WC +1,703 ps, BC +2,077 ps; hold WC +57 ps, BC +100 ps | `make pnr PNR_UNIT=gq_decide` |
+| layout of the trip FIFO `gq_trip_fifo` | the same | 15,066 cells, 2,055.5 um2, 0 unrouted, 0 DRC; setup WC +948 ps, BC +1,418 ps; hold WC +30 ps, BC +50 ps | `make pnr PNR_UNIT=gq_trip_fifo` |
+| layout of the deepest history ring `gq_hist_ring` (layer 5, 512 words per port, 10 fakeram macros placed) | the same | 8,437 cells, 8,039.6 um2, 0 unrouted, 0 DRC; setup WC +1,179 ps, BC +1,790 ps; hold WC +18 ps, BC -5.4 ps at 10 macro write-data pins (missed after two attempts) | `make pnr PNR_UNIT=gq_hist_ring` |
+| layout of the MAC row `gq_mac_row` (earlier run, RTL unchanged since) | the same | 5,010 cells, 612 um2, 0 unrouted, 0 DRC; setup WC +1,564 ps, BC +2,025 ps; hold WC +94 ps, BC +52 ps | `make pnr PNR_UNIT=gq_mac_row` |
+| layout of the score head `gq_head` (earlier run, RTL unchanged since) | the same | 13,950 cells, 1,680 um2, 0 unrouted, 0 DRC; setup WC +989 ps, BC +1,770 ps; hold WC +35 ps, BC +26 ps | `make pnr PNR_UNIT=gq_head` |
 
 ## Known issues
 
 Each line is a failing check, a missed target, a feature not built yet or a
 weakness found by a test, a probe or by reading.
 
-- `make synth` fails at 3.0 ns at the slow corner only. This is the second
-  timed run at this clock, and its best figure is WC -641 ps (BC +1,458 ps).
-  Every one of the 812 failing endpoints starts at the APB write-data
-  register `rg_wdata_q`, whose bit 0 is also the bank command's write flag
-  and drove 611 loads unbuffered into the weight banks and the `BANK_DATA`
-  copies. The registers now give each cavity's configuration registers a
-  write-data copy of their own (`gq_regs` alone: -212 ps before, +1,202 ps
-  after), but the whole block has not been synthesized since, and the bank
-  command's write flag still comes from the shared register. The run also
-  predates the port copy of the reset and the `IRQ_STATUS.SWAP` strobe.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement. Its
   slew of 35.7 ns otherwise ran through the `s_axis_tready` gate into the
   ingest data paths (-8,071 ps on 704 endpoints). The ready gate now takes a
   copy of the synchronizer's last stage with a single load. The real reset
   tree is timed only after layout.
-- Every build is far past 40,000 cells, so layout runs one unit at a time
-  from the same configuration and SDC. The MAC row, the decision copy, the
-  permit copy and the score head of the default build have been laid out.
-  Synthesis of the whole block takes about two and a half hours here,
-  because ABC runs once for every kept module.
+- Layout of every unit is not finished, so no release is claimed. Every build
+  is far past 40,000 cells, so `make pnr-all` lays out the units of the
+  default build one at a time from the same configuration and SDC, units past
+  40,000 cells as their sub-units (the feature front end as `gq_sample_calc`,
+  `gq_decimate` and `gq_featmap`, the weight store as `gq_wstore_bank`, the
+  MAC array as `gq_mac_row`, the requantizer as `gq_requant_lane`, the
+  history unit as its rings and refill, the registers as `gq_regs_cfg`,
+  `gq_regs_cnt` and `gq_regs_bank`, the post-mortem as `gq_pm_mem`), and
+  the weight register set and the whole history unit at the small build. The
+  rows above were laid out on RTL identical to the landed commit for those
+  modules. Not laid out yet: `gq_backstop`, `gq_dma`, `gq_refill`,
+  `gq_crc_walk`, `gq_requant_lane`, `gq_decimate`, `gq_featmap`,
+  `gq_sample_calc`, `gq_hist_ring0`, `gq_pm_mem` (stopped in global routing
+  on its second attempt), `gq_wstore_bank`, `gq_seq`, `gq_ingest`,
+  `gq_regs_cfg`, `gq_regs_cnt`, `gq_regs_bank`, `gq_wregs` and `gq_hist` at
+  the small build. Detailed routing took about an hour for 8,000 to 15,000
+  cells on this shared machine. The glue logic of `gq_net`, `gq_wstore`,
+  `gq_pm`, `gq_feature`, `gq_requant` and `gq_regs` outside their sub-units
+  is in no planned layout. Whole-block synthesis takes about 80 minutes
+  per build here, because ABC runs once for every kept module instance.
+- The deepest history ring misses BC hold by 5.4 ps at the write-data pins of
+  its macros after two attempts (the second with `syn/cts_macro.tcl`, which
+  buffers the long macro clock wires and repairs hold after clock tree
+  synthesis). A hold margin of about 20 ps in that step has not been tried.
+- In a unit laid out alone the input minimum delays are taken from the ideal
+  clock edge while its flops see 200 to 400 ps of clock tree delay, so every
+  input-fed endpoint needs a hold fix (1,100 to 1,650 buffers in the RAM
+  units). This is an artifact of unit-by-unit layout, not of the block.
 - The gate-level checks have run on the small build only. Icarus needed
   5.7 GB to compile the small netlist, so the default netlist (934,477
   cells) would need about 10 GB for `make gl-reset GL_BUILD=default`, which
