@@ -139,11 +139,10 @@ Within `make test` the C++ compile of every Verilator build shares make's
 job slots with the test runs. The seven top-level builds are started ahead
 of the unit tests, at most `TOP_LANES` (two) at a time in the order of
 `TOP_BUILD_ORDER`, and ccache serves the objects that several builds compile
-alike. `.ci/run` passed in 1,120 s on this machine (eight cores, shared
-with a synthesis run), against the aim of half an hour and 3,382 s when the
-stages ran one after another. The groups took 879 s (`make test coverage`),
-1,050 s (checks, of which the `seq` cover task is the longest) and 1,120 s
-(`make mutants`).
+alike. `.ci/run` passed in 1,807 s on this machine (eight cores, shared
+with unit layouts and the gate-level smoke test), 7 s over the aim of half
+an hour. The groups took 1,486 s (`make test coverage`), 1,806 s (checks, of
+which the `seq` cover task is the longest) and 1,765 s (`make mutants`).
 
 ## Measured results
 
@@ -173,22 +172,22 @@ requirements' figures.
 | trip records into a full FIFO | a `TRIP_POP` in the trip cycle or the push cycle frees an entry, a later one does not, and `IRQ_STATUS.TRIP` is set for every edge | 5 cases; FIFO state, `TRIP_COUNT`, `IRQ_STATUS` and all five words of every popped record equal to the model | `make test-default.trip_fifo_full` |
 | bank port at the APB edges | `BANK_CMD` done at most 40 cycles after the init pass, every other access in the cycle after setup | first `BANK_CMD` after reset done 513 to 515 cycles after the first cycle; two runs of 220 transfers with no idle cycle (idle and beside an evaluation) waited 4 cycles at most; every word read back through a read command and `BANK_DATA` equal to the model, a `BANK_DATA` write right after a read command wins over the loaded word | `make test-default.regs_access` |
 | stale timers while a beat waits on `s_axis_tready` | idle and completion timers hold, the skew timer runs | unit test: ready, faults and triggers equal to the testbench's own stream reference in every cycle, over directed cases (a corrupt closing beat and a silent cavity released by the skew timer in a stall, idle limits reached as a stall starts, limit writes in and out of a stall, misframed closing beats) and a random stream of 2,000 sample instants (11 skew declarations in stall cycles, 60 stall cycles that held a timer back from its limit). Top level: no stale fault over 1,814 stall cycles, the longest 496, with counters, causes and `DISARM_CAUSE` equal to the model | `make test-overrun`, `make test-default.stale_stall` |
-| three windows at the full AXI rate after a pause of two windows, every cavity enabled (`SKEW_LIMIT` 2,000 for the pause) | no fault, no lost trigger, scores equal to the model, the specified deadline misses | no fault, one evaluation per window, no score mismatch; 3 late evaluations (latencies 1,075, 1,571 and 995) and 3 misses, as the model gives | `make test-default.burst_catchup` |
+| three windows at the full AXI rate after a pause of two windows, every cavity enabled (`SKEW_LIMIT` 2,000 for the pause) | no fault, no lost trigger, scores equal to the model, the specified deadline misses | no fault, one evaluation per window, no score mismatch; 3 late evaluations (latencies 1,075 and 1,571, and 995 for the first window after the burst) and 3 misses, as the model gives | `make test-default.burst_catchup` |
 | network trip on a quench record with thresholds fixed per weight set | one trip, of the quench cavity, inside its precursor | default: evaluation 182 of 150 to 199, permit drop 523 cycles after the reference; small: 76 of 50 to 99, 117 cycles; c2_16_7: 307 of 280 to 329, 177 cycles | `make test-default.e2e_quench`, `make test-small.e2e_quench`, `make test-c2_16_7.e2e_quench` |
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24); 30 of 30 cover points reached, `seq` through a second evaluation at step 245 | `make formal` |
 | mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m27`, `m41` and `m42` left the table when their lines went, and `m52` to `m57` were drawn in their place (see `dv/mutants/README.rst`) | `make mutants` |
-| CI command, eight cores | half an hour | 1,120 s (3,382 s with the stages one after another) | `.ci/run` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 64 runs (the unit tests and the default build) | `make coverage` |
+| CI command, eight cores | half an hour | 1,807 s, 7 s over the aim, on this eight-core machine while it also ran layouts and the gate-level smoke test (`make test coverage` 1,486 s, checks 1,806 s, `make mutants` 1,765 s) | `.ci/run` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 65 runs (the unit tests and the default build) | `make coverage` |
 | synthesis at 3.0 ns, default build | no negative slack | 936,732 cells, 186,193 um2 with macros, 115,737 flops, 106 fakeram macros; setup WC +1,165 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps (ideal clock); no failing endpoint at either corner. RTL of the landed commit | `make synth` |
 | synthesis at 3.0 ns, large build | no negative slack | 960,784 cells, 231,441 um2, 117,615 flops, 166 fakeram macros; setup WC +1,162 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps; no failing endpoint. RTL of the landed commit | `make synth SYN_BUILD=large` |
 | synthesis at 3.0 ns, small build | no negative slack | 537,141 cells, 119,696 um2, 53,030 flops, 70 fakeram macros; setup WC +1,333 ps, BC +1,643 ps; hold WC +67 ps, BC +30 ps; no failing endpoint. RTL of the landed commit | `make synth SYN_BUILD=small` |
 | failing setup endpoints by unit, default build | none | none at WC or BC. The first run with the registered bank write path (before the sequencer's voted state and the stall rule) gave WC +1,187 ps and BC +1,549 ps; the run before it, without that path, -641 ps on 812 endpoints, all from the APB write-data register | `make synth` (`failing setup endpoints` lines) |
 | units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,482 / +1,717, `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,152 / +1,804, `gq_seq` +1,676 / +1,739 (with its voted state, 565 flops), `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,473 / +1,649 (with the timers held in a stall), `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,202 / +1,579 (with its write-data copies), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>` |
 | voted copies in the netlist | three flops for every voted bit | default: 235 `gq_tmr_reg` instances (5,906 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy; large 5,922 bits | `make synth` (copy check of `syn/sta.tcl`) |
-| netlist from unknown state | every control output known after reset | pass, small build (534,840 cells), 3,000 cycles after reset; 11 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
-| netlist running the smoke test against the reference model | pass | small build, 38,349 cycles, 25 of 25 scores and 160 register reads equal to the model; 49 min with the block builds, 1.6 GB peak, 25 to 80 s per run | `make gl-smoke` |
-| single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1), smoke passes and the trace of every output pin (10,736 changes) equals the clean run; the two-copy control changes the trace and fails the smoke test | `make gl-smoke` |
+| netlist from unknown state | every control output known after reset | pass, small build netlist of the landed RTL (537,141 cells), 3,000 cycles after reset; 9.5 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
+| netlist running the smoke test against the reference model | pass | small build netlist of the landed RTL, 38,349 cycles, 25 of 25 scores equal to the model, 0 errors; 44 min with the block builds, 1.7 GB peak, about 50 s per run | `make gl-smoke` |
+| single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1), smoke passes and the trace of every output pin (10,736 changes) equals the clean run; the two-copy control (25 upsets) changes the trace and fails the smoke test with 12 errors | `make gl-smoke` |
 | layout of every unit, default build, one at a time | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 10 of 28 units laid out, 9 clean, 1 miss (rows below); 18 not laid out yet (see Known issues) | `make pnr-all`, one unit `make pnr PNR_UNIT=<module>` |
 | layout of `gq_reset_sync` | the same | 17 cells, 2.0 um2, 0 unrouted, 0 DRC; setup WC +2,214 ps, BC +2,314 ps; hold WC +75 ps, BC +34 ps | `make pnr PNR_UNIT=gq_reset_sync` |
 | layout of the permit copy `gq_permit` | the same | 100 cells, 10.8 um2, 0 unrouted, 0 DRC; setup WC +2,209 ps, BC +2,313 ps; hold WC +88 ps, BC +119 ps | `make pnr PNR_UNIT=gq_permit` |
@@ -241,7 +240,7 @@ weakness found by a test, a probe or by reading.
   input-fed endpoint needs a hold fix (1,100 to 1,650 buffers in the RAM
   units). This is an artifact of unit-by-unit layout, not of the block.
 - The gate-level checks have run on the small build only. Icarus needed
-  5.7 GB to compile the small netlist, so the default netlist (934,477
+  5.7 GB to compile the small netlist, so the default netlist (936,732
   cells) would need about 10 GB for `make gl-reset GL_BUILD=default`, which
   this machine cannot spare. `make gl-smoke` builds each large instance of
   `gq_top` alone into a Verilator library with a wrapper, because the whole
@@ -249,7 +248,8 @@ weakness found by a test, a probe or by reading.
   calls the library on every change of its clock, reset or inputs. We have
   not checked whether the libraries take the random initial state of
   `+verilator+rand+reset+2`. The upset flops sit outside the libraries, so
-  upsets reach only the top level's own voted flops. Both targets use an
+  upsets reach only the top level's own voted flops. The smoke test never
+  arms the block, so the armed flag is 0 throughout. Both targets use an
   existing netlist as it is, so run `make synth` first after an RTL change.
 - `make elab` flattens the design, and Yosys then merges the voted copies.
   Only the synthesis flow, which keeps the hierarchy, preserves them.
