@@ -139,10 +139,11 @@ Within `make test` the C++ compile of every Verilator build shares make's
 job slots with the test runs. The seven top-level builds are started ahead
 of the unit tests, at most `TOP_LANES` (two) at a time in the order of
 `TOP_BUILD_ORDER`, and ccache serves the objects that several builds compile
-alike. `.ci/run` passed in 1,807 s on this machine (eight cores, shared
-with unit layouts and the gate-level smoke test), 7 s over the aim of half
-an hour. The groups took 1,486 s (`make test coverage`), 1,806 s (checks, of
-which the `seq` cover task is the longest) and 1,765 s (`make mutants`).
+alike. `.ci/run` passed in 880 s on this machine (eight cores, nothing else
+running), against the aim of half an hour. The groups took 682 s (`make test
+coverage`), 880 s (checks, of which the `seq` cover task is the longest) and
+846 s (`make mutants`). A run while layouts and the gate-level smoke test
+shared the machine took 1,807 s.
 
 ## Measured results
 
@@ -176,8 +177,8 @@ requirements' figures.
 | network trip on a quench record with thresholds fixed per weight set | one trip, of the quench cavity, inside its precursor | default: evaluation 182 of 150 to 199, permit drop 523 cycles after the reference; small: 76 of 50 to 99, 117 cycles; c2_16_7: 307 of 280 to 329, 177 cycles | `make test-default.e2e_quench`, `make test-small.e2e_quench`, `make test-c2_16_7.e2e_quench` |
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24); 30 of 30 cover points reached, `seq` through a second evaluation at step 245 | `make formal` |
-| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m27`, `m41` and `m42` left the table when their lines went, and `m52` to `m57` were drawn in their place; `m54` was killed at its new line by `make mutants MUTANT_UNITS=wstore` after the full run found its moved text on two lines (see `dv/mutants/README.rst`) | `make mutants` |
-| CI command, eight cores | half an hour | 1,807 s, 7 s over the aim, on this eight-core machine while it also ran layouts and the gate-level smoke test (`make test coverage` 1,486 s, checks 1,806 s, `make mutants` 1,765 s) | `.ci/run` |
+| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m27`, `m41` and `m42` left the table when their lines went, and `m52` to `m57` were drawn in their place; `m54` keeps its row at its moved line (see `dv/mutants/README.rst`) | `make mutants` |
+| CI command, eight cores | half an hour | 880 s (`make test coverage` 682 s, checks 880 s, `make mutants` 846 s); 1,807 s while the machine also ran layouts and the gate-level smoke test | `.ci/run` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 65 runs (the unit tests and the default build) | `make coverage` |
 | synthesis at 3.0 ns, default build | no negative slack | 936,732 cells, 186,193 um2 with macros, 115,737 flops, 106 fakeram macros; setup WC +1,165 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps (ideal clock); no failing endpoint at either corner. RTL of the landed commit | `make synth` |
 | synthesis at 3.0 ns, large build | no negative slack | 960,784 cells, 231,441 um2, 117,615 flops, 166 fakeram macros; setup WC +1,162 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps; no failing endpoint. RTL of the landed commit | `make synth SYN_BUILD=large` |
