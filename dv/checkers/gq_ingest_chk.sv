@@ -118,6 +118,38 @@ module gq_ingest_chk #(
   a_sample_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) ing_smp_vld |=> !ing_smp_vld);
 
+  // CLOSING WINDOWS
+  // The last triggered window counts while a window has triggered since the
+  // latest cycle in which no enabled cavity was synchronized. A closing
+  // sample with no window open faults when that window is at most 4095
+  // windows ahead of its own, modulo 8192, and opens its window otherwise.
+  logic             kept_q;
+  logic             remembered;
+  logic [     12:0] close_lag;
+  logic             close_free;
+  logic             close_behind;
+  logic [N_CAV-1:0] close_cav_q;
+
+  assign remembered = ing_trig || kept_q;
+  assign close_lag = trig_win - gq_ingest.win;
+  assign close_free = gq_ingest.commit && gq_ingest.closing && !open;
+  assign close_behind = remembered && close_lag < 13'd4096;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kept_q <= 1'b0;
+    else kept_q <= remembered && (gq_ingest.sync_vec & cfg_cav_en) != '0;
+  end
+
+  always @(posedge clk) close_cav_q <= gq_ingest.this_cav;
+
+  a_close_behind_faults :
+  assert property (@(posedge clk) disable iff (!rst_n) close_free &&
+                   close_behind |=> ing_flt_order == close_cav_q);
+
+  a_close_ahead_opens :
+  assert property (@(posedge clk) disable iff (!rst_n) close_free &&
+                   !close_behind |=> ing_flt_order == '0 && (open || ing_trig));
+
   // FAULTS
   a_faults_enabled_only :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -195,6 +195,8 @@ module gq_ingest (
   wire gap;
   wire order_seq;
   wire closing;
+  wire [WIN_W-1:0] trig_lag;
+  wire triggered;
   wire close_bad;
   wire fault;
   wire inwin;
@@ -217,8 +219,12 @@ module gq_ingest (
   assign gap = was_sync && !in_order && !seq_ahead[GQ_SEQ_W-1];
   assign order_seq = was_sync && !in_order && seq_ahead[GQ_SEQ_W-1];
   assign closing = was_sync && in_order && pos == POS_CLOSE;
-  assign close_bad = closing &&
-      (ing_open_q ? win != ing_open_win_q : (ing_trig_seen_q && win == ing_trig_win_q));
+
+  // A window has triggered when it is at most 4095 windows behind the
+  // last triggered window, counted modulo 8192.
+  assign trig_lag = ing_trig_win_q - win;
+  assign triggered = ing_trig_seen_q && !trig_lag[WIN_W-1];
+  assign close_bad = closing && (ing_open_q ? win != ing_open_win_q : triggered);
   assign fault = gap || order_seq || close_bad;
   assign inwin = !fault && (was_sync || pos == POS_OPEN);
   assign first = inwin && pos == POS_OPEN;
@@ -347,9 +353,14 @@ module gq_ingest (
       if (opening) ing_skew_q <= {{(GQ_LIMIT_W - 1) {1'b0}}, 1'b1};
       else if (ing_open_q && ~&ing_skew_q) ing_skew_q <= ing_skew_q + 1'b1;
 
+      // The last triggered window is forgotten while no enabled cavity is
+      // synchronized, so that a stream resuming after an outage is not
+      // compared with a stale window number.
       if (trig_now) begin
         ing_trig_seen_q <= 1'b1;
         ing_trig_win_q  <= open_win_pre;
+      end else if ((sync_vec & cfg_cav_en) == {N_CAV{1'b0}}) begin
+        ing_trig_seen_q <= 1'b0;
       end
 
       ing_en_q <= cfg_cav_en;
