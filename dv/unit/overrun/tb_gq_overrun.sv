@@ -441,6 +441,7 @@ module tb_gq_overrun;
     bit               open_pre;
     logic [     12:0] open_win_pre;
     bit               trig;
+    bit               any_sync;
     logic [N_CAV-1:0] sync_after;
     logic [N_CAV-1:0] expect_after;
     logic [N_CAV-1:0] done_next;
@@ -533,7 +534,7 @@ module tb_gq_overrun;
       order = was_sync && ahead >= 16'd32768;
       if (was_sync && ahead == 0 && seq[2:0] == 3'd7) begin
         if (ref_open) order = seq[15:3] != ref_open_win;
-        else order = ref_trig_seen && seq[15:3] == ref_trig_win;
+        else order = ref_trig_seen && 13'(ref_trig_win - seq[15:3]) < 13'd4096;
       end
       fault = gap || order;
       inwin = !fault && (was_sync || seq[2:0] == 3'd0);
@@ -569,6 +570,8 @@ module tb_gq_overrun;
     trig = open_pre && expect_after == '0;
 
     // State updates
+    any_sync = 0;
+    for (int c = 0; c < N_CAV; c++) if (cav_en[c] && ref_cav[c].sync) any_sync = 1;
     for (int c = 0; c < N_CAV; c++) begin
       bit this_cav;
       this_cav = commit && cav == c;
@@ -593,6 +596,8 @@ module tb_gq_overrun;
       ref_trig_seen = 1;
       ref_trig_win  = open_win_pre;
       ref_triggered.push_back(int'(open_win_pre[0]));
+    end else if (!any_sync) begin
+      ref_trig_seen = 0;
     end
     ref_open = open_pre && !trig;
     ref_en_prev = cav_en;
@@ -1195,6 +1200,224 @@ module tb_gq_overrun;
              tag_waited[1]);
   endtask
 
+  // CLOSING AN OLDER WINDOW
+  // Cavities 0, 2 and 3 run paced windows from first on. Cavity 1 runs
+  // samples of its own numbering, each placed at an instant of the others'
+  // stream, half a window out of step with them.
+  int lag_order[N_CAV];
+  int lag_other_faults;
+  longint lag_order_cycle;  // cycle of the latest order fault
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < N_CAV; c++) if (ing_flt_order[c]) lag_order[c]++;
+      lag_other_faults += $countones(ing_flt_gap | ing_flt_stale) + int'(ing_flt_frame);
+      if (ing_flt_order != '0) lag_order_cycle = cycle - 1;
+    end
+  end
+
+  task automatic lag_start(logic [N_CAV-1:0] enable);
+    do_reset();
+    clear_case();
+    cav_en = enable;
+    stale_limit = 16'hFFFF;
+    skew_limit = 16'hFFFF;
+    trig_masks.delete();
+    foreach (lag_order[c]) lag_order[c] = 0;
+    lag_other_faults = 0;
+    lag_order_cycle  = -1;
+  endtask
+
+  // Windows first to first + count - 1 of cavities 0, 2 and 3, and the
+  // samples of cavity 1 in lagged, which are sent at the instants from
+  // lag_slot on. Instant n is the others' sample n counted from first.
+  task automatic lag_send(int first, int count, int lagged[$], int lag_slot[$]);
+    sample_t samples[$];
+    longint  start;
+    start = cycle + 4;
+    for (int n = 0; n < count * 8; n++) begin
+      for (int c = 0; c < 4; c++) begin
+        sample_t smp;
+        if (c == 1) continue;
+        smp.cav = c;
+        smp.seq = first * 8 + n;
+        smp.at  = start + longint'(n) * SAMPLE_GAP + c;
+        samples.push_back(smp);
+      end
+    end
+    foreach (lagged[i]) begin
+      sample_t smp;
+      smp.cav = 1;
+      smp.seq = lagged[i];
+      smp.at  = start + longint'(lag_slot[i]) * SAMPLE_GAP + 1;
+      samples.push_back(smp);
+    end
+    samples.sort() with (item.at);
+    foreach (samples[i]) add_sample(samples[i].cav, 16'(samples[i].seq), samples[i].at, 0);
+  endtask
+
+  task automatic lag_expect(string name, int want_triggers, int want_lag_faults, int want_other,
+                            int want_mask[$]);
+    if (triggers != want_triggers || starts != want_triggers)
+      $fatal(
+          1,
+          "%s: %0d triggers and %0d evaluations, expected %0d",
+          name,
+          triggers,
+          starts,
+          want_triggers
+      );
+    if (lag_order[1] != want_lag_faults)
+      $fatal(
+          1, "%s: cavity 1 took %0d order faults, expected %0d", name, lag_order[1], want_lag_faults
+      );
+    if (lag_order[0] != 0 || lag_order[2] != 0 || lag_order[3] != 0 ||
+        lag_other_faults != want_other)
+      $fatal(
+          1,
+          "%s: order faults %0d %0d %0d on cavities 0, 2 and 3 and %0d other faults, expected %0d",
+          name,
+          lag_order[0],
+          lag_order[2],
+          lag_order[3],
+          lag_other_faults,
+          want_other
+      );
+    expect_list({name, ", trigger masks"}, trig_masks, want_mask);
+  endtask
+
+  // Cavity 1 closes window first while no window is open and first + 2 has
+  // triggered last, so two windows behind. After its fault it pauses for one
+  // window and closes first + 1 three windows behind. Both closing samples
+  // are order faults, and every window of the others triggers with them
+  // valid.
+  task automatic run_lagging_source(int first);
+    int lagged[$];
+    int lag_slot[$];
+    int want_mask[$];
+    string name;
+    name = $sformatf("lagging source from window %0d", first);
+    lag_start(8'h0F);
+    for (int k = 0; k < 16; k++) begin
+      lagged.push_back(first * 8 + k);
+      lag_slot.push_back(k < 8 ? 20 + k : 28 + k);
+    end
+    lag_send(first, 7, lagged, lag_slot);
+    wait_drained(200000);
+    want_mask = '{13, 13, 13, 13, 13, 13, 13};
+    lag_expect(name, 7, 2, 0, want_mask);
+    $display("%s: cavity 1 faulted two and three windows behind, the others triggered", name);
+  endtask
+
+  // Cavity 1 closes the window lag windows behind the last triggered one
+  // while no window is open. Up to 4095 behind it is an order fault, and the
+  // others run two more windows. At 4096 it opens a new window that
+  // triggers at once with cavity 1 valid, and the others have stopped.
+  task automatic run_lag_limit(int lag);
+    int lagged[$];
+    int lag_slot[$];
+    int want_mask[$];
+    int behind;
+    string name;
+    name   = $sformatf("closing %0d windows behind", lag);
+    behind = lag < 4096;
+    lag_start(8'h0F);
+    for (int k = 0; k < 8; k++) begin
+      lagged.push_back(((12 - lag) & 8191) * 8 + k);
+      lag_slot.push_back(20 + k);
+    end
+    lag_send(10, behind ? 5 : 3, lagged, lag_slot);
+    wait_drained(200000);
+    if (behind) begin
+      want_mask = '{13, 13, 13, 13, 13};
+      lag_expect(name, 5, 1, 0, want_mask);
+    end else begin
+      want_mask = '{13, 13, 13, 2};
+      lag_expect(name, 4, 0, 0, want_mask);
+    end
+    if (behind) $display("%s: order fault", name);
+    else $display("%s: opened and triggered a window", name);
+  endtask
+
+  // Windows 10 to 12 trigger, then the stream stops and cavities 0, 2 and 3
+  // fault stale by the completion timer. With no enabled cavity
+  // synchronized the last triggered window is forgotten, so cavity 1,
+  // resuming two windows behind it, opens window 10. Cavity 1 faults stale
+  // in turn after its window.
+  task automatic run_lag_after_outage();
+    int lagged[$];
+    int lag_slot[$];
+    int want_mask[$];
+    string name;
+    name = "closing two windows behind after an outage";
+    lag_start(8'h0F);
+    stale_limit = 16'd400;
+    skew_limit  = 16'd192;
+    for (int k = 0; k < 8; k++) begin
+      lagged.push_back(10 * 8 + k);
+      lag_slot.push_back(40 + k);
+    end
+    lag_send(10, 3, lagged, lag_slot);
+    wait_drained(200000);
+    want_mask = '{13, 13, 13, 2};
+    lag_expect(name, 4, 0, 4, want_mask);
+    $display("%s: opened and triggered a window", name);
+  endtask
+
+  // Cavity 5 joins in window 10 and falls silent after sample 86, so only
+  // the skew timer releases window 10. Cavity 0's closing sample of window
+  // 11 is accepted in the cycle of that declaration. Window 10 still counts
+  // as open for it, so it is an order fault, and it voids cavity 0's
+  // window 10, which triggers in the same cycle.
+  task automatic run_close_at_release();
+    int want_mask[$];
+    longint start;
+    longint opened;
+    string name;
+    name = "closing in the cycle of a skew release";
+    lag_start(8'h21);
+    skew_limit = 16'd1300;
+    start = cycle + 4;
+    for (int seq = 9 * 8; seq < 12 * 8; seq++) begin
+      longint at;
+      at = start + longint'(seq - 9 * 8) * SAMPLE_GAP;
+      if (seq == 10 * 8 + 7) add_sample(0, 16'(seq), at, 1);
+      else if (seq == 11 * 8 + 7) add_sample(0, 16'(seq), NEVER, 3);
+      else add_sample(0, 16'(seq), at, 0);
+      if (seq >= 10 * 8 && seq <= 86) add_sample(5, 16'(seq), at + 5, 0);
+    end
+    wait_tag(2, name);
+    opened = tag_accepted[2];
+    release_tag(3, opened + 1299);
+    release_tag(4, opened + 1299);
+    wait_drained(200000);
+    if (tag_accepted[4] != opened + 1300)
+      $fatal(
+          1,
+          "%s: closing sample accepted in cycle %0d, aimed at %0d",
+          name,
+          tag_accepted[4],
+          opened + 1300
+      );
+    if (stale_cycles.size() != 1 || stale_cycles[0] != opened + 1300 || lag_order[0] != 1 ||
+        lag_order_cycle != opened + 1300)
+      $fatal(
+          1,
+          "%s: %0d stale declarations, order faults %0d in cycle %0d, expected one each in cycle %0d"
+              ,
+          name,
+          stale_cycles.size(),
+          lag_order[0],
+          lag_order_cycle,
+          opened + 1300
+      );
+    want_mask = '{1, 0};
+    if (triggers != 2 || starts != 2)
+      $fatal(1, "%s: %0d triggers and %0d evaluations, expected 2", name, triggers, starts);
+    expect_list({name, ", trigger masks"}, trig_masks, want_mask);
+    $display("%s: order fault and stale declaration in cycle %0d", name, opened + 1300);
+  endtask
+
   // Random stream of four enabled cavities with bursts, pauses, silent
   // stretches, lost, repeated and corrupted samples, framing errors, samples
   // of disabled and absent cavities, and limit writes at random cycles,
@@ -1410,6 +1633,12 @@ module tb_gq_overrun;
     run_idle_at_stall(1);
     run_limit_write();
     run_misframed_close();
+    run_lagging_source(10);
+    run_lagging_source(8190);
+    run_lag_limit(4095);
+    run_lag_limit(4096);
+    run_lag_after_outage();
+    run_close_at_release();
     run_random_stream(2000);
     $display("PASS overrun");
     $finish;
