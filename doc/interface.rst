@@ -217,9 +217,14 @@ cavity.
 * Gap. A synchronized cavity's sample whose number is ahead of the expected
   one by 1 to 32767.
 * Order. A synchronized cavity's sample whose number repeats or is behind the
-  expected one (ahead by 32768 to 65535 counts as behind), and a synchronized
-  cavity that closes a window other than the open window (see Trigger) or a
-  window that has already triggered.
+  expected one (ahead by 32768 to 65535 counts as behind). A synchronized
+  cavity's closing sample is an order fault too when a window is open (see
+  Trigger) and the sample closes another window, or when no window is open
+  and the sample closes a window that has already triggered. A window has
+  already triggered when it is the last triggered window or one of the 4,095
+  windows before it, with window numbers counted modulo 8192. For example,
+  with window 2 the last triggered, windows 4,099 to 8,191 and 0 to 2 have
+  triggered, and a closing sample of window 4,098 opens that window.
 * Stale. A synchronized cavity that accepts no sample for ``STALE_LIMIT``
   cycles between opening and closing a window (the idle timer), or completes
   no window within ``1332 + SKEW_LIMIT`` cycles of its last completed window
@@ -227,6 +232,15 @@ cavity.
   open window ``SKEW_LIMIT`` cycles after the first cavity closed it (the skew
   timer). How the timers count through a stall, and the exact cycle of the
   declaration, are given under Trigger.
+
+The block forgets the last triggered window at reset and at the end of every
+cycle in which no enabled cavity is synchronized, unless a window triggers in
+that cycle. While it is forgotten no window counts as triggered. So before the
+first trigger after reset, and after an outage in which every cavity went
+stale or was disabled, a closing sample with no window open always opens its
+window. A closing sample sees the open window as it stood at the start of its
+cycle. A window that a stale declaration releases in the same cycle therefore
+still counts as open for it.
 
 A gap, order or stale fault sets the cavity's sticky ``FAULT_CAUSE`` bit,
 increments the cause counter and the cavity's ``FAULT_CAV`` counter, sets
@@ -564,10 +578,26 @@ evaluation is the edge at which ``EVAL_COUNT`` increments.
 Disarm causes
 ~~~~~~~~~~~~~
 
-The armed flag is cleared in the cycle after any of these, and the matching
-``DISARM_CAUSE`` bit is set whether or not the block was armed. The flag
-clears and the bit sets at the same edge, which we call the edge of the event.
-The bits are write-one-to-clear.
+Each of these events clears the armed flag and sets the matching
+``DISARM_CAUSE`` bit, whether or not the block was armed. The flag clears and
+the bit sets at one edge, which we call the edge of the event:
+
+* for a protected write, the edge that completes the write, at which its
+  value takes effect,
+* for a stream fault, an uncorrectable error or a deadline miss, the edge at
+  which ``IRQ_STATUS.STREAM``, ``ECC_UNCORR`` or ``DEADLINE`` is set. For a
+  stream fault this is the edge that ends the cycle after the fault's cycle
+  (see Refill) or, for a framing fault, after the cycle in which its beat was
+  accepted. For a deadline miss it is the edge that ends the cycle of the
+  miss (see Latency),
+* for a swap whose digest did not match, the edge at which the swap takes
+  effect.
+
+The flag reads 0 from the cycle after the edge of the event. In every cycle
+the decision path uses the same flag that a ``STATUS`` or ``ARM_STATUS`` read
+completing in that cycle returns. A decision in the first cycle after the
+edge therefore finds the block disarmed, and a policy trip caused by the
+event has that cycle as its trip cycle. The bits are write-one-to-clear.
 
 ===  ============  =============================================================
 bit  name          event
