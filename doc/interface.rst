@@ -584,12 +584,15 @@ the bit sets at one edge, which we call the edge of the event:
 
 * for a protected write, the edge that completes the write, at which its
   value takes effect,
-* for a stream fault, an uncorrectable error or a deadline miss, the edge at
-  which ``IRQ_STATUS.STREAM``, ``ECC_UNCORR`` or ``DEADLINE`` is set. For a
-  stream fault this is the edge that ends the cycle after the fault's cycle
-  (see Refill) or, for a framing fault, after the cycle in which its beat was
-  accepted. For a deadline miss it is the edge that ends the cycle of the
-  miss (see Latency),
+* for a gap, order or stale fault, the edge that sets the cavity's
+  ``FAULT_CAUSE`` bit and ``IRQ_STATUS.STREAM``, which ends the cycle after
+  the fault's cycle (see Refill),
+* for a framing fault, the edge that sets ``MODULE_FAULT.FRAME`` and
+  ``IRQ_STATUS.STREAM``, which ends the cycle after the one in which the beat
+  was accepted,
+* for an uncorrectable error, the edge that sets ``IRQ_STATUS.ECC_UNCORR``,
+* for a deadline miss, the edge that ends the cycle of the miss (see
+  Latency),
 * for a swap whose digest did not match, the edge at which the swap takes
   effect.
 
