@@ -261,8 +261,8 @@ Trigger
 ~~~~~~~
 
 The network runs once per window. When a synchronized cavity closes window
-``w`` and no window is open, ``w`` becomes the open window and the skew timer
-starts. The trigger for the open window comes in the cycle in which no
+``w``, no window is open and ``w`` has not already triggered (see Checks),
+``w`` becomes the open window and the skew timer starts. The trigger for the open window comes in the cycle in which no
 enabled cavity is still expected to close it, where a cavity is expected while
 it is synchronized and inside the open window. A cavity that reaches the skew
 limit is declared stale at that moment and stops being expected.
