@@ -27,6 +27,7 @@ rtl/net/gq_refill.v
 rtl/net/gq_requant.v
 rtl/net/gq_requant_lane.v
 rtl/net/gq_seq.v
+rtl/net/gq_deadline.v
 rtl/net/gq_wregs.v
 rtl/net/gq_wstore.v
 rtl/net/gq_wstore_bank.v

@@ -171,8 +171,6 @@ module gq_seq (
   localparam TQ_W = 2 + 2 * N_CAV + GQ_OFS_W;
   localparam SCHED_W = 5 + PRE_W + GQ_LAYER_W + CYC_W + STEP_W + WCAV_W;
   localparam EVAL_W = 1 + 2 * N_CAV;
-  localparam DM_N = 3;
-  localparam DM_W = DM_N * (2 + GQ_OFS_W);
 
   // TRIGGER QUEUE
   // Entry 0 is the oldest. Ages count cycles since the reference cycle. Two
@@ -455,75 +453,24 @@ module gq_seq (
   assign sq_dec_score  = hd_score;
 
   // DEADLINE MONITOR
-  // Every trigger gets its own timer, kept apart from the queue, that stops
-  // at the last decision of its evaluation. A trigger lost from the queue or
-  // an evaluation that never finishes still raises its miss.
-  localparam CAV_LAST = N_CAV - 1;
-  localparam [CAV_W-1:0] C_CAV_LAST = CAV_LAST[CAV_W-1:0];
+  wire dm_due;
 
-  wire    [         DM_N-1:0] sq_dm_vld_q;
-  wire    [         DM_N-1:0] sq_dm_late_q;
-  wire    [DM_N*GQ_OFS_W-1:0] sq_dm_age_q;
-  reg     [         DM_N-1:0] dm_vld;
-  reg     [         DM_N-1:0] dm_late;
-  reg     [DM_N*GQ_OFS_W-1:0] dm_age;
-  reg                         dm_due;
-  reg                         dm_free;
-  wire                        dm_pop;
-  integer                     dm_index;
-
-  assign dm_pop = hd_vld && hd_cav == C_CAV_LAST && sq_dm_vld_q[0];
-
-  always @(*) begin
-    dm_vld  = sq_dm_vld_q;
-    dm_late = sq_dm_late_q;
-    dm_age  = sq_dm_age_q;
-    dm_due  = 1'b0;
-    dm_free = 1'b0;
-
-    // due timers
-    for (dm_index = 0; dm_index < DM_N; dm_index = dm_index + 1) begin
-      if (sq_dm_vld_q[dm_index] && !sq_dm_late_q[dm_index] && sq_dm_age_q[
-          dm_index*GQ_OFS_W+:GQ_OFS_W] >= cfg_deadline && !(dm_pop && dm_index == 0)) begin
-        dm_due = 1'b1;
-        dm_late[dm_index] = 1'b1;
-      end
-      if (dm_age[dm_index*GQ_OFS_W+:GQ_OFS_W] != C_AGE_MAX)
-        dm_age[dm_index*GQ_OFS_W+:GQ_OFS_W] = dm_age[dm_index*GQ_OFS_W+:GQ_OFS_W] + 1'b1;
-    end
-
-    // last decision
-    if (dm_pop) begin
-      dm_vld  = {1'b0, dm_vld[DM_N-1:1]};
-      dm_late = {1'b0, dm_late[DM_N-1:1]};
-      dm_age  = {{GQ_OFS_W{1'b0}}, dm_age[DM_N*GQ_OFS_W-1:GQ_OFS_W]};
-    end
-
-    // new trigger, into the lowest free timer
-    // At most three triggers are outstanding, so a fourth means the schedule
-    // has been upset and is reported as a miss.
-    if (trig) begin
-      for (dm_index = DM_N - 1; dm_index >= 0; dm_index = dm_index - 1) begin
-        if (!dm_vld[dm_index] && (dm_index == 0 || dm_vld[dm_index-1])) begin
-          dm_vld[dm_index] = 1'b1;
-          dm_late[dm_index] = 1'b0;
-          dm_age[dm_index*GQ_OFS_W+:GQ_OFS_W] = C_AGE_NEW;
-          dm_free = 1'b1;
-        end
-      end
-      if (!dm_free) dm_due = 1'b1;
-    end
-  end
-
-  gq_tmr_reg #(
-      .W  (DM_W),
-      .RST({DM_W{1'b0}})
+  gq_deadline #(
+      .N_CAV(N_CAV)
   ) u_deadline (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (1'b1),
-      .d    ({dm_vld, dm_late, dm_age}),
-      .q    ({sq_dm_vld_q, sq_dm_late_q, sq_dm_age_q})
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .trig        (trig),
+      .sq_start    (sq_start),
+      .sq_tq0_q    (sq_tq0_q),
+      .sq_tq0_age_q(sq_tq0_age_q),
+      .sq_tq1_q    (sq_tq1_q),
+      .sq_tq1_age_q(sq_tq1_age_q),
+      .sq_eval_done(sq_eval_done),
+      .sq_dec_vld  (sq_dec_vld),
+      .sq_dec_cav  (sq_dec_cav),
+      .cfg_deadline(cfg_deadline),
+      .dm_due      (dm_due)
   );
 
   // LATENCY

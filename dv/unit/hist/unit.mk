@@ -2,7 +2,7 @@ HIST_FILES := rtl/prim/gq_ram_sp.v rtl/prim/gq_secded_enc.v rtl/prim/gq_secded_d
   rtl/prim/gq_scrub.v \
   rtl/prim/gq_vote3.v rtl/prim/gq_tmr_copy.v rtl/prim/gq_tmr_reg.v \
   rtl/net/gq_hist_ring.v rtl/net/gq_hist_ring0.v rtl/net/gq_refill.v rtl/net/gq_hist.v \
-  rtl/net/gq_seq.v \
+  rtl/net/gq_seq.v rtl/net/gq_deadline.v \
   dv/checkers/gq_secded_dec_chk.sv dv/checkers/gq_hist_chk.sv dv/checkers/gq_seq_chk.sv \
   dv/checkers/gq_hist_ring0_chk.sv dv/checkers/gq_scrub_chk.sv dv/checkers/gq_tmr_chk.sv \
   dv/unit/hist/tb_gq_hist.sv
