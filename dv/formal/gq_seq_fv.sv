@@ -307,6 +307,8 @@ module gq_seq_fv (
   logic [      2:0] wait_slot;
   logic [N_CAV-1:0] wait_mask  [3];
   logic [      2:0] wait_late;
+  logic [      2:0] wait_miss;
+  logic [      2:0] wait_due;
   logic             eval_start;
 
   always_comb begin
@@ -332,12 +334,14 @@ module gq_seq_fv (
       wait_slot <= '0;
       wait_mask <= '{default: '0};
       wait_late <= '0;
+      wait_miss <= '0;
     end else begin
       automatic logic [2:0] vld = wait_vld;
       automatic logic [AGE_W-1:0] age[3] = wait_age;
       automatic logic [2:0] slot = wait_slot;
       automatic logic [N_CAV-1:0] mask[3] = wait_mask;
       automatic logic [2:0] late = wait_late;
+      automatic logic [2:0] miss = wait_miss | wait_due;
       automatic int fill;
 
       for (int k = 0; k < 3; k++) begin
@@ -351,6 +355,7 @@ module gq_seq_fv (
           slot[k] = slot[k+1];
           mask[k] = mask[k+1];
           late[k] = late[k+1];
+          miss[k] = miss[k+1];
         end
         vld[2] = 1'b0;
       end
@@ -362,6 +367,7 @@ module gq_seq_fv (
         slot[fill] = trig_slot;
         mask[fill] = trig_valid;
         late[fill] = sq_init_done;
+        miss[fill] = 1'b0;
       end
 
       wait_vld  <= vld;
@@ -369,6 +375,7 @@ module gq_seq_fv (
       wait_slot <= slot;
       wait_mask <= mask;
       wait_late <= late;
+      wait_miss <= miss;
     end
   end
 
@@ -385,6 +392,8 @@ module gq_seq_fv (
   logic                  any_eval;
   logic [           1:0] evals;
   logic [           4:0] due           [N_CAV];
+  logic                  eval_miss;
+  logic                  eval_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,6 +409,7 @@ module gq_seq_fv (
       any_eval      <= 1'b0;
       evals         <= '0;
       due           <= '{default: '0};
+      eval_miss     <= 1'b0;
     end else begin
       if (eval_age != AGE_W'(AGE_MAX)) eval_age <= eval_age + 1'b1;
 
@@ -408,10 +418,12 @@ module gq_seq_fv (
         any_eval   <= 1'b1;
         eval_age   <= wait_age[0] + 1'b1;
         eval_timed <= wait_late[0];
+        eval_miss  <= wait_miss[0] || wait_due[0];
         next_dec   <= '0;
         if (evals != 2'd3) evals <= evals + 1'b1;
-      end else if (sq_eval_done) begin
-        in_eval <= 1'b0;
+      end else begin
+        if (sq_eval_done) in_eval <= 1'b0;
+        if (eval_due) eval_miss <= 1'b1;
       end
 
       if (sq_win) begin
@@ -438,6 +450,25 @@ module gq_seq_fv (
     end
   end
 
+  // DEADLINE MISSES
+  // An evaluation, waiting or running, whose latency is at or above the
+  // DEADLINE of the cycle and whose decisions are not all in by the end of
+  // that cycle raises one miss in the next cycle, unless it has raised one.
+  // DEADLINE is free in every cycle, so this covers its writes too.
+  logic miss_expect_q;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++)
+    wait_due[k] = wait_vld[k] && !wait_miss[k] && int'(wait_age[k]) >= int'(cfg_deadline);
+    eval_due = in_eval && !eval_miss && int'(eval_age) >= int'(cfg_deadline) &&
+        int'(next_dec) + int'(sq_dec_vld) < N_CAV;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) miss_expect_q <= 1'b0;
+    else miss_expect_q <= wait_due != '0 || eval_due;
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
@@ -461,6 +492,9 @@ module gq_seq_fv (
       for (int c = 0; c < N_CAV; c++) begin
         assert ((sq_dec_vld && int'(sq_dec_cav) == c) == (due[c] == 5'd1));
       end
+
+      // one miss for each late evaluation, none for one in time
+      assert (sq_deadline_miss == miss_expect_q);
 
       // done after the last decision, then the boundary
       assert (sq_eval_done == last_dec_q);
@@ -571,6 +605,23 @@ module gq_seq_fv (
 
   assign pre_time = int'(pre_cycles);
 
+  // deadline timers of the monitor
+  localparam int DM_TIMERS = 3;
+
+  logic [DM_TIMERS-1:0] dm_vld;
+  logic [DM_TIMERS-1:0] dm_att;
+
+  assign dm_vld = u_seq.u_deadline.dm_vld_q;
+  assign dm_att = u_seq.u_deadline.dm_att_q;
+
+  function automatic logic [N_CAV-1:0] dm_done(input int i);
+    return u_seq.u_deadline.dm_done_q[i*N_CAV+:N_CAV];
+  endfunction
+
+  function automatic logic [GQ_OFS_W-1:0] dm_age(input int i);
+    return u_seq.u_deadline.dm_age_q[i*GQ_OFS_W+:GQ_OFS_W];
+  endfunction
+
   // Upper bound on the cycles until the oldest waiting trigger starts.
   always_comb begin
     case (state)
@@ -666,6 +717,48 @@ module gq_seq_fv (
         assert (int'(next_dec) == decided);
       end
 
+      // deadline timers against the waiting and running evaluations
+      // Every timer in use belongs to exactly one evaluation that has raised
+      // no miss, with its age, and the running one holds the cavities decided
+      // so far. Every such evaluation with decisions outstanding has a timer.
+      assert (!wait_vld[1] || wait_age[1] < wait_age[0]);
+      assert (!(in_eval && wait_vld[0]) || int'(wait_age[0]) < int'(eval_age));
+      for (int i = 0; i < DM_TIMERS; i++) begin
+        automatic int age = int'(dm_age(i));
+        if (!dm_vld[i]) begin
+          assert (!dm_att[i] && dm_done(i) == '0 && age == 0);
+        end else if (dm_att[i]) begin
+          if (lag) assert (!wait_miss[0] && age == int'(wait_age[0]) && dm_done(i) == '0);
+          else
+            assert (in_eval && !eval_miss && age == int'(eval_age) &&
+                    int'(next_dec) < N_CAV && dm_done(i) == N_CAV'((1 << next_dec) - 1));
+        end else begin
+          assert (dm_done(i) == '0);
+          assert ((wait_vld[0] && !lag && !wait_miss[0] && age == int'(wait_age[0])) ||
+                  (wait_vld[1] && !wait_miss[1] && age == int'(wait_age[1])));
+        end
+        for (int j = i + 1; j < DM_TIMERS; j++)
+        assert (!(dm_vld[i] && dm_vld[j]) || dm_age(i) != dm_age(j));
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (wait_vld[k] && !wait_miss[k]) begin
+          automatic logic found = 1'b0;
+          for (int i = 0; i < DM_TIMERS; i++) begin
+            if (dm_vld[i] && dm_att[i] == (lag && k == 0) && int'(dm_age(i)) == int'(wait_age[k]))
+              found = 1'b1;
+          end
+          assert (found);
+        end
+      end
+      if (in_eval && !eval_miss && int'(next_dec) < N_CAV) begin
+        automatic logic found = 1'b0;
+        for (int i = 0; i < DM_TIMERS; i++) begin
+          if (dm_vld[i] && dm_att[i] && int'(dm_age(i)) == int'(eval_age)) found = 1'b1;
+        end
+        assert (found);
+      end
+      assert (!wait_miss[2]);
+
       // time left for the waiting triggers and the running evaluation
       assert (!(wait_vld[0] && !lag) || int'(wait_age[0]) + to_start <= START_BOUND);
       assert (!(wait_vld[1] && !lag) || int'(wait_age[1]) + to_start + NEXT_START <= START_BOUND);
@@ -696,6 +789,8 @@ module gq_seq_fv (
       cover (sq_dec_vld && sq_dec_cav == '0 && evals == 2'd2);
       cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1 && evals == 2'd2 && eval_timed);
       cover (sq_boundary && done_q && evals == 2'd2);
+      cover (miss_expect_q && in_eval);
+      cover (sq_eval_done && !eval_miss && eval_timed);
     end
   end
 `endif
