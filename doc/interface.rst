@@ -682,7 +682,27 @@ latency ``DEADLINE + 2`` on the block is disarmed, so a late decision can then
 no longer raise the network alarm. A ``DEADLINE`` write is protected, and an
 evaluation whose latency is already at or above the new value, and whose
 decisions are not all in, raises its miss in the second cycle after the write
-completes unless it has raised one.
+completes unless it has raised one. A decision in the first cycle after the
+write still counts as in.
+
+Every evaluation expects one decision from each of the ``N_CAV`` cavities,
+enabled or not, so a decision that is lost for any cavity makes its evaluation
+late. Two cases raise the miss before latency ``DEADLINE + 1``, unless the
+evaluation has raised one already:
+
+* an evaluation that ends with a cavity undecided raises its miss in the first
+  cycle after its end,
+* a trigger that is lost from the trigger queue raises its miss in the cycle
+  after the first cycle in which the queue no longer holds it, and a trigger
+  that arrives while two others wait and no evaluation starts raises its miss
+  in the next cycle. The first takes an upset of two voted copies, the second a stream
+  that breaks the Trigger rules.
+
+No later evaluation is affected by a lost decision or trigger. Misses of
+several evaluations that fall in one cycle are one event, and
+``DEADLINE_MISS`` counts one. Only a ``DEADLINE`` write or a loss can make two
+misses meet. Evaluations are timed from latency 2, the cycle after their
+trigger, so a ``DEADLINE`` of 0 or 1 acts as 2.
 
 The targets of the block are measured at the pins:
 
@@ -841,7 +861,7 @@ once and repaired at the next edge:
   age of both entries), its schedule (state, preload step and timer, layer,
   layer cycle, step and window cavity), the slot, mask and skip marks of the
   running evaluation, its init, done and boundary flags, and its three
-  deadline timers (valid, late and age).
+  deadline timers (valid, attached, decided cavities and age).
 
 The permit pin flops are one per output copy and are voted by the external
 interlock. The CRC accumulator, state and result of the walk are single

@@ -201,28 +201,36 @@ module gq_seq_chk #(
 
   // DECISIONS AND DEADLINE
   // The checker keeps its own reference cycles from the trigger pulses.
-  longint        cycle;
-  longint        refs             [    $];
-  longint        eval_ref;
-  logic          eval_held;
-  logic          in_eval;
-  int            next_cav;
-  logic          last_dec_q;
-  logic          eval_done_q;
-  logic          miss_expect_q;
-  logic   [15:0] max_model;
-  logic   [15:0] eval_max;
-  int            boundaries_alone;
-  int            static_lat       [N_CAV];
-  longint        open_refs        [    $];  // triggers without their last decision
-  bit            open_late        [    $];
+  longint             cycle;
+  longint             refs             [    $];
+  longint             eval_ref;
+  logic               eval_held;
+  logic               in_eval;
+  int                 next_cav;
+  logic               last_dec_q;
+  logic               eval_done_q;
+  logic               miss_expect_q;
+  logic   [     15:0] max_model;
+  logic   [     15:0] eval_max;
+  int                 boundaries_alone;
+  int                 static_lat       [N_CAV];
+  longint             wait_refs        [    $];  // triggers not yet started
+  bit                 wait_late        [    $];
+  logic               run_open;
+  longint             run_ref;
+  logic   [N_CAV-1:0] run_dec;
+  logic               run_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 0;
       refs.delete();
-      open_refs.delete();
-      open_late.delete();
+      wait_refs.delete();
+      wait_late.delete();
+      run_open         <= 1'b0;
+      run_ref          <= 0;
+      run_dec          <= '0;
+      run_late         <= 1'b0;
       eval_ref         <= 0;
       eval_held        <= 1'b0;
       in_eval          <= 1'b0;
@@ -289,28 +297,44 @@ module gq_seq_chk #(
         if (latency16 > eval_max) eval_max <= latency16;
       end
 
-      // One miss per trigger, in the cycle after the one at which its latency
-      // reaches DEADLINE without its last decision.
+      // One miss for each evaluation, in the cycle after the one in which its
+      // latency reaches DEADLINE, or in which it ends, with a cavity undecided.
       begin
         automatic logic miss_now = 1'b0;
-        automatic longint refs_next[$] = open_refs;
-        automatic bit late_next[$] = open_late;
-        if (dec_vld && int'(dec_cav) == N_CAV - 1 && refs_next.size() > 0) begin
-          void'(refs_next.pop_front());
-          void'(late_next.pop_front());
-        end
+        automatic longint refs_next[$] = wait_refs;
+        automatic bit late_next[$] = wait_late;
+        automatic logic [N_CAV-1:0] dec_now = run_dec;
+        automatic logic late_now = run_late;
+        if (dec_vld && run_open) dec_now[dec_cav] = 1'b1;
         foreach (refs_next[i]) begin
           if (!late_next[i] && cycle - refs_next[i] >= longint'(cfg_deadline)) begin
             miss_now = 1'b1;
             late_next[i] = 1'b1;
           end
         end
+        if (run_open && !late_now && dec_now != '1 &&
+            (cycle - run_ref >= longint'(cfg_deadline) || eval_done)) begin
+          miss_now = 1'b1;
+          late_now = 1'b1;
+        end
+        if (sq_win && sq_win_layer == 0 && sq_win_cav == 0 && refs_next.size() > 0) begin
+          run_open <= 1'b1;
+          run_ref  <= refs_next[0];
+          run_dec  <= '0;
+          run_late <= late_next[0];
+          void'(refs_next.pop_front());
+          void'(late_next.pop_front());
+        end else begin
+          run_open <= run_open && !eval_done;
+          run_dec  <= dec_now;
+          run_late <= late_now;
+        end
         if (trig) begin
           refs_next.push_back(cycle - GQ_TRIG_DELAY);
           late_next.push_back(1'b0);
         end
-        open_refs     <= refs_next;
-        open_late     <= late_next;
+        wait_refs     <= refs_next;
+        wait_late     <= late_next;
         miss_expect_q <= miss_now;
       end
       last_dec_q <= dec_vld && int'(dec_cav) == N_CAV - 1;

@@ -17,7 +17,9 @@ module gq_seq_fv_chk #(
     input logic [N_CAV-1:0] sq_valid,
     input logic             dec_vld,
     input logic [   CW-1:0] dec_cav,
-    input logic             eval_done
+    input logic             eval_done,
+    input logic [     15:0] cfg_deadline,
+    input logic             deadline_miss
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -52,6 +54,8 @@ module gq_seq_fv_chk #(
   logic [QUEUE-1:0] wait_slot;
   logic [N_CAV-1:0] wait_mask [QUEUE];
   logic [QUEUE-1:0] wait_late;
+  logic [QUEUE-1:0] wait_miss;
+  logic [QUEUE-1:0] wait_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,12 +64,14 @@ module gq_seq_fv_chk #(
       wait_slot <= '0;
       wait_mask <= '{default: '0};
       wait_late <= '0;
+      wait_miss <= '0;
     end else begin
       automatic logic [QUEUE-1:0] vld = wait_vld;
       automatic int age[QUEUE] = wait_age;
       automatic logic [QUEUE-1:0] slot = wait_slot;
       automatic logic [N_CAV-1:0] mask[QUEUE] = wait_mask;
       automatic logic [QUEUE-1:0] late = wait_late;
+      automatic logic [QUEUE-1:0] miss = wait_miss | wait_due;
       automatic int fill = 0;
 
       for (int k = 0; k < QUEUE; k++) age[k] = age[k] + 1;
@@ -77,6 +83,7 @@ module gq_seq_fv_chk #(
           slot[k] = slot[k+1];
           mask[k] = mask[k+1];
           late[k] = late[k+1];
+          miss[k] = miss[k+1];
         end
         vld[QUEUE-1] = 1'b0;
       end
@@ -88,6 +95,7 @@ module gq_seq_fv_chk #(
         slot[fill] = trig_slot;
         mask[fill] = trig_valid;
         late[fill] = init_done;
+        miss[fill] = 1'b0;
       end
 
       wait_vld  <= vld;
@@ -95,6 +103,7 @@ module gq_seq_fv_chk #(
       wait_slot <= slot;
       wait_mask <= mask;
       wait_late <= late;
+      wait_miss <= miss;
     end
   end
 
@@ -109,23 +118,54 @@ module gq_seq_fv_chk #(
   logic in_eval;
   logic eval_timed;
   int   eval_age;
+  int   eval_decided;
+  logic eval_miss;
+  logic eval_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_eval    <= 1'b0;
-      eval_timed <= 1'b0;
-      eval_age   <= 0;
+      in_eval      <= 1'b0;
+      eval_timed   <= 1'b0;
+      eval_age     <= 0;
+      eval_decided <= 0;
+      eval_miss    <= 1'b0;
     end else begin
       eval_age <= eval_age + 1;
+      if (dec_vld) eval_decided <= eval_decided + 1;
       if (eval_start) begin
-        in_eval    <= 1'b1;
-        eval_timed <= wait_late[0];
-        eval_age   <= wait_age[0] + 1;
-      end else if (eval_done) begin
-        in_eval <= 1'b0;
+        in_eval      <= 1'b1;
+        eval_timed   <= wait_late[0];
+        eval_age     <= wait_age[0] + 1;
+        eval_decided <= 0;
+        eval_miss    <= wait_miss[0] || wait_due[0];
+      end else begin
+        if (eval_done) in_eval <= 1'b0;
+        if (eval_due) eval_miss <= 1'b1;
       end
     end
   end
+
+  // DEADLINE MISSES
+  // An evaluation, waiting or running, whose latency is at or above the DEADLINE of the cycle
+  // and whose decisions are not all in by the end of that cycle, or that ends with one
+  // outstanding, raises one miss in the next cycle, unless it has raised one.
+  logic miss_expect_q;
+
+  always_comb begin
+    for (int k = 0; k < QUEUE; k++) begin
+      wait_due[k] = wait_vld[k] && !wait_miss[k] && wait_age[k] >= int'(cfg_deadline);
+    end
+    eval_due = in_eval && !eval_miss && eval_decided + int'(dec_vld) < N_CAV &&
+        (eval_age >= int'(cfg_deadline) || eval_done);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) miss_expect_q <= 1'b0;
+    else miss_expect_q <= wait_due != '0 || eval_due;
+  end
+
+  a_deadline_miss_once :
+  assert property (@(posedge clk) disable iff (!rst_n) deadline_miss == miss_expect_q);
 
   a_window_in_eval :
   assert property (@(posedge clk) disable iff (!rst_n) sq_win |-> in_eval || eval_start);
@@ -197,18 +237,20 @@ bind gq_seq gq_seq_fv_chk #(
     .N_CH    (N_CH),
     .N_LAYERS(N_LAYERS)
 ) u_seq_fv_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .init_done   (sq_init_done),
-    .trig        (trig),
-    .trig_slot   (trig_slot),
-    .trig_valid  (trig_valid),
-    .sq_win      (sq_win),
-    .sq_win_layer(sq_win_layer),
-    .sq_win_cav  (sq_win_cav),
-    .sq_slot     (sq_slot),
-    .sq_valid    (sq_valid),
-    .dec_vld     (sq_dec_vld),
-    .dec_cav     (sq_dec_cav),
-    .eval_done   (sq_eval_done)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_done    (sq_init_done),
+    .trig         (trig),
+    .trig_slot    (trig_slot),
+    .trig_valid   (trig_valid),
+    .sq_win       (sq_win),
+    .sq_win_layer (sq_win_layer),
+    .sq_win_cav   (sq_win_cav),
+    .sq_slot      (sq_slot),
+    .sq_valid     (sq_valid),
+    .dec_vld      (sq_dec_vld),
+    .dec_cav      (sq_dec_cav),
+    .eval_done    (sq_eval_done),
+    .cfg_deadline (cfg_deadline),
+    .deadline_miss(sq_deadline_miss)
 );

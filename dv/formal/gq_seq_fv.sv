@@ -453,15 +453,17 @@ module gq_seq_fv (
   // DEADLINE MISSES
   // An evaluation, waiting or running, whose latency is at or above the
   // DEADLINE of the cycle and whose decisions are not all in by the end of
-  // that cycle raises one miss in the next cycle, unless it has raised one.
-  // DEADLINE is free in every cycle, so this covers its writes too.
+  // that cycle, or that ends with one outstanding, raises one miss in the
+  // next cycle, unless it has raised one. DEADLINE is free in every cycle,
+  // so this covers its writes too.
   logic miss_expect_q;
 
   always_comb begin
-    for (int k = 0; k < 3; k++)
-    wait_due[k] = wait_vld[k] && !wait_miss[k] && int'(wait_age[k]) >= int'(cfg_deadline);
-    eval_due = in_eval && !eval_miss && int'(eval_age) >= int'(cfg_deadline) &&
-        int'(next_dec) + int'(sq_dec_vld) < N_CAV;
+    for (int k = 0; k < 3; k++) begin
+      wait_due[k] = wait_vld[k] && !wait_miss[k] && int'(wait_age[k]) >= int'(cfg_deadline);
+    end
+    eval_due = in_eval && !eval_miss && int'(next_dec) + int'(sq_dec_vld) < N_CAV &&
+        (int'(eval_age) >= int'(cfg_deadline) || sq_eval_done);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

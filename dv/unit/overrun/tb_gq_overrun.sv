@@ -11,7 +11,7 @@ module tb_gq_overrun;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam int INIT_CYCLES = 900;  // init pass of the memories, triggers wait for it
   localparam int RELEASE_DELAY = 2;  // last layer-0 window to the feature release
-  localparam int DECISION_DELAY = 40;  // last-layer window to the head's decision
+  localparam int DECISION_DELAY = 33;  // last-layer window to the head's decision, the schedule's figure
   localparam int RELEASE_BOUND = 64;  // evaluation start to feature release
   localparam int TICK = 1332;
   localparam int SAMPLE_GAP = TICK / 8;
@@ -762,11 +762,12 @@ module tb_gq_overrun;
     $display("parity stall: window 14 waited for the buffer of window 10");
   endtask
 
-  // A trigger dropped from the queue still raises its miss at latency
-  // DEADLINE + 1. The queue is voted, so the drop takes upsets of two copies
-  // of the entry's valid bit, its top bit.
+  // A trigger dropped from the queue raises its miss in the cycle after the
+  // first cycle without it. The queue is voted, so the drop takes upsets of
+  // two copies of the entry's valid bit, its top bit.
   task automatic run_dropped_trigger();
     longint ref_cycle;
+    longint drop_cycle;
     longint miss_cycles[$];
     int guard;
     do_reset();
@@ -786,22 +787,23 @@ module tb_gq_overrun;
     if (!u_seq.sq_tq1_q) $fatal(1, "dropped trigger: the third trigger is not waiting second");
     u_seq.u_tq1.u_copy_a.tb_upset($bits(u_seq.u_tq1.u_copy_a.state_q) - 1);
     u_seq.u_tq1.u_copy_b.tb_upset($bits(u_seq.u_tq1.u_copy_b.state_q) - 1);
+    drop_cycle = cycle;
     ref_cycle = closes_sent[2];
     guard = 0;
     while (cycle < ref_cycle + 3000) begin
       @(posedge clk);
       if (sq_deadline_miss) miss_cycles.push_back(cycle);
     end
-    if (miss_cycles.size() != 1 || miss_cycles[0] != ref_cycle + 2001)
+    if (miss_cycles.size() != 1 || miss_cycles[0] != drop_cycle + 1)
       $fatal(
           1,
           "dropped trigger: %0d misses, first in cycle %0d, expected one in cycle %0d",
           miss_cycles.size(),
           miss_cycles.size() > 0 ? miss_cycles[0] : -1,
-          ref_cycle + 2001
+          drop_cycle + 1
       );
     deadline = 16'd784;
-    $display("dropped trigger: one miss at latency DEADLINE + 1");
+    $display("dropped trigger: one miss in the cycle after the drop");
   endtask
 
   // SCOREBOARD
