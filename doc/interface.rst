@@ -687,7 +687,7 @@ write still counts as in.
 
 Every evaluation expects one decision from each of the ``N_CAV`` cavities,
 enabled or not, so a decision that is lost for any cavity makes its evaluation
-late. Two cases raise the miss before latency ``DEADLINE + 1``, unless the
+late. Two cases can raise the miss before latency ``DEADLINE + 1``, unless the
 evaluation has raised one already:
 
 * an evaluation that ends with a cavity undecided raises its miss in the first
@@ -695,14 +695,14 @@ evaluation has raised one already:
 * a trigger that is lost from the trigger queue raises its miss in the cycle
   after the first cycle in which the queue no longer holds it, and a trigger
   that arrives while two others wait and no evaluation starts raises its miss
-  in the next cycle. The first takes an upset of two voted copies, the second a stream
-  that breaks the Trigger rules.
+  in the next cycle.
 
-No later evaluation is affected by a lost decision or trigger. Misses of
-several evaluations that fall in one cycle are one event, and
-``DEADLINE_MISS`` counts one. Only a ``DEADLINE`` write or a loss can make two
-misses meet. Evaluations are timed from latency 2, the cycle after their
-trigger, so a ``DEADLINE`` of 0 or 1 acts as 2.
+The first trigger case takes an upset of two voted copies, and the second a
+stream that breaks the Trigger rules. A lost decision or trigger changes no
+miss of any other evaluation. Misses of several evaluations that fall in one
+cycle are one event, and ``DEADLINE_MISS`` counts one. Only a ``DEADLINE``
+write or a loss can make two misses meet. Timing starts at latency 2, so a
+``DEADLINE`` of 0 or 1 acts as 2.
 
 The targets of the block are measured at the pins:
 

@@ -148,8 +148,8 @@ module tb_gq_deadline;
     bit               dropped;
   } eval_t;
 
-  eval_t  evals          [$];
-  int     waiting        [$];
+  eval_t  evals           [$];
+  int     waiting         [$];
   int     running;
   bit     miss_expect;
   int     pulses_seen;
@@ -324,8 +324,9 @@ module tb_gq_deadline;
     foreach (evals[i]) begin
       want = i == late_a || i == late_b || i == late_c;
       if (evals[i].missed != want)
-        $fatal(1, "%s: evaluation %0d missed %0b, the case means %0b", what, i, evals[i].missed,
-               want);
+        $fatal(
+            1, "%s: evaluation %0d missed %0b, the case means %0b", what, i, evals[i].missed, want
+        );
     end
   endtask
 
@@ -419,16 +420,20 @@ module tb_gq_deadline;
     foreach (evals[i]) if (evals[i].missed) late.push_back(i);
     if (late.size() < 4) $fatal(1, "back to back: only %0d late evaluations", late.size());
     for (int k = 1; k < late.size(); k++)
-    if (late[k] != late[k-1] + 1)
-      $fatal(1, "back to back: late evaluations %0d and %0d not consecutive", late[k-1], late[k]);
+      if (late[k] != late[k-1] + 1)
+        $fatal(1, "back to back: late evaluations %0d and %0d not consecutive", late[k-1], late[k]);
     if (pulses_seen - pulses_start != late.size())
-      $fatal(1, "back to back: %0d misses for %0d late evaluations", pulses_seen - pulses_start,
-             late.size());
+      $fatal(
+          1,
+          "back to back: %0d misses for %0d late evaluations",
+          pulses_seen - pulses_start,
+          late.size()
+      );
     count = evals.size();
     paced(cycle + 10, 7);
     wait_idle("back to back, after");
     for (int i = count; i < evals.size(); i++)
-    if (evals[i].missed) $fatal(1, "back to back: evaluation %0d after the burst missed", i);
+      if (evals[i].missed) $fatal(1, "back to back: evaluation %0d after the burst missed", i);
     if (pulses_seen - pulses_start != late.size())
       $fatal(1, "back to back: misses after the burst");
     report("back to back", pulses_start);
@@ -439,10 +444,14 @@ module tb_gq_deadline;
     for (int k = 0; k < 8; k++) trig_times.push_back(cycle + 10 + 30 * k);
     wait_idle("back to back, DEADLINE 300");
     foreach (evals[i])
-    if (!evals[i].missed) $fatal(1, "back to back, DEADLINE 300: evaluation %0d not late", i);
+      if (!evals[i].missed) $fatal(1, "back to back, DEADLINE 300: evaluation %0d not late", i);
     if (pulses_seen - pulses_start != evals.size())
-      $fatal(1, "back to back, DEADLINE 300: %0d misses for %0d evaluations",
-             pulses_seen - pulses_start, evals.size());
+      $fatal(
+          1,
+          "back to back, DEADLINE 300: %0d misses for %0d evaluations",
+          pulses_seen - pulses_start,
+          evals.size()
+      );
     report("back to back, DEADLINE 300", pulses_start);
     deadline = DEADLINE_RST;
   endtask
@@ -467,8 +476,12 @@ module tb_gq_deadline;
     write_value.push_back(DEADLINE_RST);
     wait_idle("DEADLINE lowered");
     if (!evals[0].missed || last_pulse != evals[0].ref_cycle + 401)
-      $fatal(1, "DEADLINE lowered: miss in cycle %0d, expected %0d", last_pulse,
-             evals[0].ref_cycle + 401);
+      $fatal(
+          1,
+          "DEADLINE lowered: miss in cycle %0d, expected %0d",
+          last_pulse,
+          evals[0].ref_cycle + 401
+      );
 
     // raised pulses_start the old value is reached
     deadline = 16'd400;
@@ -505,8 +518,11 @@ module tb_gq_deadline;
 
     expect_missed("DEADLINE writes", 0, 2, 3);
     if (pulses_seen - pulses_start != 2)
-      $fatal(1, "DEADLINE writes: %0d misses, expected 2 (two in one cycle count once)",
-             pulses_seen - pulses_start);
+      $fatal(
+          1,
+          "DEADLINE writes: %0d misses, expected 2 (two in one cycle count once)",
+          pulses_seen - pulses_start
+      );
     report("DEADLINE writes", pulses_start);
   endtask
 
@@ -547,8 +563,14 @@ module tb_gq_deadline;
     late = 0;
     foreach (evals[i]) late += evals[i].missed;
     if (late == 0 || late == evals.size() || writes.size() == 0 || hold_eval.size() == 0)
-      $fatal(1, "random: %0d of %0d evaluations late, %0d writes, %0d decisions withheld", late,
-             evals.size(), writes.size(), hold_eval.size());
+      $fatal(
+          1,
+          "random: %0d of %0d evaluations late, %0d writes, %0d decisions withheld",
+          late,
+          evals.size(),
+          writes.size(),
+          hold_eval.size()
+      );
     report("random", pulses_start);
     deadline = DEADLINE_RST;
   endtask
