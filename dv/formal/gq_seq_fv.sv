@@ -700,16 +700,21 @@ module gq_seq_fv (
       if (in_eval) begin
         automatic int wcav = int'(u_seq.sq_wcav_q);
         automatic int step = int'(u_seq.sq_step_q);
-        if (wcav == N_CAV || (wcav == N_CAV - 1 && step != 0))
+        if (wcav == N_CAV || (wcav == N_CAV - 1 && step != 0)) begin
           assert (int'(next_layer) == layer + 1 && next_win_cav == '0);
-          else if (step == 0)
-            assert (int'(next_layer) == layer && int'(next_win_cav) == wcav);
-            else assert (int'(next_layer) == layer && int'(next_win_cav) == wcav + 1);
+        end else if (step == 0) begin
+          assert (int'(next_layer) == layer && int'(next_win_cav) == wcav);
+        end else begin
+          assert (int'(next_layer) == layer && int'(next_win_cav) == wcav + 1);
+        end
       end
       for (int c = 0; c < N_CAV; c++) begin
         if (state == ST_RUN && layer == N_LAYERS - 1 && lcyc > c * PN && lcyc <= c * PN + PIPE_LAT)
+        begin
           assert (int'(due[c]) == PIPE_LAT - (lcyc - c * PN - 1));
-          else assert (due[c] == '0);
+        end else begin
+          assert (due[c] == '0);
+        end
       end
       if (in_eval) begin
         automatic int decided = 0;
@@ -730,10 +735,12 @@ module gq_seq_fv (
         if (!dm_vld[i]) begin
           assert (!dm_att[i] && dm_done(i) == '0 && age == 0);
         end else if (dm_att[i]) begin
-          if (lag) assert (!wait_miss[0] && age == int'(wait_age[0]) && dm_done(i) == '0);
-          else
+          if (lag) begin
+            assert (!wait_miss[0] && age == int'(wait_age[0]) && dm_done(i) == '0);
+          end else begin
             assert (in_eval && !eval_miss && age == int'(eval_age) &&
                     int'(next_dec) < N_CAV && dm_done(i) == N_CAV'((1 << next_dec) - 1));
+          end
         end else begin
           assert (dm_done(i) == '0);
           assert ((wait_vld[0] && !lag && !wait_miss[0] && age == int'(wait_age[0])) ||
