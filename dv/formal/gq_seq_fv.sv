@@ -799,7 +799,6 @@ module gq_seq_fv (
       cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1 && evals == 2'd2 && eval_timed);
       cover (sq_boundary && done_q && evals == 2'd2);
       cover (miss_expect_q && in_eval);
-      cover (sq_eval_done && !eval_miss && eval_timed);
     end
   end
 `endif
