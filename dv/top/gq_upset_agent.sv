@@ -249,7 +249,7 @@ module gq_upset_agent #(
   `GQ_UP_TMR(TMR_SEQ_BASE + 2, tb_top.dut.u_net.u_seq.u_sched)
   `GQ_UP_TMR(TMR_SEQ_BASE + 3, tb_top.dut.u_net.u_seq.u_eval)
   `GQ_UP_TMR(TMR_SEQ_BASE + 4, tb_top.dut.u_net.u_seq.u_events)
-  `GQ_UP_TMR(TMR_SEQ_BASE + 5, tb_top.dut.u_net.u_seq.u_deadline)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 5, tb_top.dut.u_net.u_seq.u_deadline.u_timers)
 
   // DECISION COPIES
   // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops are
