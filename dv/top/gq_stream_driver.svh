@@ -32,7 +32,11 @@ class gq_stream_driver;
   int stall_at[int];  // idle cycles before instant k, keyed by k
   int jump_at[int];  // sequence numbers skipped before instant k, keyed by k
   int delay_at[int];  // extra cycles before one sample
+  int seq_at[int];  // sequence number of every beat 0 of one sample, its misframed beats too
+  int lag[8];  // samples a cavity's source runs behind the others
   longint accepted_at[int];  // beat 1 acceptance of watched samples
+  longint presented_at[int];  // first beat 0 of watched samples, presented
+  longint taken_at[int];  // and accepted
   int dead_from[8];
   int dead_to[8];
 
@@ -45,6 +49,7 @@ class gq_stream_driver;
   bit valid_high;
   int ready_waits;  // cycles a beat waited for s_axis_tready
   int ready_waits_other;  // of those, cycles on a beat other than a closing beat 0
+  int key_now;  // 8 * k + cavity of the beats being sent
 
   function new(virtual gq_tb_if vif, gq_scoreboard sb, int n_cav);
     this.vif = vif;
@@ -101,7 +106,10 @@ class gq_stream_driver;
     valid_high = 0;
   endtask
 
-  task send_beat(logic [63:0] data, bit last, output longint accepted, output bit aborted);
+  // First marks a beat that the block takes as beat 0.
+  task send_beat(logic [63:0] data, bit last, output longint accepted, output bit aborted,
+                 input bit first);
+    longint presented = -1;
     aborted = 0;
     while (pause && vif.active()) begin
       drop_valid();
@@ -125,12 +133,17 @@ class gq_stream_driver;
         valid_high = 0;
         return;
       end
+      if (presented < 0) presented = vif.cycle;
       if (vif.s_axis_tready === 1'b1) break;
       ready_waits++;
-      if (last || data[50:48] != 3'd7) ready_waits_other++;
+      if (!first || data[50:48] != 3'd7) ready_waits_other++;
       @(posedge vif.clk);
     end
     accepted = vif.cycle;
+    if (first && presented_at.exists(key_now) && presented_at[key_now] < 0) begin
+      presented_at[key_now] = presented;
+      taken_at[key_now] = accepted;
+    end
   endtask
 
   function logic [63:0] beat0(int seq, int index, int k, int c);
@@ -152,15 +165,20 @@ class gq_stream_driver;
     };
   endfunction
 
+  function int sequence_for(int k, int c);
+    if (seq_at.exists(8 * k + c)) return seq_at[8*k+c] & 'hFFFF;
+    return sequence_of(k - lag[c]);
+  endfunction
+
   // A correctly framed packet, reported to the model when its beat 1 is accepted.
   task send_sample(int k, int c, int index, output bit aborted);
     longint accepted;
-    int seq = sequence_of(k);
+    int seq = sequence_for(k, c);
     int iq[6];
     int s = k % rec.samples;
-    send_beat(beat0(seq, index, k, c), 0, accepted, aborted);
+    send_beat(beat0(seq, index, k, c), 0, accepted, aborted, 1);
     if (aborted) return;
-    send_beat(beat1(k, c), 1, accepted, aborted);
+    send_beat(beat1(k, c), 1, accepted, aborted, 0);
     if (aborted) return;
     for (int j = 0; j < 6; j++) iq[j] = 32'(signed'(16'(rec.value(s, c % rec.cavities, j))));
     sb.post_sample(accepted, index, seq, iq);
@@ -177,8 +195,9 @@ class gq_stream_driver;
     int key = 8 * k + c;
     longint accepted;
     aborted = 0;
+    key_now = key;
     if (lone_beat0_at.exists(key)) begin
-      send_beat(beat0(sequence_of(k), c, k, c), 1, accepted, aborted);
+      send_beat(beat0(sequence_for(k, c), c, k, c), 1, accepted, aborted, 1);
       if (aborted) return;
       sb.post_frame_fault(accepted);
       frame_faults++;
@@ -189,13 +208,13 @@ class gq_stream_driver;
       if (aborted) return;
     end
     if (open_beat1_at.exists(key)) begin
-      send_beat(beat0(sequence_of(k), c, k, c), 0, accepted, aborted);
+      send_beat(beat0(sequence_for(k, c), c, k, c), 0, accepted, aborted, 1);
       if (aborted) return;
-      send_beat(beat1(k, c), 0, accepted, aborted);
+      send_beat(beat1(k, c), 0, accepted, aborted, 0);
       if (aborted) return;
       sb.post_frame_fault(accepted);
       frame_faults++;
-      send_beat({$urandom(), $urandom()}, 1, accepted, aborted);
+      send_beat({$urandom(), $urandom()}, 1, accepted, aborted, 0);
       if (aborted) return;
     end
     send_sample(k, c, c, aborted);
@@ -254,9 +273,9 @@ class gq_stream_driver;
     bit aborted;
     int seq = sequence_of(k);
     int iq[6];
-    send_beat(beat0(seq, c, k, c), 0, beat0_cycle, aborted);
+    send_beat(beat0(seq, c, k, c), 0, beat0_cycle, aborted, 1);
     if (aborted) return;
-    send_beat(beat1(k, c), 1, accepted, aborted);
+    send_beat(beat1(k, c), 1, accepted, aborted, 0);
     drop_valid();
     if (aborted) return;
     for (int j = 0; j < 6; j++)
