@@ -217,6 +217,60 @@ Top-level tests
        the evaluations that end late. An evaluation ending within 40 cycles
        after latency ``DEADLINE`` + 1 cannot be classified and fails the
        test.
+   * - ``order_lag``
+     - default
+     - The source of one cavity runs two windows behind the others, then
+       three, with its own sequence numbers continuous. Each of its closing
+       samples comes when no window is open and closes a window that has
+       triggered, so each one is an order fault and the cavity synchronizes
+       again on its next sample 0. ``FAULT_ORDER``, ``FAULT_CAV`` and
+       ``FAULT_CAUSE`` count exactly these closes, no other cavity faults,
+       ``EVAL_COUNT`` matches the model and every evaluation meanwhile has
+       only the lagging cavity invalid.
+   * - ``cav_en_release``
+     - default
+     - A ``CAV_EN`` write disables the last cavity still expected for the
+       open window, 70 and 110 cycles after the others closed it. The
+       model's trigger reference is the cycle after the write. The block's
+       ``MAX_LATENCY`` for the released evaluation equals that of a plain
+       one, and the drained tick records show it ending as long after that
+       reference as every plain evaluation after its own. The write
+       disarms, so no network trip can follow.
+   * - ``stall_skew``
+     - default
+     - A disabled cavity's closing beat 0 numbered for window V + 2 waits
+       while V holds its buffer, and the cavity behind it in the driver's
+       order is declared stale by the skew timer, which ends the stall. The
+       declaration falls about 180 cycles into the stall, in its second and
+       first cycle, and in the cycle before it. Each time it is
+       ``SKEW_LIMIT`` cycles after the first close, the drained tick records
+       show the trigger taken in its cycle, ``DISARM_CAUSE`` changes at the
+       edge that ends the cycle after it, ``FAULT_STALE``, ``FAULT_CAV``,
+       ``FAULT_CAUSE`` and ``IRQ_STATUS`` read in its cycle and two cycles
+       later match the model, the beat is taken the same number of cycles
+       after the trigger every time, and no other beat waits.
+   * - ``stall_edges``
+     - default
+     - Three windows at the full AXI rate, so window V - 1 waits for the
+       evaluation of V - 2 and holds the odd buffer while V is open. A
+       disabled cavity's closing beat 0 numbered for V + 1 waits until the
+       network reads V - 1. A first burst measures the wait, and
+       ``SKEW_LIMIT`` is then set so that the cavity behind the staller is
+       declared stale in the last cycle of the stall and in the cycle the
+       beat is taken. The wait repeats to the cycle, and the declaration
+       cycle, the trigger reference, ``DISARM_CAUSE`` on either side of the
+       edge of the event and ``FAULT_STALE`` match the model.
+   * - ``stall_misframe``
+     - default
+     - Closing beats 0 numbered for window V + 2 follow the trigger of V at
+       once: a well-formed sample of a disabled cavity, a beat 0 with
+       ``TLAST`` set, a packet with a cavity index past the build and a
+       packet whose beat 1 lacks ``TLAST``. Each is taken as beat 0 and
+       waits exactly as long as the well-formed one. The misframed ones
+       raise their framing fault when accepted. ``FAULT_FRAME`` read in the
+       cycle of the fault and later, ``DISARM_CAUSE`` read on either side
+       of the edge of the event, ``MODULE_FAULT``,
+       ``DISARM_CAUSE`` and ``DROPPED`` match the model.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and
