@@ -230,7 +230,8 @@ Top-level tests
    * - ``cav_en_release``
      - default
      - A ``CAV_EN`` write disables the last cavity still expected for the
-       open window, 70 and 110 cycles after the others closed it. The
+       open window, whose close comes 120 cycles late. The write completes
+       57 and 97 cycles after the last of the others closed it. The
        model's trigger reference is the cycle after the write. The block's
        ``MAX_LATENCY`` for the released evaluation equals that of a plain
        one, and the drained tick records show it ending as long after that
@@ -251,8 +252,8 @@ Top-level tests
        after the trigger every time, and no other beat waits.
    * - ``stall_edges``
      - default
-     - Three windows at the full AXI rate, so window V - 1 waits for the
-       evaluation of V - 2 and holds the odd buffer while V is open. A
+     - After a pause that lets the network finish, three windows at the
+       full AXI rate, so window V - 1 waits for the evaluation of V - 2 and holds the odd buffer while V is open. A
        disabled cavity's closing beat 0 numbered for V + 1 waits until the
        network reads V - 1. A first burst measures the wait, and
        ``SKEW_LIMIT`` is then set so that the cavity behind the staller is
