@@ -253,8 +253,8 @@ Top-level tests
    * - ``stall_edges``
      - default
      - After a pause that lets the network finish, three windows at the
-       full AXI rate, so window V - 1 waits for the evaluation of V - 2 and holds the odd buffer while V is open. A
-       disabled cavity's closing beat 0 numbered for V + 1 waits until the
+       full AXI rate, so window V - 1 waits for the evaluation of V - 2 and
+       holds the odd buffer while V is open. A disabled cavity's closing beat 0 numbered for V + 1 waits until the
        network reads V - 1. A first burst measures the wait, and
        ``SKEW_LIMIT`` is then set so that the cavity behind the staller is
        declared stale in the last cycle of the stall and in the cycle the
@@ -267,11 +267,11 @@ Top-level tests
        once: a well-formed sample of a disabled cavity, a beat 0 with
        ``TLAST`` set, a packet with a cavity index past the build and a
        packet whose beat 1 lacks ``TLAST``. Each is taken as beat 0 and
-       waits exactly as long as the well-formed one. The misframed ones
-       raise their framing fault when accepted. ``FAULT_FRAME`` read in the
-       cycle of the fault and later, ``DISARM_CAUSE`` read on either side
-       of the edge of the event, ``MODULE_FAULT``,
-       ``DISARM_CAUSE`` and ``DROPPED`` match the model.
+       waits exactly as long as the well-formed one, and no other beat
+       waits. The misframed ones raise their framing fault when accepted.
+       ``FAULT_FRAME`` read in the cycle of the fault and three cycles
+       later, ``DISARM_CAUSE`` read on either side of the edge of the event,
+       ``MODULE_FAULT`` and ``DROPPED`` match the model.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and
