@@ -35,10 +35,9 @@ TOP_TESTS += default:stale_stall default:burst_catchup
 TOP_TESTS += default:fault_refill default:swap_edge_event default:parity_stall
 TOP_TESTS += default:order_lag default:cav_en_release default:stall_skew default:stall_edges \
   default:stall_misframe
-# The ingest compares a closing window with the last triggered one only. A packet with a cavity
-# index past the build disarms one edge earlier than in the model, because the block raises
-# its framing fault on beat 0 and the model on beat 1.
-KNOWN_FAIL += default:order_lag default:stall_misframe
+# A packet with a cavity index past the build disarms one edge earlier than in the model,
+# because the block raises its framing fault on beat 0 and the model on beat 1.
+KNOWN_FAIL += default:stall_misframe
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
   dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
