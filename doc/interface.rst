@@ -212,7 +212,9 @@ cavity.
   clear, or a cavity index of ``N_CAV`` or more is a framing fault. The beat
   or packet is dropped. After a beat 0 with ``TLAST`` set the next beat is
   taken as beat 0. After a beat 1 without ``TLAST`` beats are dropped up to and
-  including the next beat with ``TLAST`` set. The fault cannot be tied to a
+  including the next beat with ``TLAST`` set. The fault belongs to the beat
+  that shows it, which for a cavity index out of range is beat 0. Its beat 1
+  is then dropped, with a second fault only if it lacks ``TLAST``. The fault cannot be tied to a
   cavity, so it sets ``MODULE_FAULT.FRAME``.
 * Gap. A synchronized cavity's sample whose number is ahead of the expected
   one by 1 to 32767.
