@@ -65,6 +65,7 @@
 #define GQ_MISSED_CAPTURE     0x1B0u
 #define GQ_DROPPED            0x1B4u
 #define GQ_EVAL_COUNT         0x1B8u
+#define GQ_SCHED_ERR          0x1BCu
 #define GQ_FAULT_CAV(c)       (0x1C0u + 4u * (c))
 #define GQ_SAT_CAV(c)         (0x1E0u + 4u * (c))
 

@@ -70,6 +70,7 @@ localparam GQ_R_FAULT_FRAME      = 12'h1AC;
 localparam GQ_R_MISSED_CAPTURE   = 12'h1B0;
 localparam GQ_R_DROPPED          = 12'h1B4;
 localparam GQ_R_EVAL_COUNT       = 12'h1B8;
+localparam GQ_R_SCHED_ERR        = 12'h1BC;
 localparam GQ_R_FAULT_CAV0       = 12'h1C0;   // one per cavity, stride 4
 localparam GQ_R_SAT_CAV0         = 12'h1E0;   // one per cavity, stride 4
 

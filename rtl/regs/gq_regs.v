@@ -88,6 +88,7 @@ module gq_regs (
     ws_uncorr,
     hs_corr,
     hs_uncorr,
+    sched_err,
     pm_corr,
     pm_uncorr,
     pm_missed,
@@ -249,6 +250,7 @@ module gq_regs (
   input wire ws_uncorr;
   input wire hs_corr;
   input wire hs_uncorr;
+  input wire sched_err;
   input wire pm_corr;
   input wire pm_uncorr;
   input wire [MISS_W-1:0] pm_missed;
@@ -289,7 +291,7 @@ module gq_regs (
           addr == GQ_R_DMA_CTRL || addr == GQ_R_DMA_STATUS;
       bank = addr == GQ_R_BANK_ADDR || addr == GQ_R_BANK_CMD || addr == GQ_R_BANK_STATUS ||
           in_range(addr, GQ_R_BANK_DATA0, BANK_BYTES);
-      counters = (addr >= GQ_R_ECC_CORR_WBANK && addr <= GQ_R_EVAL_COUNT) ||
+      counters = (addr >= GQ_R_ECC_CORR_WBANK && addr <= GQ_R_SCHED_ERR) ||
           in_range(addr, GQ_R_FAULT_CAV0, CAV_BYTES) || in_range(addr, GQ_R_SAT_CAV0, CAV_BYTES);
       per_cav = in_range(addr, GQ_R_FAULT_CAUSE0, CAV_BYTES) ||
           in_range(addr, GQ_R_REFILL0, CAV_BYTES) || in_range(addr, GQ_R_SCORE0, CAV_BYTES);
@@ -531,6 +533,7 @@ module gq_regs (
       .ws_uncorr      (ws_uncorr),
       .hs_corr        (hs_corr),
       .hs_uncorr      (hs_uncorr),
+      .sched_err      (sched_err),
       .pm_corr        (pm_corr),
       .pm_uncorr      (pm_uncorr),
       .pm_missed      (pm_missed),

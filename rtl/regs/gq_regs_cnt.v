@@ -30,6 +30,7 @@ module gq_regs_cnt (
     ws_uncorr,
     hs_corr,
     hs_uncorr,
+    sched_err,
     pm_corr,
     pm_uncorr,
     pm_missed,
@@ -68,7 +69,7 @@ module gq_regs_cnt (
   // counter slots, block counters in address order, then per cavity
   localparam PAD_W = DW - AW;
   localparam integer N_BLOCK =
-      ({{PAD_W{1'b0}}, GQ_R_EVAL_COUNT} - {{PAD_W{1'b0}}, GQ_R_ECC_CORR_WBANK}) / WORD_BYTES + 1;
+      ({{PAD_W{1'b0}}, GQ_R_SCHED_ERR} - {{PAD_W{1'b0}}, GQ_R_ECC_CORR_WBANK}) / WORD_BYTES + 1;
   localparam C_ECC_CORR_WBANK = 0;
   localparam C_ECC_UNCORR_WBANK = 1;
   localparam C_ECC_CORR_HIST = 2;
@@ -84,6 +85,7 @@ module gq_regs_cnt (
   localparam C_MISSED_CAPTURE = 12;
   localparam C_DROPPED = 13;
   localparam C_EVAL_COUNT = 14;
+  localparam C_SCHED_ERR = 15;
   localparam integer C_FAULT_CAV = N_BLOCK;
   localparam integer C_SAT_CAV = N_BLOCK + N_CAV;
   localparam integer N_CNT = N_BLOCK + 2 * N_CAV;
@@ -118,6 +120,7 @@ module gq_regs_cnt (
   input wire ws_uncorr;
   input wire hs_corr;
   input wire hs_uncorr;
+  input wire sched_err;
   input wire pm_corr;
   input wire pm_uncorr;
   input wire [POP_W-1:0] pm_missed;
@@ -182,6 +185,7 @@ module gq_regs_cnt (
     rg_cnt_inc[C_MISSED_CAPTURE*INC_W+:INC_W]   = {{(INC_W - POP_W) {1'b0}}, pm_missed};
     rg_cnt_inc[C_DROPPED*INC_W+:INC_W]          = one(drop);
     rg_cnt_inc[C_EVAL_COUNT*INC_W+:INC_W]       = one(eval_done);
+    rg_cnt_inc[C_SCHED_ERR*INC_W+:INC_W]        = one(sched_err);
     for (c = 0; c < N_CAV; c = c + 1) begin
       rg_cnt_inc[(C_FAULT_CAV+c)*INC_W+:INC_W] = one(rg_flt_any[c]);
       if (sat_vld && sat_cav == c[CAV_W-1:0])
@@ -261,7 +265,7 @@ module gq_regs_cnt (
     rg_irq_set[GQ_IRQ_TRIP]       = |trip_rise;
     rg_irq_set[GQ_IRQ_STREAM]     = (|rg_flt_any) || flt_frame;
     rg_irq_set[GQ_IRQ_ECC_CORR]   = ws_corr || hs_corr || pm_corr;
-    rg_irq_set[GQ_IRQ_ECC_UNCORR] = ws_uncorr || hs_uncorr || pm_uncorr;
+    rg_irq_set[GQ_IRQ_ECC_UNCORR] = ws_uncorr || hs_uncorr || pm_uncorr || sched_err;
     rg_irq_set[GQ_IRQ_DEADLINE]   = deadline_miss;
     rg_irq_set[GQ_IRQ_DISARM]     = arm_disarm;
     rg_irq_set[GQ_IRQ_SWAP]       = arm_swap_take;

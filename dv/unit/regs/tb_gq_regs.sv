@@ -31,7 +31,7 @@ module tb_gq_regs;
   localparam int A_MODULE_FAULT = 'h07C, A_BANK_ADDR = 'h080, A_BANK_CMD = 'h084;
   localparam int A_BANK_STATUS = 'h088, A_BANK_DATA0 = 'h0A0, A_PM_CTRL = 'h100;
   localparam int A_PM_POST = 'h104, A_PM_STATUS = 'h108, A_DMA_LO = 'h110, A_DMA_HI = 'h114;
-  localparam int A_DMA_CTRL = 'h118, A_DMA_STATUS = 'h11C, A_CNT0 = 'h180, A_CNT_LAST = 'h1B8;
+  localparam int A_DMA_CTRL = 'h118, A_DMA_STATUS = 'h11C, A_CNT0 = 'h180, A_CNT_LAST = 'h1BC;
   localparam int A_FAULT_CAV0 = 'h1C0, A_SAT_CAV0 = 'h1E0, A_FAULT_CAUSE0 = 'h200;
   localparam int A_REFILL0 = 'h220, A_SCORE0 = 'h240, A_NORM0 = 'h400, A_CAL0 = 'h800;
   localparam int A_BS0 = 'h880;
@@ -137,6 +137,7 @@ module tb_gq_regs;
   logic                       ws_uncorr;
   logic                       hs_corr;
   logic                       hs_uncorr;
+  logic                       sched_err;
   logic                       pm_corr;
   logic                       pm_uncorr;
   logic [$clog2(N_CAV+1)-1:0] pm_missed;
@@ -239,6 +240,7 @@ module tb_gq_regs;
       .ws_uncorr      (ws_uncorr),
       .hs_corr        (hs_corr),
       .hs_uncorr      (hs_uncorr),
+      .sched_err      (sched_err),
       .pm_corr        (pm_corr),
       .pm_uncorr      (pm_uncorr),
       .pm_missed      (pm_missed),
@@ -679,6 +681,7 @@ module tb_gq_regs;
     cnt_add(A_CNT0 + 'h30, int'(pm_missed));
     cnt_add(A_CNT0 + 'h34, int'(drop));
     cnt_add(A_CNT0 + 'h38, int'(eval_done));
+    cnt_add(A_CNT0 + 'h3C, int'(sched_err));
     for (int c = 0; c < N_CAV; c++) begin
       cnt_add(A_FAULT_CAV0 + 4 * c, int'(any[c]));
       if (sat_vld && int'(sat_cav) == c) cnt_add(A_SAT_CAV0 + 4 * c, int'(sat_cnt));
@@ -696,7 +699,7 @@ module tb_gq_regs;
       arm_swap_take,
       arm_disarm,
       deadline_miss,
-      ws_uncorr || hs_uncorr || pm_uncorr,
+      ws_uncorr || hs_uncorr || pm_uncorr || sched_err,
       ws_corr || hs_corr || pm_corr,
       (|any) || flt_frame,
       |trip_rise
@@ -873,6 +876,7 @@ module tb_gq_regs;
     ws_uncorr = 0;
     hs_corr = 0;
     hs_uncorr = 0;
+    sched_err = 0;
     pm_corr = 0;
     pm_uncorr = 0;
     trip_rise = '0;
@@ -900,6 +904,7 @@ module tb_gq_regs;
     ws_uncorr = $urandom_range(0, 99) < density;
     hs_corr = $urandom_range(0, 99) < density;
     hs_uncorr = $urandom_range(0, 99) < density;
+    sched_err = $urandom_range(0, 99) < density;
     pm_corr = $urandom_range(0, 99) < density;
     pm_uncorr = $urandom_range(0, 99) < density;
     trip_rise = $urandom_range(0, 99) < density ? N_CAV'($urandom()) : '0;
@@ -1048,9 +1053,9 @@ module tb_gq_regs;
 
   task automatic test_counters();
     // saturation, with a clear and an increment meeting
-    for (int slot = 0; slot < 15 + 2 * N_CAV; slot++) begin
-      int addr = slot < 15 ? A_CNT0 + 4 * slot :
-          slot < 15 + N_CAV ? A_FAULT_CAV0 + 4 * (slot - 15) : A_SAT_CAV0 + 4 * (slot - 15 - N_CAV);
+    for (int slot = 0; slot < 16 + 2 * N_CAV; slot++) begin
+      int addr = slot < 16 ? A_CNT0 + 4 * slot :
+          slot < 16 + N_CAV ? A_FAULT_CAV0 + 4 * (slot - 16) : A_SAT_CAV0 + 4 * (slot - 16 - N_CAV);
       @(negedge clk);
       dut.u_cnt.tb_preset(slot, 32'hFFFF_FFFD);
       ref_cnt[addr] = 32'hFFFF_FFFD;
@@ -1061,7 +1066,7 @@ module tb_gq_regs;
         flt_gap = '1;
         flt_order[0] = 1'b1;
         flt_stale[0] = 1'b1;
-        if (slot >= 15 + N_CAV) sat_cav = CAV_W'(slot - 15 - N_CAV);
+        if (slot >= 16 + N_CAV) sat_cav = CAV_W'(slot - 16 - N_CAV);
         @(negedge clk);
         clear_events();
       end
