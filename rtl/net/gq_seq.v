@@ -148,8 +148,10 @@ module gq_seq (
   output wire sq_ld_start;
   output wire [GQ_LAYER_W-1:0] sq_ld_layer;
   output wire sq_wt_flip;
+  /* verilator lint_off UNUSEDSIGNAL */  // the head's own strobe is checked in gq_outsched
   input wire hd_vld;
   input wire [CAV_W-1:0] hd_cav;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [GQ_SCORE_W-1:0] hd_score;
   input wire [GQ_LIMIT_W-1:0] cfg_deadline;
   input wire max_lat_clr;
@@ -450,9 +452,43 @@ module gq_seq (
   assign sq_eval_valid = sq_valid_q;
 
   // DECISIONS
-  assign sq_dec_vld    = hd_vld;
-  assign sq_dec_cav    = hd_cav;
-  assign sq_dec_score  = hd_score;
+  // Cavity c decides DEC_FIRST + c * PN cycles into the last layer. The strobe
+  // and cavity are decoded a cycle early from the voted layer counter and
+  // kept in their own voted group, so no upset in the datapath can drop,
+  // add or move a decision. The score is the head's in that cycle.
+  localparam DEC_FIRST = DEC_REL - (N_CAV - 1) * PN;
+
+  reg                 sq_dec_vld_d;
+  reg     [CAV_W-1:0] sq_dec_cav_d;
+  integer             dec_index;
+  /* verilator lint_off UNUSEDSIGNAL */  // compared at the counter's width
+  integer             dec_at;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    sq_dec_vld_d = 1'b0;
+    sq_dec_cav_d = {CAV_W{1'b0}};
+    for (dec_index = 0; dec_index < N_CAV; dec_index = dec_index + 1) begin
+      dec_at = DEC_FIRST - 1 + dec_index * PN;
+      if (sq_run && sq_last_layer && sq_lcyc_q == dec_at[CYC_W-1:0]) begin
+        sq_dec_vld_d = 1'b1;
+        sq_dec_cav_d = dec_index[CAV_W-1:0];
+      end
+    end
+  end
+
+  gq_tmr_reg #(
+      .W  (1 + CAV_W),
+      .RST({(1 + CAV_W) {1'b0}})
+  ) u_dec (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({sq_dec_vld_d, sq_dec_cav_d}),
+      .q    ({sq_dec_vld, sq_dec_cav})
+  );
+
+  assign sq_dec_score = hd_score;
 
   // DEADLINE MONITOR
   // Every trigger gets its own timer, kept apart from the queue, that stops
@@ -543,11 +579,11 @@ module gq_seq (
 
       sq_deadline_miss <= dm_due;
 
-      if (max_lat_clr) sq_max_latency <= hd_vld ? sq_lat_q : {GQ_OFS_W{1'b0}};
-      else if (hd_vld && sq_lat_q > sq_max_latency) sq_max_latency <= sq_lat_q;
+      if (max_lat_clr) sq_max_latency <= sq_dec_vld ? sq_lat_q : {GQ_OFS_W{1'b0}};
+      else if (sq_dec_vld && sq_lat_q > sq_max_latency) sq_max_latency <= sq_lat_q;
 
       if (sq_start) sq_eval_latency <= {GQ_OFS_W{1'b0}};
-      else if (hd_vld && sq_lat_q > sq_eval_latency) sq_eval_latency <= sq_lat_q;
+      else if (sq_dec_vld && sq_lat_q > sq_eval_latency) sq_eval_latency <= sq_lat_q;
     end
   end
 
