@@ -23,6 +23,7 @@ rtl/net/gq_hist_ring0.v
 rtl/net/gq_mac_array.v
 rtl/net/gq_mac_row.v
 rtl/net/gq_net.v
+rtl/net/gq_outsched.v
 rtl/net/gq_refill.v
 rtl/net/gq_requant.v
 rtl/net/gq_requant_lane.v

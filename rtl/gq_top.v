@@ -166,6 +166,8 @@ module gq_top #(
   wire                             net_ws_uncorr;
   wire                             net_hs_corr;
   wire                             net_hs_uncorr;
+  wire                             net_sched_fail;
+  wire                             net_sched_err;
   wire                             net_init_done;
   wire                             net_feat_vld;
   wire [                CAV_W-1:0] net_feat_use_cav;
@@ -342,6 +344,7 @@ module gq_top #(
       .ws_uncorr      (net_ws_uncorr),
       .hs_corr        (net_hs_corr),
       .hs_uncorr      (net_hs_uncorr),
+      .sched_err      (net_sched_err),
       .pm_corr        (pm_corr),
       .pm_uncorr      (pm_uncorr),
       .pm_missed      (pm_missed),
@@ -493,6 +496,8 @@ module gq_top #(
       .net_ws_uncorr    (net_ws_uncorr),
       .net_hs_corr      (net_hs_corr),
       .net_hs_uncorr    (net_hs_uncorr),
+      .net_sched_fail   (net_sched_fail),
+      .net_sched_err    (net_sched_err),
       .net_init_done    (net_init_done),
       .net_feat_vld     (net_feat_vld),
       .net_feat_use_cav (net_feat_use_cav),
@@ -517,7 +522,7 @@ module gq_top #(
       .boundary       (net_boundary),
       .wk_done        (net_wk_done),
       .wk_crc         (net_wk_crc),
-      .ev_uncorr      (net_ws_uncorr | net_hs_uncorr | pm_uncorr),
+      .ev_uncorr      (net_ws_uncorr | net_hs_uncorr | pm_uncorr | net_sched_fail),
       .ev_deadline    (net_deadline_miss),
       .ev_stream      ((|ing_flt_gap) | (|ing_flt_order) | (|ing_flt_stale) | ing_flt_frame),
       .arm_armed      (arm_armed),

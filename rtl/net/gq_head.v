@@ -35,6 +35,7 @@ module gq_head (
   localparam SUM_W = GQ_ACC_W + 1;  // bias plus dot product before saturation
   localparam LANE_STAGES = GQ_HD_LATENCY - 3;  // behind products, tree and accumulator
   localparam integer LAST_LAYER = N_LAYERS - 1;
+  localparam [GRP_W:0] C_GROUPS = RQ_GROUPS[GRP_W:0];
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +69,13 @@ module gq_head (
   reg [CAV_W-1:0] hd_cav_s1;
   reg [CAV_W-1:0] hd_cav_s2;
   reg [CAV_W-1:0] hd_cav_s3;
+  reg [GRP_W:0] hd_count_s3;  // groups taken in this pass
+  wire [GRP_W:0] hd_count_next;
+
+  // A score is strobed only after every group of its pass was taken, so an
+  // upset of the take, first or last flops drops the strobe and is caught by
+  // the tag check instead of leaving a wrong score unflagged.
+  assign hd_count_next = hd_first_s2 ? {{GRP_W{1'b0}}, 1'b1} : hd_count_s3 + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,6 +89,7 @@ module gq_head (
       hd_cav_s1      <= {CAV_W{1'b0}};
       hd_cav_s2      <= {CAV_W{1'b0}};
       hd_cav_s3      <= {CAV_W{1'b0}};
+      hd_count_s3    <= {(GRP_W + 1) {1'b0}};
     end else begin
       hd_take_s1     <= hd_take_s0;
       hd_take_s2     <= hd_take_s1;
@@ -88,10 +97,11 @@ module gq_head (
       hd_first_s2    <= hd_first_s1;
       hd_last_s1     <= rq_last;
       hd_last_s2     <= hd_last_s1;
-      hd_lane_vld_s3 <= hd_take_s2 && hd_last_s2;
+      hd_lane_vld_s3 <= hd_take_s2 && hd_last_s2 && hd_count_next == C_GROUPS;
       hd_cav_s1      <= rq_tag[CAV_W-1:0];
       hd_cav_s2      <= hd_cav_s1;
       hd_cav_s3      <= hd_cav_s2;
+      if (hd_take_s2) hd_count_s3 <= hd_count_next;
     end
   end
 

@@ -23,6 +23,9 @@ module gq_mac_array (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam TAG_W = GQ_LAYER_W + CAV_W;
+  localparam COUNT_W = $clog2(SLICES_LN + 1) + 1;  // holds twice a pass
+  localparam [COUNT_W-1:0] C_SLICES_L0 = SLICES_L0[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] C_SLICES_LN = SLICES_LN[COUNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -49,6 +52,15 @@ module gq_mac_array (
   reg [TAG_W-1:0] mc_tag_s1;
   reg [TAG_W-1:0] mc_tag_s2;
   reg [TAG_W-1:0] mc_tag_s3;
+  reg [COUNT_W-1:0] mc_count_s4;  // slices accumulated in this pass
+  wire [COUNT_W-1:0] mc_count_next;
+  wire [COUNT_W-1:0] mc_count_want;
+
+  // The result is strobed only when the pass accumulated exactly the slices
+  // of its layer. An upset of an enable or first flop then drops the result,
+  // which the tag check reports, instead of passing on a wrong sum.
+  assign mc_count_next = mc_first_s3 ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : mc_count_s4 + 1'b1;
+  assign mc_count_want = mc_tag_s3[TAG_W-1:CAV_W] == {GQ_LAYER_W{1'b0}} ? C_SLICES_L0 : C_SLICES_LN;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,6 +76,7 @@ module gq_mac_array (
       mc_tag_s1   <= {TAG_W{1'b0}};
       mc_tag_s2   <= {TAG_W{1'b0}};
       mc_tag_s3   <= {TAG_W{1'b0}};
+      mc_count_s4 <= {COUNT_W{1'b0}};
       mc_vld      <= 1'b0;
       mc_tag      <= {TAG_W{1'b0}};
     end else begin
@@ -79,7 +92,8 @@ module gq_mac_array (
       mc_tag_s1   <= mac_tag;
       mc_tag_s2   <= mc_tag_s1;
       mc_tag_s3   <= mc_tag_s2;
-      mc_vld      <= mc_vld_s3 && mc_last_s3;
+      mc_vld      <= mc_vld_s3 && mc_last_s3 && mc_count_next == mc_count_want;
+      if (mc_vld_s3) mc_count_s4 <= mc_count_next;
       if (mc_vld_s3 && mc_last_s3) mc_tag <= mc_tag_s3;
     end
   end

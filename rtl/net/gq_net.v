@@ -43,6 +43,8 @@ module gq_net (
     net_refill_full,
     net_deadline_miss,
     net_max_latency,
+    net_sched_fail,
+    net_sched_err,
     net_ws_corr,
     net_ws_uncorr,
     net_hs_corr,
@@ -110,6 +112,8 @@ module gq_net (
   output wire [N_CAV-1:0] net_refill_full;
   output wire net_deadline_miss;
   output wire [GQ_OFS_W-1:0] net_max_latency;
+  output wire net_sched_fail;
+  output wire net_sched_err;
   output wire net_ws_corr;
   output wire net_ws_uncorr;
   output wire net_hs_corr;
@@ -159,6 +163,13 @@ module gq_net (
   wire [           CAV_W-1:0] hd_cav;
   wire [      GQ_SCORE_W-1:0] hd_score;
 
+  // OUTPUT SCHEDULE
+  wire                        os_vld;
+  wire [           TAG_W-1:0] os_tag;
+  wire [           GRP_W-1:0] os_grp;
+  wire                        os_last;
+  wire [           N_CAV-1:0] os_restart;
+
   // SCHEDULE TO HISTORY
   wire                        sq_win;
   wire [      GQ_LAYER_W-1:0] sq_win_layer;
@@ -172,9 +183,10 @@ module gq_net (
   // REFILL RESTARTS
   // Stream faults restart the refill like a calibration write, and so does
   // the end of an evaluation that was triggered before its cavity faulted.
+  // A failed tag check restarts the cavity that the schedule names.
   wire [           N_CAV-1:0] rf_restart;
 
-  assign rf_restart = cfg_touch | flt_cav | ({N_CAV{sq_end}} & sq_skip);
+  assign rf_restart = cfg_touch | flt_cav | ({N_CAV{sq_end}} & sq_skip) | os_restart;
 
   // WEIGHT STORE
   gq_wstore #(
@@ -278,6 +290,38 @@ module gq_net (
       .rq_data(rq_data)
   );
 
+  // OUTPUT SCHEDULE AND TAG CHECK
+  // The head and the activation buffers take the pass control from the
+  // voted schedule. The requantizer's tags and the head's strobe are only
+  // compared with it.
+  gq_outsched #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS)
+  ) u_outsched (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sq_win      (sq_win),
+      .sq_win_layer(sq_win_layer),
+      .sq_win_cav  (sq_win_cav),
+      .sq_end      (sq_end),
+      .sq_dec_vld  (net_dec_vld),
+      .sq_dec_cav  (net_dec_cav),
+      .rq_vld      (rq_vld),
+      .rq_tag      (rq_tag),
+      .rq_grp      (rq_grp),
+      .rq_last     (rq_last),
+      .hd_vld      (hd_vld),
+      .hd_cav      (hd_cav),
+      .os_vld      (os_vld),
+      .os_tag      (os_tag),
+      .os_grp      (os_grp),
+      .os_last     (os_last),
+      .os_fail     (net_sched_fail),
+      .os_err      (net_sched_err),
+      .os_restart  (os_restart)
+  );
+
   // SCORE HEAD
   gq_head #(
       .N_CAV   (N_CAV),
@@ -286,10 +330,10 @@ module gq_net (
   ) u_head (
       .clk     (clk),
       .rst_n   (rst_n),
-      .rq_vld  (rq_vld),
-      .rq_tag  (rq_tag),
-      .rq_grp  (rq_grp),
-      .rq_last (rq_last),
+      .rq_vld  (os_vld),
+      .rq_tag  (os_tag),
+      .rq_grp  (os_grp),
+      .rq_last (os_last),
       .rq_data (rq_data),
       .hw      (wr_hw),
       .hbias   (wr_hbias),
@@ -322,9 +366,9 @@ module gq_net (
       .hs_feat_vld    (net_feat_vld),
       .hs_feat_use_cav(net_feat_use_cav),
       .hs_feat_use    (net_feat_use),
-      .rq_vld         (rq_vld),
-      .rq_tag         (rq_tag),
-      .rq_grp         (rq_grp),
+      .rq_vld         (os_vld),
+      .rq_tag         (os_tag),
+      .rq_grp         (os_grp),
       .rq_data        (rq_data),
       .hs_mac_vld     (hs_mac_vld),
       .hs_mac_first   (hs_mac_first),
