@@ -82,10 +82,10 @@ module gq_hist (
   input wire [TAG_W-1:0] rq_tag;
   input wire [GRP_W-1:0] rq_grp;
   input wire [GQ_RQ_LANES*GQ_ACT_W-1:0] rq_data;
-  output reg hs_mac_vld;
-  output reg hs_mac_first;
-  output reg hs_mac_last;
-  output reg [TAG_W-1:0] hs_mac_tag;
+  output wire hs_mac_vld;
+  output wire hs_mac_first;
+  output wire hs_mac_last;
+  output wire [TAG_W-1:0] hs_mac_tag;
   output reg [LANE_VEC_W-1:0] hs_mac_act;
   input wire [N_CAV-1:0] cfg_cav_en;
   input wire [N_CAV-1:0] cfg_touch;
@@ -107,37 +107,48 @@ module gq_hist (
 
   // WINDOW EVENTS
   // A window opens at its port cycle 0 and the MAC pass follows
-  // GQ_HS_MAC_DELAY cycles later.
-  reg                  hs_ev1_q;
-  reg                  hs_ev2_q;
-  reg                  hs_ev3_q;
-  reg [GQ_LAYER_W-1:0] hs_ev1_layer_q;
-  reg [GQ_LAYER_W-1:0] hs_ev2_layer_q;
-  reg [GQ_LAYER_W-1:0] hs_ev3_layer_q;
-  reg [     CAV_W-1:0] hs_ev1_cav_q;
-  reg [     CAV_W-1:0] hs_ev2_cav_q;
+  // GQ_HS_MAC_DELAY cycles later. The delayed events pick the ring, cavity
+  // and slot of every ring write and the tag of the pass, so they are voted
+  // like the schedule they come from.
+  localparam EV_W = 3 + 3 * GQ_LAYER_W + 2 * CAV_W;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hs_ev1_q       <= 1'b0;
-      hs_ev2_q       <= 1'b0;
-      hs_ev3_q       <= 1'b0;
-      hs_ev1_layer_q <= {GQ_LAYER_W{1'b0}};
-      hs_ev2_layer_q <= {GQ_LAYER_W{1'b0}};
-      hs_ev3_layer_q <= {GQ_LAYER_W{1'b0}};
-      hs_ev1_cav_q   <= {CAV_W{1'b0}};
-      hs_ev2_cav_q   <= {CAV_W{1'b0}};
-    end else begin
-      hs_ev1_q       <= sq_win;
-      hs_ev2_q       <= hs_ev1_q;
-      hs_ev3_q       <= hs_ev2_q;
-      hs_ev1_layer_q <= sq_win_layer;
-      hs_ev2_layer_q <= hs_ev1_layer_q;
-      hs_ev3_layer_q <= hs_ev2_layer_q;
-      hs_ev1_cav_q   <= sq_win_cav;
-      hs_ev2_cav_q   <= hs_ev1_cav_q;
-    end
-  end
+  wire                  hs_ev1_q;
+  wire                  hs_ev2_q;
+  wire                  hs_ev3_q;
+  wire [GQ_LAYER_W-1:0] hs_ev1_layer_q;
+  wire [GQ_LAYER_W-1:0] hs_ev2_layer_q;
+  wire [GQ_LAYER_W-1:0] hs_ev3_layer_q;
+  wire [     CAV_W-1:0] hs_ev1_cav_q;
+  wire [     CAV_W-1:0] hs_ev2_cav_q;
+
+  gq_tmr_reg #(
+      .W  (EV_W),
+      .RST({EV_W{1'b0}})
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(1'b1),
+      .d({
+        sq_win,
+        hs_ev1_q,
+        hs_ev2_q,
+        sq_win_layer,
+        hs_ev1_layer_q,
+        hs_ev2_layer_q,
+        sq_win_cav,
+        hs_ev1_cav_q
+      }),
+      .q({
+        hs_ev1_q,
+        hs_ev2_q,
+        hs_ev3_q,
+        hs_ev1_layer_q,
+        hs_ev2_layer_q,
+        hs_ev3_layer_q,
+        hs_ev1_cav_q,
+        hs_ev2_cav_q
+      })
+  );
 
   wire hs_ev0_l0;
   wire hs_ev0_ln;
@@ -402,16 +413,21 @@ module gq_hist (
 
   // MAC FEED
   // The pass starts two cycles after its window and mac_act is registered,
-  // so the first MAC cycle is GQ_HS_MAC_DELAY cycles after the window.
-  reg                hs_fd_busy_q;
-  reg                hs_fd_l0_q;
-  reg  [SLICE_W-1:0] hs_fd_slice_q;
-  reg  [  TAG_W-1:0] hs_fd_tag_q;
+  // so the first MAC cycle is GQ_HS_MAC_DELAY cycles after the window. The
+  // pass control is voted, because a lost or extra slice strobe would also
+  // turn the weight rotation against every later pass of the layer.
+  localparam FD_W = 5 + SLICE_W + 2 * TAG_W;
+
+  wire               hs_fd_busy_q;
+  wire               hs_fd_l0_q;
+  wire [SLICE_W-1:0] hs_fd_slice_q;
+  wire [  TAG_W-1:0] hs_fd_tag_q;
   wire               hs_fd_go;
   wire               hs_fd_l0;
   wire [SLICE_W-1:0] hs_fd_slice;
   wire [  TAG_W-1:0] hs_fd_tag;
   wire               hs_fd_last;
+  wire [  TAG_W-1:0] hs_mac_tag_d;
   wire [    V_W-1:0] hs_v_l0;
   wire [    V_W-1:0] hs_v_ln;
   wire [    V_W-1:0] hs_v;
@@ -421,6 +437,7 @@ module gq_hist (
   assign hs_fd_slice = hs_ev2_q ? {SLICE_W{1'b0}} : hs_fd_slice_q;
   assign hs_fd_tag = hs_ev2_q ? {hs_ev2_layer_q, hs_ev2_cav_q} : hs_fd_tag_q;
   assign hs_fd_last = hs_fd_slice == (hs_fd_l0 ? LAST_L0 : LAST_LN);
+  assign hs_mac_tag_d = hs_fd_go ? hs_fd_tag : hs_mac_tag;
 
   assign hs_v_l0 = {
     {(V_W - GQ_TAPS * GQ_FEAT_W) {1'b0}},
@@ -431,27 +448,34 @@ module gq_hist (
   assign hs_v_ln = {hs_tap2_q, hs_tap1_q, hs_tap0_q};
   assign hs_v = hs_fd_l0 ? hs_v_l0 : hs_v_ln;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hs_fd_busy_q  <= 1'b0;
-      hs_fd_l0_q    <= 1'b0;
-      hs_fd_slice_q <= {SLICE_W{1'b0}};
-      hs_fd_tag_q   <= {TAG_W{1'b0}};
-      hs_mac_vld    <= 1'b0;
-      hs_mac_first  <= 1'b0;
-      hs_mac_last   <= 1'b0;
-      hs_mac_tag    <= {TAG_W{1'b0}};
-    end else begin
-      hs_fd_busy_q  <= hs_fd_go && !hs_fd_last;
-      hs_fd_l0_q    <= hs_fd_l0;
-      hs_fd_slice_q <= hs_fd_slice + 1'b1;
-      hs_fd_tag_q   <= hs_fd_tag;
-      hs_mac_vld    <= hs_fd_go;
-      hs_mac_first  <= hs_ev2_q;
-      hs_mac_last   <= hs_fd_go && hs_fd_last;
-      if (hs_fd_go) hs_mac_tag <= hs_fd_tag;
-    end
-  end
+  gq_tmr_reg #(
+      .W  (FD_W),
+      .RST({FD_W{1'b0}})
+  ) u_feed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(1'b1),
+      .d({
+        hs_fd_go && !hs_fd_last,
+        hs_fd_l0,
+        hs_fd_slice + 1'b1,
+        hs_fd_tag,
+        hs_fd_go,
+        hs_ev2_q,
+        hs_fd_go && hs_fd_last,
+        hs_mac_tag_d
+      }),
+      .q({
+        hs_fd_busy_q,
+        hs_fd_l0_q,
+        hs_fd_slice_q,
+        hs_fd_tag_q,
+        hs_mac_vld,
+        hs_mac_first,
+        hs_mac_last,
+        hs_mac_tag
+      })
+  );
 
   always @(posedge clk) begin
     if (hs_fd_go) hs_mac_act <= hs_v[hs_fd_slice*LANE_VEC_W+:LANE_VEC_W];
