@@ -107,3 +107,89 @@ bind gq_hist_ring gq_hist_chk #(
     .dec_uncorr(hs_dec_uncorr),
     .dec_data  (hs_dec_data)
 );
+
+/* verilator lint_off DECLFILENAME */  // the feed checker shares the file of the ring checker
+module gq_feed_chk #(
+    parameter int N_CAV      = 8,
+    parameter int N_CH       = 32,
+    parameter int N_LAYERS   = 6,
+    parameter int LAYER_BITS = 4,
+    parameter int CAV_BITS   = 3
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  sq_win,
+    input logic [LAYER_BITS-1:0] sq_win_layer,
+    input logic [  CAV_BITS-1:0] sq_win_cav,
+    input logic                  ev1_l0,
+    input logic [  CAV_BITS-1:0] ev1_cav
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most are not used here
+  `include "gq_defs.vh"
+  `include "gq_derived.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // UPSET HOOKS
+  // The window events and the pass control of the feed are voted, so a hook
+  // flips one copy (0 to 2) of a named group and the vote repairs it at the
+  // next edge. Group 0 is the window events, group 1 the feed control.
+  task automatic tb_upset(int group, int copy, int bitpos);
+    if (group == 0) begin
+      case (copy)
+        0: gq_hist.u_events.u_copy_a.tb_upset(bitpos);
+        1: gq_hist.u_events.u_copy_b.tb_upset(bitpos);
+        default: gq_hist.u_events.u_copy_c.tb_upset(bitpos);
+      endcase
+    end else begin
+      case (copy)
+        0: gq_hist.u_feed.u_copy_a.tb_upset(bitpos);
+        1: gq_hist.u_feed.u_copy_b.tb_upset(bitpos);
+        default: gq_hist.u_feed.u_copy_c.tb_upset(bitpos);
+      endcase
+    end
+  endtask
+
+  // RING WRITES FOLLOW THE SCHEDULE
+  // Layer 0 writes its ring one cycle after the window and every other layer
+  // two cycles after, in both cases at the window's cavity.
+  a_ring0_write_scheduled :
+  assert property (@(posedge clk) disable iff (!rst_n) ev1_l0 == $past(
+      sq_win && sq_win_layer == '0
+  ));
+
+  a_ring0_write_cavity :
+  assert property (@(posedge clk) disable iff (!rst_n) ev1_l0 |-> ev1_cav == $past(sq_win_cav));
+
+  for (genvar l = 1; l < N_LAYERS; l++) begin : g_ring_write
+    localparam logic [GQ_LAYER_W-1:0] LAYER = GQ_LAYER_W'(l);
+
+    a_write_scheduled :
+    assert property (@(posedge clk) disable iff (!rst_n) gq_hist.g_layer[l].g_ring.ev2 == $past(
+        sq_win && sq_win_layer == LAYER, 2
+    ));
+
+    a_write_cavity :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     gq_hist.g_layer[l].g_ring.ev2 |-> gq_hist.g_layer[l].g_ring.op_cav == $past(
+        sq_win_cav, 2
+    ) && gq_hist.g_layer[l].g_ring.op_slot == gq_hist.g_layer[l].g_ring.slot_b);
+  end
+
+endmodule
+
+bind gq_hist gq_feed_chk #(
+    .N_CAV     (N_CAV),
+    .N_CH      (N_CH),
+    .N_LAYERS  (N_LAYERS),
+    .LAYER_BITS(GQ_LAYER_W),
+    .CAV_BITS  (CAV_W)
+) u_feed_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sq_win      (sq_win),
+    .sq_win_layer(sq_win_layer),
+    .sq_win_cav  (sq_win_cav),
+    .ev1_l0      (hs_ev1_l0),
+    .ev1_cav     (hs_ev1_cav_q)
+);

@@ -1,0 +1,151 @@
+module gq_outsched_chk #(
+    parameter int N_CAV      = 8,
+    parameter int N_CH       = 32,
+    parameter int N_LAYERS   = 6,
+    parameter int LAYER_BITS = 4,
+    parameter int CAV_BITS   = 3
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           sq_win,
+    input logic [         LAYER_BITS-1:0] sq_win_layer,
+    input logic [           CAV_BITS-1:0] sq_win_cav,
+    input logic                           sq_end,
+    input logic                           sq_dec_vld,
+    input logic [           CAV_BITS-1:0] sq_dec_cav,
+    input logic                           os_vld,
+    input logic [LAYER_BITS+CAV_BITS-1:0] os_tag,
+    input logic [                    1:0] os_grp,
+    input logic                           os_last,
+    input logic                           os_bad
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most are not used here
+  `include "gq_defs.vh"
+  `include "gq_derived.vh"
+  `include "gq_net.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PASS TIMING
+  // Window to first output group, from the latencies of the feed, the array
+  // and the requantizer, and window to decision through the head.
+  localparam int OUT_L0 = GQ_HS_MAC_DELAY + SLICES_L0 - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY;
+  localparam int OUT_LN = GQ_HS_MAC_DELAY + SLICES_LN - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY;
+  localparam int DEC_DELAY = OUT_LN + RQ_GROUPS - 1 + GQ_HD_LATENCY;
+
+  // A testbench that flips datapath flops on purpose sets this, because the
+  // tag check is then expected to fail.
+  bit upsets_expected = 1'b0;
+
+  typedef struct {
+    longint due;
+    int     layer;
+    int     cav;
+    int     grp;
+  } group_t;
+
+  longint cycle;
+  group_t groups   [    $];
+  group_t decisions[    $];
+  int     seen     [N_CAV];
+  int     next_cav;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      groups.delete();
+      decisions.delete();
+      next_cav <= 0;
+      for (int c = 0; c < N_CAV; c++) seen[c] <= 0;
+    end else begin
+      bit exp_vld, exp_dec;
+      group_t exp;
+      exp_vld = groups.size() > 0 && groups[0].due == cycle;
+      exp = exp_vld ? groups[0] : '{0, 0, 0, 0};
+      if (exp_vld) void'(groups.pop_front());
+
+      // OUTPUT GROUPS FOLLOW THE WINDOWS
+      a_output_scheduled :
+      assert (os_vld == exp_vld)
+      else $error("output schedule strobe %0b, windows expect %0b", os_vld, exp_vld);
+      if (exp_vld) begin
+        a_output_tag :
+        assert (int'(os_tag[LAYER_BITS+CAV_BITS-1:CAV_BITS]) == exp.layer &&
+                int'(os_tag[CAV_BITS-1:0]) == exp.cav && int'(os_grp) == exp.grp &&
+                os_last == (exp.grp == RQ_GROUPS - 1))
+        else
+          $error(
+              "output group tag %h group %0d, windows expect layer %0d cavity %0d group %0d",
+              os_tag,
+              os_grp,
+              exp.layer,
+              exp.cav,
+              exp.grp
+          );
+      end
+
+      // DECISIONS FOLLOW THE LAST LAYER'S WINDOWS
+      exp_dec = decisions.size() > 0 && decisions[0].due == cycle;
+      a_decision_scheduled :
+      assert (sq_dec_vld == exp_dec && (!exp_dec || int'(sq_dec_cav) == decisions[0].cav))
+      else $error("decision strobe %0b cavity %0d off the schedule", sq_dec_vld, sq_dec_cav);
+      if (exp_dec) void'(decisions.pop_front());
+
+      // ONE DECISION PER CAVITY PER EVALUATION
+      if (sq_dec_vld) begin
+        a_decision_order :
+        assert (int'(sq_dec_cav) == next_cav)
+        else $error("decision of cavity %0d where cavity %0d is next", sq_dec_cav, next_cav);
+        seen[sq_dec_cav] <= seen[sq_dec_cav] + 1;
+        next_cav <= next_cav == N_CAV - 1 ? 0 : next_cav + 1;
+      end
+      if (sq_end) begin
+        for (int c = 0; c < N_CAV; c++) begin
+          a_one_decision_each :
+          assert (seen[c] == 1)
+          else $error("cavity %0d got %0d decisions in the evaluation", c, seen[c]);
+          seen[c] <= 0;
+        end
+      end
+
+      if (sq_win) begin
+        longint first;
+        first = sq_win_layer == 0 ? longint'(OUT_L0) : longint'(OUT_LN);
+        for (int g = 0; g < RQ_GROUPS; g++)
+        groups.push_back('{cycle + first + longint'(g), int'(sq_win_layer), int'(sq_win_cav), g});
+        if (int'(sq_win_layer) == N_LAYERS - 1)
+          decisions.push_back('{cycle + longint'(DEC_DELAY), 0, int'(sq_win_cav), 0});
+      end
+      cycle <= cycle + 1;
+    end
+  end
+
+  // FAULT-FREE TAGS
+  // Without an upset the datapath's tags and the head's strobe are exactly
+  // the schedule's, so decisions keep the head's timing.
+  a_tags_match_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n || upsets_expected) !os_bad);
+
+endmodule
+
+bind gq_outsched gq_outsched_chk #(
+    .N_CAV     (N_CAV),
+    .N_CH      (N_CH),
+    .N_LAYERS  (N_LAYERS),
+    .LAYER_BITS(GQ_LAYER_W),
+    .CAV_BITS  (CAV_W)
+) u_outsched_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sq_win      (sq_win),
+    .sq_win_layer(sq_win_layer),
+    .sq_win_cav  (sq_win_cav),
+    .sq_end      (sq_end),
+    .sq_dec_vld  (sq_dec_vld),
+    .sq_dec_cav  (sq_dec_cav),
+    .os_vld      (os_vld),
+    .os_tag      (os_tag),
+    .os_grp      (os_grp),
+    .os_last     (os_last),
+    .os_bad      (os_bad)
+);
