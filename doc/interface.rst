@@ -546,6 +546,11 @@ cycle of an increase wins. An uncorrectable error in a ring word that holds no
 cavity's data (word 1 of each layer-0 memory in a one-cavity build) counts and
 disarms like any other and restarts no count.
 
+A schedule error (see Single upsets) restarts the count of the cavity that
+the failing check names at the edge that ends the failing cycle, and again at
+the end of the evaluation in progress, so that evaluation leaves the count at
+0. A check that expects no output in the failing cycle names no cavity.
+
 A gap, order or stale fault of a cavity restarts its count at the edge that
 sets its ``FAULT_CAUSE`` bit. The windows that the cavity completed before the
 fault are from before the discontinuity, so none of them may count:
@@ -575,7 +580,8 @@ bit  name          event
 0    ``RESET``     reset (the register's reset value is 0x1)
 1    ``PROT``      any APB write to a protected register, or a bank port write
                    to the active bank
-2    ``ECC``       an uncorrectable error in any SRAM
+2    ``ECC``       an uncorrectable error in any SRAM, or a failing cycle of
+                   the tag check (a schedule error)
 3    ``DEADLINE``  a deadline miss
 4    ``STREAM``    a gap, order, stale or framing fault
 5    ``SWAP``      a swap whose digest did not match
@@ -817,8 +823,29 @@ memory is scrubbed in slots its users leave free, passes running back to back,
 and a corrected word is written back unless the word was written since the
 scrub read. Events are counted once per memory class per cycle.
 
-error                effect                              counter                disarms
-====================  ==================================  =====================  
+====================  ==================================  =====================  =======
+error                 effect                              counter                disarms
+====================  ==================================  =====================  =======
+gap, order, stale     cavity waits, window invalid,       ``FAULT_*``,           yes
+                      refill restarts                     ``FAULT_CAV``
+framing               beat or packet dropped              ``FAULT_FRAME``        yes
+disabled cavity       sample dropped                      ``DROPPED``            no
+single-bit ECC        corrected                           ``ECC_CORR_*``         no
+double-bit ECC        flagged, data used as read, ring    ``ECC_UNCORR_*``       yes
+                      owner's refill restarts
+schedule error        decision still given to the         ``SCHED_ERR``          yes
+                      scheduled cavity, named cavity's
+                      refill restarts
+deadline miss         late decisions still taken          ``DEADLINE_MISS``      yes
+digest mismatch       swap leaves the block disarmed      none                   yes
+protected write       write takes effect                  none                   yes
+active bank access    refused with ``pslverr``            none                   writes
+feature saturation    clamped                             ``SAT_CAV``            no
+trip FIFO full        record lost                         ``OVF`` flag           no
+trip during capture   capture not restarted               ``MISSED_CAPTURE``     no
+DMA error response    drain stops                         ``DMA_STATUS.ERROR``   no
+====================  ==================================  =====================  =======
+
 Single upsets
 -------------
 
@@ -841,7 +868,12 @@ once and repaired at the next edge:
   age of both entries), its schedule (state, preload step and timer, layer,
   layer cycle, step and window cavity), the slot, mask and skip marks of the
   running evaluation, its init, done and boundary flags, and its three
-  deadline timers (valid, late and age).
+  deadline timers (valid, late and age),
+* the decision strobe and cavity, and the output schedule (countdown, layer,
+  step and cavity of the expected requantizer output),
+* the window events of the history rings (strobe, layer and cavity for three
+  cycles after a window) and the control of the MAC feed (busy, layer-0 flag,
+  slice, tag, and the valid, first, last and tag it hands to the array).
 
 The permit pin flops are one per output copy and are voted by the external
 interlock. The CRC accumulator, state and result of the walk are single
@@ -858,6 +890,44 @@ repeat, stall or misdirect a window, and it cannot drop a trigger or a
 deadline timer. Its latency counter only feeds ``MAX_LATENCY`` and the
 latency of the tick record, and its deadline miss flop is an event like the
 others in the table, so both are single.
+
+Decisions and layer outputs follow the voted schedule, not the tags that
+travel with a MAC pass. The decision of cavity ``c`` comes at a fixed cycle of
+the last layer, ``PN`` cycles after that of cavity ``c - 1``, where ``PN`` is
+the window period of a hidden layer (the larger of ``3 * N_CH / N_LANE`` and
+``N_CH / 8``). Its strobe and cavity are decoded from the voted schedule, so
+every evaluation gives exactly one decision to every cavity, in cavity order,
+and ``MAX_LATENCY``, ``SCORE[c]``, the deadline monitor and the tick record
+take the same strobe. The score is the head's output in that cycle. The
+decisions come in the same cycles as the head's own strobe, and no latency
+figure changes. A second voted counter, the output schedule, follows every
+window by the fixed delay to its first requantizer output group and gives the
+valid, layer, cavity and group expected from the requantizer in every cycle.
+The head's control and every write of a layer output into the activation
+buffers take layer, parity, cavity and group from it. Ring writes take layer,
+cavity and slot from the voted window events.
+
+The tags that travel with the pass are kept and only checked. In every cycle
+two checks compare the datapath with the schedule:
+
+* the requantizer output (valid, layer, cavity, group and last flag) with the
+  output schedule,
+* the head's strobe and cavity with the scheduled decision.
+
+Tags are compared only while the schedule or the datapath shows a valid
+output, so a flip of a tag that holds no pass has no effect and is not
+reported. The MAC array strobes a result only when its pass accumulated
+exactly the slices of its layer (3 for ``N_CH`` = 32 in layer 0, 12 in the
+other layers), and the head strobes a score only when it took every group of
+the pass, so an upset of an accumulate enable or a first or last flag drops
+the strobe and fails a check. A cycle in which either check fails is a
+schedule error. Every failing cycle is a disarm event of cause ``ECC``.
+``SCHED_ERR`` counts one and ``IRQ_STATUS.ECC_UNCORR`` is set at the first
+failing cycle after reset or after the end of an evaluation. Further failing
+cycles up to the end of that evaluation are not counted, and a run of failing
+cycles that spans the end counts once. The decision is still given, to the
+scheduled cavity, with the head's score, and the refill count of the cavity
+the failing check names restarts (see Refill).
 
 Every other flop is single. The table lists, by unit, each group in which
 one upset can change a score, a decision or an evaluation, and what covers
@@ -886,26 +956,31 @@ trip by up to ``PERSIST`` evaluations.
      - a raised hit trips, which is fail-safe. A lost hit is not covered,
        and the next sample of the cavity trips if the condition lasts
    * - activation buffers, tap registers, ring write code and MAC feed
-       (``gq_hist``)
+       data (``gq_hist``)
      - one layer input of one cavity in one evaluation. The current
        activation and the write code also go into the ring, so the error
        reaches the cavity's scores for up to ``RF`` evaluations
      - not covered, persistence in part
-   * - MAC products, adder trees and accumulators, requantizer pipeline
+   * - MAC products, adder trees and accumulators, requantizer data
+       pipeline and group hold
      - one layer output of one cavity in one evaluation, stored in the next
        ring unless it is the last layer
      - one-tick lifetime for the last layer, otherwise as the row above
-   * - head pipeline
+   * - head products, group sum, accumulator and score requantizer
      - one score of one cavity in one evaluation
      - one-tick lifetime, persistence in part
-   * - layer and cavity tags of the MAC passes (history feed, array,
-       requantizer, head)
-     - one layer output written for another cavity or layer, or one
-       cavity's decision delivered to another, which then gets two in the
-       evaluation while the first gets none
-     - not covered. A decision taken from the last cavity raises a deadline
-       miss, which disarms. The deadline timers then stay one trigger
-       behind, so every later evaluation raises a miss until reset
+   * - valid, first, last and tag flops of the MAC array, group sequence and
+       tags of the requantizer, take, first, last, valid and cavity flops of
+       the head
+     - the layer output or score of one pass, which is dropped or computed
+       with the wrong constants. No decision is lost, added or moved to
+       another cavity, and no layer output is written for another cavity or
+       layer
+     - one schedule error, which disarms and restarts the refill of the
+       scheduled cavity. A wrong layer output goes only into that cavity's
+       own ring. Upsets ahead of the head disarm before the pass's score is
+       taken. An upset in the head fails the check in the decision cycle, so
+       the wrong score is taken once while still armed (persistence in part)
    * - weight register set, head constants and the layer load path behind
        the bank decoders
      - one layer of every cavity in one evaluation, the set being reloaded
@@ -921,7 +996,7 @@ trip by up to ``PERSIST`` evaluations.
      - a raised fault disarms, which is fail-safe. A lost fault or a wrong
        window is not covered
    * - event pulses on their way to the arm monitor and the counters
-       (uncorrectable ECC, deadline miss, stream fault)
+       (uncorrectable ECC, schedule error, deadline miss, stream fault)
      - one event raised or lost
      - a raised event disarms. A lost event needs the upset in the cycle of
        the event, so it takes two faults
@@ -994,9 +1069,9 @@ effect 8 digest matched, 9 refill complete, 10 no cause pending, 11 same bank,
 12 armed by it, and 23:16 the number of swaps taken, wrapping.
 
 ``IRQ_STATUS`` bits: 0 TRIP (a trip latch rose, whether or not its record
-fitted in the FIFO), 1 STREAM (a stream fault), 2
-ECC_CORR, 3 ECC_UNCORR, 4 DEADLINE, 5 DISARM (the armed flag fell), 6 SWAP
-(a swap took effect), 7 PM_FROZEN, 8 DMA_DONE, 9 DMA_ERR, 10 FIFO_OVF.
+fitted in the FIFO), 1 STREAM (a stream fault), 2 ECC_CORR, 3 ECC_UNCORR
+(also a counted schedule error), 4 DEADLINE, 5 DISARM (the armed flag fell),
+6 SWAP (a swap took effect), 7 PM_FROZEN, 8 DMA_DONE, 9 DMA_ERR, 10 FIFO_OVF.
 ``IRQ_RAW`` gives, for the same bits, 0 any trip latched, 1 any
 ``FAULT_CAUSE`` or ``MODULE_FAULT`` bit set, 5 disarmed, 6 swap pending, 7
 frozen, 8 ``DMA_STATUS.DONE``, 9 ``DMA_STATUS.ERROR``, 10
@@ -1060,6 +1135,7 @@ offset   name
 0x1B0    ``MISSED_CAPTURE``
 0x1B4    ``DROPPED``
 0x1B8    ``EVAL_COUNT``
+0x1BC    ``SCHED_ERR``
 0x1C0    ``FAULT_CAV[c]``, stride 4
 0x1E0    ``SAT_CAV[c]``, stride 4
 =======  ==========================
@@ -1124,6 +1200,8 @@ bank port write to the target bank while a swap is pending  the walk restarts
 trip record push and ``TRIP_POP``                           both happen, the pop frees its entry first
 trip record push and ``TRIP_POP`` of an empty FIFO          the pop removes nothing, every pushed record is kept
 stream fault and evaluation end of the same cavity          the count restarts
+schedule error and evaluation end naming the same cavity    the count restarts
+two failing tag checks before an evaluation ends            ``SCHED_ERR`` counts one, each disarms
 deadline miss and a decision of that evaluation             both are taken, the decision finds the flag as
                                                             it was before the miss
 decision and ``MAX_LATENCY`` clear                          the new decision's figure is kept
