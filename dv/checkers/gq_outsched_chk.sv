@@ -111,10 +111,12 @@ module gq_outsched_chk #(
       if (sq_win) begin
         longint first;
         first = sq_win_layer == 0 ? longint'(OUT_L0) : longint'(OUT_LN);
-        for (int g = 0; g < RQ_GROUPS; g++)
-        groups.push_back('{cycle + first + longint'(g), int'(sq_win_layer), int'(sq_win_cav), g});
-        if (int'(sq_win_layer) == N_LAYERS - 1)
+        for (int g = 0; g < RQ_GROUPS; g++) begin
+          groups.push_back('{cycle + first + longint'(g), int'(sq_win_layer), int'(sq_win_cav), g});
+        end
+        if (int'(sq_win_layer) == N_LAYERS - 1) begin
           decisions.push_back('{cycle + longint'(DEC_DELAY), 0, int'(sq_win_cav), 0});
+        end
       end
       cycle <= cycle + 1;
     end
