@@ -29,16 +29,12 @@ module gq_mac_chk #(
   // upstream.
   localparam int QUIET = 64;
   longint cycle;
-  longint quiet_until;
+  longint quiet_until = 0;
   logic   quiet;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle       <= 0;
-      quiet_until <= 0;
-    end else begin
-      cycle <= cycle + 1;
-    end
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
   end
 
   assign quiet = cycle < quiet_until;
@@ -140,16 +136,12 @@ module gq_requant_chk #(
   // upstream.
   localparam int QUIET = 64;
   longint cycle;
-  longint quiet_until;
+  longint quiet_until = 0;
   logic   quiet;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle       <= 0;
-      quiet_until <= 0;
-    end else begin
-      cycle <= cycle + 1;
-    end
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
   end
 
   assign quiet = cycle < quiet_until;
@@ -256,16 +248,12 @@ module gq_head_chk #(
   // upstream.
   localparam int QUIET = 64;
   longint cycle;
-  longint quiet_until;
+  longint quiet_until = 0;
   logic   quiet;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle       <= 0;
-      quiet_until <= 0;
-    end else begin
-      cycle <= cycle + 1;
-    end
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
   end
 
   assign quiet = cycle < quiet_until;
