@@ -547,9 +547,10 @@ cavity's data (word 1 of each layer-0 memory in a one-cavity build) counts and
 disarms like any other and restarts no count.
 
 A schedule error (see Single upsets) restarts the count of the cavity that
-the failing check names at the edge that ends the failing cycle, and again at
-the end of the evaluation in progress, so that evaluation leaves the count at
-0. A check that expects no output in the failing cycle names no cavity.
+the failing check names at the edge that ends the cycle after the failing
+cycle, and again at the end of the evaluation in progress, so that evaluation
+leaves the count at 0. A check that expects no output in the failing cycle
+names no cavity.
 
 A gap, order or stale fault of a cavity restarts its count at the edge that
 sets its ``FAULT_CAUSE`` bit. The windows that the cavity completed before the
@@ -922,10 +923,12 @@ other layers), and the head strobes a score only when it took every group of
 the pass, so an upset of an accumulate enable or a first or last flag drops
 the strobe and fails a check. A cycle in which either check fails is a
 schedule error. Every failing cycle is a disarm event of cause ``ECC``.
-``SCHED_ERR`` counts one and ``IRQ_STATUS.ECC_UNCORR`` is set at the first
+``SCHED_ERR`` counts one and ``IRQ_STATUS.ECC_UNCORR`` is set for the first
 failing cycle after reset or after the end of an evaluation. Further failing
 cycles up to the end of that evaluation are not counted, and a run of failing
-cycles that spans the end counts once. The decision is still given, to the
+cycles that spans the end counts once. ``DISARM_CAUSE.ECC``, ``SCHED_ERR``
+and ``IRQ_STATUS.ECC_UNCORR`` change at the edge that ends the cycle after
+the failing cycle. The decision is still given, to the
 scheduled cavity, with the head's score, and the refill count of the cavity
 the failing check names restarts (see Refill).
 
