@@ -74,7 +74,8 @@ module gq_head (
 
   // A score is strobed only after every group of its pass was taken, so an
   // upset of the take, first or last flops drops the strobe and is caught by
-  // the tag check instead of leaving a wrong score unflagged.
+  // the tag check instead of leaving a wrong score unflagged. The count
+  // resets to a full pass, so a lost first flag fails from the first pass on.
   assign hd_count_next = hd_first_s2 ? {{GRP_W{1'b0}}, 1'b1} : hd_count_s3 + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -89,7 +90,7 @@ module gq_head (
       hd_cav_s1      <= {CAV_W{1'b0}};
       hd_cav_s2      <= {CAV_W{1'b0}};
       hd_cav_s3      <= {CAV_W{1'b0}};
-      hd_count_s3    <= {(GRP_W + 1) {1'b0}};
+      hd_count_s3    <= C_GROUPS;
     end else begin
       hd_take_s1     <= hd_take_s0;
       hd_take_s2     <= hd_take_s1;
