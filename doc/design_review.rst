@@ -450,3 +450,125 @@ trigger queue.
        ``TLAST``, cavity index, enable and synchronization. A beat 1 and a
        dropped beat never wait. The RTL already behaves this way.
      - unit test ``overrun`` (misframed closing beats), top-level open
+
+Decisions, deadline monitor and order check
+-------------------------------------------
+
+Three faults found in the landed block were fixed together: a single upset of
+a tag or strobe flop of a MAC pass could drop, add or move a decision or write
+a layer output into another cavity's ring, the deadline timers could fall a
+trigger behind for good after one lost decision, and the ingest compared a
+closing window with the last triggered window only. The proposed change was
+reviewed before its RTL was written, against the requirements and the
+specification alone. The reviewer worked these cases and found no fault: a
+requantizer tag flip below the last layer, a head cavity or valid flip in the
+decision cycle (a false trip at worst, which is fail-safe), a late evaluation
+waiting behind another, ``DEADLINE`` below the schedule and a ``DEADLINE``
+write mid-evaluation, a swap on the same edge as a schedule error, a miss or a
+freed timer, refill restarts on one edge, a cavity lagging by 2, 3, 4,095 and
+4,096 windows, the wrap at 8,192, a lagging cavity while a window is open, and
+the decision bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 32
+     - No window has triggered since reset, so the last triggered window T
+       holds its reset value. A controller that starts at window 6,250 has
+       every closing sample at most 4,095 windows behind T, so every cavity
+       faults at every window and nothing is evaluated for up to 4,096
+       windows. A stream outage or a pause with every cavity disabled does
+       the same.
+     - high
+     - T is forgotten at reset and at the end of every cycle in which no
+       enabled cavity is synchronized and no window triggers. While it is
+       forgotten every closing sample with no window open opens its window.
+     - unit test ``overrun`` (lag after an outage), ``default.order_lag``
+   * - 33
+     - The armed flag was said to clear in the cycle after an event. For a
+       protected write completing in cycle n, a reading in which the flag is
+       still 1 in cycle n + 1, while the new ``TRIP_HI`` is already in
+       effect, lets a decision trip on an unchecked threshold with the armed
+       bit set in its record.
+     - high
+     - The specification names the edge of every event. A protected write
+       clears the flag at the edge that completes it, the edge at which its
+       value takes effect, which is what the RTL does. The model cleared it
+       one edge later and was fixed.
+     - model self-test, ``default.policy_trip``, ``default.trip_fifo_full``
+   * - 34
+     - At the full rate a two-copy upset drops a queued trigger while another
+       waits behind it. The lost trigger's timer either raises no miss, or
+       keeps running while the next trigger finds every timer in use.
+     - medium
+     - A timer whose queue entry is gone raises its miss at once and is
+       freed, and a trigger that finds all three timers busy raises its miss
+       at once. Three timers then suffice.
+     - unit test ``deadline`` (dropped trigger), ``default.deadline_lost_decision``
+       (queue control)
+   * - 35
+     - After the same dropped trigger every ring takes the neighbours of the
+       lost window as consecutive, while every refill count stays full, so
+       the host can re-arm on a receptive field with a missing window.
+     - medium
+     - Open. It needs two upsets in one voted register. The miss disarms, and
+       the refill restart that would close the hole is listed as a known
+       issue.
+     - none
+   * - 36
+     - A tag flip ahead of the requantizer's four group outputs mismatches in
+       four cycles and once more at the head, so one upset adds 1 to 5 to the
+       error counter, and a flip while idle depends on leftover tags.
+     - medium
+     - Every failing cycle disarms, but ``SCHED_ERR`` and
+       ``IRQ_STATUS.ECC_UNCORR`` take only the first failure after reset or
+       after an evaluation ends.
+     - ``default.seu_tags``, unit test ``mac32``
+   * - 37
+     - A flip of one slice's accumulate enable in a 12-slice pass corrupts
+       the pass's output while its tags stay right, so no check sees it and
+       the block stays armed.
+     - medium
+     - The array strobes a pass only when it accumulated exactly its
+       layer's slice count, so a lost or extra slice fails the output check.
+       The window events and the MAC feed control are voted, because a lost
+       slice strobe would also misrotate the weights of every later pass.
+     - ``default.seu_tags``, unit tests ``mac32`` and ``hist``
+   * - 38
+     - In the last layer the requantizer check and the head check are live
+       in one cycle for two cavities, and between evaluations no cavity is
+       scheduled, so the refill count that a schedule error restarts was
+       undefined.
+     - low
+     - The restarted count is the one of the cavity expected at the check
+       that failed, and none when that check expects no output.
+     - ``default.seu_tags``
+   * - 39
+     - A head-check error at the last cavity's decision restarts its refill
+       count on the edge at which the evaluation ends, so ``REFILL`` could
+       read 0 or 1.
+     - low
+     - The count restarts at the edge after the failing cycle and again at
+       the end of the evaluation, so it reads 0 after that evaluation.
+     - ``default.seu_tags``
+   * - 40
+     - The error table of Memories and errors had lost its rows, while the
+       proposal defined the schedule error by reference to it.
+     - low
+     - The table is restored, with a schedule-error row.
+     - reading
+   * - 41
+     - A stale declaration releases the open window in the same cycle in
+       which another cavity's closing sample of the next window is accepted.
+       Whether a window is open for that sample was undefined.
+     - low
+     - A closing sample sees the open window as it stood at the start of its
+       cycle, so the sample is an order fault. The RTL and the model already
+       behaved this way.
+     - unit test ``overrun`` (closing sample at a skew release)
