@@ -526,7 +526,8 @@ static int network_alarm(int cav)
 /* ARMING */
 
 /* The flag clears and the cause bit sets at the edge that ends the cycle
-   after the event, except for a deadline miss, whose edge ends its own cycle. */
+   after the event, except for a protected write and a deadline miss, whose
+   edge ends their own cycle. */
 static void disarm_at(int cause, long long cycle, long long edge)
 {
     int c;
@@ -1090,7 +1091,7 @@ static int bank_command(uint32_t command, long long cycle)
     if (write == read || bank == model->active_bank) {
         model->bank_status = 1;
         if (write && !read && bank == model->active_bank) {
-            disarm(GQ_CAUSE_PROT_BIT, cycle);
+            disarm_at(GQ_CAUSE_PROT_BIT, cycle, cycle);
             walk_restart();
         }
         return 1;
@@ -1159,7 +1160,7 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
         cav = calibration_cavity(addr, &norm_or_cal, &reg, &mask);
         if (addr >= GQ_R_NORM0 && cav < 0)
             return 1;
-        disarm(GQ_CAUSE_PROT_BIT, cycle);
+        disarm_at(GQ_CAUSE_PROT_BIT, cycle, cycle);
         walk_restart();
 
         switch (addr) {

@@ -729,7 +729,7 @@ static void test_arming(void)
     apb(GQ_R_SWAP, 1);
     now += 2;
     gqm_apb_write(GQ_R_TRIP_HI, 40, now);
-    gqm_swap_effect(now += 2);
+    gqm_swap_effect(now += 1);
     test_check(gqm_armed() == 0 && (apb_read(GQ_R_ARM_STATUS) & 0x1400u) == 0x0400u &&
                    (apb_read(GQ_R_DISARM_CAUSE) & 2u) && !(apb_read(GQ_R_IRQ_STATUS) & 0x20u),
                "protected write at the swap's edge leaves the flag clear");
@@ -992,9 +992,9 @@ static void test_review_rules(void)
     apb(GQ_R_IRQ_STATUS, 0x7FF);
     apb(GQ_R_SWAP, 0);
     written = now + 2;
+    gqm_swap_effect(written);
     gqm_apb_write(GQ_R_PERSIST, 4, written);
-    gqm_swap_effect(written + 1);
-    now = written + 1;
+    now = written;
     test_check(gqm_armed() == 0 && swap_outcome() == 0x1F && (apb_read(GQ_R_IRQ_STATUS) & 0x20u) &&
                    (apb_read(GQ_R_DISARM_CAUSE) & 2u),
                "protected write after the swap's edge clears the flag the swap set");
@@ -1033,6 +1033,40 @@ static void test_review_rules(void)
     now = written + 1;
     test_check(gqm_armed() == 0 && swap_outcome() == 0x0B, "W1C at the swap's edge");
     test_check(gqm_error()[0] == 0, "no API misuse in the review rules test");
+}
+
+/* EDGES OF STREAM AND PROTECTED WRITE EVENTS */
+
+static void test_event_edges(void)
+{
+    struct source source;
+    long long written;
+    int rec[5];
+    long long cycle;
+
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    apb(GQ_R_CAV_EN, 0x3);
+    apb(GQ_R_DIGEST, (uint32_t)gqm_digest(0));
+    memset(&source, 0, sizeof(source));
+    feed_windows(&source, 0x3, 31);
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    authorized_clear(0x3);
+    apb(GQ_R_SWAP, 0);
+    test_check(gqm_swap_effect(now += 2) == 1, "armed before the edge cases");
+
+    /* protected write, its edge ending its own cycle */
+    written = now + 2;
+    test_check(read_at(GQ_R_DISARM_CAUSE, written) == 0 && (read_at(GQ_R_STATUS, written) & 2u),
+               "armed in the cycle of the protected write");
+    write_at(GQ_R_POLICY, 1, written);
+    test_check(read_at(GQ_R_DISARM_CAUSE, written + 1) == 1u << GQ_CAUSE_PROT_BIT &&
+                   !(read_at(GQ_R_STATUS, written + 1) & 2u),
+               "protected write disarms at the edge that completes it");
+    test_check(gqm_trip_get(gqm_trip_count() - 1, rec, &cycle) == 2 && cycle == written + 1 &&
+                   (rec[0] & 0x70) == 0x40,
+               "policy trip of a protected write in the cycle after it");
+    test_check(gqm_error()[0] == 0, "no API misuse in the event edge test");
 }
 
 /* STALE TIMERS IN A STALL */
@@ -1161,6 +1195,7 @@ void test_block(void)
     test_arming();
     test_trip_push();
     test_review_rules();
+    test_event_edges();
     test_stall();
     printf("block model: %d failures\n", test_failures - before);
 }
