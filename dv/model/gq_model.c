@@ -59,6 +59,16 @@ struct stream {
     int8_t pending_features[GQ_N_FEAT];
 };
 
+/* stream fault status, set at the edge that ends the cycle after the fault */
+#define FAULT_QUEUE 64
+#define FAULT_FRAME_KIND 3
+
+struct fault_event {
+    long long edge;
+    int cav;
+    int kind; /* FAULT_CAUSE bit, or FAULT_FRAME_KIND */
+};
+
 /* DISARM_CAUSE changes by the edge that makes them, an event's bits at the
    edge that ends the cycle after it and a W1C at the edge that completes it */
 #define CAUSE_LOG 32
@@ -144,6 +154,8 @@ struct model {
     long long last_event_edge; /* edge of the latest disarm event */
     struct sticky fifo_ovf;
     struct sticky fault_cause[GQ_MAX_CAV];
+    struct fault_event faults[FAULT_QUEUE]; /* waiting for their edge */
+    int fault_count;
     struct counter counters[16]; /* 0x180 to 0x1BC */
     struct counter fault_cav[GQ_MAX_CAV];
     struct counter sat_cav[GQ_MAX_CAV];
@@ -591,10 +603,51 @@ static void walk_restart(void)
 
 static void check_trigger(long long cycle);
 
+static void fault_status(int cav, int kind, long long edge)
+{
+    struct fault_event *event;
+
+    if (model->fault_count == FAULT_QUEUE) {
+        note_error("stream fault queue full");
+        return;
+    }
+    event = &model->faults[model->fault_count++];
+    event->edge = edge;
+    event->cav = cav;
+    event->kind = kind;
+}
+
+/* Applies the fault status of every edge before the cycle. A W1C or counter clear made at
+   the same edge has been applied already, so the event wins. */
+static void settle_faults(long long before)
+{
+    static const int counters[3] = {GQ_R_FAULT_GAP, GQ_R_FAULT_ORDER, GQ_R_FAULT_STALE};
+    int kept = 0;
+    int k;
+
+    for (k = 0; k < model->fault_count; k++) {
+        const struct fault_event *event = &model->faults[k];
+
+        if (event->edge >= before) {
+            model->faults[kept++] = *event;
+            continue;
+        }
+        if (event->kind == FAULT_FRAME_KIND) {
+            counter_add(counter_at(GQ_R_FAULT_FRAME), 1, event->edge);
+            sticky_set(&model->module_fault, 1u, event->edge);
+        } else {
+            sticky_set(&model->fault_cause[event->cav], 1u << event->kind, event->edge);
+            counter_add(counter_at(counters[event->kind]), 1, event->edge);
+            counter_add(&model->fault_cav[event->cav], 1, event->edge);
+        }
+        sticky_set(&model->irq_status, 1u << 1, event->edge);
+    }
+    model->fault_count = kept;
+}
+
 static void stream_fault(int cav, int kind, long long cycle)
 {
     struct stream *stream = &model->stream[cav];
-    static const int counters[3] = {GQ_R_FAULT_GAP, GQ_R_FAULT_ORDER, GQ_R_FAULT_STALE};
 
     if (!stream->synced)
         return;
@@ -607,12 +660,9 @@ static void stream_fault(int cav, int kind, long long cycle)
        fault. */
     if (stream->pending)
         stream->pending_invalid = 1;
-    refill_restart(cav, cycle);
+    refill_restart(cav, cycle + 1);
 
-    sticky_set(&model->fault_cause[cav], 1u << kind, cycle);
-    counter_add(counter_at(counters[kind]), 1, cycle);
-    counter_add(&model->fault_cav[cav], 1, cycle);
-    sticky_set(&model->irq_status, 1u << 1, cycle);
+    fault_status(cav, kind, cycle + 1);
     disarm(GQ_CAUSE_STREAM_BIT, cycle);
 }
 
@@ -707,6 +757,7 @@ static void advance_to(long long cycle, int inclusive)
         }
         if (model->release_cycle != NEVER && model->release_cycle < cycle &&
             (earliest == NEVER || model->release_cycle < earliest)) {
+            settle_faults(model->release_cycle);
             push_waiting(model->release_cycle);
             check_trigger(model->release_cycle);
             continue;
@@ -714,12 +765,14 @@ static void advance_to(long long cycle, int inclusive)
         if (earliest == NEVER)
             break;
         fire = earliest < model->now ? model->now : earliest;
+        settle_faults(fire);
         push_waiting(fire);
         for (c = 0; c < model->config.n_cav; c++)
             if (stale_due(c) == earliest)
                 stream_fault(c, GQ_FLT_STALE_BIT, fire);
         check_trigger(fire);
     }
+    settle_faults(cycle);
     push_waiting(cycle);
     if (cycle > model->now)
         model->now = cycle;
@@ -1436,9 +1489,7 @@ void gqm_frame_fault(long long cycle)
 {
     if (!enter(cycle))
         return;
-    counter_add(counter_at(GQ_R_FAULT_FRAME), 1, cycle);
-    sticky_set(&model->module_fault, 1u, cycle);
-    sticky_set(&model->irq_status, 1u << 1, cycle);
+    fault_status(-1, FAULT_FRAME_KIND, cycle + 1);
     disarm(GQ_CAUSE_STREAM_BIT, cycle);
 }
 

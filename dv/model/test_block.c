@@ -352,10 +352,10 @@ static void test_stream(void)
             static const int offsets[5] = {100, 250, 450, 600, 750};
 
             if (k == 5) {
-                advance(last3 + 399);
+                now = last3 + 401;
                 test_check(gqm_apb_read(GQ_R_FAULT_STALE, now, &data, &mask) == 0 && (uint32_t)data == (uint32_t)before,
                            "no stale fault before STALE_LIMIT");
-                advance(last3 + 400);
+                now = last3 + 402;
                 test_check(gqm_apb_read(GQ_R_FAULT_STALE, now, &data, &mask) == 0 &&
                                (uint32_t)data == (uint32_t)before + 1,
                            "stale fault at STALE_LIMIT");
@@ -399,18 +399,18 @@ static void test_stream(void)
                    "late closing sample of a waiting cavity raises nothing");
     }
 
-    /* counter clear and increment in one cycle */
+    /* counter clear and increment at one edge, which ends the cycle after the fault */
     {
         int k;
 
         for (k = 0; k < 3; k++)
             gqm_sample(now += 2, 0, source.seq + k, 1000, 10, 1000, 0, 10, 10);
-        advance(now + 399);
+        advance(now + 400);
         now++;
         gqm_apb_write(GQ_R_FAULT_STALE, 0, now);
         gqm_apb_write(GQ_R_FAULT_CAUSE0, 4, now);
-        test_check(apb_read(GQ_R_FAULT_STALE) == 1, "counter increment and clear in one cycle reads 1");
-        test_check(apb_read(GQ_R_FAULT_CAUSE0) & 4u, "cause event and W1C in one cycle stays set");
+        test_check(apb_read(GQ_R_FAULT_STALE) == 1, "counter increment and clear at one edge reads 1");
+        test_check(apb_read(GQ_R_FAULT_CAUSE0) & 4u, "cause event and W1C at one edge stays set");
     }
 
     /* framing */
@@ -1041,6 +1041,7 @@ static void test_event_edges(void)
 {
     struct source source;
     long long written;
+    long long fault;
     int rec[5];
     long long cycle;
 
@@ -1066,6 +1067,33 @@ static void test_event_edges(void)
     test_check(gqm_trip_get(gqm_trip_count() - 1, rec, &cycle) == 2 && cycle == written + 1 &&
                    (rec[0] & 0x70) == 0x40,
                "policy trip of a protected write in the cycle after it");
+
+    /* gap fault, status at the edge that ends the cycle after it */
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    fault = now + 2;
+    sample_at(fault, 0, (uint16_t)(source.seq + 1));
+    test_check(read_at(GQ_R_FAULT_CAUSE0, fault + 1) == 0 && read_at(GQ_R_FAULT_GAP, fault + 1) == 0 &&
+                   read_at(GQ_R_FAULT_CAV0, fault + 1) == 0 && (read_at(GQ_R_IRQ_STATUS, fault + 1) & 2u) == 0 &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 1) == 0,
+               "gap fault status unchanged in the cycle after the fault");
+    write_at(GQ_R_FAULT_CAUSE0, 1, fault + 1);
+    test_check(read_at(GQ_R_FAULT_CAUSE0, fault + 2) == 1u << GQ_FLT_GAP_BIT && read_at(GQ_R_FAULT_GAP, fault + 2) == 1 &&
+                   read_at(GQ_R_FAULT_CAV0, fault + 2) == 1 && (read_at(GQ_R_IRQ_STATUS, fault + 2) & 2u) &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 2) == 1u << GQ_CAUSE_STREAM_BIT,
+               "gap fault status two cycles after the fault, a W1C at its edge lost");
+
+    /* framing fault on TLAST */
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    fault = now + 2;
+    gqm_frame_fault(fault);
+    test_check(read_at(GQ_R_MODULE_FAULT, fault + 1) == 0 && read_at(GQ_R_FAULT_FRAME, fault + 1) == 0 &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 1) == 0,
+               "framing fault status unchanged in the cycle after the beat");
+    write_at(GQ_R_FAULT_FRAME, 0, fault + 1);
+    test_check(read_at(GQ_R_MODULE_FAULT, fault + 2) == 1 && read_at(GQ_R_FAULT_FRAME, fault + 2) == 1 &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 2) == 1u << GQ_CAUSE_STREAM_BIT,
+               "framing fault status two cycles after the beat, a counter clear at its edge");
     test_check(gqm_error()[0] == 0, "no API misuse in the event edge test");
 }
 
@@ -1080,14 +1108,14 @@ static void stall_cycles(long long first, int count)
     now = first + count - 1;
 }
 
-/* FAULT_STALE once every input of the cycle is in */
+/* FAULT_STALE with every declaration up to the cycle, which shows two cycles later */
 static uint32_t stale_after(long long cycle)
 {
     int data;
     int mask;
 
-    advance(cycle);
-    gqm_apb_read(GQ_R_FAULT_STALE, cycle, &data, &mask);
+    now = cycle + 2;
+    gqm_apb_read(GQ_R_FAULT_STALE, now, &data, &mask);
     return (uint32_t)data;
 }
 
