@@ -1414,8 +1414,11 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
 
     if (!enter(cycle))
         return -1;
+    /* A cavity index out of range is a framing fault of beat 0. Only beat 1's cycle is
+       given, so beat 0 is taken to be accepted in the cycle before it. */
     if (cav < 0 || cav >= model->config.n_cav) {
-        gqm_frame_fault(cycle);
+        fault_status(-1, FAULT_FRAME_KIND, cycle);
+        disarm_at(GQ_CAUSE_STREAM_BIT, cycle, cycle);
         return -1;
     }
     if (!enabled(cav)) {

@@ -1094,6 +1094,18 @@ static void test_event_edges(void)
     test_check(read_at(GQ_R_MODULE_FAULT, fault + 2) == 1 && read_at(GQ_R_FAULT_FRAME, fault + 2) == 1 &&
                    read_at(GQ_R_DISARM_CAUSE, fault + 2) == 1u << GQ_CAUSE_STREAM_BIT,
                "framing fault status two cycles after the beat, a counter clear at its edge");
+
+    /* cavity index out of range, a fault of beat 0 in the cycle before beat 1 */
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_MODULE_FAULT, 1);
+    fault = now + 2;
+    test_check(read_at(GQ_R_MODULE_FAULT, fault) == 0 && read_at(GQ_R_DISARM_CAUSE, fault) == 0,
+               "no framing fault before the edge that ends beat 1's cycle");
+    now = fault;
+    test_check(gqm_sample(fault, 5, source.seq, 1, 1, 1, 1, 1, 1) == -1, "packet of cavity 5 dropped");
+    test_check(read_at(GQ_R_MODULE_FAULT, fault + 1) == 1 && read_at(GQ_R_FAULT_FRAME, fault + 1) == 2 &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 1) == 1u << GQ_CAUSE_STREAM_BIT,
+               "cavity index out of range faults on beat 0");
     test_check(gqm_error()[0] == 0, "no API misuse in the event edge test");
 }
 
