@@ -196,6 +196,8 @@ struct model {
     long long last_stall;
     int have_triggered;
     uint16_t last_triggered;
+    long long trigger_cycle;
+    long long idle_cycle; /* first cycle with no enabled cavity synchronized, or NEVER */
 
     /* decision path */
     struct decision decision[GQ_MAX_CAV];
@@ -603,6 +605,37 @@ static void walk_restart(void)
 
 static void check_trigger(long long cycle);
 
+static int any_synced(void)
+{
+    int c;
+
+    for (c = 0; c < model->config.n_cav; c++)
+        if (enabled(c) && model->stream[c].synced)
+            return 1;
+    return 0;
+}
+
+static void note_idle(long long cycle)
+{
+    if (model->idle_cycle == NEVER && !any_synced())
+        model->idle_cycle = cycle;
+}
+
+/* A cavity synchronizes in the cycle. The last triggered window is forgotten if any cycle
+   since the others were lost ended with none synchronized and no trigger. */
+static void end_idle(long long cycle)
+{
+    long long first = model->idle_cycle;
+
+    if (first == NEVER)
+        return;
+    if (model->trigger_cycle >= first)
+        first = model->trigger_cycle + 1;
+    if (first < cycle)
+        model->have_triggered = 0;
+    model->idle_cycle = NEVER;
+}
+
 static void fault_status(int cav, int kind, long long edge)
 {
     struct fault_event *event;
@@ -664,6 +697,7 @@ static void stream_fault(int cav, int kind, long long cycle)
 
     fault_status(cav, kind, cycle + 1);
     disarm(GQ_CAUSE_STREAM_BIT, cycle);
+    note_idle(cycle);
 }
 
 static int expected_in_open(int cav)
@@ -927,6 +961,7 @@ static void check_trigger(long long cycle)
     model->window_open = 0;
     model->have_triggered = 1;
     model->last_triggered = model->open_window;
+    model->trigger_cycle = cycle;
 }
 
 static void close_window(int cav, uint16_t window, long long cycle)
@@ -1015,6 +1050,8 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->module_fault.cycle = NEVER;
     model->last_event_edge = NEVER;
     model->release_cycle = NEVER;
+    model->trigger_cycle = NEVER;
+    model->idle_cycle = cycle;
     model->last_stall = NEVER;
     model->limit_cycle = NEVER;
     model->fifo_ovf.cycle = NEVER;
@@ -1125,6 +1162,7 @@ static void write_cav_en(uint32_t value, long long cycle)
         }
     }
     mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+    note_idle(cycle + 1);
 
     /* A release by the write triggers in the first cycle with the new enables. */
     if (model->window_open && model->release_cycle == NEVER)
@@ -1468,6 +1506,7 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
             return hit;
         }
     } else if ((number & 7) == 0) {
+        end_idle(cycle);
         stream->synced = 1;
         stream->window_time = timer_time(cycle);
     } else {

@@ -1109,6 +1109,44 @@ static void test_event_edges(void)
     test_check(gqm_error()[0] == 0, "no API misuse in the event edge test");
 }
 
+/* LAST TRIGGERED WINDOW */
+
+/* Cavity 0 opens window 1 in cycle 150, and cavity 1, which never closes it, is declared
+   stale by the skew timer in cycle 342. Cavity 0 goes on, or leaves with a gap and
+   synchronizes again, and closes the given window in cycle close. Returns FAULT_ORDER. */
+static uint32_t skew_case(long long close, uint16_t window, int resync)
+{
+    int k;
+
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    apb(GQ_R_CAV_EN, 0x3);
+    for (k = 0; k < 8; k++) {
+        sample_at(10 + 20 * k, 0, 8 + k);
+        if (k < 7)
+            sample_at(11 + 20 * k, 1, 8 + k);
+    }
+    if (resync)
+        sample_at(160, 0, 17);
+    for (k = 0; k < 8; k++)
+        sample_at(close - 20 * (7 - k), 0, window * 8 + k);
+    return read_at(GQ_R_FAULT_ORDER, now + 2);
+}
+
+static void test_last_triggered(void)
+{
+    test_check(skew_case(343 + 140, 1, 1) == 1 && gqm_eval_count() == 1,
+               "window triggered in the cycle that leaves no cavity synchronized is kept");
+    test_check(skew_case(344 + 140, 1, 1) == 0 && gqm_eval_count() == 2,
+               "last triggered window forgotten at the end of the next cycle");
+    test_check(skew_case(343 + 140, 4098, 1) == 1, "the 4,095th window before the last triggered has triggered");
+    test_check(skew_case(343 + 140, 4097, 1) == 0 && gqm_eval_count() == 2, "the 4,096th window before it opens");
+    test_check(skew_case(342, 2, 0) == 1 && gqm_eval_count() == 1,
+               "closing sample in the cycle of the stale declaration sees the window open");
+    test_check(skew_case(343, 2, 0) == 0 && gqm_eval_count() == 2, "closing sample in the next cycle opens its window");
+    test_check(gqm_error()[0] == 0, "no API misuse in the last triggered window test");
+}
+
 /* STALE TIMERS IN A STALL */
 
 static void stall_cycles(long long first, int count)
@@ -1236,6 +1274,7 @@ void test_block(void)
     test_trip_push();
     test_review_rules();
     test_event_edges();
+    test_last_triggered();
     test_stall();
     printf("block model: %d failures\n", test_failures - before);
 }
