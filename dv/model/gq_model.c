@@ -539,9 +539,8 @@ static int network_alarm(int cav)
 
 /* ARMING */
 
-/* The flag clears and the cause bit sets at the edge that ends the cycle
-   after the event, except for a protected write and a deadline miss, whose
-   edge ends their own cycle. */
+/* The flag clears and the cause bit sets at the edge of the event, which ends
+   the event's own cycle or the one after it. */
 static void disarm_at(int cause, long long cycle, long long edge)
 {
     int c;
