@@ -59,6 +59,16 @@ struct stream {
     int8_t pending_features[GQ_N_FEAT];
 };
 
+/* stream fault status, set at the edge that ends the cycle after the fault */
+#define FAULT_QUEUE 64
+#define FAULT_FRAME_KIND 3
+
+struct fault_event {
+    long long edge;
+    int cav;
+    int kind; /* FAULT_CAUSE bit, or FAULT_FRAME_KIND */
+};
+
 /* DISARM_CAUSE changes by the edge that makes them, an event's bits at the
    edge that ends the cycle after it and a W1C at the edge that completes it */
 #define CAUSE_LOG 32
@@ -144,6 +154,8 @@ struct model {
     long long last_event_edge; /* edge of the latest disarm event */
     struct sticky fifo_ovf;
     struct sticky fault_cause[GQ_MAX_CAV];
+    struct fault_event faults[FAULT_QUEUE]; /* waiting for their edge */
+    int fault_count;
     struct counter counters[16]; /* 0x180 to 0x1BC */
     struct counter fault_cav[GQ_MAX_CAV];
     struct counter sat_cav[GQ_MAX_CAV];
@@ -184,6 +196,8 @@ struct model {
     long long last_stall;
     int have_triggered;
     uint16_t last_triggered;
+    long long trigger_cycle;
+    long long idle_cycle; /* first cycle with no enabled cavity synchronized, or NEVER */
 
     /* decision path */
     struct decision decision[GQ_MAX_CAV];
@@ -525,8 +539,8 @@ static int network_alarm(int cav)
 
 /* ARMING */
 
-/* The flag clears and the cause bit sets at the edge that ends the cycle
-   after the event, except for a deadline miss, whose edge ends its own cycle. */
+/* The flag clears and the cause bit sets at the edge of the event, which ends
+   the event's own cycle or the one after it. */
 static void disarm_at(int cause, long long cycle, long long edge)
 {
     int c;
@@ -590,10 +604,82 @@ static void walk_restart(void)
 
 static void check_trigger(long long cycle);
 
+static int any_synced(void)
+{
+    int c;
+
+    for (c = 0; c < model->config.n_cav; c++)
+        if (enabled(c) && model->stream[c].synced)
+            return 1;
+    return 0;
+}
+
+static void note_idle(long long cycle)
+{
+    if (model->idle_cycle == NEVER && !any_synced())
+        model->idle_cycle = cycle;
+}
+
+/* A cavity synchronizes in the cycle. The last triggered window is forgotten if any cycle
+   since the others were lost ended with none synchronized and no trigger. */
+static void end_idle(long long cycle)
+{
+    long long first = model->idle_cycle;
+
+    if (first == NEVER)
+        return;
+    if (model->trigger_cycle >= first)
+        first = model->trigger_cycle + 1;
+    if (first < cycle)
+        model->have_triggered = 0;
+    model->idle_cycle = NEVER;
+}
+
+static void fault_status(int cav, int kind, long long edge)
+{
+    struct fault_event *event;
+
+    if (model->fault_count == FAULT_QUEUE) {
+        note_error("stream fault queue full");
+        return;
+    }
+    event = &model->faults[model->fault_count++];
+    event->edge = edge;
+    event->cav = cav;
+    event->kind = kind;
+}
+
+/* Applies the fault status of every edge before the cycle. A W1C or counter clear made at
+   the same edge has been applied already, so the event wins. */
+static void settle_faults(long long before)
+{
+    static const int counters[3] = {GQ_R_FAULT_GAP, GQ_R_FAULT_ORDER, GQ_R_FAULT_STALE};
+    int kept = 0;
+    int k;
+
+    for (k = 0; k < model->fault_count; k++) {
+        const struct fault_event *event = &model->faults[k];
+
+        if (event->edge >= before) {
+            model->faults[kept++] = *event;
+            continue;
+        }
+        if (event->kind == FAULT_FRAME_KIND) {
+            counter_add(counter_at(GQ_R_FAULT_FRAME), 1, event->edge);
+            sticky_set(&model->module_fault, 1u, event->edge);
+        } else {
+            sticky_set(&model->fault_cause[event->cav], 1u << event->kind, event->edge);
+            counter_add(counter_at(counters[event->kind]), 1, event->edge);
+            counter_add(&model->fault_cav[event->cav], 1, event->edge);
+        }
+        sticky_set(&model->irq_status, 1u << 1, event->edge);
+    }
+    model->fault_count = kept;
+}
+
 static void stream_fault(int cav, int kind, long long cycle)
 {
     struct stream *stream = &model->stream[cav];
-    static const int counters[3] = {GQ_R_FAULT_GAP, GQ_R_FAULT_ORDER, GQ_R_FAULT_STALE};
 
     if (!stream->synced)
         return;
@@ -606,13 +692,11 @@ static void stream_fault(int cav, int kind, long long cycle)
        fault. */
     if (stream->pending)
         stream->pending_invalid = 1;
-    refill_restart(cav, cycle);
+    refill_restart(cav, cycle + 1);
 
-    sticky_set(&model->fault_cause[cav], 1u << kind, cycle);
-    counter_add(counter_at(counters[kind]), 1, cycle);
-    counter_add(&model->fault_cav[cav], 1, cycle);
-    sticky_set(&model->irq_status, 1u << 1, cycle);
+    fault_status(cav, kind, cycle + 1);
     disarm(GQ_CAUSE_STREAM_BIT, cycle);
+    note_idle(cycle);
 }
 
 static int expected_in_open(int cav)
@@ -706,6 +790,7 @@ static void advance_to(long long cycle, int inclusive)
         }
         if (model->release_cycle != NEVER && model->release_cycle < cycle &&
             (earliest == NEVER || model->release_cycle < earliest)) {
+            settle_faults(model->release_cycle);
             push_waiting(model->release_cycle);
             check_trigger(model->release_cycle);
             continue;
@@ -713,12 +798,14 @@ static void advance_to(long long cycle, int inclusive)
         if (earliest == NEVER)
             break;
         fire = earliest < model->now ? model->now : earliest;
+        settle_faults(fire);
         push_waiting(fire);
         for (c = 0; c < model->config.n_cav; c++)
             if (stale_due(c) == earliest)
                 stream_fault(c, GQ_FLT_STALE_BIT, fire);
         check_trigger(fire);
     }
+    settle_faults(cycle);
     push_waiting(cycle);
     if (cycle > model->now)
         model->now = cycle;
@@ -873,6 +960,7 @@ static void check_trigger(long long cycle)
     model->window_open = 0;
     model->have_triggered = 1;
     model->last_triggered = model->open_window;
+    model->trigger_cycle = cycle;
 }
 
 static void close_window(int cav, uint16_t window, long long cycle)
@@ -961,6 +1049,8 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->module_fault.cycle = NEVER;
     model->last_event_edge = NEVER;
     model->release_cycle = NEVER;
+    model->trigger_cycle = NEVER;
+    model->idle_cycle = cycle;
     model->last_stall = NEVER;
     model->limit_cycle = NEVER;
     model->fifo_ovf.cycle = NEVER;
@@ -1071,6 +1161,7 @@ static void write_cav_en(uint32_t value, long long cycle)
         }
     }
     mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
+    note_idle(cycle + 1);
 
     /* A release by the write triggers in the first cycle with the new enables. */
     if (model->window_open && model->release_cycle == NEVER)
@@ -1090,7 +1181,7 @@ static int bank_command(uint32_t command, long long cycle)
     if (write == read || bank == model->active_bank) {
         model->bank_status = 1;
         if (write && !read && bank == model->active_bank) {
-            disarm(GQ_CAUSE_PROT_BIT, cycle);
+            disarm_at(GQ_CAUSE_PROT_BIT, cycle, cycle);
             walk_restart();
         }
         return 1;
@@ -1159,7 +1250,7 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
         cav = calibration_cavity(addr, &norm_or_cal, &reg, &mask);
         if (addr >= GQ_R_NORM0 && cav < 0)
             return 1;
-        disarm(GQ_CAUSE_PROT_BIT, cycle);
+        disarm_at(GQ_CAUSE_PROT_BIT, cycle, cycle);
         walk_restart();
 
         switch (addr) {
@@ -1360,8 +1451,11 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
 
     if (!enter(cycle))
         return -1;
+    /* A cavity index out of range is a framing fault of beat 0. Only beat 1's cycle is
+       given, so beat 0 is taken to be accepted in the cycle before it. */
     if (cav < 0 || cav >= model->config.n_cav) {
-        gqm_frame_fault(cycle);
+        fault_status(-1, FAULT_FRAME_KIND, cycle);
+        disarm_at(GQ_CAUSE_STREAM_BIT, cycle, cycle);
         return -1;
     }
     if (!enabled(cav)) {
@@ -1411,6 +1505,7 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
             return hit;
         }
     } else if ((number & 7) == 0) {
+        end_idle(cycle);
         stream->synced = 1;
         stream->window_time = timer_time(cycle);
     } else {
@@ -1435,9 +1530,7 @@ void gqm_frame_fault(long long cycle)
 {
     if (!enter(cycle))
         return;
-    counter_add(counter_at(GQ_R_FAULT_FRAME), 1, cycle);
-    sticky_set(&model->module_fault, 1u, cycle);
-    sticky_set(&model->irq_status, 1u << 1, cycle);
+    fault_status(-1, FAULT_FRAME_KIND, cycle + 1);
     disarm(GQ_CAUSE_STREAM_BIT, cycle);
 }
 

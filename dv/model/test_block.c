@@ -352,10 +352,10 @@ static void test_stream(void)
             static const int offsets[5] = {100, 250, 450, 600, 750};
 
             if (k == 5) {
-                advance(last3 + 399);
+                now = last3 + 401;
                 test_check(gqm_apb_read(GQ_R_FAULT_STALE, now, &data, &mask) == 0 && (uint32_t)data == (uint32_t)before,
                            "no stale fault before STALE_LIMIT");
-                advance(last3 + 400);
+                now = last3 + 402;
                 test_check(gqm_apb_read(GQ_R_FAULT_STALE, now, &data, &mask) == 0 &&
                                (uint32_t)data == (uint32_t)before + 1,
                            "stale fault at STALE_LIMIT");
@@ -399,18 +399,18 @@ static void test_stream(void)
                    "late closing sample of a waiting cavity raises nothing");
     }
 
-    /* counter clear and increment in one cycle */
+    /* counter clear and increment at one edge, which ends the cycle after the fault */
     {
         int k;
 
         for (k = 0; k < 3; k++)
             gqm_sample(now += 2, 0, source.seq + k, 1000, 10, 1000, 0, 10, 10);
-        advance(now + 399);
+        advance(now + 400);
         now++;
         gqm_apb_write(GQ_R_FAULT_STALE, 0, now);
         gqm_apb_write(GQ_R_FAULT_CAUSE0, 4, now);
-        test_check(apb_read(GQ_R_FAULT_STALE) == 1, "counter increment and clear in one cycle reads 1");
-        test_check(apb_read(GQ_R_FAULT_CAUSE0) & 4u, "cause event and W1C in one cycle stays set");
+        test_check(apb_read(GQ_R_FAULT_STALE) == 1, "counter increment and clear at one edge reads 1");
+        test_check(apb_read(GQ_R_FAULT_CAUSE0) & 4u, "cause event and W1C at one edge stays set");
     }
 
     /* framing */
@@ -729,7 +729,7 @@ static void test_arming(void)
     apb(GQ_R_SWAP, 1);
     now += 2;
     gqm_apb_write(GQ_R_TRIP_HI, 40, now);
-    gqm_swap_effect(now += 2);
+    gqm_swap_effect(now += 1);
     test_check(gqm_armed() == 0 && (apb_read(GQ_R_ARM_STATUS) & 0x1400u) == 0x0400u &&
                    (apb_read(GQ_R_DISARM_CAUSE) & 2u) && !(apb_read(GQ_R_IRQ_STATUS) & 0x20u),
                "protected write at the swap's edge leaves the flag clear");
@@ -992,9 +992,9 @@ static void test_review_rules(void)
     apb(GQ_R_IRQ_STATUS, 0x7FF);
     apb(GQ_R_SWAP, 0);
     written = now + 2;
+    gqm_swap_effect(written);
     gqm_apb_write(GQ_R_PERSIST, 4, written);
-    gqm_swap_effect(written + 1);
-    now = written + 1;
+    now = written;
     test_check(gqm_armed() == 0 && swap_outcome() == 0x1F && (apb_read(GQ_R_IRQ_STATUS) & 0x20u) &&
                    (apb_read(GQ_R_DISARM_CAUSE) & 2u),
                "protected write after the swap's edge clears the flag the swap set");
@@ -1035,6 +1035,118 @@ static void test_review_rules(void)
     test_check(gqm_error()[0] == 0, "no API misuse in the review rules test");
 }
 
+/* EDGES OF STREAM AND PROTECTED WRITE EVENTS */
+
+static void test_event_edges(void)
+{
+    struct source source;
+    long long written;
+    long long fault;
+    int rec[5];
+    long long cycle;
+
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    apb(GQ_R_CAV_EN, 0x3);
+    apb(GQ_R_DIGEST, (uint32_t)gqm_digest(0));
+    memset(&source, 0, sizeof(source));
+    feed_windows(&source, 0x3, 31);
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    authorized_clear(0x3);
+    apb(GQ_R_SWAP, 0);
+    test_check(gqm_swap_effect(now += 2) == 1, "armed before the edge cases");
+
+    /* protected write, its edge ending its own cycle */
+    written = now + 2;
+    test_check(read_at(GQ_R_DISARM_CAUSE, written) == 0 && (read_at(GQ_R_STATUS, written) & 2u),
+               "armed in the cycle of the protected write");
+    write_at(GQ_R_POLICY, 1, written);
+    test_check(read_at(GQ_R_DISARM_CAUSE, written + 1) == 1u << GQ_CAUSE_PROT_BIT &&
+                   !(read_at(GQ_R_STATUS, written + 1) & 2u),
+               "protected write disarms at the edge that completes it");
+    test_check(gqm_trip_get(gqm_trip_count() - 1, rec, &cycle) == 2 && cycle == written + 1 &&
+                   (rec[0] & 0x70) == 0x40,
+               "policy trip of a protected write in the cycle after it");
+
+    /* gap fault, status at the edge that ends the cycle after it */
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    fault = now + 2;
+    sample_at(fault, 0, (uint16_t)(source.seq + 1));
+    test_check(read_at(GQ_R_FAULT_CAUSE0, fault + 1) == 0 && read_at(GQ_R_FAULT_GAP, fault + 1) == 0 &&
+                   read_at(GQ_R_FAULT_CAV0, fault + 1) == 0 && (read_at(GQ_R_IRQ_STATUS, fault + 1) & 2u) == 0 &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 1) == 0,
+               "gap fault status unchanged in the cycle after the fault");
+    write_at(GQ_R_FAULT_CAUSE0, 1, fault + 1);
+    test_check(read_at(GQ_R_FAULT_CAUSE0, fault + 2) == 1u << GQ_FLT_GAP_BIT && read_at(GQ_R_FAULT_GAP, fault + 2) == 1 &&
+                   read_at(GQ_R_FAULT_CAV0, fault + 2) == 1 && (read_at(GQ_R_IRQ_STATUS, fault + 2) & 2u) &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 2) == 1u << GQ_CAUSE_STREAM_BIT,
+               "gap fault status two cycles after the fault, a W1C at its edge lost");
+
+    /* framing fault on TLAST */
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    fault = now + 2;
+    gqm_frame_fault(fault);
+    test_check(read_at(GQ_R_MODULE_FAULT, fault + 1) == 0 && read_at(GQ_R_FAULT_FRAME, fault + 1) == 0 &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 1) == 0,
+               "framing fault status unchanged in the cycle after the beat");
+    write_at(GQ_R_FAULT_FRAME, 0, fault + 1);
+    test_check(read_at(GQ_R_MODULE_FAULT, fault + 2) == 1 && read_at(GQ_R_FAULT_FRAME, fault + 2) == 1 &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 2) == 1u << GQ_CAUSE_STREAM_BIT,
+               "framing fault status two cycles after the beat, a counter clear at its edge");
+
+    /* cavity index out of range, a fault of beat 0 in the cycle before beat 1 */
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_MODULE_FAULT, 1);
+    fault = now + 2;
+    test_check(read_at(GQ_R_MODULE_FAULT, fault) == 0 && read_at(GQ_R_DISARM_CAUSE, fault) == 0,
+               "no framing fault before the edge that ends beat 1's cycle");
+    now = fault;
+    test_check(gqm_sample(fault, 5, source.seq, 1, 1, 1, 1, 1, 1) == -1, "packet of cavity 5 dropped");
+    test_check(read_at(GQ_R_MODULE_FAULT, fault + 1) == 1 && read_at(GQ_R_FAULT_FRAME, fault + 1) == 2 &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 1) == 1u << GQ_CAUSE_STREAM_BIT,
+               "cavity index out of range faults on beat 0");
+    test_check(gqm_error()[0] == 0, "no API misuse in the event edge test");
+}
+
+/* LAST TRIGGERED WINDOW */
+
+/* Cavity 0 opens window 1 in cycle 150, and cavity 1, which never closes it, is declared
+   stale by the skew timer in cycle 342. Cavity 0 goes on, or leaves with a gap and
+   synchronizes again, and closes the given window in cycle close. Returns FAULT_ORDER. */
+static uint32_t skew_case(long long close, uint16_t window, int resync)
+{
+    int k;
+
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    apb(GQ_R_CAV_EN, 0x3);
+    for (k = 0; k < 8; k++) {
+        sample_at(10 + 20 * k, 0, 8 + k);
+        if (k < 7)
+            sample_at(11 + 20 * k, 1, 8 + k);
+    }
+    if (resync)
+        sample_at(160, 0, 17);
+    for (k = 0; k < 8; k++)
+        sample_at(close - 20 * (7 - k), 0, window * 8 + k);
+    return read_at(GQ_R_FAULT_ORDER, now + 2);
+}
+
+static void test_last_triggered(void)
+{
+    test_check(skew_case(343 + 140, 1, 1) == 1 && gqm_eval_count() == 1,
+               "window triggered in the cycle that leaves no cavity synchronized is kept");
+    test_check(skew_case(344 + 140, 1, 1) == 0 && gqm_eval_count() == 2,
+               "last triggered window forgotten at the end of the next cycle");
+    test_check(skew_case(343 + 140, 4098, 1) == 1, "the 4,095th window before the last triggered has triggered");
+    test_check(skew_case(343 + 140, 4097, 1) == 0 && gqm_eval_count() == 2, "the 4,096th window before it opens");
+    test_check(skew_case(342, 2, 0) == 1 && gqm_eval_count() == 1,
+               "closing sample in the cycle of the stale declaration sees the window open");
+    test_check(skew_case(343, 2, 0) == 0 && gqm_eval_count() == 2, "closing sample in the next cycle opens its window");
+    test_check(gqm_error()[0] == 0, "no API misuse in the last triggered window test");
+}
+
 /* STALE TIMERS IN A STALL */
 
 static void stall_cycles(long long first, int count)
@@ -1046,14 +1158,14 @@ static void stall_cycles(long long first, int count)
     now = first + count - 1;
 }
 
-/* FAULT_STALE once every input of the cycle is in */
+/* FAULT_STALE with every declaration up to the cycle, which shows two cycles later */
 static uint32_t stale_after(long long cycle)
 {
     int data;
     int mask;
 
-    advance(cycle);
-    gqm_apb_read(GQ_R_FAULT_STALE, cycle, &data, &mask);
+    now = cycle + 2;
+    gqm_apb_read(GQ_R_FAULT_STALE, now, &data, &mask);
     return (uint32_t)data;
 }
 
@@ -1161,6 +1273,8 @@ void test_block(void)
     test_arming();
     test_trip_push();
     test_review_rules();
+    test_event_edges();
+    test_last_triggered();
     test_stall();
     printf("block model: %d failures\n", test_failures - before);
 }
