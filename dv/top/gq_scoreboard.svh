@@ -275,7 +275,8 @@ class gq_scoreboard;
     if (watch_stale) begin
       int value, mask;
       void'(gqm_apb_read(gq_regs::FAULT_STALE, upto, value, mask));
-      if (stale_primed && value != stale_count) stale_cycles.push_back(upto);
+      // The count changes at the edge that ends the cycle after the declaration.
+      if (stale_primed && value != stale_count) stale_cycles.push_back(upto - 2);
       stale_count  = value;
       stale_primed = 1;
     end

@@ -1236,13 +1236,14 @@ class gq_tests_review extends gq_tests_cover;
     others_mark = env.stream.ready_waits_other;
     index = -1;
 
-    // The fault is raised on the beat itself for a lone beat 0, else on the beat after it.
+    // A lone beat 0 and a cavity index past the build fault on beat 0, a beat 1 without TLAST on
+    // beat 1.
     limit = vif.cycle + 4 * env.TICK;
     while (env.stream.accepted_at[8*k+last_on_time] < 0 && vif.cycle < limit) @(negedge vif.clk);
     ref_cycle = env.stream.accepted_at[8*k+last_on_time];
     if (kind > 0 && release_after > 0) begin
       int addrs[$];
-      fault = ref_cycle + release_after + (kind == 1 ? 0 : 1);
+      fault = ref_cycle + release_after + (kind == 3 ? 1 : 0);
       addrs.push_back(rep == 0 ? gq_regs::FAULT_FRAME : gq_regs::DISARM_CAUSE);
       addrs.push_back(rep == 0 ? gq_regs::DISARM_CAUSE : gq_regs::FAULT_FRAME);
       cycles.push_back(fault + rep);

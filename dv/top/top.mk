@@ -35,9 +35,6 @@ TOP_TESTS += default:stale_stall default:burst_catchup
 TOP_TESTS += default:fault_refill default:swap_edge_event default:parity_stall
 TOP_TESTS += default:order_lag default:cav_en_release default:stall_skew default:stall_edges \
   default:stall_misframe
-# The test reads DISARM_CAUSE around a packet with a cavity index past the build as if its
-# framing fault belonged to beat 1, one edge later than the block and the model have it.
-KNOWN_FAIL += default:stall_misframe
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
   dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
