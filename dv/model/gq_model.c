@@ -14,6 +14,7 @@
 #define TRIP_FIFO_DEPTH 16
 #define PM_DEPTH 512
 #define RECENT_TICKS 64
+#define WITHHOLD_LIMIT 32
 #define NEVER (-(1LL << 62))
 
 /* trip causes, as in REC0 6:4 */
@@ -77,6 +78,14 @@ struct evaluation {
     uint32_t flags;
     uint32_t tick[24];
     uint32_t tick_mask[24];
+    uint8_t withheld;                /* cavities whose decision never came */
+    int8_t decided[GQ_MAX_CAV];      /* SCORE after the evaluation's decisions */
+    long long miss_cycle;            /* cycle of its deadline miss, or 0 */
+};
+
+struct withhold {
+    int index;
+    int cav;
 };
 
 /* record states, as gqm_trip_get returns them */
@@ -118,6 +127,7 @@ struct model {
     long long limit_cycle;
     long long limit_time;
     uint32_t deadline;
+    long long deadline_cycle; /* latest DEADLINE write */
     uint32_t digest;
     uint32_t digest_before; /* DIGEST before its latest write */
     long long digest_cycle; /* cycle of that write */
@@ -212,6 +222,12 @@ struct model {
     int trip_capacity;
     int first_waiting; /* no record below this index waits for its push */
     int deciding; /* the evaluation being decided is not marked by its own trips */
+
+    /* withheld decisions */
+    struct withhold withholds[WITHHOLD_LIMIT];
+    int withhold_count;
+    int late[WITHHOLD_LIMIT]; /* evaluations still owing a miss */
+    int late_count;
 };
 
 static struct model *model;
@@ -686,6 +702,56 @@ static long long stale_due(int cav)
     return due_with(cav, model->stale_limit, model->skew_limit, 1);
 }
 
+/* DEADLINE MISSES */
+
+/* Cycle of an evaluation's miss under the DEADLINE in effect. A write that leaves the latency
+   at or above the new value raises it in the second cycle after the write. */
+static long long miss_due(const struct evaluation *eval)
+{
+    long long due = eval->ref_cycle + (long long)model->deadline + 1;
+
+    if (model->deadline_cycle != NEVER && due < model->deadline_cycle + 2)
+        due = model->deadline_cycle + 2;
+    return due;
+}
+
+static void raise_miss(struct evaluation *eval, long long cycle)
+{
+    if (eval) {
+        eval->miss_cycle = cycle;
+        eval->flags |= GQM_FLAG_MISS;
+    }
+    counter_add(counter_at(GQ_R_DEADLINE_MISS), 1, cycle);
+    sticky_set(&model->irq_status, 1u << 4, cycle);
+    disarm_at(GQ_CAUSE_DEADLINE_BIT, cycle, cycle);
+}
+
+/* earliest miss of a late evaluation due up to last, or NEVER */
+static long long next_miss(long long last, int *slot)
+{
+    long long earliest = NEVER;
+    int k;
+
+    for (k = 0; k < model->late_count; k++) {
+        long long due = miss_due(&model->evals[model->late[k]]);
+
+        if (due <= last && (earliest == NEVER || due < earliest)) {
+            earliest = due;
+            *slot = k;
+        }
+    }
+    return earliest;
+}
+
+static void fire_miss(int slot, long long cycle)
+{
+    struct evaluation *eval = &model->evals[model->late[slot]];
+
+    model->late[slot] = model->late[--model->late_count];
+    push_waiting(cycle);
+    raise_miss(eval, cycle);
+}
+
 /* Timers due before the target fire first, in time order, each at its own cycle. One due in
    the target cycle itself waits for that cycle's inputs unless the target is inclusive,
    because a sample accepted in the limit cycle comes first. */
@@ -696,6 +762,8 @@ static void advance_to(long long cycle, int inclusive)
     for (;;) {
         long long earliest = NEVER;
         long long fire;
+        long long miss;
+        int slot = 0;
         int c;
 
         for (c = 0; c < model->config.n_cav; c++) {
@@ -703,6 +771,14 @@ static void advance_to(long long cycle, int inclusive)
 
             if (due != NEVER && due <= last && (earliest == NEVER || due < earliest))
                 earliest = due;
+        }
+
+        /* A trigger released in the cycle of a miss decides before the miss's edge. */
+        miss = next_miss(last, &slot);
+        if (miss != NEVER && (earliest == NEVER || miss <= earliest) &&
+            !(model->release_cycle != NEVER && model->release_cycle < cycle && model->release_cycle <= miss)) {
+            fire_miss(slot, miss < model->now ? model->now : miss);
+            continue;
         }
         if (model->release_cycle != NEVER && model->release_cycle < cycle &&
             (earliest == NEVER || model->release_cycle < earliest)) {
@@ -785,6 +861,14 @@ static void evaluate(long long cycle)
     eval = &model->evals[model->eval_count];
     memset(eval, 0, sizeof(*eval));
     eval->ref_cycle = cycle;
+    for (c = 0; c < model->withhold_count;) {
+        if (model->withholds[c].index == model->eval_count) {
+            eval->withheld |= (uint8_t)(1u << model->withholds[c].cav);
+            model->withholds[c] = model->withholds[--model->withhold_count];
+        } else {
+            c++;
+        }
+    }
 
     for (c = 0; c < model->config.n_cav; c++) {
         struct stream *stream = &model->stream[c];
@@ -809,8 +893,12 @@ static void evaluate(long long cycle)
     /* decisions and refill */
     model->deciding = 1;
     for (c = 0; c < model->config.n_cav; c++) {
-        model->score[c] = eval->scores[c];
-        if (enabled(c))
+        int withheld = (eval->withheld >> c) & 1;
+
+        if (!withheld)
+            model->score[c] = eval->scores[c];
+        eval->decided[c] = (int8_t)model->score[c];
+        if (enabled(c) && !withheld)
             decide(c, eval->scores[c], cycle);
         if (network_alarm(c))
             eval->flags |= 1u << (GQM_FLAG_ALARM_LSB + c);
@@ -823,6 +911,13 @@ static void evaluate(long long cycle)
     }
     model->deciding = 0;
     counter_add(counter_at(GQ_R_EVAL_COUNT), 1, cycle);
+    if (eval->withheld) {
+        eval->flags |= (uint32_t)eval->withheld << GQM_FLAG_WITHHELD_LSB;
+        if (model->late_count < WITHHOLD_LIMIT)
+            model->late[model->late_count++] = model->eval_count - 1;
+        else
+            note_error("too many late evaluations");
+    }
 
     /* tick record */
     timestamp_at(cycle, &time, &offset);
@@ -843,6 +938,12 @@ static void evaluate(long long cycle)
     eval->tick_mask[1] = 0;
     eval->tick_mask[2] = 0x00FE0000u; /* bank and the unused bits */
     eval->tick_mask[3] = 0x000000FFu;
+
+    /* The specification does not say which score a tick record holds for a decision that
+       never came, so that byte is free. */
+    for (c = 0; c < model->config.n_cav; c++)
+        if ((eval->withheld >> c) & 1)
+            eval->tick_mask[4 + c / 4] &= ~(0xFFu << (8 * (c % 4)));
 }
 
 static int window_behind(uint16_t window, uint16_t reference)
@@ -947,6 +1048,7 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->stale_limit = 400;
     model->skew_limit = 192;
     model->deadline = 784;
+    model->deadline_cycle = NEVER;
     model->trip_hi = 0x7F;
     model->trip_lo = 0x7F;
     model->persist = 4;
@@ -1180,9 +1282,17 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
             else
                 model->skew_limit = data & 0xFFFF;
             break;
-        case GQ_R_DEADLINE:
+        case GQ_R_DEADLINE: {
+            int slot = 0;
+            long long miss;
+
+            /* a miss in the write's own cycle sees the old value */
+            while ((miss = next_miss(cycle, &slot)) != NEVER)
+                fire_miss(slot, miss);
             model->deadline = data & 0xFFFF;
+            model->deadline_cycle = cycle;
             break;
+        }
         case GQ_R_DIGEST:
             model->digest_before = model->digest;
             model->digest_cycle = cycle;
@@ -1217,7 +1327,7 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
         model->bank_data[(addr - GQ_R_BANK_DATA0) / 4] = data;
         return 0;
     }
-    if (addr >= GQ_R_ECC_CORR_WBANK && addr <= GQ_R_EVAL_COUNT) {
+    if (addr >= GQ_R_ECC_CORR_WBANK && addr <= GQ_R_SCHED_ERR) {
         counter_clear(counter_at(addr), cycle);
         return 0;
     }
@@ -1573,13 +1683,54 @@ void gqm_uncorrectable(long long cycle, int memory, int cav_mask)
     disarm(GQ_CAUSE_ECC_BIT, cycle);
 }
 
+/* A reported miss belongs to the evaluation whose miss falls in that cycle. One that the model
+   has already raised for a withheld decision is not counted again. */
 void gqm_deadline_miss(long long cycle)
+{
+    struct evaluation *owner = NULL;
+    int k;
+
+    if (!enter(cycle))
+        return;
+    advance_to(cycle, 1);
+    for (k = model->eval_count - 1; k >= 0 && k >= model->eval_count - 4; k--) {
+        struct evaluation *eval = &model->evals[k];
+
+        if (eval->miss_cycle == cycle && eval->withheld)
+            return;
+        if (!eval->miss_cycle && eval->ref_cycle < cycle && miss_due(eval) == cycle) {
+            owner = eval;
+            break;
+        }
+    }
+    raise_miss(owner, cycle);
+}
+
+void gqm_withhold(int index, int cav)
+{
+    if (!model)
+        return;
+    if (index < model->eval_count || cav < 0 || cav >= model->config.n_cav ||
+        model->withhold_count == WITHHOLD_LIMIT) {
+        note_error("withheld decision of an evaluation already triggered or of no cavity");
+        return;
+    }
+    model->withholds[model->withhold_count].index = index;
+    model->withholds[model->withhold_count].cav = cav;
+    model->withhold_count++;
+}
+
+/* A schedule error counts, interrupts and disarms like an uncorrectable error, and restarts the
+   refill count of the cavity the schedule names. */
+void gqm_schedule_error(long long cycle, int cav)
 {
     if (!enter(cycle))
         return;
-    counter_add(counter_at(GQ_R_DEADLINE_MISS), 1, cycle);
-    sticky_set(&model->irq_status, 1u << 4, cycle);
-    disarm_at(GQ_CAUSE_DEADLINE_BIT, cycle, cycle);
+    counter_add(counter_at(GQ_R_SCHED_ERR), 1, cycle);
+    sticky_set(&model->irq_status, 1u << 3, cycle);
+    if (cav >= 0 && cav < model->config.n_cav)
+        refill_restart(cav, cycle);
+    disarm(GQ_CAUSE_ECC_BIT, cycle);
 }
 
 /* RESULTS */
@@ -1636,7 +1787,7 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             data = *reg;
     } else if (addr >= GQ_R_BANK_DATA0 && addr < GQ_R_BANK_DATA0 + 32) {
         data = model->bank_data[(addr - GQ_R_BANK_DATA0) / 4];
-    } else if (addr >= GQ_R_ECC_CORR_WBANK && addr <= GQ_R_EVAL_COUNT) {
+    } else if (addr >= GQ_R_ECC_CORR_WBANK && addr <= GQ_R_SCHED_ERR) {
         data = counter_at(addr)->value;
         if (addr == GQ_R_ECC_CORR_WBANK || addr == GQ_R_ECC_CORR_HIST || addr == GQ_R_ECC_CORR_PM ||
             addr == GQ_R_MISSED_CAPTURE || (addr == GQ_R_EVAL_COUNT && near_trigger(cycle)))
@@ -1801,6 +1952,19 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
 int gqm_eval_count(void)
 {
     return model ? model->eval_count : 0;
+}
+
+int gqm_eval_decided(int index, int *scores)
+{
+    const struct evaluation *eval;
+    int c;
+
+    if (!model || index < 0 || index >= model->eval_count)
+        return -1;
+    eval = &model->evals[index];
+    for (c = 0; c < GQ_MAX_CAV; c++)
+        scores[c] = eval->decided[c];
+    return eval->withheld;
 }
 
 int gqm_eval_get(int index, long long *ref_cycle, int *valid_mask, long long *features, int *scores, int *flags)

@@ -22,10 +22,13 @@ void gqm_tick(long long cycle, long long tm_time);
 int gqm_swap_effect(long long cycle);
 void gqm_uncorrectable(long long cycle, int memory, int cav_mask);
 void gqm_deadline_miss(long long cycle);
+void gqm_withhold(int index, int cav);
+void gqm_schedule_error(long long cycle, int cav);
 
 /* RESULTS */
 int gqm_apb_read(int addr, long long cycle, int *data, int *mask);
 int gqm_eval_count(void);
+int gqm_eval_decided(int index, int *scores);
 int gqm_eval_get(int index, long long *ref_cycle, int *valid_mask, long long *features, int *scores,
                  int *flags);
 int gqm_trip_count(void);
@@ -44,7 +47,9 @@ const char *gqm_error(void);
 /* EVALUATION FLAGS */
 #define GQM_FLAG_DECISION_FREE 0x1
 #define GQM_FLAG_REFILL_FREE 0x2
+#define GQM_FLAG_MISS 0x4
 #define GQM_FLAG_ALARM_LSB 8
+#define GQM_FLAG_WITHHELD_LSB 16
 
 /* MEMORY CLASSES */
 #define GQM_MEM_WBANK 0

@@ -99,6 +99,14 @@ import "DPI-C" function void gqm_uncorrectable(
   int cav_mask
 );
 import "DPI-C" function void gqm_deadline_miss(longint cycle);
+import "DPI-C" function void gqm_withhold(
+  int index,
+  int cav
+);
+import "DPI-C" function void gqm_schedule_error(
+  longint cycle,
+  int cav
+);
 
 // BLOCK MODEL RESULTS
 import "DPI-C" function int gqm_apb_read(
@@ -108,6 +116,10 @@ import "DPI-C" function int gqm_apb_read(
   output int mask
 );
 import "DPI-C" function int gqm_eval_count();
+import "DPI-C" function int gqm_eval_decided(
+  int index,
+  output int scores[8]
+);
 import "DPI-C" function int gqm_eval_get(
   int index,
   output longint ref_cycle,

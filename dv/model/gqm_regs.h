@@ -66,6 +66,7 @@
 #define GQ_R_MISSED_CAPTURE 0x1B0
 #define GQ_R_DROPPED 0x1B4
 #define GQ_R_EVAL_COUNT 0x1B8
+#define GQ_R_SCHED_ERR 0x1BC
 #define GQ_R_FAULT_CAV0 0x1C0   /* one per cavity, stride 4 */
 #define GQ_R_SAT_CAV0 0x1E0   /* one per cavity, stride 4 */
 

@@ -47,14 +47,18 @@ module tb_model_dpi;
     gqm_reset(1, 16, 4, 0);
     check(gqm_apb_read(32'h000, 2, data, mask) == 0 && data == 32'h4751_4453 && mask == -1, "ID");
     check(gqm_apb_write(32'h010, 1, 4) == 0, "CAV_EN");
+    gqm_withhold(0, 0);
     for (int k = 0; k < 8; k++) begin
       check(gqm_sample(longint'(10 + 166 * k), 0, k, 1000, 0, 1000, 0, 0, 0) == 0, "sample");
     end
     check(gqm_eval_count() == 1, "one evaluation");
     check(gqm_eval_get(0, ref_cycle, valid, features, scores, flags
-          ) == 0 && valid == 1 && ref_cycle == 10 + 166 * 7 && flags == 0, "evaluation record");
+          ) == 0 && valid == 1 && ref_cycle == 10 + 166 * 7 && flags == 32'h1_0000, "evaluation record");
     check(features[0][7:0] == 8'h7F && scores[0] == 0, "features and score of an empty bank");
-    check(gqm_disarm_cause() == 32'h3, "disarm causes");
+    check(gqm_eval_decided(0, scores) == 1, "withheld decision");
+    gqm_schedule_error(longint'(10 + 166 * 7 + 4), 0);
+    check(gqm_apb_read(32'h1BC, longint'(10 + 166 * 7 + 6), data, mask) == 0 && data == 1, "SCHED_ERR");
+    check(gqm_disarm_cause() == 32'h7, "disarm causes");
     gqm_stall(longint'(10 + 166 * 8));
     check(gqm_error() == "", "no API misuse");
 

@@ -1035,6 +1035,122 @@ static void test_review_rules(void)
     test_check(gqm_error()[0] == 0, "no API misuse in the review rules test");
 }
 
+/* WITHHELD DECISIONS AND SCHEDULE ERRORS */
+
+static void test_decisions(void)
+{
+    static gq_bank_t image;
+    static struct gq_weights weights;
+    struct gq_net_config config;
+    struct source source;
+    long long ref_cycle;
+    long long features[8];
+    long long written;
+    int scores[8];
+    int decided[8];
+    int words[24];
+    int mask[24];
+    int valid;
+    int flags;
+    int index;
+
+    /* constant score 50 from a head bias alone */
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    gq_net_config(&config, 2, 16, 4);
+    memset(&weights, 0, sizeof(weights));
+    weights.head_bias = 50;
+    weights.head_mult = 1;
+    gq_net_build(&config, &weights, image);
+    load_bank(1, image, config.image_rows);
+    apb(GQ_R_SKEW_LIMIT, 1500); /* room to read at the miss's edge between windows */
+    apb(GQ_R_TRIP_HI, 40);
+    apb(GQ_R_TRIP_LO, 30);
+    apb(GQ_R_PERSIST, 3);
+    apb(GQ_R_CAV_EN, 0x3);
+    apb(GQ_R_SWAP, 1);
+    gqm_swap_effect(now += 2);
+    memset(&source, 0, sizeof(source));
+
+    /* last cavity withheld */
+    index = gqm_eval_count();
+    gqm_withhold(index, 1);
+    send_window(&source, 0x3, -1, -1);
+    gqm_eval_get(index, &ref_cycle, &valid, features, scores, &flags);
+    test_check(gqm_eval_decided(index, decided) == 0x2 && decided[0] == 50 && decided[1] == 0 && scores[1] == 50,
+               "withheld decision leaves SCORE as it was");
+    test_check((flags >> GQM_FLAG_WITHHELD_LSB & 0xFF) == 0x2, "evaluation flags name the withheld cavity");
+    test_check(apb_read(GQ_R_SCORE0) == 50 && apb_read(GQ_R_SCORE0 + 4) == 0, "SCORE reads after the withheld decision");
+    gqm_tick_record(index, words, mask);
+    test_check((words[4] & 0xFF) == 50 && (mask[4] & 0xFFFF) == 0x00FF, "tick record score of a withheld decision is free");
+    test_check(read_at(GQ_R_DEADLINE_MISS, ref_cycle + 785) == 0, "no miss before latency DEADLINE + 1");
+    gqm_deadline_miss(ref_cycle + 785);
+    test_check(read_at(GQ_R_DEADLINE_MISS, ref_cycle + 786) == 1, "one miss, a reported miss of the same evaluation not counted again");
+    test_check((apb_read(GQ_R_DISARM_CAUSE) & 8u) && (apb_read(GQ_R_IRQ_STATUS) & 0x10u), "miss sets its cause and interrupt");
+    feed_windows(&source, 0x3, 7);
+    test_check(apb_read(GQ_R_DEADLINE_MISS) == 1 && gqm_refill(0) == 8 && gqm_refill(1) == 8,
+               "no miss in the seven evaluations after, refill unchanged by the withheld decision");
+
+    /* another cavity withheld */
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    index = gqm_eval_count();
+    gqm_withhold(index, 0);
+    send_window(&source, 0x3, -1, -1);
+    gqm_eval_get(index, &ref_cycle, &valid, features, scores, &flags);
+    test_check(read_at(GQ_R_DEADLINE_MISS, ref_cycle + 785) == 1 && read_at(GQ_R_DEADLINE_MISS, ref_cycle + 786) == 2 &&
+                   (apb_read(GQ_R_DISARM_CAUSE) & 8u),
+               "withheld decision of the first cavity raises one miss");
+    feed_windows(&source, 0x3, 7);
+    test_check(apb_read(GQ_R_DEADLINE_MISS) == 2, "no miss in the seven evaluations after the first cavity's");
+
+    /* DEADLINE written below the latency of a late evaluation */
+    index = gqm_eval_count();
+    gqm_withhold(index, 1);
+    send_window(&source, 0x3, -1, -1);
+    gqm_eval_get(index, &ref_cycle, &valid, features, scores, &flags);
+    written = ref_cycle + 300;
+    write_at(GQ_R_DEADLINE, 100, written);
+    test_check(read_at(GQ_R_DEADLINE_MISS, written + 2) == 2 && read_at(GQ_R_DEADLINE_MISS, written + 3) == 3,
+               "DEADLINE write below the latency raises the miss in the second cycle after it");
+    apb(GQ_R_DEADLINE, 784);
+    feed_windows(&source, 0x3, 2);
+    test_check(apb_read(GQ_R_DEADLINE_MISS) == 3, "no further miss after the DEADLINE write");
+
+    /* persistence skips a withheld decision */
+    apb(GQ_R_DEADLINE, 0xFFFF);
+    feed_windows(&source, 0x3, 20);
+    test_check(gqm_refill(0) == 31 && gqm_refill(1) == 31, "refill complete before arming");
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_DIGEST, (uint32_t)gqm_digest(1));
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    authorized_clear(0x3);
+    apb(GQ_R_SWAP, 1);
+    test_check(gqm_swap_effect(now += 2) == 1, "armed for the persistence case");
+    send_window(&source, 0x3, -1, -1);
+    gqm_withhold(gqm_eval_count(), 1);
+    send_window(&source, 0x3, -1, -1);
+    send_window(&source, 0x3, -1, -1);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x1, "withheld decision does not count toward persistence");
+    send_window(&source, 0x3, -1, -1);
+    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x3, "the cavity trips one evaluation later");
+
+    /* schedule error */
+    written = now + 2;
+    test_check(apb_read(GQ_R_SCHED_ERR) == 0, "SCHED_ERR reads 0");
+    gqm_schedule_error(written, 1);
+    test_check(read_at(GQ_R_SCHED_ERR, written + 1) == 1 && !(read_at(GQ_R_DISARM_CAUSE, written + 1) & 4u) &&
+                   (read_at(GQ_R_DISARM_CAUSE, written + 2) & 4u),
+               "schedule error counts and sets cause ECC at the edge after the next cycle");
+    test_check((apb_read(GQ_R_IRQ_STATUS) & 0x8u) && gqm_refill(1) == 0 && gqm_refill(0) == 31 && !gqm_armed(),
+               "schedule error raises ECC_UNCORR, restarts the named cavity's refill and disarms");
+    apb(GQ_R_SCHED_ERR, 0);
+    test_check(apb_read(GQ_R_SCHED_ERR) == 0 && apb_read(GQ_R_ECC_UNCORR_HIST) == 0, "SCHED_ERR clears on write, apart from the ECC counters");
+    test_check(gqm_error()[0] == 0, "no API misuse in the decision test");
+
+    gqm_withhold(0, 1);
+    test_check(gqm_error()[0] != 0, "a withheld decision of a triggered evaluation is a misuse");
+}
+
 /* STALE TIMERS IN A STALL */
 
 static void stall_cycles(long long first, int count)
@@ -1162,5 +1278,6 @@ void test_block(void)
     test_trip_push();
     test_review_rules();
     test_stall();
+    test_decisions();
     printf("block model: %d failures\n", test_failures - before);
 }
