@@ -334,6 +334,19 @@ Top-level tests
      - Double-bit errors in one word of each post-mortem memory, found by
        the scrubber, then drained. The drained records show the data as
        read with the uncorrectable flags of exactly the planted words.
+   * - ``deadline_lost_decision``
+     - default
+     - The block is armed at levels where every decision trips, and the
+       upset agent forces the sequencer's decision strobe low for the one
+       cycle of the next decision of the last cavity, later of cavity 2.
+       The model is told beforehand. The cavity must stay untripped while
+       the others trip, its ``SCORE`` must keep its value, and the block
+       must raise exactly one miss for that evaluation and none in the
+       seven after, with ``DEADLINE_MISS``, ``DISARM_CAUSE`` and the
+       drained tick records equal to the model. As a control, with the
+       model stopped, two copies of the trigger queue's head entry are
+       cleared while a trigger waits in it. The lost trigger must raise
+       one miss and the seven evaluations after it none.
 
 Upset tests
 -----------

@@ -82,6 +82,7 @@ class gq_scoreboard;
   int writes_checked;
 
   localparam int SAMPLE_SETTLE = 128;
+  localparam int SCHEDULE_ERROR = 3;  // after the three memory classes
   localparam int NET_TARGET = 800;
   localparam int BACKSTOP_TARGET = 48;
   localparam int CONFIG_BOUND = 16;  // pins after a clear, an enable change or a policy trip
@@ -217,6 +218,15 @@ class gq_scoreboard;
     post(ev);
   endfunction
 
+  // A schedule error the testbench caused and saw flagged, with the cavity the schedule named
+  // or -1. It takes the place of an uncorrectable error among the events of its cycle.
+  function void post_schedule_error(longint cycle, int cav);
+    gq_event ev = new(EV_ERROR, cycle);
+    ev.addr = SCHEDULE_ERROR;
+    ev.cav  = cav;
+    post(ev);
+  endfunction
+
   function void post_tick(longint cycle, longint tm_time);
     gq_event ev = new(EV_TICK, cycle);
     ev.tm_time = tm_time;
@@ -323,7 +333,10 @@ class gq_scoreboard;
                         "sample of cavity %0d seq %0d at %0d dropped", ev.cav, ev.seq, ev.cycle));
       end
       EV_FRAME: gqm_frame_fault(ev.cycle);
-      EV_ERROR: gqm_uncorrectable(ev.cycle, ev.addr, ev.cav);
+      EV_ERROR: begin
+        if (ev.addr == SCHEDULE_ERROR) gqm_schedule_error(ev.cycle, ev.cav);
+        else gqm_uncorrectable(ev.cycle, ev.addr, ev.cav);
+      end
       EV_MISS:  repeat (ev.data) gqm_deadline_miss(ev.cycle);
       EV_TICK: begin
         gqm_tick(ev.cycle, ev.tm_time);
@@ -541,12 +554,14 @@ class gq_scoreboard;
     longint ref_cycle, next_ref;
     longint features[8];
     int scores[8];
+    int decided[8];
     int valid, flags, value;
     longint done;
     bit error;
     bit bad = 0;
 
     void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+    void'(gqm_eval_decided(index, decided));
     if (next_reference(index, next_ref) && next_ref <= vif.cycle + 8) begin
       score_errors++;
       gq_log::error($sformatf(
@@ -559,7 +574,7 @@ class gq_scoreboard;
       if (resets != epoch) return;
       if (score_skip[c]) continue;
       score_compares++;
-      if (value[31:8] != 0 || value[7:0] != scores[c][7:0]) begin
+      if (value[31:8] != 0 || value[7:0] != decided[c][7:0]) begin
         bad = 1;
         score_errors++;
         gq_log::error($sformatf(
@@ -568,7 +583,7 @@ class gq_scoreboard;
                       index,
                       c,
                       value,
-                      scores[c],
+                      decided[c],
                       valid,
                       features[c]
                       ));

@@ -36,6 +36,8 @@ class gq_tests_upset extends gq_tests_ctrl;
       "dbe_deep_history": dbe_deep_history();
       "dbe_bank": dbe_bank();
       "dbe_postmortem": dbe_postmortem();
+      "deadline_lost_decision": deadline_lost_decision();
+      "seu_tags": seu_tags();
       default: super.run(name);
     endcase
   endtask
@@ -1134,4 +1136,353 @@ class gq_tests_upset extends gq_tests_ctrl;
                  ));
     if (flagged != 3) gq_log::error("a planted slot was not among the drained records");
   endfunction
+  // WITHHELD DECISIONS
+  // The block is armed with levels at which every decision trips, and one decision of the
+  // evaluation after arming is kept from the decision path. The model is told beforehand, so
+  // the cavity must stay untripped with its SCORE unchanged, and the block must raise exactly
+  // one miss for that evaluation and none in the seven after.
+  localparam int AFTER_LATE = 7;
+
+  task deadline_lost_decision();
+    gq_record rec = env.load_record(record_name("steady"));
+    longint unsigned base = 64'h0000_0041_0000_0000;
+    int cavs[2] = '{n_cav - 1, 2 % n_cav};
+    int post = AFTER_LATE + 5;
+    int offsets[$];
+    int values[$];
+    int capture_trip;
+    if (rec == null) return;
+    all_trip_levels(offsets, values);
+    bring_up_with(rec, all_cav, offsets, values);
+    env.write(gq_regs::PM_POST, post);
+    env.wait_refill(all_cav);
+    withheld_evaluation(cavs[0]);
+
+    // The second withheld evaluation starts the capture, which freezes after the seven
+    // evaluations that follow it.
+    capture_trip = env.sb.trips_seen;
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
+    withheld_evaluation(cavs[1]);
+    wait_frozen(post + 24);
+    env.memory.expect_drain(base);
+    env.write(gq_regs::DMA_ADDR_LO, int'(base[31:0]));
+    env.write(gq_regs::DMA_ADDR_HI, int'(base[63:32]));
+    env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
+    wait_dma(gq_regs::field("DMA_STATUS_DONE"), 900000);
+    check_drain(base, capture_trip, post);
+    env.finish();
+    queue_control();
+  endtask
+
+  task withheld_evaluation(int cav);
+    longint ref_cycle;
+    longint features[8];
+    int scores[8];
+    int previous[8];
+    int decided[8];
+    int index, valid, flags, value, misses, strobes, withheld;
+    bit armed;
+
+    env.clear_trips(all_cav);
+    env.arm(armed);
+    if (!armed) gq_log::error($sformatf("not armed before withholding cavity %0d", cav));
+
+    // BETWEEN EVALUATIONS
+    // The swap took effect at the boundary after the latest evaluation, so the next strobe of
+    // the cavity belongs to the next evaluation. The bound checkers rightly flag a missing
+    // decision, so assertions stay off until that evaluation's miss has come.
+    index = gqm_eval_count();
+    if (index > 0) void'(gqm_eval_decided(index - 1, previous));
+    env.read(gq_regs::DEADLINE_MISS, misses);
+    strobes = up.vif.withheld_count;
+    $assertoff;
+    gqm_withhold(index, cav);
+    up.withhold(cav);
+    env.wait_evals(index + 1);
+    void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+    withheld = gqm_eval_decided(index, decided);
+    while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
+    $asserton;
+
+    // THE HOOK
+    if (up.vif.withheld_count != strobes + 1)
+      gq_log::error($sformatf("no decision strobe of cavity %0d was withheld", cav));
+    else if (up.vif.withheld_cycle <= ref_cycle || up.vif.withheld_cycle > ref_cycle + env.sb.deadline)
+      gq_log::error($sformatf(
+                    "decision of cavity %0d withheld in cycle %0d, outside evaluation %0d (reference %0d)",
+                    cav,
+                    up.vif.withheld_cycle,
+                    index,
+                    ref_cycle
+                    ));
+    else
+      gq_log::info($sformatf(
+                   "decision of cavity %0d withheld in cycle %0d, latency %0d of evaluation %0d",
+                   cav,
+                   up.vif.withheld_cycle,
+                   up.vif.withheld_cycle - ref_cycle,
+                   index
+                   ));
+    if (withheld != (1 << cav)) gq_log::error($sformatf("model withheld 0x%02x", withheld));
+
+    // DECISION COPIES
+    // Every other cavity tripped on its decision, and the withheld one must not have.
+    env.read(gq_regs::TRIP_STATUS, value);
+    if ((value & all_cav) != (all_cav & ~(1 << cav)))
+      gq_log::error($sformatf(
+                    "TRIP_STATUS 0x%02x after withholding cavity %0d, expected 0x%02x",
+                    value,
+                    cav,
+                    all_cav & ~(1 << cav)
+                    ));
+    env.read(gq_regs::score(cav), value);
+    if (index > 0 && value[7:0] != previous[cav][7:0])
+      gq_log::error($sformatf(
+                    "SCORE of cavity %0d reads 0x%02x after its withheld decision, 0x%02x before",
+                    cav,
+                    value,
+                    previous[cav] & 'hFF
+                    ));
+    if (index > 0 && scores[cav][7:0] == previous[cav][7:0])
+      gq_log::info($sformatf(
+                   "cavity %0d scored 0x%02x again, so only TRIP_STATUS shows the decision was kept out",
+                   cav,
+                   scores[cav] & 'hFF
+                   ));
+
+    // ONE MISS, NONE AFTER
+    expect_register(gq_regs::DEADLINE_MISS, -1, misses + 1, "one miss for the withheld decision");
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_DEADLINE"), gq_regs::field(
+                    "CAUSE_DEADLINE"), "disarm cause of the miss");
+    env.wait_evals(index + 1 + AFTER_LATE);
+    void'(gqm_eval_get(index + AFTER_LATE, ref_cycle, valid, features, scores, flags));
+    while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
+    expect_register(gq_regs::DEADLINE_MISS, -1, misses + 1, $sformatf(
+                    "misses in the %0d evaluations after the withheld one", AFTER_LATE));
+  endtask
+
+  // TRIGGER QUEUE CONTROL
+  // Two copies of the queue's head entry are cleared while a trigger waits in it, so the
+  // trigger is lost. Every set bit of copy A is flipped in copies A and B, which clears the valid
+  // bit wherever the unit holds it. The model is stopped and the stream restarted, and the block
+  // must raise one miss for the lost trigger and none in the evaluations after it.
+  task queue_control();
+    int unit = up.vif.tmr_sequencer;
+    int width = up.vif.tmr_width[unit];
+    int misses, value, evals_before, evals_after, flipped;
+    logic [511:0] word;
+    logic [127:0] empty, held;
+    longint limit;
+
+    $assertoff;
+    env.sb.enter_reset();
+    env.permits.paused = 1;
+    env.stream.start(vif.cycle + 20);
+    env.wait_cycles(3 * env.TICK);
+
+    // Position 7 of a window is its closing instant, and position 0 comes after it.
+    while ((env.stream.seq_base + env.stream.next_k) % 8 != 7) @(negedge vif.clk);
+    up.peek(gq_upset::KIND_TMR, unit, 0, 0, word);
+    empty = word[383:256];
+    env.apb.read_value(gq_regs::DEADLINE_MISS, misses);
+    env.apb.read_value(gq_regs::EVAL_COUNT, evals_before);
+    while ((env.stream.seq_base + env.stream.next_k) % 8 != 0) @(negedge vif.clk);
+    limit = vif.cycle + 100;
+    do begin
+      @(negedge vif.clk);
+      up.peek(gq_upset::KIND_TMR, unit, 0, 0, word);
+      held = word[383:256];
+    end while (held == empty && vif.cycle < limit);
+    if (held == empty) begin
+      gq_log::error("no trigger seen in the queue's head entry within 100 cycles of the window");
+      return;
+    end
+    flipped = 0;
+    for (int b = 0; b < width && b < 128; b++) begin
+      if (!held[b]) continue;
+      up.upset(gq_upset::KIND_TMR, unit, 0, b, 3'b011);
+      flipped++;
+    end
+    gq_log::info($sformatf(
+                 "control: queue head 0x%0h cleared in two copies (%0d bits) at cycle %0d",
+                 held,
+                 flipped,
+                 vif.cycle
+                 ));
+
+    env.wait_cycles(env.sb.deadline + 100);
+    env.apb.read_value(gq_regs::DEADLINE_MISS, value);
+    if (value != misses + 1)
+      gq_log::error($sformatf(
+                    "lost trigger: DEADLINE_MISS rose by %0d, one miss expected", value - misses));
+    env.wait_cycles(AFTER_LATE * env.TICK);
+    env.apb.read_value(gq_regs::DEADLINE_MISS, value);
+    env.apb.read_value(gq_regs::EVAL_COUNT, evals_after);
+    if (evals_after - evals_before < AFTER_LATE)
+      gq_log::error($sformatf(
+                    "only %0d evaluations ended after the lost trigger", evals_after - evals_before));
+    if (value != misses + 1)
+      gq_log::error($sformatf(
+                    "lost trigger: %0d misses in all, one expected, after %0d evaluations",
+                    value - misses,
+                    evals_after - evals_before
+                    ));
+    else
+      gq_log::info($sformatf(
+                   "control: the lost trigger raised one miss, none in the %0d evaluations after",
+                   evals_after - evals_before
+                   ));
+  endtask
+
+  // TAG AND VALID UPSETS
+  // One flop of the valid flag or the layer and cavity tags of a MAC pass is flipped at a
+  // time, in the four stages in turn, half of them while the evaluation runs and half between
+  // evaluations. Every flip must raise exactly one schedule error (SCHED_ERR,
+  // IRQ_STATUS.ECC_UNCORR, DISARM_CAUSE.ECC) and restart the refill count of at most one
+  // cavity, while every cavity still gets exactly one decision per evaluation and every score
+  // matches the model. A flipped valid flag may change the data of its pass, so the scores of
+  // that cavity are left out from then on.
+  localparam int TAG_FLIPS = 24;
+  localparam int TAG_VALID_BIT = 8;  // in the state word the hooks return
+
+  int tag_errors_seen;
+
+  task seu_tags();
+    gq_record rec = env.load_record(record_name("steady"));
+    string names[4] = '{"history feed", "MAC array", "requantizer", "head"};
+    int sched_err = gq_reg("SCHED_ERR", 0);
+    int skipped = 0;
+    bit armed;
+    if (rec == null) return;
+    if (sched_err < 0) begin
+      gq_log::error("seu_tags: SCHED_ERR is not in the register header");
+      return;
+    end
+    if (!up.vif.tag_hooks) begin
+      gq_log::error("seu_tags: this build has no hooks for the pipeline tags (GQ_UPSET_TAG_HOOKS)");
+      return;
+    end
+    bring_up(rec, all_cav);
+    env.wait_refill(all_cav);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
+    env.arm(armed);
+    if (!armed) gq_log::error("seu_tags: not armed before the first flip");
+    for (int n = 0; n < TAG_FLIPS; n++) tag_flip(n % 4, n % 8 < 4, sched_err, names[n%4], skipped);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    gq_log::info($sformatf(
+                 "%0d tag and valid flips, %0d schedule errors seen, scores of cavities 0x%02x left out",
+                 TAG_FLIPS,
+                 tag_errors_seen,
+                 skipped
+                 ));
+    env.finish();
+  endtask
+
+  task tag_flip(int unit, bit during, int sched_err, string name, ref int skipped);
+    logic [511:0] word;
+    longint ref_cycle, flipped_at, flagged;
+    longint features[8];
+    int scores[8];
+    int counts[8];
+    int index, valid, flags, value, errors_before, cav, bit0, restarted, evals;
+    bit was_armed = gqm_armed() != 0;
+
+    env.write(gq_regs::DISARM_CAUSE, 'h3F);
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR") | gq_regs::field("IRQ_DISARM"));
+    wait_between_evaluations();
+    env.read(sched_err, errors_before);
+    index = gqm_eval_count();
+    foreach (counts[c]) counts[c] = up.vif.decisions[c];
+    if (during) begin
+      int offset = $urandom_range(560, 30);
+      env.wait_evals(index + 1);
+      void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+      while (vif.cycle < ref_cycle + offset) @(negedge vif.clk);
+    end else @(negedge vif.clk);
+
+    // FLIP
+    bit0 = $urandom_range(up.vif.tag_width[unit] - 1, 0);
+    up.request(0, gq_upset::KIND_TAG, unit, 0, 0, bit0, -1, 0, word);
+    flipped_at = vif.cycle;
+    cav = word[TAG_VALID_BIT] ? int'(word[3:0]) : -1;
+    if (cav >= n_cav) cav = -1;
+    flagged = -1;
+    while (vif.cycle < flipped_at + 2 * env.TICK) begin
+      @(negedge vif.clk);
+      if (vif.irq === 1'b1) begin
+        flagged = vif.cycle;
+        break;
+      end
+    end
+    if (flagged < 0) begin
+      gq_log::error($sformatf(
+                    "%s bit %0d flipped at %0d (state 0x%03x) raised no interrupt",
+                    name,
+                    bit0,
+                    flipped_at,
+                    word[11:0]
+                    ));
+      return;
+    end
+    env.sb.post_schedule_error(flagged, cav);
+    tag_errors_seen++;
+    if (word[TAG_VALID_BIT] && bit0 == TAG_VALID_BIT && cav >= 0) begin
+      skipped |= 1 << cav;
+      skip_scores(skipped);
+    end
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"));
+
+    // OUTCOME
+    evals = gqm_eval_count();
+    if (during || evals > index) begin
+      void'(gqm_eval_get(evals - 1, ref_cycle, valid, features, scores, flags));
+      while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
+    end
+    env.wait_evals(gqm_eval_count() + 2);
+    wait_between_evaluations();
+    evals = gqm_eval_count() - index;
+    env.read(sched_err, value);
+    if (value != errors_before + 1)
+      gq_log::error($sformatf(
+                    "%s bit %0d flipped at %0d: SCHED_ERR rose by %0d, one expected",
+                    name,
+                    bit0,
+                    flipped_at,
+                    value - errors_before
+                    ));
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
+                    "disarm cause of a schedule error");
+    if (was_armed) expect_armed(0, "after a schedule error");
+    restarted = 0;
+    for (int c = 0; c < n_cav; c++) begin
+      env.read(gq_regs::refill(c), value);
+      if (value != rf && value < evals) restarted++;
+    end
+    if (restarted > 1)
+      gq_log::error($sformatf(
+                    "%s bit %0d: %0d refill counts restarted, at most one expected",
+                    name,
+                    bit0,
+                    restarted
+                    ));
+    for (int c = 0; c < n_cav; c++)
+      if (up.vif.decisions[c] - counts[c] != evals)
+        gq_log::error($sformatf(
+                      "%s bit %0d: cavity %0d got %0d decisions in %0d evaluations",
+                      name,
+                      bit0,
+                      c,
+                      up.vif.decisions[c] - counts[c],
+                      evals
+                      ));
+    gq_log::info($sformatf(
+                 "%s bit %0d flipped at %0d (state 0x%03x), interrupt %0d cycles later",
+                 name,
+                 bit0,
+                 flipped_at,
+                 word[11:0],
+                 flagged - flipped_at
+                 ));
+  endtask
+
 endclass

@@ -12,6 +12,8 @@ class gq_upset;
   localparam int KIND_DECIDE = 4;
   localparam int KIND_PERMIT = 5;
   localparam int KIND_RING0 = 6;
+  localparam int KIND_WITHHOLD = 7;
+  localparam int KIND_TAG = 8;
 
   // Memory classes, as the model and the counters number them
   localparam int MEM_WBANK = 0;
@@ -76,6 +78,13 @@ class gq_upset;
   task upset(int kind, int unit, int index, int bit0, int copies);
     logic [511:0] word;
     request(0, kind, unit, index, 0, bit0, -1, copies, word);
+  endtask
+
+  // The agent suppresses the next decision strobe of the cavity and counts it in
+  // withheld_count.
+  task withhold(int cav);
+    logic [511:0] word;
+    request(0, KIND_WITHHOLD, 0, cav, 0, 0, -1, 0, word);
   endtask
 
   // MEMORY MAP

@@ -22,6 +22,7 @@
       bus.word = {384'd0, \
                   64'(path.u_copy_c.state_q) ^ 64'(path.u_copy_a.state_q), \
                   64'(path.u_copy_b.state_q) ^ 64'(path.u_copy_a.state_q)}; \
+      bus.word[383:256] = 128'(path.u_copy_a.state_q); \
       bus.hits++; \
     end \
   end
@@ -295,6 +296,81 @@ module gq_upset_agent #(
       end
     end
   end
+
+  // WITHHELD DECISIONS
+  // The strobe is seen at the falling edge and forced low until the next falling edge, so the
+  // edge that ends its cycle samples 0 everywhere the port reaches.
+  localparam int KIND_WITHHOLD = 7;
+
+  task automatic withhold_decision(input int cav);
+    do @(negedge tb_top.clk);
+    while (!(tb_top.dut.u_net.u_seq.sq_dec_vld === 1'b1 &&
+             int'(tb_top.dut.u_net.u_seq.sq_dec_cav) == cav));
+    force tb_top.dut.u_net.u_seq.sq_dec_vld = 1'b0;
+    bus.withheld_cycle = tb_top.tb.cycle;
+    @(negedge tb_top.clk);
+    release tb_top.dut.u_net.u_seq.sq_dec_vld;
+    bus.withheld_count++;
+  endtask
+
+  always @(bus.requests) begin
+    `GQ_UP_HIT(bus.kind == KIND_WITHHOLD) begin
+      fork
+        withhold_decision(bus.index);
+      join_none
+      bus.hits++;
+    end
+  end
+
+  // DECISION COUNT
+  // Strobes at the sequencer's output ports, per cavity, as the edge that ends their cycle
+  // samples them.
+  always @(posedge tb_top.clk)
+    if (tb_top.dut.u_net.u_seq.sq_dec_vld === 1'b1)
+      bus.decisions[int'(tb_top.dut.u_net.u_seq.sq_dec_cav)]++;
+
+  // PIPELINE TAGS
+  // Unit 0 is the history feed, 1 the MAC array, 2 the requantizer and 3 the head. The bit
+  // indexes the stage's valid flag and its layer and cavity tags, and the word returns them as
+  // they stood before the flip, valid at bit 8, layer at 7:4 and cavity at 3:0. The hook tasks
+  // live in the checkers bound to each stage.
+`ifdef GQ_UPSET_TAG_HOOKS
+  localparam int KIND_TAG = 8;
+
+  initial begin
+    bus.tag_hooks = 1'b1;
+    bus.tag_width[0] = tb_top.dut.u_net.u_hist.u_hist_chk.tb_tag_bits();
+    bus.tag_width[1] = tb_top.dut.u_net.u_mac.u_mac_chk.tb_tag_bits();
+    bus.tag_width[2] = tb_top.dut.u_net.u_requant.u_requant_chk.tb_tag_bits();
+    bus.tag_width[3] = tb_top.dut.u_net.u_head.u_head_chk.tb_tag_bits();
+  end
+
+  always @(bus.requests) begin
+    `GQ_UP_HIT(bus.kind == KIND_TAG) begin
+      case (bus.unit)
+        0: begin
+          bus.word = 512'(tb_top.dut.u_net.u_hist.u_hist_chk.tb_tag_state());
+          if (bus.op == 0) tb_top.dut.u_net.u_hist.u_hist_chk.tb_tag_flip(bus.bit0);
+        end
+        1: begin
+          bus.word = 512'(tb_top.dut.u_net.u_mac.u_mac_chk.tb_tag_state());
+          if (bus.op == 0) tb_top.dut.u_net.u_mac.u_mac_chk.tb_tag_flip(bus.bit0);
+        end
+        2: begin
+          bus.word = 512'(tb_top.dut.u_net.u_requant.u_requant_chk.tb_tag_state());
+          if (bus.op == 0) tb_top.dut.u_net.u_requant.u_requant_chk.tb_tag_flip(bus.bit0);
+        end
+        default: begin
+          bus.word = 512'(tb_top.dut.u_net.u_head.u_head_chk.tb_tag_state());
+          if (bus.op == 0) tb_top.dut.u_net.u_head.u_head_chk.tb_tag_flip(bus.bit0);
+        end
+      endcase
+      bus.hits++;
+    end
+  end
+`else
+  initial bus.tag_hooks = 1'b0;
+`endif
 
   // PERMIT COPIES
   // Unit 0 is the phase counter, 1 the pin flop of cavity index and 2 the summary pin flop.

@@ -32,6 +32,11 @@ interface gq_upset_if;
   int           tmr_sequencer;  // first of the sequencer's units, the last ones
   int           tmr_deadline;  // unit of the sequencer's deadline timers
   bit           decide_hooks;  // decision copies can be upset
+  int           withheld_count;  // decision strobes suppressed so far
+  longint       withheld_cycle;  // cycle of the latest one
+  int           decisions                                                          [  8];
+  bit           tag_hooks;  // pipeline tag and valid flops can be upset
+  int           tag_width                                                          [  4];
   int           ring0_bits;  // layer-0 ring bits held in flops, 0 when it is a RAM
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */

@@ -33,6 +33,7 @@ TOP_TESTS += $(addprefix c8_16_6:,$(MATRIX_TESTS))
 TOP_TESTS += default:trip_fifo_full
 TOP_TESTS += default:stale_stall default:burst_catchup
 TOP_TESTS += default:fault_refill default:swap_edge_event default:parity_stall
+TOP_TESTS += default:deadline_lost_decision default:seu_tags
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
   dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
