@@ -347,6 +347,18 @@ Top-level tests
        model stopped, two copies of the trigger queue's head entry are
        cleared while a trigger waits in it. The lost trigger must raise
        one miss and the seven evaluations after it none.
+   * - ``seu_tags``
+     - default
+     - 24 flips of one valid flag or layer or cavity tag flop of a MAC pass,
+       through hooks in the checkers bound to the history feed, the MAC
+       array, the requantizer and the head, taken in turn, half while the
+       evaluation runs and half between evaluations. The first comes while
+       armed. Each flip must raise exactly one schedule error, counted in
+       ``SCHED_ERR`` with ``IRQ_STATUS.ECC_UNCORR`` and
+       ``DISARM_CAUSE.ECC``, and restart at most one refill count. Every
+       cavity must still get exactly one decision per evaluation at the
+       sequencer's output, and every score must match the model, except
+       those of a cavity whose pass had its valid flag flipped.
 
 Upset tests
 -----------
