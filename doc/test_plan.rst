@@ -344,8 +344,8 @@ Top-level tests
        must raise exactly one miss for that evaluation and none in the
        seven after, with ``DEADLINE_MISS``, ``DISARM_CAUSE`` and the
        drained tick records equal to the model. As a control, with the
-       model stopped, two copies of the trigger queue's head entry are
-       cleared while a trigger waits in it. The lost trigger must raise
+       model stopped, two copies of the valid bit of the trigger queue's
+       head entry are upset while a trigger waits in it. The lost trigger must raise
        one miss and the seven evaluations after it none.
    * - ``seu_tags``
      - default

@@ -1262,14 +1262,14 @@ class gq_tests_upset extends gq_tests_ctrl;
   endtask
 
   // TRIGGER QUEUE CONTROL
-  // Two copies of the queue's head entry are cleared while a trigger waits in it, so the
-  // trigger is lost. Every set bit of copy A is flipped in copies A and B, which clears the valid
-  // bit wherever the unit holds it. The model is stopped and the stream restarted, and the block
-  // must raise one miss for the lost trigger and none in the evaluations after it.
+  // Two copies of the valid bit of the queue's head entry (the top bit of the unit) are upset
+  // while a trigger waits in it, so the trigger is lost. The model is stopped and the stream
+  // restarted, and the block must raise one miss for the lost trigger and none in the
+  // evaluations after it.
   task queue_control();
     int unit = up.vif.tmr_sequencer;
-    int width = up.vif.tmr_width[unit];
-    int misses, value, evals_before, evals_after, flipped;
+    int valid_bit = up.vif.tmr_width[unit] - 1;
+    int misses, value, evals_before, evals_after;
     logic [511:0] word;
     logic [127:0] empty, held;
     longint limit;
@@ -1293,20 +1293,16 @@ class gq_tests_upset extends gq_tests_ctrl;
       up.peek(gq_upset::KIND_TMR, unit, 0, 0, word);
       held = word[383:256];
     end while (held == empty && vif.cycle < limit);
-    if (held == empty) begin
-      gq_log::error("no trigger seen in the queue's head entry within 100 cycles of the window");
+    if (held == empty || !held[valid_bit]) begin
+      gq_log::error($sformatf(
+                    "queue head 0x%0h within 100 cycles of the window, no trigger seen waiting", held
+                    ));
       return;
     end
-    flipped = 0;
-    for (int b = 0; b < width && b < 128; b++) begin
-      if (!held[b]) continue;
-      up.upset(gq_upset::KIND_TMR, unit, 0, b, 3'b011);
-      flipped++;
-    end
+    up.upset(gq_upset::KIND_TMR, unit, 0, valid_bit, 3'b011);
     gq_log::info($sformatf(
-                 "control: queue head 0x%0h cleared in two copies (%0d bits) at cycle %0d",
+                 "control: valid bit of queue head 0x%0h upset in two copies at cycle %0d",
                  held,
-                 flipped,
                  vif.cycle
                  ));
 
