@@ -708,20 +708,23 @@ static long long stale_due(int cav)
    at or above the new value raises it in the second cycle after the write. */
 static long long miss_due(const struct evaluation *eval)
 {
-    long long due = eval->ref_cycle + (long long)model->deadline + 1;
+    long long timed = model->deadline < 2 ? 2 : (long long)model->deadline;
+    long long due = eval->ref_cycle + timed + 1;
 
     if (model->deadline_cycle != NEVER && due < model->deadline_cycle + 2)
         due = model->deadline_cycle + 2;
     return due;
 }
 
+/* Misses of several evaluations in one cycle are one event. */
 static void raise_miss(struct evaluation *eval, long long cycle)
 {
     if (eval) {
         eval->miss_cycle = cycle;
         eval->flags |= GQM_FLAG_MISS;
     }
-    counter_add(counter_at(GQ_R_DEADLINE_MISS), 1, cycle);
+    if (counter_at(GQ_R_DEADLINE_MISS)->cycle != cycle)
+        counter_add(counter_at(GQ_R_DEADLINE_MISS), 1, cycle);
     sticky_set(&model->irq_status, 1u << 4, cycle);
     disarm_at(GQ_CAUSE_DEADLINE_BIT, cycle, cycle);
 }
@@ -1735,6 +1738,22 @@ void gqm_schedule_error(long long cycle, int cav)
 
 /* RESULTS */
 
+/* The block raises the miss of an evaluation with a withheld decision in the cycle after the
+   evaluation ends, which the model does not time. Up to latency DEADLINE + 1, where the model
+   raises it, every register the miss changes is free. */
+static int miss_pending(long long cycle)
+{
+    int k;
+
+    for (k = 0; k < model->late_count; k++) {
+        const struct evaluation *eval = &model->evals[model->late[k]];
+
+        if (cycle > eval->ref_cycle && cycle <= miss_due(eval))
+            return 1;
+    }
+    return 0;
+}
+
 static int near_trigger(long long cycle)
 {
     return model->eval_count && cycle <= model->evals[model->eval_count - 1].ref_cycle + (long long)model->deadline;
@@ -1936,6 +1955,31 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             break;
         default:
             error = 1;
+            break;
+        }
+    }
+
+    if (miss_pending(cycle)) {
+        switch (addr) {
+        case GQ_R_DEADLINE_MISS:
+            mask = 0;
+            break;
+        case GQ_R_DISARM_CAUSE:
+            mask &= ~(1u << GQ_CAUSE_DEADLINE_BIT);
+            break;
+        case GQ_R_IRQ_STATUS:
+            mask &= ~0x30u;
+            break;
+        case GQ_R_IRQ_RAW:
+            mask &= ~0x20u;
+            break;
+        case GQ_R_STATUS:
+            mask &= ~0x2u;
+            break;
+        case GQ_R_ARM_STATUS:
+            mask &= ~0x1u;
+            break;
+        default:
             break;
         }
     }

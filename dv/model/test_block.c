@@ -1053,6 +1053,8 @@ static void test_decisions(void)
     int valid;
     int flags;
     int index;
+    int value;
+    int mask_word;
 
     /* constant score 50 from a head bias alone */
     now = 0;
@@ -1083,9 +1085,14 @@ static void test_decisions(void)
     test_check(apb_read(GQ_R_SCORE0) == 50 && apb_read(GQ_R_SCORE0 + 4) == 0, "SCORE reads after the withheld decision");
     gqm_tick_record(index, words, mask);
     test_check((words[4] & 0xFF) == 50 && (mask[4] & 0xFFFF) == 0x00FF, "tick record score of a withheld decision is free");
+    test_check(gqm_apb_read(GQ_R_DEADLINE_MISS, ref_cycle + 400, &value, &mask_word) == 0 && mask_word == 0 &&
+                   gqm_apb_read(GQ_R_DISARM_CAUSE, ref_cycle + 400, &value, &mask_word) == 0 && mask_word == ~8,
+               "miss registers are free until latency DEADLINE + 1");
     test_check(read_at(GQ_R_DEADLINE_MISS, ref_cycle + 785) == 0, "no miss before latency DEADLINE + 1");
     gqm_deadline_miss(ref_cycle + 785);
     test_check(read_at(GQ_R_DEADLINE_MISS, ref_cycle + 786) == 1, "one miss, a reported miss of the same evaluation not counted again");
+    test_check(gqm_apb_read(GQ_R_DEADLINE_MISS, ref_cycle + 787, &value, &mask_word) == 0 && mask_word == -1,
+               "miss registers exact after latency DEADLINE + 1");
     test_check((apb_read(GQ_R_DISARM_CAUSE) & 8u) && (apb_read(GQ_R_IRQ_STATUS) & 0x10u), "miss sets its cause and interrupt");
     feed_windows(&source, 0x3, 7);
     test_check(apb_read(GQ_R_DEADLINE_MISS) == 1 && gqm_refill(0) == 8 && gqm_refill(1) == 8,
@@ -1115,6 +1122,24 @@ static void test_decisions(void)
     apb(GQ_R_DEADLINE, 784);
     feed_windows(&source, 0x3, 2);
     test_check(apb_read(GQ_R_DEADLINE_MISS) == 3, "no further miss after the DEADLINE write");
+
+    /* two late evaluations brought to one cycle by a DEADLINE write */
+    apb(GQ_R_DEADLINE, 3000);
+    gqm_withhold(gqm_eval_count(), 0);
+    gqm_withhold(gqm_eval_count() + 1, 1);
+    send_window(&source, 0x3, -1, -1);
+    send_window(&source, 0x3, -1, -1);
+    written = now + 2;
+    write_at(GQ_R_DEADLINE, 0, written);
+    test_check(read_at(GQ_R_DEADLINE_MISS, written + 2) == 3 && read_at(GQ_R_DEADLINE_MISS, written + 3) == 4,
+               "misses of two evaluations in one cycle count one");
+    index = gqm_eval_count();
+    gqm_withhold(index, 1);
+    send_window(&source, 0x3, -1, -1);
+    gqm_eval_get(index, &ref_cycle, &valid, features, scores, &flags);
+    test_check(read_at(GQ_R_DEADLINE_MISS, ref_cycle + 3) == 4 && read_at(GQ_R_DEADLINE_MISS, ref_cycle + 4) == 5,
+               "a DEADLINE of 0 acts as 2");
+    apb(GQ_R_DEADLINE, 784);
 
     /* persistence skips a withheld decision */
     apb(GQ_R_DEADLINE, 0xFFFF);
