@@ -349,16 +349,18 @@ Top-level tests
        one miss and the seven evaluations after it none.
    * - ``seu_tags``
      - default
-     - 24 flips of one valid flag or layer or cavity tag flop of a MAC pass,
-       through hooks in the checkers bound to the history feed, the MAC
-       array, the requantizer and the head, taken in turn, half while the
-       evaluation runs and half between evaluations. The first comes while
-       armed. Each flip must raise exactly one schedule error, counted in
-       ``SCHED_ERR`` with ``IRQ_STATUS.ECC_UNCORR`` and
-       ``DISARM_CAUSE.ECC``, and restart at most one refill count. Every
-       cavity must still get exactly one decision per evaluation at the
-       sequencer's output, and every score must match the model, except
-       those of a cavity whose pass had its valid flag flipped.
+     - 24 flips through the hooks of the checkers bound to the MAC array,
+       the requantizer and the head, each of one control flop (valid,
+       first, last, take, group or tag) once it carries a pass, and every
+       fourth of one copy of the history feed's voted window events or feed
+       control. The first comes while armed. A pass flip must raise exactly
+       one schedule error, counted in ``SCHED_ERR`` with
+       ``IRQ_STATUS.ECC_UNCORR`` and ``DISARM_CAUSE.ECC``, and restart at
+       most one refill count, and a feed flip nothing. Every cavity must
+       still get exactly one decision per evaluation at the sequencer's
+       output, and every score must match the model, except those of a
+       cavity hit by a pass flip that can change data (all but the head's
+       cavity flops).
 
 Upset tests
 -----------

@@ -1331,21 +1331,22 @@ class gq_tests_upset extends gq_tests_ctrl;
   endtask
 
   // TAG AND VALID UPSETS
-  // One flop of the valid flag or the layer and cavity tags of a MAC pass is flipped at a
-  // time, in the four stages in turn, half of them while the evaluation runs and half between
-  // evaluations. Every flip must raise exactly one schedule error (SCHED_ERR,
-  // IRQ_STATUS.ECC_UNCORR, DISARM_CAUSE.ECC) and restart the refill count of at most one
-  // cavity, while every cavity still gets exactly one decision per evaluation and every score
-  // matches the model. A flipped valid flag may change the data of its pass, so the scores of
-  // that cavity are left out from then on.
+  // One control flop of a MAC pass is flipped at a time, in the MAC array, the requantizer and
+  // the head in turn, once the flop carries a pass, and every fourth flip goes to one copy of
+  // the voted window events or feed control of the history feed instead. A pass flip must raise
+  // exactly one schedule error (SCHED_ERR, IRQ_STATUS.ECC_UNCORR, DISARM_CAUSE.ECC) and restart
+  // the refill count of at most one cavity, and a feed flip nothing. Every cavity must still get
+  // exactly one decision per evaluation. A pass flip may change the data of its pass, except in
+  // the head's cavity flops, so the scores of the cavity it hits are left out from then on.
   localparam int TAG_FLIPS = 24;
-  localparam int TAG_VALID_BIT = 8;  // in the state word the hooks return
+  localparam int STAGE_FEED = 0;
+  localparam int STAGE_HEAD = 3;
 
   int tag_errors_seen;
+  int tag_units[4] = '{6, 8, 5, 8};  // feed group and copy, then the checkers' unit numbers
 
   task seu_tags();
     gq_record rec = env.load_record(record_name("steady"));
-    string names[4] = '{"history feed", "MAC array", "requantizer", "head"};
     int sched_err = gq_reg("SCHED_ERR", 0);
     int skipped = 0;
     bit armed;
@@ -1355,7 +1356,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       return;
     end
     if (!up.vif.tag_hooks) begin
-      gq_log::error("seu_tags: this build has no hooks for the pipeline tags (GQ_UPSET_TAG_HOOKS)");
+      gq_log::error("seu_tags: this build has no hooks for the pipeline flops (GQ_UPSET_TAG_HOOKS)");
       return;
     end
     bring_up(rec, all_cav);
@@ -1363,10 +1364,14 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
     env.arm(armed);
     if (!armed) gq_log::error("seu_tags: not armed before the first flip");
-    for (int n = 0; n < TAG_FLIPS; n++) tag_flip(n % 4, n % 8 < 4, sched_err, names[n%4], skipped);
+    for (int n = 0; n < TAG_FLIPS; n++) begin
+      int stage = n % 4 == 3 ? STAGE_FEED : 1 + n % 4;
+      tag_flip(stage, $urandom_range(tag_units[stage] - 1, 0), $urandom_range(7, 0), sched_err,
+               skipped);
+    end
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
     gq_log::info($sformatf(
-                 "%0d tag and valid flips, %0d schedule errors seen, scores of cavities 0x%02x left out",
+                 "%0d flips, %0d schedule errors, scores of cavities 0x%02x left out",
                  TAG_FLIPS,
                  tag_errors_seen,
                  skipped
@@ -1374,13 +1379,18 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.finish();
   endtask
 
-  task tag_flip(int unit, bit during, int sched_err, string name, ref int skipped);
-    logic [511:0] word;
-    longint ref_cycle, flipped_at, flagged;
+  task tag_flip(int stage, int unit, int bitpos, int sched_err, ref int skipped);
+    string names[4] = '{"feed", "MAC array", "requantizer", "head"};
+    string what = $sformatf("%s unit %0d bit %0d", names[stage], unit, bitpos);
+    bit expect_error = stage != STAGE_FEED;
+    bit data_kept = stage == STAGE_FEED || (stage == STAGE_HEAD && (unit == 5 || unit == 7));
+    longint ref_cycle, flagged, limit;
     longint features[8];
     int scores[8];
     int counts[8];
-    int index, valid, flags, value, errors_before, cav, bit0, restarted, evals;
+    int refill[8];
+    int index, valid, flags, value, errors_before, evals, flips, cav, restarted;
+    logic [511:0] word;
     bit was_armed = gqm_armed() != 0;
 
     env.write(gq_regs::DISARM_CAUSE, 'h3F);
@@ -1389,48 +1399,67 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.read(sched_err, errors_before);
     index = gqm_eval_count();
     foreach (counts[c]) counts[c] = up.vif.decisions[c];
-    if (during) begin
-      int offset = $urandom_range(560, 30);
-      env.wait_evals(index + 1);
-      void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
-      while (vif.cycle < ref_cycle + offset) @(negedge vif.clk);
-    end else @(negedge vif.clk);
+    for (int c = 0; c < n_cav; c++) refill[c] = gqm_refill(c);
 
     // FLIP
-    bit0 = $urandom_range(up.vif.tag_width[unit] - 1, 0);
-    up.request(0, gq_upset::KIND_TAG, unit, 0, 0, bit0, -1, 0, word);
-    flipped_at = vif.cycle;
-    cav = word[TAG_VALID_BIT] ? int'(word[3:0]) : -1;
-    if (cav >= n_cav) cav = -1;
+    flips = up.vif.tag_flips;
+    up.request(0, gq_upset::KIND_TAG, stage, unit, 0, bitpos, -1, 0, word);
+    limit = vif.cycle + 2 * env.TICK;
+    while (up.vif.tag_flips == flips && vif.cycle < limit) @(negedge vif.clk);
+    if (up.vif.tag_flips == flips) begin
+      gq_log::error($sformatf("%s: no pass came for the flip", what));
+      return;
+    end
     flagged = -1;
-    while (vif.cycle < flipped_at + 2 * env.TICK) begin
+    limit = up.vif.tag_cycle + 2 * env.TICK;
+    while (vif.cycle < limit) begin
       @(negedge vif.clk);
       if (vif.irq === 1'b1) begin
         flagged = vif.cycle;
         break;
       end
     end
-    if (flagged < 0) begin
-      gq_log::error($sformatf(
-                    "%s bit %0d flipped at %0d (state 0x%03x) raised no interrupt",
-                    name,
-                    bit0,
-                    flipped_at,
-                    word[11:0]
-                    ));
-      return;
+
+    // SCHEDULE ERROR
+    // The cavity the failing check names is found from the refill counts, which the model
+    // otherwise predicts exactly, and the error goes to the model once it is known.
+    if (flagged >= 0) begin
+      cav = -1;
+      restarted = 0;
+      for (int c = 0; c < n_cav; c++) begin
+        env.apb.read_value(gq_regs::refill(c), value);
+        if (value < refill[c] || (value == 0 && refill[c] == 0)) begin
+          cav = c;
+          restarted++;
+        end
+      end
+      if (restarted > 1)
+        gq_log::error($sformatf("%s: %0d refill counts restarted, at most one expected", what,
+                                restarted));
+      env.sb.post_schedule_error(vif.cycle, restarted == 1 ? cav : -1);
+      tag_errors_seen++;
+      if (!data_kept && restarted == 1) begin
+        skipped |= 1 << cav;
+        skip_scores(skipped);
+      end
+      env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"));
+      gq_log::info($sformatf(
+                   "%s flipped at %0d, interrupt %0d cycles later, cavity %0d named",
+                   what,
+                   up.vif.tag_cycle,
+                   flagged - up.vif.tag_cycle,
+                   restarted == 1 ? cav : -1
+                   ));
     end
-    env.sb.post_schedule_error(flagged, cav);
-    tag_errors_seen++;
-    if (word[TAG_VALID_BIT] && bit0 == TAG_VALID_BIT && cav >= 0) begin
-      skipped |= 1 << cav;
-      skip_scores(skipped);
-    end
-    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"));
+    if (expect_error && flagged < 0)
+      gq_log::error($sformatf("%s flipped at %0d raised no interrupt", what, up.vif.tag_cycle));
+    if (!expect_error && flagged >= 0)
+      gq_log::error($sformatf("%s: one voted copy flipped at %0d raised an interrupt", what,
+                              up.vif.tag_cycle));
 
     // OUTCOME
     evals = gqm_eval_count();
-    if (during || evals > index) begin
+    if (evals > index) begin
       void'(gqm_eval_get(evals - 1, ref_cycle, valid, features, scores, flags));
       while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
     end
@@ -1438,47 +1467,27 @@ class gq_tests_upset extends gq_tests_ctrl;
     wait_between_evaluations();
     evals = gqm_eval_count() - index;
     env.read(sched_err, value);
-    if (value != errors_before + 1)
+    if (value != errors_before + int'(expect_error))
       gq_log::error($sformatf(
-                    "%s bit %0d flipped at %0d: SCHED_ERR rose by %0d, one expected",
-                    name,
-                    bit0,
-                    flipped_at,
-                    value - errors_before
+                    "%s: SCHED_ERR rose by %0d, %0d expected",
+                    what,
+                    value - errors_before,
+                    int'(expect_error)
                     ));
-    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
-                    "disarm cause of a schedule error");
-    if (was_armed) expect_armed(0, "after a schedule error");
-    restarted = 0;
-    for (int c = 0; c < n_cav; c++) begin
-      env.read(gq_regs::refill(c), value);
-      if (value != rf && value < evals) restarted++;
+    if (expect_error) begin
+      expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field(
+                      "CAUSE_ECC"), {what, ", disarm cause"});
+      if (was_armed) expect_armed(0, {what, ", armed flag"});
     end
-    if (restarted > 1)
-      gq_log::error($sformatf(
-                    "%s bit %0d: %0d refill counts restarted, at most one expected",
-                    name,
-                    bit0,
-                    restarted
-                    ));
     for (int c = 0; c < n_cav; c++)
       if (up.vif.decisions[c] - counts[c] != evals)
         gq_log::error($sformatf(
-                      "%s bit %0d: cavity %0d got %0d decisions in %0d evaluations",
-                      name,
-                      bit0,
+                      "%s: cavity %0d got %0d decisions in %0d evaluations",
+                      what,
                       c,
                       up.vif.decisions[c] - counts[c],
                       evals
                       ));
-    gq_log::info($sformatf(
-                 "%s bit %0d flipped at %0d (state 0x%03x), interrupt %0d cycles later",
-                 name,
-                 bit0,
-                 flipped_at,
-                 word[11:0],
-                 flagged - flipped_at
-                 ));
   endtask
 
 endclass

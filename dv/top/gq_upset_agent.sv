@@ -330,41 +330,41 @@ module gq_upset_agent #(
       bus.decisions[int'(tb_top.dut.u_net.u_seq.sq_dec_cav)]++;
 
   // PIPELINE TAGS
-  // Unit 0 is the history feed, 1 the MAC array, 2 the requantizer and 3 the head. The bit
-  // indexes the stage's valid flag and its layer and cavity tags, and the word returns them as
-  // they stood before the flip, valid at bit 8, layer at 7:4 and cavity at 3:0. The hook tasks
-  // live in the checkers bound to each stage.
+  // Stage 0 is the history feed, whose window events (group 0) and feed control (group 1) are
+  // voted, so one copy is flipped. Stages 1 to 3 are the MAC array, the requantizer and the
+  // head, whose checkers flip one control flop (their unit) once it carries a pass. The flip
+  // runs apart from the request, and tag_flips counts the flips done.
 `ifdef GQ_UPSET_TAG_HOOKS
   localparam int KIND_TAG = 8;
 
   initial begin
     bus.tag_hooks = 1'b1;
-    bus.tag_width[0] = tb_top.dut.u_net.u_hist.u_hist_chk.tb_tag_bits();
-    bus.tag_width[1] = tb_top.dut.u_net.u_mac.u_mac_chk.tb_tag_bits();
-    bus.tag_width[2] = tb_top.dut.u_net.u_requant.u_requant_chk.tb_tag_bits();
-    bus.tag_width[3] = tb_top.dut.u_net.u_head.u_head_chk.tb_tag_bits();
+    tb_top.dut.u_net.u_outsched.u_outsched_chk.upsets_expected = 1'b1;
   end
+
+  task automatic flip_tag(input int stage, input int unit, input int bitpos);
+    case (stage)
+      0: tb_top.dut.u_net.u_hist.u_feed_chk.tb_upset(unit % 2, unit / 2, bitpos);
+      1: begin
+        tb_top.dut.u_net.u_requant.u_requant_chk.tb_quiet(2 * 1332);
+        tb_top.dut.u_net.u_head.u_head_chk.tb_quiet(2 * 1332);
+        tb_top.dut.u_net.u_mac.u_mac_chk.tb_upset(unit, bitpos, 1'b1);
+      end
+      2: begin
+        tb_top.dut.u_net.u_head.u_head_chk.tb_quiet(2 * 1332);
+        tb_top.dut.u_net.u_requant.u_requant_chk.tb_upset(unit, bitpos, 1'b1);
+      end
+      default: tb_top.dut.u_net.u_head.u_head_chk.tb_upset(unit, bitpos, 1'b1);
+    endcase
+    bus.tag_cycle = tb_top.tb.cycle;
+    bus.tag_flips++;
+  endtask
 
   always @(bus.requests) begin
     `GQ_UP_HIT(bus.kind == KIND_TAG) begin
-      case (bus.unit)
-        0: begin
-          bus.word = 512'(tb_top.dut.u_net.u_hist.u_hist_chk.tb_tag_state());
-          if (bus.op == 0) tb_top.dut.u_net.u_hist.u_hist_chk.tb_tag_flip(bus.bit0);
-        end
-        1: begin
-          bus.word = 512'(tb_top.dut.u_net.u_mac.u_mac_chk.tb_tag_state());
-          if (bus.op == 0) tb_top.dut.u_net.u_mac.u_mac_chk.tb_tag_flip(bus.bit0);
-        end
-        2: begin
-          bus.word = 512'(tb_top.dut.u_net.u_requant.u_requant_chk.tb_tag_state());
-          if (bus.op == 0) tb_top.dut.u_net.u_requant.u_requant_chk.tb_tag_flip(bus.bit0);
-        end
-        default: begin
-          bus.word = 512'(tb_top.dut.u_net.u_head.u_head_chk.tb_tag_state());
-          if (bus.op == 0) tb_top.dut.u_net.u_head.u_head_chk.tb_tag_flip(bus.bit0);
-        end
-      endcase
+      fork
+        flip_tag(bus.unit, bus.index, bus.bit0);
+      join_none
       bus.hits++;
     end
   end

@@ -36,7 +36,8 @@ interface gq_upset_if;
   longint       withheld_cycle;  // cycle of the latest one
   int           decisions                                                          [  8];
   bit           tag_hooks;  // pipeline tag and valid flops can be upset
-  int           tag_width                                                          [  4];
+  int           tag_flips;  // flips done
+  longint       tag_cycle;  // cycle of the latest one
   int           ring0_bits;  // layer-0 ring bits held in flops, 0 when it is a RAM
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
