@@ -72,6 +72,9 @@ static const struct named offsets[] = {
     {"MISSED_CAPTURE", GQ_MISSED_CAPTURE},
     {"DROPPED", GQ_DROPPED},
     {"EVAL_COUNT", GQ_EVAL_COUNT},
+#ifdef GQ_SCHED_ERR
+    {"SCHED_ERR", GQ_SCHED_ERR},
+#endif
 };
 
 /* CONSTANT FIELDS */

@@ -1180,7 +1180,8 @@ class gq_tests_upset extends gq_tests_ctrl;
     int scores[8];
     int previous[8];
     int decided[8];
-    int index, valid, flags, value, misses, strobes, withheld;
+    int index, valid, flags, value, misses, strobes, withheld, schedule_errors;
+    longint limit;
     bit armed;
 
     env.clear_trips(all_cav);
@@ -1190,19 +1191,37 @@ class gq_tests_upset extends gq_tests_ctrl;
     // BETWEEN EVALUATIONS
     // The swap took effect at the boundary after the latest evaluation, so the next strobe of
     // the cavity belongs to the next evaluation. The bound checkers rightly flag a missing
-    // decision, so assertions stay off until that evaluation's miss has come.
+    // decision and need the next evaluation to recover, so assertions stay off until it has
+    // decided. The tag check may see the missing strobe against the head's and raise a
+    // schedule error, which names no cavity and goes to the model as it is seen.
     index = gqm_eval_count();
     if (index > 0) void'(gqm_eval_decided(index - 1, previous));
     env.read(gq_regs::DEADLINE_MISS, misses);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
     strobes = up.vif.withheld_count;
+    schedule_errors = 0;
     $assertoff;
     gqm_withhold(index, cav);
     up.withhold(cav);
-    env.wait_evals(index + 1);
-    void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+    limit = vif.cycle + 3 * env.TICK;
+    ref_cycle = limit;
+    while (vif.cycle < ref_cycle + env.sb.deadline + 16 && vif.cycle < limit) begin
+      @(negedge vif.clk);
+      if (gqm_eval_count() > index)
+        void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+      if (vif.irq === 1'b1) begin
+        env.sb.post_schedule_error(vif.cycle, -1);
+        schedule_errors++;
+        env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"));
+      end
+    end
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    if (gqm_eval_count() <= index) gq_log::error($sformatf("evaluation %0d never came", index));
     withheld = gqm_eval_decided(index, decided);
-    while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
-    $asserton;
+    if (schedule_errors > 0)
+      gq_log::info($sformatf(
+                   "the withheld decision of cavity %0d raised %0d schedule error", cav,
+                   schedule_errors));
 
     // THE HOOK
     if (up.vif.withheld_count != strobes + 1)
@@ -1254,6 +1273,10 @@ class gq_tests_upset extends gq_tests_ctrl;
     expect_register(gq_regs::DEADLINE_MISS, -1, misses + 1, "one miss for the withheld decision");
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_DEADLINE"), gq_regs::field(
                     "CAUSE_DEADLINE"), "disarm cause of the miss");
+    env.wait_evals(index + 2);
+    void'(gqm_eval_get(index + 1, ref_cycle, valid, features, scores, flags));
+    while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
+    $asserton;
     env.wait_evals(index + 1 + AFTER_LATE);
     void'(gqm_eval_get(index + AFTER_LATE, ref_cycle, valid, features, scores, flags));
     while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
