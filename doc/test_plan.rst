@@ -346,7 +346,9 @@ Top-level tests
        drained tick records equal to the model. As a control, with the
        model stopped, two copies of the valid bit of the trigger queue's
        head entry are upset while a trigger waits in it. The lost trigger must raise
-       one miss and the seven evaluations after it none.
+       one miss and the seven evaluations after it none. Assertions are off
+       from the first withheld decision on, because the checkers rightly flag
+       it and the output schedule checker does not come back in step.
    * - ``seu_tags``
      - default
      - 24 flips through the hooks of the checkers bound to the MAC array,
@@ -360,7 +362,9 @@ Top-level tests
        still get exactly one decision per evaluation at the sequencer's
        output, and every score must match the model, except those of a
        cavity hit by a pass flip that can change data (all but the head's
-       cavity flops).
+       cavity flops). A pass flip is requested at a random point of an
+       evaluation, so it lands on the next pass of any cavity and layer, and
+       assertions are off from the flip until that evaluation has decided.
 
 Upset tests
 -----------

@@ -1190,10 +1190,11 @@ class gq_tests_upset extends gq_tests_ctrl;
 
     // BETWEEN EVALUATIONS
     // The swap took effect at the boundary after the latest evaluation, so the next strobe of
-    // the cavity belongs to the next evaluation. The bound checkers rightly flag a missing
-    // decision and need the next evaluation to recover, so assertions stay off until it has
-    // decided. The tag check may see the missing strobe against the head's and raise a
-    // schedule error, which names no cavity and goes to the model as it is seen.
+    // the cavity belongs to the next evaluation. The bound checkers rightly flag the missing
+    // decision, and the output schedule checker counts decisions in cavity order from reset, so
+    // it never comes back in step. Assertions therefore stay off for the rest of the test. The
+    // tag check may see the missing strobe against the head's and raise a schedule error,
+    // which names no cavity and goes to the model as it is seen.
     index = gqm_eval_count();
     if (index > 0) void'(gqm_eval_decided(index - 1, previous));
     env.read(gq_regs::DEADLINE_MISS, misses);
@@ -1213,6 +1214,7 @@ class gq_tests_upset extends gq_tests_ctrl;
         env.sb.post_schedule_error(vif.cycle, -1);
         schedule_errors++;
         env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"));
+        env.wait_cycles(2);  // irq follows IRQ_STATUS a cycle later
       end
     end
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
@@ -1276,7 +1278,6 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.wait_evals(index + 2);
     void'(gqm_eval_get(index + 1, ref_cycle, valid, features, scores, flags));
     while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
-    $asserton;
     env.wait_evals(index + 1 + AFTER_LATE);
     void'(gqm_eval_get(index + AFTER_LATE, ref_cycle, valid, features, scores, flags));
     while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
@@ -1425,6 +1426,17 @@ class gq_tests_upset extends gq_tests_ctrl;
     for (int c = 0; c < n_cav; c++) refill[c] = gqm_refill(c);
 
     // FLIP
+    // A pass flip waits for the next pass, so it is requested at a random point of the
+    // evaluation to reach every cavity and layer. The sequencer's checker has no pause for
+    // upsets and flags their effect on the constant halves, so assertions are off until the
+    // evaluation has decided.
+    if (expect_error) begin
+      int offset = $urandom_range(520, 20);
+      env.wait_evals(index + 1);
+      void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+      while (vif.cycle < ref_cycle + offset) @(negedge vif.clk);
+      $assertoff;
+    end
     flips = up.vif.tag_flips;
     up.request(0, gq_upset::KIND_TAG, stage, unit, 0, bitpos, -1, 0, word);
     limit = vif.cycle + 2 * env.TICK;
@@ -1486,6 +1498,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       void'(gqm_eval_get(evals - 1, ref_cycle, valid, features, scores, flags));
       while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
     end
+    $asserton;
     env.wait_evals(gqm_eval_count() + 2);
     wait_between_evaluations();
     evals = gqm_eval_count() - index;
