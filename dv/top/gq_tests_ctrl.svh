@@ -1664,7 +1664,6 @@ class gq_tests_ctrl extends gq_tests_feature;
         'h10C,
         'h120,
         'h17C,
-        'h1BC,
         'h260,
         'h300,
         'h3FC,
