@@ -336,19 +336,22 @@ Top-level tests
        read with the uncorrectable flags of exactly the planted words.
    * - ``deadline_lost_decision``
      - default
-     - The block is armed at levels where every decision trips, and the
-       upset agent forces the sequencer's decision strobe low for the one
-       cycle of the next decision of the last cavity, later of cavity 2.
-       The model is told beforehand. The cavity must stay untripped while
-       the others trip, its ``SCORE`` must keep its value, and the block
-       must raise exactly one miss for that evaluation and none in the
-       seven after, with ``DEADLINE_MISS``, ``DISARM_CAUSE`` and the
-       drained tick records equal to the model. As a control, with the
-       model stopped, two copies of the valid bit of the trigger queue's
-       head entry are upset while a trigger waits in it. The lost trigger must raise
-       one miss and the seven evaluations after it none. Assertions are off
-       from the first withheld decision on, because the checkers rightly flag
-       it and the output schedule checker does not come back in step.
+     - The upset agent forces the sequencer's decision strobe low for the
+       one cycle of the next decision of the last cavity, later of cavity
+       2, and the model is told beforehand. For the last cavity the block is
+       armed at levels where every decision trips, and that cavity must stay
+       untripped while the others trip. Cavity 2 is withheld while disarmed,
+       because the tag check may see the missing strobe and disarm before
+       the later cavities decide. Each withheld cavity must keep its
+       ``SCORE``, and the block must raise exactly one miss for that
+       evaluation and none in the seven after, with ``DEADLINE_MISS``,
+       ``DISARM_CAUSE``, ``SCHED_ERR`` and the drained tick records equal to
+       the model. As a control, with the model stopped, two copies of the
+       valid bit of the trigger queue's head entry are upset while a
+       trigger waits in it. The lost trigger must raise one miss and the
+       seven evaluations after it none. Assertions are off from the first
+       withheld decision on, because the checkers rightly flag it and the
+       output schedule checker does not come back in step.
    * - ``seu_tags``
      - default
      - 24 flips through the hooks of the checkers bound to the MAC array,

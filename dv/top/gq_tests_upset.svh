@@ -1137,10 +1137,12 @@ class gq_tests_upset extends gq_tests_ctrl;
     if (flagged != 3) gq_log::error("a planted slot was not among the drained records");
   endfunction
   // WITHHELD DECISIONS
-  // The block is armed with levels at which every decision trips, and one decision of the
-  // evaluation after arming is kept from the decision path. The model is told beforehand, so
-  // the cavity must stay untripped with its SCORE unchanged, and the block must raise exactly
-  // one miss for that evaluation and none in the seven after.
+  // One decision of an evaluation is kept from the decision path, and the model is told
+  // beforehand. For the last cavity the block is armed with levels at which every decision
+  // trips, so that cavity must stay untripped while the others trip. The tag check may see the
+  // missing strobe and disarm at once, before the later cavities decide, which the model cannot
+  // place, so the second cavity is withheld while disarmed and checked by its SCORE. Each must
+  // raise exactly one miss for its evaluation and none in the seven after.
   localparam int AFTER_LATE = 7;
 
   task deadline_lost_decision();
@@ -1156,13 +1158,15 @@ class gq_tests_upset extends gq_tests_ctrl;
     bring_up_with(rec, all_cav, offsets, values);
     env.write(gq_regs::PM_POST, post);
     env.wait_refill(all_cav);
-    withheld_evaluation(cavs[0]);
+    withheld_evaluation(cavs[0], 1);
 
-    // The second withheld evaluation starts the capture, which freezes after the seven
-    // evaluations that follow it.
+    // A backstop trip just before the second withheld evaluation starts the capture, which
+    // freezes after the evaluations that follow it.
+    env.clear_trips(all_cav);
     capture_trip = env.sb.trips_seen;
     env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
-    withheld_evaluation(cavs[1]);
+    force_backstop_trip(0);
+    withheld_evaluation(cavs[1], 0);
     wait_frozen(post + 24);
     env.memory.expect_drain(base);
     env.write(gq_regs::DMA_ADDR_LO, int'(base[31:0]));
@@ -1174,7 +1178,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     queue_control();
   endtask
 
-  task withheld_evaluation(int cav);
+  task withheld_evaluation(int cav, bit armed_case);
     longint ref_cycle;
     longint features[8];
     int scores[8];
@@ -1184,9 +1188,14 @@ class gq_tests_upset extends gq_tests_ctrl;
     longint limit;
     bit armed;
 
-    env.clear_trips(all_cav);
-    env.arm(armed);
-    if (!armed) gq_log::error($sformatf("not armed before withholding cavity %0d", cav));
+    if (armed_case) begin
+      env.clear_trips(all_cav);
+      env.arm(armed);
+      if (!armed) gq_log::error($sformatf("not armed before withholding cavity %0d", cav));
+    end else begin
+      env.write(gq_regs::DISARM_CAUSE, 'h3F);
+      wait_between_evaluations();
+    end
 
     // BETWEEN EVALUATIONS
     // The swap took effect at the boundary after the latest evaluation, so the next strobe of
@@ -1247,9 +1256,9 @@ class gq_tests_upset extends gq_tests_ctrl;
     if (withheld != (1 << cav)) gq_log::error($sformatf("model withheld 0x%02x", withheld));
 
     // DECISION COPIES
-    // Every other cavity tripped on its decision, and the withheld one must not have.
+    // Armed, every other cavity tripped on its decision, and the withheld one must not have.
     env.read(gq_regs::TRIP_STATUS, value);
-    if ((value & all_cav) != (all_cav & ~(1 << cav)))
+    if (armed_case && (value & all_cav) != (all_cav & ~(1 << cav)))
       gq_log::error($sformatf(
                     "TRIP_STATUS 0x%02x after withholding cavity %0d, expected 0x%02x",
                     value,
@@ -1266,7 +1275,7 @@ class gq_tests_upset extends gq_tests_ctrl;
                     ));
     if (index > 0 && scores[cav][7:0] == previous[cav][7:0])
       gq_log::info($sformatf(
-                   "cavity %0d scored 0x%02x again, so only TRIP_STATUS shows the decision was kept out",
+                   "cavity %0d scored 0x%02x again, so SCORE does not show the decision was kept out",
                    cav,
                    scores[cav] & 'hFF
                    ));
