@@ -389,6 +389,40 @@ Top-level tests
      - Double-bit errors in one word of each post-mortem memory, found by
        the scrubber, then drained. The drained records show the data as
        read with the uncorrectable flags of exactly the planted words.
+   * - ``deadline_lost_decision``
+     - default
+     - The upset agent forces the sequencer's decision strobe low for the
+       one cycle of the next decision of the last cavity, later of cavity
+       2, and the model is told beforehand. For the last cavity the block is
+       armed at levels where every decision trips, and that cavity must stay
+       untripped while the others trip. Cavity 2 is withheld while disarmed,
+       because the tag check may see the missing strobe and disarm before
+       the later cavities decide. Each withheld cavity must keep its
+       ``SCORE``, and the block must raise exactly one miss for that
+       evaluation and none in the seven after, with ``DEADLINE_MISS``,
+       ``DISARM_CAUSE``, ``SCHED_ERR`` and the drained tick records equal to
+       the model. As a control, with the model stopped, two copies of the
+       valid bit of the trigger queue's head entry are upset while a
+       trigger waits in it. The lost trigger must raise one miss and the
+       seven evaluations after it none. Assertions are off from the first
+       withheld decision on, because the checkers rightly flag it and the
+       output schedule checker does not come back in step.
+   * - ``seu_tags``
+     - default
+     - 24 flips through the hooks of the checkers bound to the MAC array,
+       the requantizer and the head, each of one control flop (valid,
+       first, last, take, group or tag) once it carries a pass, and every
+       fourth of one copy of the history feed's voted window events or feed
+       control. The first comes while armed. A pass flip must raise exactly
+       one schedule error, counted in ``SCHED_ERR`` with
+       ``IRQ_STATUS.ECC_UNCORR`` and ``DISARM_CAUSE.ECC``, and restart at
+       most one refill count, and a feed flip nothing. Every cavity must
+       still get exactly one decision per evaluation at the sequencer's
+       output, and every score must match the model, except those of a
+       cavity hit by a pass flip that can change data (all but the head's
+       cavity flops). A pass flip is requested at a random point of an
+       evaluation, so it lands on the next pass of any cavity and layer, and
+       assertions are off from the flip until that evaluation has decided.
 
 Upset tests
 -----------

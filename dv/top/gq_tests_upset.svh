@@ -36,6 +36,8 @@ class gq_tests_upset extends gq_tests_ctrl;
       "dbe_deep_history": dbe_deep_history();
       "dbe_bank": dbe_bank();
       "dbe_postmortem": dbe_postmortem();
+      "deadline_lost_decision": deadline_lost_decision();
+      "seu_tags": seu_tags();
       default: super.run(name);
     endcase
   endtask
@@ -1134,4 +1136,403 @@ class gq_tests_upset extends gq_tests_ctrl;
                  ));
     if (flagged != 3) gq_log::error("a planted slot was not among the drained records");
   endfunction
+  // WITHHELD DECISIONS
+  // One decision of an evaluation is kept from the decision path, and the model is told
+  // beforehand. For the last cavity the block is armed with levels at which every decision
+  // trips, so that cavity must stay untripped while the others trip. The tag check may see the
+  // missing strobe and disarm at once, before the later cavities decide, which the model cannot
+  // place, so the second cavity is withheld while disarmed and checked by its SCORE. Each must
+  // raise exactly one miss for its evaluation and none in the seven after.
+  localparam int AFTER_LATE = 7;
+
+  task deadline_lost_decision();
+    gq_record rec = env.load_record(record_name("steady"));
+    longint unsigned base = 64'h0000_0041_0000_0000;
+    int cavs[2] = '{n_cav - 1, 2 % n_cav};
+    int post = AFTER_LATE + 5;
+    int offsets[$];
+    int values[$];
+    int capture_trip;
+    if (rec == null) return;
+    all_trip_levels(offsets, values);
+    bring_up_with(rec, all_cav, offsets, values);
+    env.write(gq_regs::PM_POST, post);
+    env.wait_refill(all_cav);
+    withheld_evaluation(cavs[0], 1);
+
+    // A backstop trip just before the second withheld evaluation starts the capture, which
+    // freezes after the evaluations that follow it.
+    env.clear_trips(all_cav);
+    capture_trip = env.sb.trips_seen;
+    env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
+    force_backstop_trip(0);
+    withheld_evaluation(cavs[1], 0);
+    wait_frozen(post + 24);
+    env.memory.expect_drain(base);
+    env.write(gq_regs::DMA_ADDR_LO, int'(base[31:0]));
+    env.write(gq_regs::DMA_ADDR_HI, int'(base[63:32]));
+    env.write(gq_regs::DMA_CTRL, gq_regs::field("DMA_CTRL_START"));
+    wait_dma(gq_regs::field("DMA_STATUS_DONE"), 900000);
+    check_drain(base, capture_trip, post);
+    env.finish();
+    queue_control();
+  endtask
+
+  task withheld_evaluation(int cav, bit armed_case);
+    longint ref_cycle;
+    longint features[8];
+    int scores[8];
+    int previous[8];
+    int decided[8];
+    int index, valid, flags, value, misses, strobes, withheld, schedule_errors;
+    longint limit;
+    bit armed;
+
+    if (armed_case) begin
+      env.clear_trips(all_cav);
+      env.arm(armed);
+      if (!armed) gq_log::error($sformatf("not armed before withholding cavity %0d", cav));
+    end else begin
+      env.write(gq_regs::DISARM_CAUSE, 'h3F);
+      wait_between_evaluations();
+    end
+
+    // BETWEEN EVALUATIONS
+    // The swap took effect at the boundary after the latest evaluation, so the next strobe of
+    // the cavity belongs to the next evaluation. The bound checkers rightly flag the missing
+    // decision, and the output schedule checker counts decisions in cavity order from reset, so
+    // it never comes back in step. Assertions therefore stay off for the rest of the test. The
+    // tag check may see the missing strobe against the head's and raise a schedule error,
+    // which names no cavity and goes to the model as it is seen.
+    index = gqm_eval_count();
+    if (index > 0) void'(gqm_eval_decided(index - 1, previous));
+    env.read(gq_regs::DEADLINE_MISS, misses);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
+    strobes = up.vif.withheld_count;
+    schedule_errors = 0;
+    $assertoff;
+    gqm_withhold(index, cav);
+    up.withhold(cav);
+    limit = vif.cycle + 3 * env.TICK;
+    ref_cycle = limit;
+    while (vif.cycle < ref_cycle + env.sb.deadline + 16 && vif.cycle < limit) begin
+      @(negedge vif.clk);
+      if (gqm_eval_count() > index)
+        void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+      if (vif.irq === 1'b1) begin
+        env.sb.post_schedule_error(vif.cycle, -1);
+        schedule_errors++;
+        env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"));
+        env.wait_cycles(2);  // irq follows IRQ_STATUS a cycle later
+      end
+    end
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    if (gqm_eval_count() <= index) gq_log::error($sformatf("evaluation %0d never came", index));
+    withheld = gqm_eval_decided(index, decided);
+    if (schedule_errors > 0)
+      gq_log::info($sformatf(
+                   "the withheld decision of cavity %0d raised %0d schedule error", cav,
+                   schedule_errors));
+
+    // THE HOOK
+    if (up.vif.withheld_count != strobes + 1)
+      gq_log::error($sformatf("no decision strobe of cavity %0d was withheld", cav));
+    else if (up.vif.withheld_cycle <= ref_cycle || up.vif.withheld_cycle > ref_cycle + env.sb.deadline)
+      gq_log::error($sformatf(
+                    "decision of cavity %0d withheld in cycle %0d, outside evaluation %0d (reference %0d)",
+                    cav,
+                    up.vif.withheld_cycle,
+                    index,
+                    ref_cycle
+                    ));
+    else
+      gq_log::info($sformatf(
+                   "decision of cavity %0d withheld in cycle %0d, latency %0d of evaluation %0d",
+                   cav,
+                   up.vif.withheld_cycle,
+                   up.vif.withheld_cycle - ref_cycle,
+                   index
+                   ));
+    if (withheld != (1 << cav)) gq_log::error($sformatf("model withheld 0x%02x", withheld));
+
+    // DECISION COPIES
+    // Armed, every other cavity tripped on its decision, and the withheld one must not have.
+    env.read(gq_regs::TRIP_STATUS, value);
+    if (armed_case && (value & all_cav) != (all_cav & ~(1 << cav)))
+      gq_log::error($sformatf(
+                    "TRIP_STATUS 0x%02x after withholding cavity %0d, expected 0x%02x",
+                    value,
+                    cav,
+                    all_cav & ~(1 << cav)
+                    ));
+    env.read(gq_regs::score(cav), value);
+    if (index > 0 && value[7:0] != previous[cav][7:0])
+      gq_log::error($sformatf(
+                    "SCORE of cavity %0d reads 0x%02x after its withheld decision, 0x%02x before",
+                    cav,
+                    value,
+                    previous[cav] & 'hFF
+                    ));
+    if (index > 0 && scores[cav][7:0] == previous[cav][7:0])
+      gq_log::info($sformatf(
+                   "cavity %0d scored 0x%02x again, so SCORE does not show the decision was kept out",
+                   cav,
+                   scores[cav] & 'hFF
+                   ));
+
+    // ONE MISS, NONE AFTER
+    expect_register(gq_regs::DEADLINE_MISS, -1, misses + 1, "one miss for the withheld decision");
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_DEADLINE"), gq_regs::field(
+                    "CAUSE_DEADLINE"), "disarm cause of the miss");
+    env.wait_evals(index + 2);
+    void'(gqm_eval_get(index + 1, ref_cycle, valid, features, scores, flags));
+    while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
+    env.wait_evals(index + 1 + AFTER_LATE);
+    void'(gqm_eval_get(index + AFTER_LATE, ref_cycle, valid, features, scores, flags));
+    while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
+    expect_register(gq_regs::DEADLINE_MISS, -1, misses + 1, $sformatf(
+                    "misses in the %0d evaluations after the withheld one", AFTER_LATE));
+  endtask
+
+  // TRIGGER QUEUE CONTROL
+  // Two copies of the valid bit of the queue's head entry (the top bit of the unit) are upset
+  // while a trigger waits in it, so the trigger is lost. The model is stopped and the stream
+  // restarted, and the block must raise one miss for the lost trigger and none in the
+  // evaluations after it.
+  task queue_control();
+    int unit = up.vif.tmr_sequencer;
+    int valid_bit = up.vif.tmr_width[unit] - 1;
+    int misses, value, evals_before, evals_after;
+    logic [511:0] word;
+    logic [127:0] empty, held;
+    longint limit;
+
+    $assertoff;
+    env.sb.enter_reset();
+    env.permits.paused = 1;
+    env.stream.start(vif.cycle + 20);
+    env.wait_cycles(3 * env.TICK);
+
+    // Position 7 of a window is its closing instant, and position 0 comes after it.
+    while ((env.stream.seq_base + env.stream.next_k) % 8 != 7) @(negedge vif.clk);
+    up.peek(gq_upset::KIND_TMR, unit, 0, 0, word);
+    empty = word[383:256];
+    env.apb.read_value(gq_regs::DEADLINE_MISS, misses);
+    env.apb.read_value(gq_regs::EVAL_COUNT, evals_before);
+    while ((env.stream.seq_base + env.stream.next_k) % 8 != 0) @(negedge vif.clk);
+    limit = vif.cycle + 100;
+    do begin
+      @(negedge vif.clk);
+      up.peek(gq_upset::KIND_TMR, unit, 0, 0, word);
+      held = word[383:256];
+    end while (held == empty && vif.cycle < limit);
+    if (held == empty || !held[valid_bit]) begin
+      gq_log::error($sformatf(
+                    "queue head 0x%0h within 100 cycles of the window, no trigger seen waiting", held
+                    ));
+      return;
+    end
+    up.upset(gq_upset::KIND_TMR, unit, 0, valid_bit, 3'b011);
+    gq_log::info($sformatf(
+                 "control: valid bit of queue head 0x%0h upset in two copies at cycle %0d",
+                 held,
+                 vif.cycle
+                 ));
+
+    env.wait_cycles(env.sb.deadline + 100);
+    env.apb.read_value(gq_regs::DEADLINE_MISS, value);
+    if (value != misses + 1)
+      gq_log::error($sformatf(
+                    "lost trigger: DEADLINE_MISS rose by %0d, one miss expected", value - misses));
+    env.wait_cycles(AFTER_LATE * env.TICK);
+    env.apb.read_value(gq_regs::DEADLINE_MISS, value);
+    env.apb.read_value(gq_regs::EVAL_COUNT, evals_after);
+    if (evals_after - evals_before < AFTER_LATE)
+      gq_log::error($sformatf(
+                    "only %0d evaluations ended after the lost trigger", evals_after - evals_before));
+    if (value != misses + 1)
+      gq_log::error($sformatf(
+                    "lost trigger: %0d misses in all, one expected, after %0d evaluations",
+                    value - misses,
+                    evals_after - evals_before
+                    ));
+    else
+      gq_log::info($sformatf(
+                   "control: the lost trigger raised one miss, none in the %0d evaluations after",
+                   evals_after - evals_before
+                   ));
+  endtask
+
+  // TAG AND VALID UPSETS
+  // One control flop of a MAC pass is flipped at a time, in the MAC array, the requantizer and
+  // the head in turn, once the flop carries a pass, and every fourth flip goes to one copy of
+  // the voted window events or feed control of the history feed instead. A pass flip must raise
+  // exactly one schedule error (SCHED_ERR, IRQ_STATUS.ECC_UNCORR, DISARM_CAUSE.ECC) and restart
+  // the refill count of at most one cavity, and a feed flip nothing. Every cavity must still get
+  // exactly one decision per evaluation. A pass flip may change the data of its pass, except in
+  // the head's cavity flops, so the scores of the cavity it hits are left out from then on.
+  localparam int TAG_FLIPS = 24;
+  localparam int STAGE_FEED = 0;
+  localparam int STAGE_HEAD = 3;
+
+  int tag_errors_seen;
+  int tag_units[4] = '{6, 8, 5, 8};  // feed group and copy, then the checkers' unit numbers
+
+  task seu_tags();
+    gq_record rec = env.load_record(record_name("steady"));
+    int sched_err = gq_reg("SCHED_ERR", 0);
+    int skipped = 0;
+    bit armed;
+    if (rec == null) return;
+    if (sched_err < 0) begin
+      gq_log::error("seu_tags: SCHED_ERR is not in the register header");
+      return;
+    end
+    if (!up.vif.tag_hooks) begin
+      gq_log::error("seu_tags: this build has no hooks for the pipeline flops (GQ_UPSET_TAG_HOOKS)");
+      return;
+    end
+    bring_up(rec, all_cav);
+    env.wait_refill(all_cav);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
+    env.arm(armed);
+    if (!armed) gq_log::error("seu_tags: not armed before the first flip");
+    for (int n = 0; n < TAG_FLIPS; n++) begin
+      int stage = n % 4 == 3 ? STAGE_FEED : 1 + n % 4;
+      tag_flip(stage, $urandom_range(tag_units[stage] - 1, 0), $urandom_range(7, 0), sched_err,
+               skipped);
+    end
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    gq_log::info($sformatf(
+                 "%0d flips, %0d schedule errors, scores of cavities 0x%02x left out",
+                 TAG_FLIPS,
+                 tag_errors_seen,
+                 skipped
+                 ));
+    env.finish();
+  endtask
+
+  task tag_flip(int stage, int unit, int bitpos, int sched_err, ref int skipped);
+    string names[4] = '{"feed", "MAC array", "requantizer", "head"};
+    string what = $sformatf("%s unit %0d bit %0d", names[stage], unit, bitpos);
+    bit expect_error = stage != STAGE_FEED;
+    bit data_kept = stage == STAGE_FEED || (stage == STAGE_HEAD && (unit == 5 || unit == 7));
+    longint ref_cycle, flagged, limit;
+    longint features[8];
+    int scores[8];
+    int counts[8];
+    int refill[8];
+    int index, valid, flags, value, errors_before, evals, flips, cav, restarted;
+    logic [511:0] word;
+    bit was_armed = gqm_armed() != 0;
+
+    env.write(gq_regs::DISARM_CAUSE, 'h3F);
+    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR") | gq_regs::field("IRQ_DISARM"));
+    wait_between_evaluations();
+    env.read(sched_err, errors_before);
+    index = gqm_eval_count();
+    foreach (counts[c]) counts[c] = up.vif.decisions[c];
+    for (int c = 0; c < n_cav; c++) refill[c] = gqm_refill(c);
+
+    // FLIP
+    // A pass flip waits for the next pass, so it is requested at a random point of the
+    // evaluation to reach every cavity and layer. The sequencer's checker has no pause for
+    // upsets and flags their effect on the constant halves, so assertions are off until the
+    // evaluation has decided.
+    if (expect_error) begin
+      int offset = $urandom_range(520, 20);
+      env.wait_evals(index + 1);
+      void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+      while (vif.cycle < ref_cycle + offset) @(negedge vif.clk);
+      $assertoff;
+    end
+    flips = up.vif.tag_flips;
+    up.request(0, gq_upset::KIND_TAG, stage, unit, 0, bitpos, -1, 0, word);
+    limit = vif.cycle + 2 * env.TICK;
+    while (up.vif.tag_flips == flips && vif.cycle < limit) @(negedge vif.clk);
+    if (up.vif.tag_flips == flips) begin
+      gq_log::error($sformatf("%s: no pass came for the flip", what));
+      return;
+    end
+    flagged = -1;
+    limit = up.vif.tag_cycle + 2 * env.TICK;
+    while (vif.cycle < limit) begin
+      @(negedge vif.clk);
+      if (vif.irq === 1'b1) begin
+        flagged = vif.cycle;
+        break;
+      end
+    end
+
+    // SCHEDULE ERROR
+    // The cavity the failing check names is found from the refill counts, which the model
+    // otherwise predicts exactly, and the error goes to the model once it is known.
+    if (flagged >= 0) begin
+      cav = -1;
+      restarted = 0;
+      for (int c = 0; c < n_cav; c++) begin
+        env.apb.read_value(gq_regs::refill(c), value);
+        if (value < refill[c] || (value == 0 && refill[c] == 0)) begin
+          cav = c;
+          restarted++;
+        end
+      end
+      if (restarted > 1)
+        gq_log::error($sformatf("%s: %0d refill counts restarted, at most one expected", what,
+                                restarted));
+      env.sb.post_schedule_error(vif.cycle, restarted == 1 ? cav : -1);
+      tag_errors_seen++;
+      if (!data_kept && restarted == 1) begin
+        skipped |= 1 << cav;
+        skip_scores(skipped);
+      end
+      env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"));
+      gq_log::info($sformatf(
+                   "%s flipped at %0d, interrupt %0d cycles later, cavity %0d named",
+                   what,
+                   up.vif.tag_cycle,
+                   flagged - up.vif.tag_cycle,
+                   restarted == 1 ? cav : -1
+                   ));
+    end
+    if (expect_error && flagged < 0)
+      gq_log::error($sformatf("%s flipped at %0d raised no interrupt", what, up.vif.tag_cycle));
+    if (!expect_error && flagged >= 0)
+      gq_log::error($sformatf("%s: one voted copy flipped at %0d raised an interrupt", what,
+                              up.vif.tag_cycle));
+
+    // OUTCOME
+    evals = gqm_eval_count();
+    if (evals > index) begin
+      void'(gqm_eval_get(evals - 1, ref_cycle, valid, features, scores, flags));
+      while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
+    end
+    $asserton;
+    env.wait_evals(gqm_eval_count() + 2);
+    wait_between_evaluations();
+    evals = gqm_eval_count() - index;
+    env.read(sched_err, value);
+    if (value != errors_before + int'(expect_error))
+      gq_log::error($sformatf(
+                    "%s: SCHED_ERR rose by %0d, %0d expected",
+                    what,
+                    value - errors_before,
+                    int'(expect_error)
+                    ));
+    if (expect_error) begin
+      expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field(
+                      "CAUSE_ECC"), {what, ", disarm cause"});
+      if (was_armed) expect_armed(0, {what, ", armed flag"});
+    end
+    for (int c = 0; c < n_cav; c++)
+      if (up.vif.decisions[c] - counts[c] != evals)
+        gq_log::error($sformatf(
+                      "%s: cavity %0d got %0d decisions in %0d evaluations",
+                      what,
+                      c,
+                      up.vif.decisions[c] - counts[c],
+                      evals
+                      ));
+  endtask
+
 endclass

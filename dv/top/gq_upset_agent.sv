@@ -22,6 +22,7 @@
       bus.word = {384'd0, \
                   64'(path.u_copy_c.state_q) ^ 64'(path.u_copy_a.state_q), \
                   64'(path.u_copy_b.state_q) ^ 64'(path.u_copy_a.state_q)}; \
+      bus.word[383:256] = 128'(path.u_copy_a.state_q); \
       bus.hits++; \
     end \
   end
@@ -295,6 +296,81 @@ module gq_upset_agent #(
       end
     end
   end
+
+  // WITHHELD DECISIONS
+  // The strobe is seen at the falling edge and forced low until the next falling edge, so the
+  // edge that ends its cycle samples 0 everywhere the port reaches.
+  localparam int KIND_WITHHOLD = 7;
+
+  task automatic withhold_decision(input int cav);
+    do @(negedge tb_top.clk);
+    while (!(tb_top.dut.u_net.u_seq.sq_dec_vld === 1'b1 &&
+             int'(tb_top.dut.u_net.u_seq.sq_dec_cav) == cav));
+    force tb_top.dut.u_net.u_seq.sq_dec_vld = 1'b0;
+    bus.withheld_cycle = tb_top.tb.cycle;
+    @(negedge tb_top.clk);
+    release tb_top.dut.u_net.u_seq.sq_dec_vld;
+    bus.withheld_count++;
+  endtask
+
+  always @(bus.requests) begin
+    `GQ_UP_HIT(bus.kind == KIND_WITHHOLD) begin
+      fork
+        withhold_decision(bus.index);
+      join_none
+      bus.hits++;
+    end
+  end
+
+  // DECISION COUNT
+  // Strobes at the sequencer's output ports, per cavity, as the edge that ends their cycle
+  // samples them.
+  always @(posedge tb_top.clk)
+    if (tb_top.dut.u_net.u_seq.sq_dec_vld === 1'b1)
+      bus.decisions[int'(tb_top.dut.u_net.u_seq.sq_dec_cav)]++;
+
+  // PIPELINE TAGS
+  // Stage 0 is the history feed, whose window events (group 0) and feed control (group 1) are
+  // voted, so one copy is flipped. Stages 1 to 3 are the MAC array, the requantizer and the
+  // head, whose checkers flip one control flop (their unit) once it carries a pass. The flip
+  // runs apart from the request, and tag_flips counts the flips done.
+`ifdef GQ_UPSET_TAG_HOOKS
+  localparam int KIND_TAG = 8;
+
+  initial begin
+    bus.tag_hooks = 1'b1;
+    tb_top.dut.u_net.u_outsched.u_outsched_chk.upsets_expected = 1'b1;
+  end
+
+  task automatic flip_tag(input int stage, input int unit, input int bitpos);
+    case (stage)
+      0: tb_top.dut.u_net.u_hist.u_feed_chk.tb_upset(unit % 2, unit / 2, bitpos);
+      1: begin
+        tb_top.dut.u_net.u_requant.u_requant_chk.tb_quiet(2 * 1332);
+        tb_top.dut.u_net.u_head.u_head_chk.tb_quiet(2 * 1332);
+        tb_top.dut.u_net.u_mac.u_mac_chk.tb_upset(unit, bitpos, 1'b1);
+      end
+      2: begin
+        tb_top.dut.u_net.u_head.u_head_chk.tb_quiet(2 * 1332);
+        tb_top.dut.u_net.u_requant.u_requant_chk.tb_upset(unit, bitpos, 1'b1);
+      end
+      default: tb_top.dut.u_net.u_head.u_head_chk.tb_upset(unit, bitpos, 1'b1);
+    endcase
+    bus.tag_cycle = tb_top.tb.cycle;
+    bus.tag_flips++;
+  endtask
+
+  always @(bus.requests) begin
+    `GQ_UP_HIT(bus.kind == KIND_TAG) begin
+      fork
+        flip_tag(bus.unit, bus.index, bus.bit0);
+      join_none
+      bus.hits++;
+    end
+  end
+`else
+  initial bus.tag_hooks = 1'b0;
+`endif
 
   // PERMIT COPIES
   // Unit 0 is the phase counter, 1 the pin flop of cavity index and 2 the summary pin flop.
