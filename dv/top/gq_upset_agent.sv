@@ -62,7 +62,7 @@ module gq_upset_agent #(
   localparam int TMR_WALK_BASE = TMR_BASE_EXTRA + TMR_EXTRA;
   localparam int TMR_WALK = 4;
   localparam int TMR_SEQ_BASE = TMR_WALK_BASE + TMR_WALK;
-  localparam int TMR_SEQ = 6;
+  localparam int TMR_SEQ = 10;
 
   // WEIGHT BANKS
   initial begin
@@ -251,6 +251,10 @@ module gq_upset_agent #(
   `GQ_UP_TMR(TMR_SEQ_BASE + 3, tb_top.dut.u_net.u_seq.u_eval)
   `GQ_UP_TMR(TMR_SEQ_BASE + 4, tb_top.dut.u_net.u_seq.u_events)
   `GQ_UP_TMR(TMR_SEQ_BASE + 5, tb_top.dut.u_net.u_seq.u_deadline.u_timers)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 6, tb_top.dut.u_net.u_seq.u_dec)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 7, tb_top.dut.u_net.u_outsched.u_sched)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 8, tb_top.dut.u_net.u_hist.u_events)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 9, tb_top.dut.u_net.u_hist.u_feed)
 
   // DECISION COPIES
   // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops are
@@ -334,7 +338,6 @@ module gq_upset_agent #(
   // voted, so one copy is flipped. Stages 1 to 3 are the MAC array, the requantizer and the
   // head, whose checkers flip one control flop (their unit) once it carries a pass. The flip
   // runs apart from the request, and tag_flips counts the flips done.
-`ifdef GQ_UPSET_TAG_HOOKS
   localparam int KIND_TAG = 8;
 
   initial begin
@@ -368,9 +371,6 @@ module gq_upset_agent #(
       bus.hits++;
     end
   end
-`else
-  initial bus.tag_hooks = 1'b0;
-`endif
 
   // PERMIT COPIES
   // Unit 0 is the phase counter, 1 the pin flop of cavity index and 2 the summary pin flop.
