@@ -165,11 +165,22 @@ module gq_seq_chk #(
 
   assign const_index = int'(row_idx) - weight_rows(row_layer);
 
+  // A testbench that upsets a pipeline flop can end a vector early, which this count would
+  // keep for ever. It calls tb_resync, and the count is cleared at the next evaluation end,
+  // when no vector is in flight.
+  int resync_requests = 0;
+  int resync_done;
+
+  task automatic tb_resync();
+    resync_requests++;
+  endtask
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight    <= '{0, 0};
       const_layer <= '{4'd0, 4'd0};
       const_rows  <= '{0, 0};
+      resync_done <= 0;
     end else begin
       automatic logic mc_parity = mc_tag[CW];
       automatic logic rq_parity = rq_tag[CW];
@@ -195,7 +206,12 @@ module gq_seq_chk #(
         next_inflight[mc_parity] = next_inflight[mc_parity] + 1;
       end
       if (rq_vld && rq_last) next_inflight[rq_parity] = next_inflight[rq_parity] - 1;
-      inflight <= next_inflight;
+      if (eval_done && resync_done != resync_requests) begin
+        inflight    <= '{0, 0};
+        resync_done <= resync_requests;
+      end else begin
+        inflight <= next_inflight;
+      end
     end
   end
 

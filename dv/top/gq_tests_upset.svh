@@ -1436,8 +1436,8 @@ class gq_tests_upset extends gq_tests_ctrl;
 
     // FLIP
     // A pass flip waits for the next pass, so it is requested at a random point of the
-    // evaluation to reach every cavity and layer. The sequencer's checker has no pause for
-    // upsets and flags their effect on the constant halves, so assertions are off until the
+    // evaluation to reach every cavity and layer. The sequencer's checker counts the vectors
+    // in flight again only from the end of the evaluation, so assertions are off until the
     // evaluation has decided.
     if (expect_error) begin
       int offset = $urandom_range(520, 20);

@@ -346,6 +346,7 @@ module gq_upset_agent #(
   end
 
   task automatic flip_tag(input int stage, input int unit, input int bitpos);
+    if (stage > 0) tb_top.dut.u_net.u_seq_chk.tb_resync();
     case (stage)
       0: tb_top.dut.u_net.u_hist.u_feed_chk.tb_upset(unit % 2, unit / 2, bitpos);
       1: begin

@@ -70,6 +70,13 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
   The disarm causes, the digest result, the swap outcome, the refill counts,
   the clear-key window and the sequencer's queue, schedule and deadline
   timers are voted too.
+- Decisions and layer-output writes follow the voted schedule. The layer and
+  cavity tags that travel with each MAC pass are only checked against it, and
+  a mismatch is a schedule error that counts in `SCHED_ERR` and disarms like
+  an uncorrectable error.
+- A deadline timer for every outstanding evaluation that knows which cavities
+  have decided, so a late or lost decision of any cavity raises exactly one
+  miss.
 - One trip record per trip edge, in edge order, in a 16-entry FIFO.
 - Post-mortem capture of 512 tick records in three SECDED memories, drained
   by an AXI4 master with up to four bursts outstanding.
@@ -184,7 +191,7 @@ requirements' figures.
 | synthesis at 3.0 ns, large build | no negative slack | 960,784 cells, 231,441 um2, 117,615 flops, 166 fakeram macros; setup WC +1,162 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps; no failing endpoint. RTL of the landed commit | `make synth SYN_BUILD=large` |
 | synthesis at 3.0 ns, small build | no negative slack | 537,141 cells, 119,696 um2, 53,030 flops, 70 fakeram macros; setup WC +1,333 ps, BC +1,643 ps; hold WC +67 ps, BC +30 ps; no failing endpoint. RTL of the landed commit | `make synth SYN_BUILD=small` |
 | failing setup endpoints by unit, default build | none | none at WC or BC. The first run with the registered bank write path (before the sequencer's voted state and the stall rule) gave WC +1,187 ps and BC +1,549 ps; the run before it, without that path, -641 ps on 812 endpoints, all from the APB write-data register | `make synth` (`failing setup endpoints` lines) |
-| units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,482 / +1,717, `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,152 / +1,804, `gq_seq` +1,676 / +1,739 (with its voted state, 565 flops), `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,473 / +1,649 (with the timers held in a stall), `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,202 / +1,579 (with its write-data copies), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>` |
+| units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,485 / +1,726 (window events and feed control voted), `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,204 / +1,815, `gq_seq` +1,684 / +1,745 (with the voted decision strobe and the deadline monitor of one timer per evaluation), `gq_outsched` +1,654 / +1,726, `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,268 / +1,547 (with the modular window compare), `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,135 / +1,597 (with `SCHED_ERR`), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>`; the units named with a change were synthesized again on the landed RTL, the others on earlier RTL of their own modules, all with the SDC from before its launching clock latency |
 | voted copies in the netlist | three flops for every voted bit | default: 235 `gq_tmr_reg` instances (5,906 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy; large 5,922 bits | `make synth` (copy check of `syn/sta.tcl`) |
 | netlist from unknown state | every control output known after reset | pass, small build netlist of the landed RTL (537,141 cells), 3,000 cycles after reset; 9.5 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
 | netlist running the smoke test against the reference model | pass | small build netlist of the landed RTL, 38,349 cycles, 25 of 25 scores equal to the model, 0 errors; 44 min with the block builds, 1.7 GB peak, about 50 s per run | `make gl-smoke` |
@@ -259,20 +266,22 @@ weakness found by a test, a probe or by reading.
   head pipelines, and the weight register set. One upset there can change a
   score, and a value stored in a history ring then carries the error into the
   cavity's scores for up to the receptive field. Persistence covers a single
-  corrupted score only in part. The layer and cavity tags that travel with
-  each MAC pass are single too, so one upset there can deliver a cavity's
-  decision to another cavity. See "Single upsets" in doc/interface.rst.
+  corrupted score only in part. An upset of a pipeline control flop that the
+  schedule checks see (an accumulate enable, a first or last flag, a tag)
+  disarms the block, but an upset of the head's take or first flag gives one
+  wrong score that is taken while the block is still armed, because the
+  disarm follows the failing cycle. See "Single upsets" in doc/interface.rst.
 - Counters, sticky status bits, the APB request registers, the sequencer's
   latency counter, the ingest state, the backstop compare stage and the
   digest walk's accumulator are single flops. No test upsets them.
-- The deadline timers stop at every decision of the last cavity, whichever
-  trigger it belongs to. When that decision never comes (lost in the head
-  pipeline by one upset, or a trigger dropped from the voted queue by two),
-  the timers stay one trigger behind, and every later evaluation then raises
-  a miss until reset, although the Latency section of the specification
-  allows one miss per late evaluation only. A probe outside the suite (the
-  sequencer alone in Icarus, one last decision withheld) gave a miss at each
-  of the seven later evaluations.
+- A trigger dropped from the voted queue (two upset copies) raises its miss
+  at once, but the rings then take the windows either side of it as
+  consecutive while every refill count stays full, so the host can re-arm on
+  a receptive field with a missing window (design review row 35). By reading
+  only, not by a test, the ingest then releases each window buffer one
+  evaluation late until reset.
+- `SCHED_ERR` counts the first schedule error of an evaluation only, so two
+  upsets in one evaluation count once, as the specification states.
 - A word with a single-bit error is counted at every read until it is
   rewritten, as the specification states, so `ECC_CORR_*` counts reads, not
   upsets (`ECC_CORR_WBANK` read 65 for 60 planted errors in
@@ -289,13 +298,10 @@ weakness found by a test, a probe or by reading.
   2,000 before its pause and checks the catch-up with no fault. Its three
   windows cause no stall; the stall itself is exercised by `stale_stall` and
   `stream_overrun`.
-- The Checks section of the specification makes a closing sample of a window
-  that has already triggered an order fault, and the reference model takes
-  that as the last triggered window or one up to 4,095 windows behind it.
-  The ingest compares with the last triggered window only. A cavity whose
-  source lags by two windows or more, closing an older window while no window
-  is open, opens that window instead of faulting, and the other cavities
-  then take the order faults. Found by reading, not covered by a test.
+- A cavity whose source runs 4,096 to 8,191 windows off the others counts
+  as ahead by the modular window compare, so its closing sample opens a new
+  window, and the healthy cavities then take order faults for as long as
+  that source runs.
 - The steady bound of `pd_residual` is checked on the model's Pd. The block's
   Pd is tied to it through the backstop levels only, not sample by sample.
 - The weight sets are trained on twelve records of one envelope model, and
@@ -312,18 +318,31 @@ weakness found by a test, a probe or by reading.
 - `make coverage` counts the unit tests and the default build only. The other
   six builds run the same RTL with other parameters and carry no counters.
 - The reference model does not cover `s_axis_tready`, so `parity_stall`
-  checks the stall against the specification's rule alone. The `overrun` unit
-  test checks it in every cycle against a stream reference of its own, which
-  was written alongside the RTL and is not independent of it. The reference
-  cycle of a `CAV_EN` release is checked in the model self-test only.
-- The specification says the armed flag is cleared in the cycle after a
-  disarming event. The model and the RTL both read this as the flag reading 0
-  from the second cycle after the event, so a policy trip caused by a disarm
-  has that cycle as its trip cycle (`make test-default.trip_fifo_full`). The
-  wording should say so.
-- The deadline monitor times each evaluation by its last cavity's decision,
-  so a decision lost for another cavity in the head pipeline raises no miss.
-  The "Single upsets" section of the specification lists this.
+  and the stall tests check the stall against the specification's rule
+  alone. The `overrun` unit test checks it in every cycle against a stream
+  reference of its own, which was written alongside the RTL and is not
+  independent of it. The stall tests take the trigger reference cycle from
+  the drained tick records and assume a fixed distance from it to the end of
+  a plain evaluation, and their waiting beat always comes from a disabled
+  cavity or a misframed packet, never from an enabled cavity. The bound of
+  64 cycles from the start of an evaluation to the release of its window
+  buffer cannot be seen at the ports and is not checked.
+- The model shows `STATUS.armed`, `ARM_STATUS` bit 0 and `IRQ_STATUS.DISARM`
+  one cycle before the edge of a stream, framing or uncorrectable-error
+  event, and sets `IRQ_STATUS.ECC_UNCORR` one edge before it disarms. The
+  top-level tests do not read these registers in that cycle. The
+  specification does not say at which edge the stream fault counters
+  (`FAULT_GAP` to `FAULT_FRAME`, `FAULT_CAV`) change, and the model changes
+  them with the status bits.
+- The checker of the output schedule counts decisions in cavity order from
+  reset and does not recover after a withheld decision, and the sequencer's
+  checker has no pause for upsets. `deadline_lost_decision` therefore runs
+  with assertions off from its first withheld decision, and `seu_tags` from
+  each flip until that evaluation has decided.
+- The `seq` proof always delivers every decision and never drops a trigger,
+  so lost decisions and lost triggers are checked by the `deadline` unit test
+  and `default.deadline_lost_decision` only. The unit test has no trigger
+  that arrives while the queue is full.
 - The sequencer's saturating age and latency counters only saturate while no
   trigger waits, and their value is then discarded, so no test can see the
   saturation. The branch for a fourth outstanding trigger is reached only by
@@ -342,12 +361,7 @@ weakness found by a test, a probe or by reading.
   `gq_trip_fifo`) is reported as a combinational loop (UNOPTFLAT), which
   `dv/top/top.vlt` waives for the simulation builds only. `make lint` and the
   unit and mutant builds keep the optimizer.
-- Design review rows 17 to 26 (later changes) are decided and built, with
-  unit tests and the top-level tests `fault_refill`, `swap_edge_event`,
-  `parity_stall`, `deadline_miss` and `stream_overrun`. The top-level check
-  of a `CAV_EN` release's reference cycle is missing.
-- Design review rows 27 to 31 (stale timers in a stall) are built and covered
-  by the `overrun` unit test. At the top level only the outcome of a burst is
-  tested (`stale_stall`, `stream_overrun`, `burst_catchup`). No top-level test
-  yet has a skew declaration in a stall, a declaration at the edge of a stall
-  or a misframed closing beat that waits.
+- In `cav_en_release` the `CAV_EN` write itself disarms the block, so no
+  network trip can follow it, and the latency of the released evaluation is
+  checked through `MAX_LATENCY` and the tick records, not at the permit
+  pins.
