@@ -800,14 +800,16 @@ static long long miss_due(const struct evaluation *eval)
     return due;
 }
 
-/* Misses of several evaluations in one cycle are one event. */
-static void raise_miss(struct evaluation *eval, long long cycle)
+/* Misses of several evaluations in one cycle are one event. A testbench that polls
+   DEADLINE_MISS reports every increment it read, several of them in the cycle of one read,
+   and each of those counts. */
+static void raise_miss(struct evaluation *eval, long long cycle, int reported)
 {
     if (eval) {
         eval->miss_cycle = cycle;
         eval->flags |= GQM_FLAG_MISS;
     }
-    if (counter_at(GQ_R_DEADLINE_MISS)->cycle != cycle)
+    if (reported || counter_at(GQ_R_DEADLINE_MISS)->cycle != cycle)
         counter_add(counter_at(GQ_R_DEADLINE_MISS), 1, cycle);
     sticky_set(&model->irq_status, 1u << 4, cycle);
     disarm_at(GQ_CAUSE_DEADLINE_BIT, cycle, cycle);
@@ -836,7 +838,7 @@ static void fire_miss(int slot, long long cycle)
 
     model->late[slot] = model->late[--model->late_count];
     push_waiting(cycle);
-    raise_miss(eval, cycle);
+    raise_miss(eval, cycle, 0);
 }
 
 /* Timers due before the target fire first, in time order, each at its own cycle. One due in
@@ -1799,7 +1801,7 @@ void gqm_deadline_miss(long long cycle)
             break;
         }
     }
-    raise_miss(owner, cycle);
+    raise_miss(owner, cycle, 1);
 }
 
 void gqm_withhold(int index, int cav)

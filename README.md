@@ -183,7 +183,7 @@ requirements' figures.
 | three windows at the full AXI rate after a pause of two windows, every cavity enabled (`SKEW_LIMIT` 2,000 for the pause) | no fault, no lost trigger, scores equal to the model, the specified deadline misses | no fault, one evaluation per window, no score mismatch; 3 late evaluations (latencies 1,075 and 1,571, and 995 for the first window after the burst) and 3 misses, as the model gives | `make test-default.burst_catchup` |
 | network trip on a quench record with thresholds fixed per weight set | one trip, of the quench cavity, inside its precursor | default: evaluation 182 of 150 to 199, permit drop 523 cycles after the reference; small: 76 of 50 to 99, 117 cycles; c2_16_7: 307 of 280 to 329, 177 cycles | `make test-default.e2e_quench`, `make test-small.e2e_quench`, `make test-c2_16_7.e2e_quench` |
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
-| proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24); 30 of 30 cover points reached, `seq` through a second evaluation at step 245 | `make formal` |
+| proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24), with a late evaluation raising exactly one miss and an evaluation whose decisions all come in time raising none; 31 of 31 cover points reached (11, 9 and 11), `seq` through a second evaluation at step 245 | `make formal` |
 | mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m27`, `m41` and `m42` left the table when their lines went, and `m52` to `m57` were drawn in their place; `m54` keeps its row at its moved line (see `dv/mutants/README.rst`) | `make mutants` |
 | CI command, eight cores | half an hour | 880 s (`make test coverage` 682 s, checks 880 s, `make mutants` 846 s); 1,807 s while the machine also ran layouts and the gate-level smoke test | `.ci/run` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 65 runs (the unit tests and the default build) | `make coverage` |
