@@ -4,10 +4,24 @@ set clock_period 3000
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # INPUTS
+# The input delays are taken from a virtual copy of the clock that carries the
+# clock tree delay of the launching flops outside the unit, because a unit laid
+# out alone otherwise sees its inputs change at the ideal edge while its own
+# flops are clocked through their tree, and every input-fed flop then needs a
+# hold buffer. The 22 ps is the smallest insertion delay of any unit, that of
+# gq_reset_sync at BC (22.8 ps from make pnr PNR_UNIT=gq_reset_sync). It is
+# source latency because network latency on a virtual clock is not kept past
+# clock tree synthesis, and it adds to the maximum input delay as well.
+set input_clock_latency 22
+create_clock -name clk_launch -period $clock_period
+set_clock_latency -source $input_clock_latency [get_clocks clk_launch]
+
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max [expr {0.20 * $clock_period}] $data_inputs
-set_input_delay -clock clk -min [expr {0.05 * $clock_period}] $data_inputs
+set_input_delay -clock clk_launch -max [expr {0.20 * $clock_period}] $data_inputs
+set_input_delay -clock clk_launch -min [expr {0.05 * $clock_period}] $data_inputs
 
 # OUTPUTS
+# The outputs stay on the real clock with no latency, so their setup is not
+# relaxed by the capturing tree outside.
 set_output_delay -clock clk -max [expr {0.20 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
