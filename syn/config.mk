@@ -59,3 +59,10 @@ ifneq ($(filter $(GQ_UNIT),gq_hist_ring gq_pm_mem gq_wstore_bank),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = syn/cts_macro.tcl
 endif
+
+# The deepest ring came out of detailed routing 5.4 ps short of BC hold at its
+# macro write-data pins, so its hold repairs aim 20 ps past zero to leave room
+# for the routed parasitics.
+ifeq ($(GQ_UNIT),gq_hist_ring)
+export HOLD_SLACK_MARGIN = 20
+endif

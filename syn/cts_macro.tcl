@@ -5,6 +5,10 @@
 # a larger buffer budget than the flow allows by default.
 repair_clock_nets -max_wire_length 40
 estimate_parasitics -placement
-repair_timing -hold -max_buffer_percent 60 -verbose
+set hold_margin 0
+if { [env_var_exists_and_non_empty HOLD_SLACK_MARGIN] } {
+  set hold_margin $::env(HOLD_SLACK_MARGIN)
+}
+repair_timing -hold -hold_margin $hold_margin -max_buffer_percent 60 -verbose
 detailed_placement
 check_placement -verbose
