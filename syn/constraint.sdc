@@ -8,10 +8,11 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # clock tree delay of the launching flops outside the unit, because a unit laid
 # out alone otherwise sees its inputs change at the ideal edge while its own
 # flops are clocked through their tree, and every input-fed flop then needs a
-# hold buffer. The 22 ps is the smallest insertion delay of any unit, that of
-# gq_reset_sync at BC (22.8 ps from make pnr PNR_UNIT=gq_reset_sync). It is
-# source latency because network latency on a virtual clock is not kept past
-# clock tree synthesis, and it adds to the maximum input delay as well.
+# hold buffer. The 22 ps lies below the smallest insertion delay measured in
+# any unit, 22.8 ps at BC in gq_reset_sync (report_clock_latency on the layout
+# of make pnr PNR_UNIT=gq_reset_sync). It is source latency because network
+# latency on a virtual clock is dropped after clock tree synthesis, and it
+# adds to the maximum input delay as well, which only tightens setup.
 set input_clock_latency 22
 create_clock -name clk_launch -period $clock_period
 set_clock_latency -source $input_clock_latency [get_clocks clk_launch]
