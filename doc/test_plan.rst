@@ -516,7 +516,10 @@ Unit tests
        cavities. No trigger may be lost, and a trigger whose last decision
        has not come by ``DEADLINE`` after its reference, taken from the
        stream, must raise one miss at ``DEADLINE + 1``, also when an upset
-       drops it from the queue. Gap faults while a window is evaluated and
+       drops it from the queue, and a closing sample of a window up to
+       4,095 windows behind the last triggered one must fault, across the
+       wrap and after an outage that forgets the last trigger. Gap faults
+       while a window is evaluated and
        while it waits for a late cavity, with the refill count after every
        evaluation and every trigger's valid mask, and a ``CAV_EN`` write
        that releases the trigger. A stream reference in the testbench,
@@ -532,6 +535,15 @@ Unit tests
        and corrupted samples, framing errors and limit writes must produce
        every kind of stale declaration, a skew declaration in a stall and a
        stall that holds a timer back from its limit.
+   * - ``deadline``
+     - The deadline monitor inside the sequencer, with the testbench's own
+       reference written from the Latency section: a withheld decision of
+       the last cavity and then of another cavity each raise exactly one
+       miss and none in the seven evaluations after, a trigger dropped from
+       the queue by two upset copies raises one miss in the next cycle,
+       late evaluations back to back raise one miss each, and ``DEADLINE``
+       writes during an evaluation raise the miss in the second cycle after
+       the write.
    * - ``pm``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race.
@@ -672,10 +684,22 @@ flip in a word that the schedule never reads is still counted.
    * - ``u_net.u_seq.u_events``
      - 3
      - init done, evaluation done and boundary flags (bits 2 to 0)
-   * - ``u_net.u_seq.u_deadline``
-     - 54
-     - deadline timers 2 to 0: valid bits 53:51, late bits 50:48, ages
-       47:0 (16 bits each, timer 0 lowest)
+   * - ``u_net.u_seq.u_deadline.u_timers``
+     - 3 ``N_CAV`` + 54 (78 default)
+     - deadline timers 2 to 0 from the top bit down: valid bits, attached
+       bits, decided cavities (``N_CAV`` bits each) and ages (16 bits
+       each), timer 0 lowest in every field
+   * - ``u_net.u_seq.u_dec``
+     - 1 + ``CAV_W``
+     - decision strobe and cavity
+   * - ``u_net.u_outsched.u_sched``
+     - 12 to 20 by build
+     - output schedule: countdown, layer, step and cavity of the expected
+       requantizer output
+   * - ``u_net.u_hist.u_events``, ``u_feed``
+     - by build
+     - window events of the rings (strobe, layer and cavity for three
+       cycles after a window) and the MAC feed control
    * - ``u_regs.u_cfg.u_scratch``, ``u_digest``
      - 32
      - ``SCRATCH``, ``DIGEST``
