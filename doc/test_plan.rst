@@ -693,7 +693,7 @@ flip in a word that the schedule never reads is still counted.
      - 1 + ``CAV_W``
      - decision strobe and cavity
    * - ``u_net.u_outsched.u_sched``
-     - 12 to 20 by build
+     - by build
      - output schedule: countdown, layer, step and cavity of the expected
        requantizer output
    * - ``u_net.u_hist.u_events``, ``u_feed``
