@@ -192,14 +192,14 @@ requirements' figures.
 | mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m27`, `m41` and `m42` left the table when their lines went, and `m52` to `m57` were drawn in their place; `m54` keeps its row at its moved line (see `dv/mutants/README.rst`) | `make mutants` |
 | CI command, eight cores | half an hour | 880 s (`make test coverage` 682 s, checks 880 s, `make mutants` 846 s); 1,807 s while the machine also ran layouts and the gate-level smoke test | `.ci/run` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 65 runs (the unit tests and the default build) | `make coverage` |
-| synthesis at 3.0 ns, default build | no negative slack | 936,732 cells, 186,193 um2 with macros, 115,737 flops, 106 fakeram macros; setup WC +1,165 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps (ideal clock); no failing endpoint at either corner. RTL of the landed commit | `make synth` |
-| synthesis at 3.0 ns, large build | no negative slack | 960,784 cells, 231,441 um2, 117,615 flops, 166 fakeram macros; setup WC +1,162 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps; no failing endpoint. RTL of the landed commit | `make synth SYN_BUILD=large` |
-| synthesis at 3.0 ns, small build | no negative slack | 537,141 cells, 119,696 um2, 53,030 flops, 70 fakeram macros; setup WC +1,333 ps, BC +1,643 ps; hold WC +67 ps, BC +30 ps; no failing endpoint. RTL of the landed commit | `make synth SYN_BUILD=small` |
+| synthesis at 3.0 ns, default build | no negative slack | 936,732 cells, 186,193 um2 with macros, 115,737 flops, 106 fakeram macros; setup WC +1,165 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps (ideal clock); no failing endpoint at either corner. RTL before the decision-path, deadline and order changes (commit 3bc9706) | `make synth` |
+| synthesis at 3.0 ns, large build | no negative slack | 960,784 cells, 231,441 um2, 117,615 flops, 166 fakeram macros; setup WC +1,162 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps; no failing endpoint. RTL before the decision-path, deadline and order changes (commit 3bc9706) | `make synth SYN_BUILD=large` |
+| synthesis at 3.0 ns, small build | no negative slack | 537,141 cells, 119,696 um2, 53,030 flops, 70 fakeram macros; setup WC +1,333 ps, BC +1,643 ps; hold WC +67 ps, BC +30 ps; no failing endpoint. RTL before the decision-path, deadline and order changes (commit 3bc9706) | `make synth SYN_BUILD=small` |
 | failing setup endpoints by unit, default build | none | none at WC or BC. The first run with the registered bank write path (before the sequencer's voted state and the stall rule) gave WC +1,187 ps and BC +1,549 ps; the run before it, without that path, -641 ps on 812 endpoints, all from the APB write-data register | `make synth` (`failing setup endpoints` lines) |
 | units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,485 / +1,726 (window events and feed control voted), `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,204 / +1,815, `gq_seq` +1,684 / +1,745 (with the voted decision strobe and the deadline monitor of one timer per evaluation), `gq_outsched` +1,654 / +1,726, `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,268 / +1,547 (with the modular window compare), `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,135 / +1,597 (with `SCHED_ERR`), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>`; the units named with a change were synthesized again on the landed RTL, the others on earlier RTL of their own modules, all with the SDC from before its launching clock latency |
 | voted copies in the netlist | three flops for every voted bit | default: 235 `gq_tmr_reg` instances (5,906 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy; large 5,922 bits | `make synth` (copy check of `syn/sta.tcl`) |
-| netlist from unknown state | every control output known after reset | pass, small build netlist of the landed RTL (537,141 cells), 3,000 cycles after reset; 9.5 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
-| netlist running the smoke test against the reference model | pass | small build netlist of the landed RTL, 38,349 cycles, 25 of 25 scores equal to the model, 0 errors; 44 min with the block builds, 1.7 GB peak, about 50 s per run | `make gl-smoke` |
+| netlist from unknown state | every control output known after reset | pass, small build netlist of the RTL before the decision-path, deadline and order changes (commit 3bc9706, 537,141 cells), 3,000 cycles after reset; 9.5 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
+| netlist running the smoke test against the reference model | pass | small build netlist of commit 3bc9706, 38,349 cycles, 25 of 25 scores equal to the model, 0 errors; 44 min with the block builds, 1.7 GB peak, about 50 s per run | `make gl-smoke` |
 | single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1), smoke passes and the trace of every output pin (10,736 changes) equals the clean run; the two-copy control (25 upsets) changes the trace and fails the smoke test with 12 errors | `make gl-smoke` |
 | layout of every unit, default build, one at a time | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 10 of 28 units laid out, 9 clean, 1 miss (rows below); 18 not laid out yet (see Known issues) | `make pnr-all`, one unit `make pnr PNR_UNIT=<module>` |
 | layout of `gq_reset_sync` | the same | 17 cells, 2.0 um2, 0 unrouted, 0 DRC; setup WC +2,214 ps, BC +2,314 ps; hold WC +75 ps, BC +34 ps | `make pnr PNR_UNIT=gq_reset_sync` |
@@ -218,6 +218,14 @@ requirements' figures.
 Each line is a failing check, a missed target, a feature not built yet or a
 weakness found by a test, a probe or by reading.
 
+- The whole block has not been synthesized on the landed RTL. Runs of the
+  default and small builds were started with the RTL changes and stopped
+  unfinished, after 60 and 95 minutes in technology mapping, when the
+  machine was shared with the CI run and two layouts. The whole-block rows
+  above are of the RTL before the decision-path, deadline and order changes.
+  Every unit that these changes touch (`gq_seq`, `gq_head`, `gq_outsched`,
+  `gq_hist`, `gq_ingest` and `gq_regs`) was synthesized alone on the landed
+  RTL with no negative slack at WC or BC.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement. Its
   slew of 35.7 ns otherwise ran through the `s_axis_tready` gate into the
