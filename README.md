@@ -223,9 +223,11 @@ weakness found by a test, a probe or by reading.
   unfinished, after 60 and 95 minutes in technology mapping, when the
   machine was shared with the CI run and two layouts. The whole-block rows
   above are of the RTL before the decision-path, deadline and order changes.
-  Every unit that these changes touch (`gq_seq`, `gq_head`, `gq_outsched`,
-  `gq_hist`, `gq_ingest` and `gq_regs`) was synthesized alone on the landed
-  RTL with no negative slack at WC or BC.
+  The units that these changes touch were synthesized alone on the landed
+  RTL with no negative slack at WC or BC (`gq_seq`, `gq_head`, `gq_outsched`,
+  `gq_hist`, `gq_ingest` and `gq_regs`), except the MAC array, whose pass
+  count changed, and the glue of `gq_net`, which are timed only in the
+  whole block.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement. Its
   slew of 35.7 ns otherwise ran through the `s_axis_tready` gate into the
