@@ -56,7 +56,8 @@ module gl_upset #(
 
   // SETUP
   // Mode 1 flips one copy of each voted flop, mode 2 flips two copies of the
-  // trip latch at once and must change the pins.
+  // trip latch at once and must change the pins. Modes 3 and 4 flip one and
+  // two copies of the armed flag, once, in cycle start.
   initial begin
     void'($value$plusargs("gl_upset=%d", mode));
     void'($value$plusargs("gl_upset_start=%d", start));
@@ -82,7 +83,16 @@ module gl_upset #(
     end
 
   always @(negedge clk) begin
-    if (mode != 0 && cycle >= start && (cycle - start) % period == 0) begin
+    if (mode >= 3) begin
+      // A flip acts on the state of the cell, whose polarity synthesis
+      // chooses, so the voted flag is shown before and after.
+      if (cycle == start || cycle == start + 4)
+        $display("ARMED cycle %0d %b", cycle, $root.tb_top.dut.arm_armed);
+      if (cycle == start) begin
+        `GL_FLIP(armed_b, "armed copy b")
+        if (mode == 4) `GL_FLIP(armed_c, "armed copy c")
+      end
+    end else if (mode != 0 && cycle >= start && (cycle - start) % period == 0) begin
       case (((cycle - start) / period) % 3)
         0: `GL_FLIP(armed_b, "armed copy b")
         1: begin

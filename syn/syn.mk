@@ -101,7 +101,9 @@ GL_BLOCK_VFLAGS = --x-initial unique --x-assign unique -fno-dfg -Wno-fatal -Wno-
 GL_VFLAGS = --cc --exe --main --timing --assert $(GL_BLOCK_VFLAGS) -Wno-PINNOTFOUND $(TOP_VFLAGS) \
   -I$(GL_DIR) -DGL_N_CAV=$(GL_N_CAV) $(GL_PARAMS)
 GL_MAKE_VARS = OPT_FAST=-O1 OPT_SLOW=-O0
-GL_RUN = $(GL_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1 +test=smoke
+# Each library model is made in the simulation context of the top binary, so
+# the libraries take its +verilator+rand+reset and +verilator+seed too.
+GL_RUN = $(GL_DIR)/Vtb_top $(RUN_FLAGS) +verilator+seed+1
 
 # Cells with no Liberty function, such as the clock gates, get no module, so
 # a netlist that uses one does not build.
@@ -112,8 +114,8 @@ $(GL_DIR)/cells.v:
 # Each flop is taken by its RTL instance path and register name. A name that
 # is not found stops the build, and so does a flop inside a block, because a
 # hierarchical reference cannot reach into a library.
-GL_UPSET_FLOPS = armed_b:u_arm.u_armed.u_copy_b:q trip_b:u_decide1:dc_trip trip_c:u_decide2:dc_trip \
-  phase_b:u_permit1:pmt_phase
+GL_UPSET_FLOPS = armed_b:u_arm.u_armed.u_copy_b:q armed_c:u_arm.u_armed.u_copy_c:q \
+  trip_b:u_decide1:dc_trip trip_c:u_decide2:dc_trip phase_b:u_permit1:pmt_phase
 
 $(GL_DIR)/gl_upset_names.vh: $(GL_NETLIST) syn/gl_flop.awk
 	@mkdir -p $(@D)
@@ -159,9 +161,9 @@ $(GL_DIR)/Vtb_top: $(GL_DIR)/blocks.done $(GL_DIR)/gl_upset_names.vh $(TOP_RECOR
 
 gl-smoke: $(GL_DIR)/Vtb_top
 	cd $(GL_DIR) && rm -f *.trace run_*.log
-	$(GL_RUN) +gl_trace=$(GL_DIR)/clean.trace > $(GL_DIR)/run_clean.log 2>&1 || true
-	$(GL_RUN) +gl_trace=$(GL_DIR)/upset.trace +gl_upset=1 > $(GL_DIR)/run_upset.log 2>&1 || true
-	$(GL_RUN) +gl_trace=$(GL_DIR)/control.trace +gl_upset=2 > $(GL_DIR)/run_control.log 2>&1 || true
+	$(GL_RUN) +test=smoke +gl_trace=$(GL_DIR)/clean.trace > $(GL_DIR)/run_clean.log 2>&1 || true
+	$(GL_RUN) +test=smoke +gl_trace=$(GL_DIR)/upset.trace +gl_upset=1 > $(GL_DIR)/run_upset.log 2>&1 || true
+	$(GL_RUN) +test=smoke +gl_trace=$(GL_DIR)/control.trace +gl_upset=2 > $(GL_DIR)/run_control.log 2>&1 || true
 	@cd $(GL_DIR); fail=0; \
 	for run in clean upset; do \
 	  grep -qx 'PASS smoke' run_$$run.log || { echo "FAIL gl-smoke: $$run run does not pass smoke"; fail=1; }; \
@@ -173,5 +175,56 @@ gl-smoke: $(GL_DIR)/Vtb_top
 	cmp -s clean.trace upset.trace || { echo "FAIL gl-smoke: single-copy upsets changed the output pins"; fail=1; }; \
 	! cmp -s clean.trace control.trace || { echo "FAIL gl-smoke: two-copy upsets left the output pins alone"; fail=1; }; \
 	[ $$fail -eq 0 ] && echo "PASS gl-smoke: $$flips single-copy upsets, pin trace of $$(wc -l < clean.trace) changes unchanged"
+	@$(MAKE) --no-print-directory gl-e2e
 
-.PHONY: synth pnr pnr-all gl-reset gl-smoke syn-check-flow
+# QUENCH TRIP WHILE ARMED
+# The e2e_quench test arms the block and the network trips the quench cavity.
+# Its upset run flips copy b of the armed flag GL_ARM_DELAY cycles after the
+# test has read the block armed in the clean run, which the upset run repeats
+# cycle for cycle up to the flip. The control flips copies b and c, which
+# clears the armed state, so the permit must stay up past the model's trip.
+GL_ARM_DELAY ?= 100
+
+gl-e2e: $(GL_DIR)/Vtb_top
+	cd $(GL_DIR) && rm -f e2e_*.trace e2e_*.log
+	$(GL_RUN) +test=e2e_quench +gl_trace=$(GL_DIR)/e2e_clean.trace > $(GL_DIR)/e2e_clean.log 2>&1 || true
+	@armed=$$(sed -n 's/^INFO cycle \([0-9]*\): armed after evaluation .*/\1/p' $(GL_DIR)/e2e_clean.log); \
+	[ -n "$$armed" ] || { echo "FAIL gl-e2e: the clean run never reports the block armed"; exit 1; }; \
+	echo "upsets in cycle $$((armed + $(GL_ARM_DELAY))), the block was read armed in cycle $$armed"; \
+	for run in upset:3 control:4; do \
+	  $(GL_RUN) +test=e2e_quench +gl_trace=$(GL_DIR)/e2e_$${run%:*}.trace +gl_upset=$${run#*:} \
+	    +gl_upset_start=$$((armed + $(GL_ARM_DELAY))) > $(GL_DIR)/e2e_$${run%:*}.log 2>&1 || true; \
+	done
+	@cd $(GL_DIR); fail=0; \
+	armed=$$(sed -n 's/^INFO cycle \([0-9]*\): armed after evaluation .*/\1/p' e2e_clean.log); \
+	upset=$$((armed + $(GL_ARM_DELAY))); \
+	drop=$$(sed -n 's/^INFO cycle \([0-9]*\): permit of cavity [0-9]* dropped.*/\1/p' e2e_clean.log | head -n 1); \
+	for run in clean upset; do \
+	  grep -qx 'PASS e2e_quench' e2e_$$run.log || { echo "FAIL gl-e2e: $$run run does not pass e2e_quench"; fail=1; }; \
+	  grep -m 1 -E 'walltime' e2e_$$run.log || true; \
+	done; \
+	[ -n "$$drop" ] && [ "$$drop" -gt "$$upset" ] \
+	  || { echo "FAIL gl-e2e: no permit drop after cycle $$upset in the clean run"; fail=1; }; \
+	for run in upset control; do \
+	  grep -q "^INFO cycle $$armed: armed after evaluation" e2e_$$run.log \
+	    || { echo "FAIL gl-e2e: $$run run not armed in cycle $$armed as the clean run"; fail=1; }; \
+	done; \
+	[ "$$(grep -c "^UPSET cycle $$upset armed copy" e2e_upset.log)" -eq 1 ] \
+	  && [ "$$(sed -n 's/^UPSETS //p' e2e_upset.log)" = 1 ] \
+	  && grep -qx "ARMED cycle $$upset 1" e2e_upset.log && grep -qx "ARMED cycle $$((upset + 4)) 1" e2e_upset.log \
+	  || { echo "FAIL gl-e2e: the upset run does not flip one armed copy and stay armed"; fail=1; }; \
+	[ "$$(grep -c "^UPSET cycle $$upset armed copy" e2e_control.log)" -eq 2 ] \
+	  && [ "$$(sed -n 's/^UPSETS //p' e2e_control.log)" = 2 ] \
+	  && grep -qx "ARMED cycle $$upset 1" e2e_control.log && grep -qx "ARMED cycle $$((upset + 4)) 0" e2e_control.log \
+	  || { echo "FAIL gl-e2e: the control run does not flip two armed copies and clear the armed state"; fail=1; }; \
+	[ -s e2e_clean.trace ] || { echo "FAIL gl-e2e: empty pin trace"; fail=1; }; \
+	cmp -s e2e_clean.trace e2e_upset.trace || { echo "FAIL gl-e2e: a single armed copy changed the output pins"; fail=1; }; \
+	! cmp -s e2e_clean.trace e2e_control.trace || { echo "FAIL gl-e2e: two armed copies left the output pins alone"; fail=1; }; \
+	trip=$$(sed -n 's/^INFO cycle [0-9]*: model trip 0: .* cause 1 at cycle \([0-9]*\)$$/\1/p' e2e_clean.log); \
+	[ -n "$$trip" ] && ! grep -q "^INFO cycle $$drop: permit of cavity" e2e_control.log \
+	  && grep -q "^ERROR cycle [0-9]*: permit of cavity [0-9]* is toggling, but the model changed it at cycle $$trip " e2e_control.log \
+	  && grep -qx 'FAIL e2e_quench' e2e_control.log \
+	  || { echo "FAIL gl-e2e: two armed copies did not keep the permit up through the network trip"; fail=1; }; \
+	[ $$fail -eq 0 ] && echo "PASS gl-e2e: one armed copy upset in cycle $$upset, pin trace of $$(wc -l < e2e_clean.trace) changes unchanged; two copies hold the permit up through the trip of cycle $$trip"
+
+.PHONY: synth pnr pnr-all gl-reset gl-smoke gl-e2e syn-check-flow
