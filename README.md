@@ -198,9 +198,11 @@ requirements' figures.
 | failing setup endpoints by unit, default build | none | none at WC or BC. The first run with the registered bank write path (before the sequencer's voted state and the stall rule) gave WC +1,187 ps and BC +1,549 ps; the run before it, without that path, -641 ps on 812 endpoints, all from the APB write-data register | `make synth` (`failing setup endpoints` lines) |
 | units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,485 / +1,726 (window events and feed control voted), `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,204 / +1,815, `gq_seq` +1,684 / +1,745 (with the voted decision strobe and the deadline monitor of one timer per evaluation), `gq_outsched` +1,654 / +1,726, `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,268 / +1,547 (with the modular window compare), `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,135 / +1,597 (with `SCHED_ERR`), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>`; the units named with a change were synthesized again on the landed RTL, the others on earlier RTL of their own modules, all with the SDC from before its launching clock latency |
 | voted copies in the netlist | three flops for every voted bit | default: 235 `gq_tmr_reg` instances (5,906 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy; large 5,922 bits | `make synth` (copy check of `syn/sta.tcl`) |
-| netlist from unknown state | every control output known after reset | pass, small build netlist of the RTL before the decision-path, deadline and order changes (commit 3bc9706, 537,141 cells), 3,000 cycles after reset; 9.5 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
+| netlist from unknown state | every control output known after reset | pass, small build netlist of the RTL before the decision-path, deadline and order changes (commit 3bc9706, 537,141 cells, synthesized again this round with the same figures), 3,000 cycles after reset; 13.7 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
 | netlist running the smoke test against the reference model | pass | small build netlist of commit 3bc9706, 38,349 cycles, 25 of 25 scores equal to the model, 0 errors; 44 min with the block builds, 1.7 GB peak, about 50 s per run | `make gl-smoke` |
 | single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1), smoke passes and the trace of every output pin (10,736 changes) equals the clean run; the two-copy control (25 upsets) changes the trace and fails the smoke test with 12 errors | `make gl-smoke` |
+| netlist running the armed end-to-end test against the reference model | pass, the armed flag's single-copy upset leaves every pin as it was | small build netlist of commit 3bc9706, `e2e_quench` over 144,803 cycles: 105 of 105 scores equal to the model, network permit drop 117 cycles after the model's trip; copy b of the armed flag flipped 100 cycles after arming, voted flag still 1, test passes and the pin trace (28,090 changes) equals the clean run; the control with copies b and c flipped clears the flag, and the permit keeps toggling through the model's trip, so the test fails with 16 errors; 20.8 min | `make gl-e2e` (also the last step of `make gl-smoke`) |
+| random initial state in the netlist block libraries | each library takes `+verilator+rand+reset` and the seed | a probe of the DMA library before reset read all zeros with `rand+reset+0`, all ones with `+1`, and values that repeat for a seed and change with it for `+2`; only seed 1 is run | `make gl-smoke` (probe outside the suite) |
 | layout of every unit, default build, one at a time | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 10 of 28 units laid out, 9 clean, 1 miss (rows below); 18 not laid out yet (see Known issues) | `make pnr-all`, one unit `make pnr PNR_UNIT=<module>` |
 | layout of `gq_reset_sync` | the same | 17 cells, 2.0 um2, 0 unrouted, 0 DRC; setup WC +2,214 ps, BC +2,314 ps; hold WC +75 ps, BC +34 ps | `make pnr PNR_UNIT=gq_reset_sync` |
 | layout of the permit copy `gq_permit` | the same | 100 cells, 10.8 um2, 0 unrouted, 0 DRC; setup WC +2,209 ps, BC +2,313 ps; hold WC +88 ps, BC +119 ps | `make pnr PNR_UNIT=gq_permit` |
@@ -268,11 +270,11 @@ weakness found by a test, a probe or by reading.
   this machine cannot spare. `make gl-smoke` builds each large instance of
   `gq_top` alone into a Verilator library with a wrapper, because the whole
   netlist in one Verilator run needs about 25 kB per cell. The wrapper
-  calls the library on every change of its clock, reset or inputs. We have
-  not checked whether the libraries take the random initial state of
-  `+verilator+rand+reset+2`. The upset flops sit outside the libraries, so
-  upsets reach only the top level's own voted flops. The smoke test never
-  arms the block, so the armed flag is 0 throughout. Both targets use an
+  calls the library on every change of its clock, reset or inputs. The upset
+  flops sit outside the libraries, so upsets reach only the top level's own
+  voted flops. The netlist tests ran on the small netlist of commit 3bc9706,
+  before the decision-path, deadline and order changes, and not on the
+  landed RTL. Both targets use an
   existing netlist as it is, so run `make synth` first after an RTL change.
 - `make elab` flattens the design, and Yosys then merges the voted copies.
   Only the synthesis flow, which keeps the hierarchy, preserves them.
