@@ -199,7 +199,7 @@ requirements' figures.
 | units synthesized alone, default build (ports at the SDC's default delays) | no negative slack | setup WC / BC in ps: `gq_wstore` +1,178 / +1,909, `gq_hist` +1,485 / +1,726 (window events and feed control voted), `gq_requant` +1,639 / +1,791, `gq_wregs` +1,541 / +1,676, `gq_head` +1,204 / +1,815, `gq_seq` +1,684 / +1,745 (with the voted decision strobe and the deadline monitor of one timer per evaluation), `gq_outsched` +1,654 / +1,726, `gq_refill` +2,069 / +2,238, `gq_feature` +794 / +1,636, `gq_ingest` +1,268 / +1,547 (with the modular window compare), `gq_backstop` +1,801 / +2,111, `gq_decide` +1,718 / +2,072, `gq_arm` +1,990 / +2,200, `gq_permit` +2,220 / +2,316, `gq_timebase` +2,169 / +2,289, `gq_trip_fifo` +1,229 / +1,526, `gq_regs` +1,135 / +1,597 (with `SCHED_ERR`), `gq_pm` +1,714 / +1,791, `gq_dma` +1,703 / +2,072 | `make synth SYN_UNIT=<module>`; the units named with a change were synthesized again on the landed RTL, the others on earlier RTL of their own modules, all with the SDC from before its launching clock latency |
 | voted copies in the netlist | three flops for every voted bit | default: 235 `gq_tmr_reg` instances (5,906 bits), 96 decision and 12 permit bits, each in three copies, 27 permit pins each from its own copy; large 5,922 bits | `make synth` (copy check of `syn/sta.tcl`) |
 | netlist from unknown state | every control output known after reset | pass, small build netlist of the RTL before the decision-path, deadline and order changes (commit 3bc9706, 537,141 cells, synthesized again this round with the same figures), 3,000 cycles after reset; 13.7 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
-| netlist running the smoke test against the reference model | pass | small build netlist of commit 3bc9706, 38,349 cycles, 25 of 25 scores equal to the model, 0 errors; 44 min with the block builds, 1.7 GB peak, about 50 s per run | `make gl-smoke` |
+| netlist running the smoke test against the reference model | pass | small build netlist of commit 3bc9706, 38,349 cycles, 25 of 25 scores equal to the model, 0 errors; 78.5 min with the block builds this round on a shared machine (62 min of them the block builds), 1.75 GB peak, about 110 s per run | `make gl-smoke` |
 | single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1), smoke passes and the trace of every output pin (10,736 changes) equals the clean run; the two-copy control (25 upsets) changes the trace and fails the smoke test with 12 errors | `make gl-smoke` |
 | netlist running the armed end-to-end test against the reference model | pass, the armed flag's single-copy upset leaves every pin as it was | small build netlist of commit 3bc9706, `e2e_quench` over 144,803 cycles: 105 of 105 scores equal to the model, network permit drop 117 cycles after the model's trip; copy b of the armed flag flipped 100 cycles after arming, voted flag still 1, test passes and the pin trace (28,090 changes) equals the clean run; the control with copies b and c flipped clears the flag, and the permit keeps toggling through the model's trip, so the test fails with 16 errors; 20.8 min | `make gl-e2e` (also the last step of `make gl-smoke`) |
 | random initial state in the netlist block libraries | each library takes `+verilator+rand+reset` and the seed | a probe of the DMA library before reset read all zeros with `rand+reset+0`, all ones with `+1`, and values that repeat for a seed and change with it for `+2`; only seed 1 is run | `make gl-smoke` (probe outside the suite) |
