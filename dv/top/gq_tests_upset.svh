@@ -538,7 +538,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       up.upset(gq_upset::KIND_TMR, number, 0, $urandom_range(up.vif.tmr_width[number] - 1, 0),
                copy);
       up.peek(gq_upset::KIND_TMR, number, 0, 0, copies);
-      if (copies[127:0] == 0) voted_missed++;
+      if (copies[255:0] == 0) voted_missed++;
       voted_upsets[0]++;
       if (number >= up.vif.tmr_sequencer) sequencer_upsets++;
       if (walk_unit >= 0 && walk_unit < 4) begin
@@ -704,7 +704,7 @@ class gq_tests_upset extends gq_tests_ctrl;
                     ));
     else gq_log::info("control: two armed flag copies clear the armed state");
     up.peek(gq_upset::KIND_TMR, 0, 0, 0, copies);
-    if (copies[127:0] != 0) gq_log::error("armed flag copies disagree after the control");
+    if (copies[255:0] != 0) gq_log::error("armed flag copies disagree after the control");
 
     // The stream was stopped at the end of the test and every evaluation has ended, so no timer
     // runs and no trigger comes. A late bit is set only with a miss, so while DEADLINE_MISS reads

@@ -19,9 +19,9 @@
       if (bus.op == 0 && bus.copies[0]) path.u_copy_a.tb_upset(bus.bit0); \
       if (bus.op == 0 && bus.copies[1]) path.u_copy_b.tb_upset(bus.bit0); \
       if (bus.op == 0 && bus.copies[2]) path.u_copy_c.tb_upset(bus.bit0); \
-      bus.word = {384'd0, \
-                  64'(path.u_copy_c.state_q) ^ 64'(path.u_copy_a.state_q), \
-                  64'(path.u_copy_b.state_q) ^ 64'(path.u_copy_a.state_q)}; \
+      bus.word = {256'd0, \
+                  128'(path.u_copy_c.state_q) ^ 128'(path.u_copy_a.state_q), \
+                  128'(path.u_copy_b.state_q) ^ 128'(path.u_copy_a.state_q)}; \
       bus.word[383:256] = 128'(path.u_copy_a.state_q); \
       bus.hits++; \
     end \
