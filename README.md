@@ -189,9 +189,9 @@ requirements' figures.
 | network trip on a quench record with thresholds fixed per weight set | one trip, of the quench cavity, inside its precursor | default: evaluation 182 of 150 to 199, permit drop 523 cycles after the reference; small: 76 of 50 to 99, 117 cycles; c2_16_7: 307 of 280 to 329, 177 cycles | `make test-default.e2e_quench`, `make test-small.e2e_quench`, `make test-c2_16_7.e2e_quench` |
 | post-mortem drain, memory always ready | | 6,164 cycles for 6,160 beats | `make test-pm` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24), with a late evaluation raising exactly one miss and an evaluation whose decisions all come in time raising none; 31 of 31 cover points reached (11, 9 and 11), `seq` through a second evaluation at step 245 | `make formal` |
-| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m27`, `m41` and `m42` left the table when their lines went, and `m52` to `m57` were drawn in their place; `m54` keeps its row at its moved line (see `dv/mutants/README.rst`) | `make mutants` |
-| CI command, eight cores | half an hour | 880 s (`make test coverage` 682 s, checks 880 s, `make mutants` 846 s); 1,807 s while the machine also ran layouts and the gate-level smoke test | `.ci/run` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 100.0 %, branches 99.7 %, 40 of 40 cover points, from 65 runs (the unit tests and the default build) | `make coverage` |
+| mutants (deliberate test bugs in copies) | every row killed or proved equivalent, at most two waived | 32 rows: 31 killed, `m11` proved equivalent with eqy, none waived; `m01`, `m27`, `m41` and `m42` left the table when their lines went, and `m52` to `m57` were drawn in their place; `m54` keeps its row at its moved line, and this round `m02`, `m06`, `m08`, `m09`, `m21`, `m22`, `m40`, `m43`, `m46`, `m49` and `m51` took the lines their text moved to; every row killed again on the changed RTL (see `dv/mutants/README.rst`) | `make mutants` |
+| CI command, eight cores | half an hour | 3,465 s this round on a machine shared with two layouts and the netlist tests (`make test coverage` 3,052 s, checks 3,465 s, `make mutants` 3,372 s); that run failed `large.seu_voted` alone, on a 64-bit copy compare in the upset agent that the wider deadline timers outgrew, which was fixed before landing and then passed alone (`make test-large.seu_voted`), and its `make coverage` was run after it with the landed exclusions. The last run on an otherwise idle machine took 880 s | `.ci/run` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.9 %, branches 99.8 %, 40 of 40 cover points, from 73 runs (the unit tests and the default build) | `make coverage` |
 | synthesis at 3.0 ns, default build | no negative slack | 936,732 cells, 186,193 um2 with macros, 115,737 flops, 106 fakeram macros; setup WC +1,165 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps (ideal clock); no failing endpoint at either corner. RTL before the decision-path, deadline and order changes (commit 3bc9706) | `make synth` |
 | synthesis at 3.0 ns, large build | no negative slack | 960,784 cells, 231,441 um2, 117,615 flops, 166 fakeram macros; setup WC +1,162 ps, BC +1,564 ps; hold WC +67 ps, BC +25 ps; no failing endpoint. RTL before the decision-path, deadline and order changes (commit 3bc9706) | `make synth SYN_BUILD=large` |
 | synthesis at 3.0 ns, small build | no negative slack | 537,141 cells, 119,696 um2, 53,030 flops, 70 fakeram macros; setup WC +1,333 ps, BC +1,643 ps; hold WC +67 ps, BC +30 ps; no failing endpoint. RTL before the decision-path, deadline and order changes (commit 3bc9706) | `make synth SYN_BUILD=small` |
