@@ -48,8 +48,9 @@ export SYNTH_SLANG_ARGS += -GDEPTH=512 -GSLOT_W=6 -GCAV_BASE=0
 endif
 
 # The voter is mostly pins (three decision copies in, the voted set out), so
-# its core is sized by the pin count rather than by its cells.
-ifeq ($(GQ_UNIT),gq_vote)
+# its core is sized by the pin count rather than by its cells. The backstop
+# has the same problem, since its 879 pins do not fit around a die at 40 %.
+ifneq ($(filter $(GQ_UNIT),gq_vote gq_backstop),)
 export CORE_UTILIZATION = 15
 endif
 
