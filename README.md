@@ -203,17 +203,24 @@ requirements' figures.
 | single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1), smoke passes and the trace of every output pin (10,736 changes) equals the clean run; the two-copy control (25 upsets) changes the trace and fails the smoke test with 12 errors | `make gl-smoke` |
 | netlist running the armed end-to-end test against the reference model | pass, the armed flag's single-copy upset leaves every pin as it was | small build netlist of commit 3bc9706, `e2e_quench` over 144,803 cycles: 105 of 105 scores equal to the model, network permit drop 117 cycles after the model's trip; copy b of the armed flag flipped 100 cycles after arming, voted flag still 1, test passes and the pin trace (28,090 changes) equals the clean run; the control with copies b and c flipped clears the flag, and the permit keeps toggling through the model's trip, so the test fails with 16 errors; 20.8 min | `make gl-e2e` (also the last step of `make gl-smoke`) |
 | random initial state in the netlist block libraries | each library takes `+verilator+rand+reset` and the seed | a probe of the DMA library before reset read all zeros with `rand+reset+0`, all ones with `+1`, and values that repeat for a seed and change with it for `+2`; only seed 1 is run | `make gl-smoke` (probe outside the suite) |
-| layout of every unit, default build, one at a time | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 10 of 28 units laid out, 9 clean, 1 miss (rows below); 18 not laid out yet (see Known issues) | `make pnr-all`, one unit `make pnr PNR_UNIT=<module>` |
-| layout of `gq_reset_sync` | the same | 17 cells, 2.0 um2, 0 unrouted, 0 DRC; setup WC +2,214 ps, BC +2,314 ps; hold WC +75 ps, BC +34 ps | `make pnr PNR_UNIT=gq_reset_sync` |
+| layout of every unit, default build, one at a time | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port | 17 of 28 units laid out, all clean, 16 of them on the landed RTL of their modules (the score head's row is of its RTL before this round's change); 11 not laid out (see Known issues) | `make pnr-all`, one unit `make pnr PNR_UNIT=<module>` |
+| layout of `gq_reset_sync` (again with the launching clock latency) | the same | 17 cells, 2.0 um2, 0 unrouted, 0 DRC; setup WC +2,214 ps, BC +2,314 ps; hold WC +75 ps, BC +34 ps | `make pnr PNR_UNIT=gq_reset_sync` |
 | layout of the permit copy `gq_permit` | the same | 100 cells, 10.8 um2, 0 unrouted, 0 DRC; setup WC +2,209 ps, BC +2,313 ps; hold WC +88 ps, BC +119 ps | `make pnr PNR_UNIT=gq_permit` |
 | layout of the voter `gq_vote` (utilization 15 % for its 396 pins) | the same | 495 cells, 41.9 um2, 0 unrouted, 0 DRC; setup WC +1,702 ps, BC +1,755 ps; hold WC +369 ps, BC +335 ps | `make pnr PNR_UNIT=gq_vote` |
 | layout of `gq_timebase` | the same | 590 cells, 67.2 um2, 0 unrouted, 0 DRC; setup WC +2,090 ps, BC +2,262 ps; hold WC +71 ps, BC +45 ps | `make pnr PNR_UNIT=gq_timebase` |
 | layout of the arm monitor `gq_arm` | the same | 1,359 cells, 154.3 um2, 0 unrouted, 0 DRC; setup WC +1,573 ps, BC +1,699 ps; hold WC +31 ps, BC +42 ps | `make pnr PNR_UNIT=gq_arm` |
 | layout of the decision copy `gq_decide` | the same | 1,588 cells, 167.1 um2, 0 unrouted, 0 DRC; setup WC +1,703 ps, BC +2,077 ps; hold WC +57 ps, BC +100 ps | `make pnr PNR_UNIT=gq_decide` |
 | layout of the trip FIFO `gq_trip_fifo` | the same | 15,066 cells, 2,055.5 um2, 0 unrouted, 0 DRC; setup WC +948 ps, BC +1,418 ps; hold WC +30 ps, BC +50 ps | `make pnr PNR_UNIT=gq_trip_fifo` |
-| layout of the deepest history ring `gq_hist_ring` (layer 5, 512 words per port, 10 fakeram macros placed) | the same | 8,437 cells, 8,039.6 um2, 0 unrouted, 0 DRC; setup WC +1,179 ps, BC +1,790 ps; hold WC +18 ps, BC -5.4 ps at 10 macro write-data pins (missed after two attempts) | `make pnr PNR_UNIT=gq_hist_ring` |
+| layout of the deepest history ring `gq_hist_ring` (layer 5, 512 words per port, 10 fakeram macros placed) | the same | 9,155 cells, 8,089.3 um2, 0 unrouted, 0 DRC; setup WC +1,263 ps, BC +1,837 ps; hold WC +54 ps, BC +12 ps, with the launching clock latency and a hold margin of 20 ps in its post-CTS repair (first attempt of that approach, 2,539 hold buffers, 100 min) | `make pnr PNR_UNIT=gq_hist_ring` |
 | layout of the MAC row `gq_mac_row` (earlier run, RTL unchanged since) | the same | 5,010 cells, 612 um2, 0 unrouted, 0 DRC; setup WC +1,564 ps, BC +2,025 ps; hold WC +94 ps, BC +52 ps | `make pnr PNR_UNIT=gq_mac_row` |
-| layout of the score head `gq_head` (earlier run, RTL unchanged since) | the same | 13,950 cells, 1,680 um2, 0 unrouted, 0 DRC; setup WC +989 ps, BC +1,770 ps; hold WC +35 ps, BC +26 ps | `make pnr PNR_UNIT=gq_head` |
+| layout of the score head `gq_head` (earlier run, on its RTL before this round's change) | the same | 13,950 cells, 1,680 um2, 0 unrouted, 0 DRC; setup WC +989 ps, BC +1,770 ps; hold WC +35 ps, BC +26 ps | `make pnr PNR_UNIT=gq_head` |
+| layout of `gq_decimate` | the same | 11,465 cells, 1,764.3 um2, 0 unrouted, 0 DRC; setup WC +1,556 ps, BC +2,028 ps; hold WC +35 ps, BC +45 ps | `make pnr PNR_UNIT=gq_decimate` |
+| layout of `gq_dma` | the same | 10,816 cells, 1,517.5 um2, 0 unrouted, 0 DRC; setup WC +1,722 ps, BC +2,115 ps; hold WC +29 ps, BC +46 ps | `make pnr PNR_UNIT=gq_dma` |
+| layout of `gq_requant_lane` | the same | 8,173 cells, 1,006.5 um2, 0 unrouted, 0 DRC; setup WC +935 ps, BC +1,708 ps; hold WC +61 ps, BC +33 ps | `make pnr PNR_UNIT=gq_requant_lane` |
+| layout of `gq_crc_walk` | the same | 6,946 cells, 1,095.7 um2, 0 unrouted, 0 DRC; setup WC +2,038 ps, BC +2,220 ps; hold WC +62 ps, BC +38 ps | `make pnr PNR_UNIT=gq_crc_walk` |
+| layout of `gq_featmap` | the same | 4,612 cells, 594.6 um2, 0 unrouted, 0 DRC; setup WC +1,290 ps, BC +1,880 ps; hold WC +38 ps, BC +34 ps | `make pnr PNR_UNIT=gq_featmap` |
+| layout of `gq_refill` | the same | 1,651 cells, 183.0 um2, 0 unrouted, 0 DRC; setup WC +1,947 ps, BC +2,191 ps; hold WC +46 ps, BC +97 ps | `make pnr PNR_UNIT=gq_refill` |
+| layout of the backstop `gq_backstop` (utilization 15 % for its 879 pins; the first attempt at 40 % could not place its pins) | the same | 2,505 cells, 222.2 um2, 0 unrouted, 0 DRC; setup WC +1,348 ps, BC +1,937 ps; hold WC +106 ps, BC +56 ps | `make pnr PNR_UNIT=gq_backstop` |
 
 ## Known issues
 
@@ -244,26 +251,29 @@ weakness found by a test, a probe or by reading.
   MAC array as `gq_mac_row`, the requantizer as `gq_requant_lane`, the
   history unit as its rings and refill, the registers as `gq_regs_cfg`,
   `gq_regs_cnt` and `gq_regs_bank`, the post-mortem as `gq_pm_mem`), and
-  the weight register set and the whole history unit at the small build. The
-  rows above were laid out on RTL identical to the landed commit for those
-  modules. Not laid out yet: `gq_backstop`, `gq_dma`, `gq_refill`,
-  `gq_crc_walk`, `gq_requant_lane`, `gq_decimate`, `gq_featmap`,
-  `gq_sample_calc`, `gq_hist_ring0`, `gq_pm_mem` (stopped in global routing
-  on its second attempt), `gq_wstore_bank`, `gq_seq`, `gq_ingest`,
-  `gq_regs_cfg`, `gq_regs_cnt`, `gq_regs_bank`, `gq_wregs` and `gq_hist` at
-  the small build. Detailed routing took about an hour for 8,000 to 15,000
-  cells on this shared machine. The glue logic of `gq_net`, `gq_wstore`,
-  `gq_pm`, `gq_feature`, `gq_requant` and `gq_regs` outside their sub-units
-  is in no planned layout. Whole-block synthesis takes about 80 minutes
-  per build here, because ABC runs once for every kept module instance.
-- The deepest history ring misses BC hold by 5.4 ps at the write-data pins of
-  its macros after two attempts (the second with `syn/cts_macro.tcl`, which
-  buffers the long macro clock wires and repairs hold after clock tree
-  synthesis). A hold margin of about 20 ps in that step has not been tried.
-- In a unit laid out alone the input minimum delays are taken from the ideal
-  clock edge while its flops see 200 to 400 ps of clock tree delay, so every
-  input-fed endpoint needs a hold fix (1,100 to 1,650 buffers in the RAM
-  units). This is an artifact of unit-by-unit layout, not of the block.
+  the weight register set and the whole history unit at the small build.
+  Not laid out yet: `gq_wstore_bank` (detailed routing stopped by the
+  machine running out of memory at a 9.3 GB peak beside other builds, first
+  attempt), `gq_regs_cfg` (113,364 cells, about 34 GB by this round's rate,
+  more than the machine has), `gq_wregs` at the small build (80,091 cells,
+  about 24 GB), `gq_sample_calc` (43,416 cells), `gq_pm_mem`,
+  `gq_regs_bank` and `gq_hist_ring0` (not reached), and the units changed
+  this round, which are laid out only after their change: `gq_seq`,
+  `gq_ingest`, `gq_regs_cnt` and `gq_hist` at the small build, and
+  `gq_head` again. The `gq_dma` layout used the register map include before it gained
+  the `SCHED_ERR` offset, which that unit does not read. Detailed routing
+  took about an hour for 8,000 to 15,000 cells on this shared machine. The
+  glue logic of `gq_net`, `gq_wstore`, `gq_pm`, `gq_feature`, `gq_requant`
+  and `gq_regs` outside their sub-units is in no planned layout.
+  Whole-block synthesis takes about 80 minutes per build here, because ABC
+  runs once for every kept module instance.
+- In a unit laid out alone the input delays count from a virtual launching
+  clock with 22 ps of source latency, just below the smallest clock
+  insertion delay measured in a laid-out unit (22.8 ps at BC in
+  `gq_reset_sync`), while the unit's own flops see 200 to 400 ps of clock
+  tree. Most input-fed endpoints therefore still need a hold fix (3,492
+  buffers after clock tree synthesis in `gq_wstore_bank`). This is an
+  artifact of unit-by-unit layout, not of the block.
 - The gate-level checks have run on the small build only. Icarus needed
   5.7 GB to compile the small netlist, so the default netlist (936,732
   cells) would need about 10 GB for `make gl-reset GL_BUILD=default`, which
