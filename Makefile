@@ -252,7 +252,7 @@ clean:
 
 FORCE:
 
-.PHONY: all test lint elab format format-check clean coverage formal mutants synth pnr model \
+.PHONY: all test lint elab format format-check clean coverage formal mutants synth pnr \
   FORCE \
   $(foreach entry,$(TEST_ENTRIES),test-$(call entry_id,$(entry)))
 
