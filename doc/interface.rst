@@ -978,10 +978,13 @@ other layers), and the head strobes a score only when it took every group of
 the pass, so an upset of an accumulate enable or a first or last flag drops
 the strobe and fails a check. A cycle in which either check fails is a
 schedule error. Every failing cycle is a disarm event of cause ``ECC``.
-``SCHED_ERR`` counts one and ``IRQ_STATUS.ECC_UNCORR`` is set for the first
-failing cycle after reset or after the end of an evaluation. Further failing
-cycles up to the end of that evaluation are not counted, and a run of failing
-cycles that spans the end counts once. ``DISARM_CAUSE.ECC``, ``SCHED_ERR``
+``SCHED_ERR`` counts one and ``IRQ_STATUS.ECC_UNCORR`` is set for a failing
+cycle that follows a passing cycle (or reset) when no cycle has failed since
+the end of the last evaluation. The cycle in which an evaluation ends belongs
+to that evaluation, so a failure there does not hold back the count of a
+failure in the next evaluation. Further failing cycles up to the end of an
+evaluation are not counted, and a run of failing cycles that spans the end
+counts at most once. ``DISARM_CAUSE.ECC``, ``SCHED_ERR``
 and ``IRQ_STATUS.ECC_UNCORR`` change at the edge that ends the cycle after
 the failing cycle. The decision is still given, to the
 scheduled cavity, with the head's score, and the refill count of the cavity

@@ -114,7 +114,7 @@ module gq_ingest (
   assign in_beat0 = ing_state_q == ST_BEAT0;
   assign in_beat1 = ing_state_q == ST_BEAT1;
 
-  // A closing beat 0 waits while its slot still holds the window two back.
+  // A closing beat 0 waits while its slot still holds another window.
   // The idle and completion timers of every cavity hold in such a cycle.
   assign stall = in_beat0 && s_axis_tvalid && bus_pos == POS_CLOSE && ing_held_q[bus_slot] &&
       ing_held_win_q[bus_slot] != bus_win;

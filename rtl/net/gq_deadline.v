@@ -101,9 +101,12 @@ module gq_deadline (
     end
 
     // new trigger, into the lowest free timer
-    // Every timer is in use only while the queue is full, so the queue drops
-    // this trigger too, and it raises its miss at once.
-    if (trig) begin
+    // A trigger that the full queue drops takes no timer and raises its miss
+    // at once, even while a timer is free. Running out of timers otherwise
+    // takes an upset, and such a trigger raises its miss at once too.
+    if (trig && sq_tq0_q && sq_tq1_q && !sq_start) begin
+      dm_due = 1'b1;
+    end else if (trig) begin
       for (dm_index = 0; dm_index < TIMERS; dm_index = dm_index + 1) begin
         if (!dm_found && !dm_vld_d[dm_index]) begin
           dm_found = 1'b1;

@@ -200,7 +200,7 @@ module gq_outsched (
       os_mark_q  <= {N_CAV{1'b0}};
     end else begin
       os_bad_q   <= os_bad;
-      os_seen_q  <= os_bad || (os_seen_q && !sq_end);
+      os_seen_q  <= (os_bad || os_seen_q) && !sq_end;
       os_fail    <= os_bad;
       os_err     <= os_bad && !os_bad_q && !os_seen_q;
       os_named_q <= os_named;
