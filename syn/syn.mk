@@ -134,16 +134,20 @@ $(GL_DIR)/blocks.txt: $(GL_NETLIST) syn/gl_split.awk
 	: > $@
 	awk -v minimum=$(GL_BLOCK_CELLS) -v directory=$(GL_DIR) -f syn/gl_split.awk $< $<
 
+# Verilator runs on one core for most of a block, so the blocks are built
+# GL_BLOCK_LANES at a time, each compiled with one job.
+GL_BLOCK_LANES ?= 2
+
 $(GL_DIR)/blocks.done: $(GL_DIR)/blocks.txt $(GL_DIR)/cells.v
-	while read -r library module; do \
+	xargs -P $(GL_BLOCK_LANES) -L 1 bash -c ' \
+	  library=$$0; module=$$1; \
 	  echo "BLOCK $$library $$module"; \
 	  { $(VERILATOR) --cc --lib-create $$library --prefix V$$library $(GL_BLOCK_VFLAGS) \
 	      --top-module "$$module" -y $(GL_DIR)/modules "$(GL_DIR)/modules/$$module.v" \
 	      $(GL_DIR)/cells.v syn/fakeram_models.v -Mdir $(GL_DIR)/$$library \
-	    && $(MAKE) --no-print-directory -j2 -C $(GL_DIR)/$$library -f V$$library.mk \
+	    && $(MAKE) --no-print-directory -j1 -C $(GL_DIR)/$$library -f V$$library.mk \
 	      $(GL_MAKE_VARS) lib$$library.a; } > $(GL_DIR)/$$library.log 2>&1 \
-	  || { tail -n 20 $(GL_DIR)/$$library.log; exit 1; }; \
-	done < $<
+	  || { echo "BLOCK FAILED $$library"; tail -n 20 $(GL_DIR)/$$library.log; exit 1; }' < $<
 	touch $@
 
 # TOP BUILD
@@ -161,8 +165,9 @@ $(GL_DIR)/Vtb_top: $(GL_DIR)/blocks.done $(GL_DIR)/gl_upset_names.vh $(TOP_RECOR
 
 gl-smoke: $(GL_DIR)/Vtb_top
 	cd $(GL_DIR) && rm -f *.trace run_*.log
-	$(GL_RUN) +test=smoke +gl_trace=$(GL_DIR)/clean.trace > $(GL_DIR)/run_clean.log 2>&1 || true
-	$(GL_RUN) +test=smoke +gl_trace=$(GL_DIR)/upset.trace +gl_upset=1 > $(GL_DIR)/run_upset.log 2>&1 || true
+	$(GL_RUN) +test=smoke +gl_trace=$(GL_DIR)/clean.trace > $(GL_DIR)/run_clean.log 2>&1 & \
+	$(GL_RUN) +test=smoke +gl_trace=$(GL_DIR)/upset.trace +gl_upset=1 > $(GL_DIR)/run_upset.log 2>&1 & \
+	wait
 	$(GL_RUN) +test=smoke +gl_trace=$(GL_DIR)/control.trace +gl_upset=2 > $(GL_DIR)/run_control.log 2>&1 || true
 	@cd $(GL_DIR); fail=0; \
 	for run in clean upset; do \
@@ -193,8 +198,9 @@ gl-e2e: $(GL_DIR)/Vtb_top
 	echo "upsets in cycle $$((armed + $(GL_ARM_DELAY))), the block was read armed in cycle $$armed"; \
 	for run in upset:3 control:4; do \
 	  $(GL_RUN) +test=e2e_quench +gl_trace=$(GL_DIR)/e2e_$${run%:*}.trace +gl_upset=$${run#*:} \
-	    +gl_upset_start=$$((armed + $(GL_ARM_DELAY))) > $(GL_DIR)/e2e_$${run%:*}.log 2>&1 || true; \
-	done
+	    +gl_upset_start=$$((armed + $(GL_ARM_DELAY))) > $(GL_DIR)/e2e_$${run%:*}.log 2>&1 & \
+	done; \
+	wait
 	@cd $(GL_DIR); fail=0; \
 	armed=$$(sed -n 's/^INFO cycle \([0-9]*\): armed after evaluation .*/\1/p' e2e_clean.log); \
 	upset=$$((armed + $(GL_ARM_DELAY))); \
