@@ -174,7 +174,8 @@ stalls when two window buffers are held. We reviewed them from the
 requirements, the plan and the specification alone, at the sizes of the
 default build (8 cavities, 32 channels, 6 layers) and the large build (8, 32,
 8). Every row was then decided and its rule written into the specification.
-Rows marked open in the last column have no test yet.
+Where the last column says top-level open, the row is run by a unit test
+only.
 
 * Layer-0 ring. The review found no fault in the ring itself. We worked the
   port use per cavity (the memory of slot ``t mod 2`` takes one read and one
@@ -193,8 +194,8 @@ Rows marked open in the last column have no test yet.
 * Voted state. An upset of one copy of any newly voted group in the cycle it
   is used is outvoted, which we worked for the swap checks, the walk's done
   pulse and result, the refill counts at the arming swap, the enable edge and
-  the clear window at a mask write. The single pulses that feed this state
-  are not covered (rows 19 and 20).
+  the clear window at a mask write. Two single pulses that fed this state
+  were not voted (rows 19 and 20).
 * Stream stall. Rows 17, 18 and 22 apply. We also worked a stall that holds
   a closing beat for most of an evaluation, which faulted the cavities inside
   their windows stale as the specification then said (the stale timers now
@@ -272,8 +273,13 @@ of the refill count, the clear window and the FIFO count all check.
      - medium
      - Accepted in the second form. The counts restart on the voted active
        bank differing from its voted value of the previous cycle.
-     - unit test ``ctrl`` (one-copy upsets at the bank change), top-level
-       open
+     - unit test ``ctrl`` (one-copy upsets at the bank change). In
+       ``default.seu_voted`` and ``large.seu_voted`` one copy of the previous
+       bank is upset at random cycles during same-bank arming swaps, with
+       the vote asserted by ``gq_tmr_chk`` and every swap still arming, and
+       two upset copies restart every refill count as a control. No
+       top-level test upsets it at a bank-changing swap, which is this row's
+       case.
    * - 20
      - Disarmed with a full refill, ``DIGEST`` matching the configuration.
        The host writes ``SWAP`` to the active bank. Once the walk has passed
@@ -288,7 +294,10 @@ of the refill count, the clear window and the FIFO count all check.
        voted copies, so one flip can neither drop nor raise it, and a done
        pulse in the cycle of the request is ignored as before.
      - unit test ``ctrl`` (one-copy upsets of the walk start), proof
-       ``arm``, top-level open
+       ``arm``. In ``default.seu_voted`` and ``large.seu_voted`` one copy of
+       the walk start is upset at random cycles during arming swaps, with the
+       vote asserted by ``gq_tmr_chk``. No protected write is placed in
+       those walks, so this row's case is not run at the top level.
    * - 21
      - A same-bank swap with every check met takes effect in cycle ``n``.
        The layer-0 scrubber finds a double-bit error in a word of cavity 2
@@ -330,7 +339,8 @@ of the refill count, the clear window and the FIFO count all check.
      - Accepted with one cycle's change. The reference is the cycle after
        the write completes, the first with the new enables, as the RTL does.
      - unit test ``overrun`` (trigger and latency after a ``CAV_EN``
-       release), top-level open
+       release), ``default.cav_en_release`` (``MAX_LATENCY`` and tick-record
+       timing of the released evaluation against plain ones)
    * - 24
      - The FIFO is empty and a ``TRIP_POP`` write completes in a push cycle.
        The meeting table says both happen and the pop frees its entry first,
@@ -338,8 +348,8 @@ of the refill count, the clear window and the FIFO count all check.
        ``OVF``.
      - low, open rule
      - Accepted. The RTL already behaves this way.
-     - unit test ``ctrl`` (pop of the empty FIFO in a push cycle), top-
-       level open
+     - unit test ``ctrl`` (pop of the empty FIFO in a push cycle),
+       top-level open
    * - 25
      - Eight trip edges in one cycle add 8 to ``TRIP_COUNT`` (and several
        faults or missed captures add several), while a clear in the same
@@ -400,8 +410,10 @@ trigger queue.
        cycle. A well-formed stream loses nothing, because between the first
        and the last closing sample of a window it carries only closing samples
        of that window, and those never wait.
-     - unit test ``overrun`` (corrupt closing beat, random stream), top-level
-       open
+     - unit test ``overrun`` (corrupt closing beat, random stream),
+       ``default.stall_skew`` (a disabled cavity's closing beat 16 samples
+       ahead waits, and the skew timer ends the stall ``SKEW_LIMIT`` cycles
+       after the first close)
    * - 28
      - Full rate, evaluation 8 running and window 9 waiting with the odd
        buffer. The source of cavity 5 stops after sample 86 and the other
@@ -411,7 +423,11 @@ trigger queue.
        get order faults for one silent one.
      - medium
      - As row 27.
-     - unit test ``overrun`` (silent cavity at full rate), top-level open
+     - unit test ``overrun`` (silent cavity at full rate),
+       ``default.stall_edges`` (a late cavity declared stale by the skew
+       timer in the last cycle of a stall and in the cycle the waiting beat
+       is taken). The waiting beat there is a disabled cavity's, so the order
+       faults of healthy cavities are not run at the top level.
    * - 29
      - With the stale faults gone, the specification still said that a
        controller running ahead of the network has its cavities fault stale.
@@ -439,7 +455,11 @@ trigger queue.
        completion timer used to see a new ``SKEW_LIMIT`` one cycle later, and
        the RTL was changed so that it compares with the register directly.
      - unit test ``overrun`` (idle limit at a stall, limit writes, random
-       stream), assertions of the ingest checker, top-level open
+       stream), assertions of the ingest checker, ``default.stall_skew`` and
+       ``default.stall_edges`` (skew declarations in and next to stall
+       cycles), ``default.stale_stall`` (no idle or completion declaration
+       while beats wait). An idle limit reached as a stall starts and limit
+       writes during a stall are run in the unit test only.
    * - 31
      - It was unclear which misframed beats wait, which now also decides the
        stale timing: a beat 0 with ``TLAST`` set and ``seq[2:0] = 7`` while
@@ -449,7 +469,10 @@ trigger queue.
      - Every beat taken as beat 0 with ``seq[2:0] = 7`` waits, whatever its
        ``TLAST``, cavity index, enable and synchronization. A beat 1 and a
        dropped beat never wait. The RTL already behaves this way.
-     - unit test ``overrun`` (misframed closing beats), top-level open
+     - unit test ``overrun`` (misframed closing beats),
+       ``default.stall_misframe`` (a beat 0 with ``TLAST``, a cavity index
+       past the build and a beat 1 without ``TLAST`` wait exactly as long as
+       a well-formed beat, and no other beat waits)
 
 Decisions, deadline monitor and order check
 -------------------------------------------
