@@ -1,7 +1,8 @@
 Test plan
 =========
 
-The block is verified at two levels. The top-level testbench drives
+``make test`` runs the simulation tests of the block at two levels, with
+assertions on and random initial state. The top-level testbench drives
 ``gq_top`` through its ports only: an LLRF stream driver fed by records from
 the cavity envelope model, an APB master, a timing receiver and an AXI memory
 model with configurable backpressure and error responses. A scoreboard
@@ -10,10 +11,17 @@ reference model over DPI-C, and a permit monitor measures every permit drop
 against its latency budget. The bound checkers of ``dv/checkers`` carry the
 concurrent assertions and are compiled into every build. The hardest units
 also have testbenches of their own, each against a model written from the
-specification.
+specification. The proofs (``make formal``), the mutants (``make mutants``)
+and the checks of the network against float64 and onnxruntime (``make
+model-float``, ``make model-onnx``) run apart from ``make test``, and their
+notes are in ``dv/formal``, ``dv/mutants`` and ``dv/model``.
 
 Every test is a ``make test`` entry. Top-level tests are named
-``build.test`` and run with seed 1.
+``build.test`` and run with seed 1. They run on the seven builds that have
+file lists in ``rtl/``. In the builds column, matrix stands for the four
+builds c3_16_8, c5_32_5, c2_16_7 and c8_16_6, which run ``smoke``,
+``e2e_quench``, ``stream_faults``, ``swap_inflight``, ``seu_sram`` and
+``dbe_deep_history``.
 
 Top-level tests
 ---------------
@@ -26,13 +34,13 @@ Top-level tests
      - builds
      - what it checks
    * - ``smoke``
-     - default, small, large
+     - default, small, large, matrix
      - ``ID`` and ``BUILD``, a bank loaded through the bank port, the digest
        walk against the model and the image generator, a bank-changing swap
        that does not arm, and every evaluation of a steady record against
        the model.
    * - ``e2e_quench``
-     - default, small, large
+     - default, small, large, matrix
      - A quench record with the weight set's own ``TRIP_HI``, ``TRIP_LO``
        and ``PERSIST``, which the generator chose from its training records.
        The block arms after the refill and before the precursor, and exactly
@@ -53,7 +61,7 @@ Top-level tests
        ``FAULT_FRAME`` and ``MODULE_FAULT`` read 0 and every evaluation
        matches the model.
    * - ``swap_inflight``
-     - default
+     - default, matrix
      - Bank-changing swaps requested from 20 to 1,310 cycles after a
        trigger. None arms, ``ARM_STATUS`` records the outcome, and a same-bank
        swap after the refill arms.
@@ -116,6 +124,13 @@ Top-level tests
      - default
      - Case 16. Backstop trips accepted in every phase of the permit toggle
        drop the permit within the budget.
+   * - ``stream_faults``
+     - default, matrix
+     - A repeated sample, a lone beat 0, a beat 1 without ``TLAST``, a
+       cavity index past the build and 700 idle cycles of the whole stream,
+       each followed by recovery. ``FAULT_ORDER`` reads 1, ``FAULT_FRAME`` 3
+       and ``FAULT_STALE`` one per cavity, ``MODULE_FAULT`` shows the framing
+       fault and the repeating cavity's ``FAULT_CAUSE`` the order fault.
    * - ``pd_residual``
      - default
      - The energy balance on the quench record with the envelope model's
@@ -161,9 +176,11 @@ Top-level tests
        refused while the alarm holds.
    * - ``deadline_miss``
      - default
-     - ``DEADLINE`` of 16 makes every decision late. ``DEADLINE_MISS``
-       counts one miss per cavity and evaluation, with ``DISARM_CAUSE``,
-       ``IRQ_STATUS.DEADLINE`` and the ``irq`` pin, and nothing more once
+     - ``DEADLINE`` of 16 makes every decision of every cavity late.
+       ``DEADLINE_MISS`` counts exactly one miss per evaluation, and it and
+       ``DISARM_CAUSE.DEADLINE``, read at latencies 17 and 18, change at the
+       edge between them. ``IRQ_STATUS.DEADLINE`` and the ``irq`` pin follow,
+       ``MAX_LATENCY`` reads above 16, and no miss or cause follows once
        ``DEADLINE`` is back at 784.
    * - ``skew_release``
      - default
@@ -217,6 +234,37 @@ Top-level tests
        the evaluations that end late. An evaluation ending within 40 cycles
        after latency ``DEADLINE`` + 1 cannot be classified and fails the
        test.
+   * - ``fault_refill``
+     - default
+     - Design review case 18. With the block armed, the last cavity in the
+       driver's order repeats sample 0 of a window while the evaluation of
+       the window before runs, and later the first cavity repeats its closing
+       sample before the others close. The first fault disarms with
+       ``DISARM_CAUSE.STREAM`` and leaves its cavity's ``REFILL`` at 0
+       after the running evaluation, and the second makes the window it
+       completed invalid. A swap four evaluations later does not arm, and one
+       after ``RF`` evaluations with valid windows of both cavities arms.
+       ``REFILL`` is read against the model throughout.
+   * - ``swap_edge_event``
+     - default
+     - Case 21. With the stream paused at a window boundary a same-bank swap
+       waits with its walk finished and takes effect at the end of the first
+       evaluation after the stream resumes. A first swap with no event
+       measures that distance and arms. A framing fault then clears the
+       armed flag by the second cycle after it, and three more swaps each
+       meet a framing fault whose disarm edge is one edge before, at and one
+       edge after the swap's edge. The swap cycle does not move, the block
+       ends disarmed with ``DISARM_CAUSE.STREAM``, and ``ARM_STATUS`` and
+       ``IRQ_STATUS.DISARM`` match the rule for each order and the model.
+       ``SKEW_LIMIT`` is at its largest, so the pauses raise no stale fault.
+   * - ``parity_stall``
+     - default
+     - Case 17. Windows at the full AXI rate, with the sequence skipping
+       three windows after the second, so the third (W + 5) has the parity
+       of W + 1. Its closing beat 0 must wait on ``s_axis_tready`` until
+       after the evaluation of W has ended, although W + 3 was never held,
+       and no other beat may wait. ``DEADLINE`` is raised for the burst, so
+       the queued evaluations raise no miss.
    * - ``order_lag``
      - default
      - The source of one cavity runs two windows behind the others, then
@@ -316,7 +364,7 @@ Top-level tests
        the middle of the tick while the others stream on. Its window alone is
        invalid, and the fault and cause registers count it.
    * - ``seu_sram``
-     - default, large
+     - default, large, matrix
      - Hundreds of single-bit errors across both weight banks, every history
        ring held in SRAM and the three post-mortem memories, during
        streaming with scrubbing, background writes to ``SCRATCH`` and
@@ -370,7 +418,7 @@ Top-level tests
      - Single-bit errors in the layer-0 history ring between evaluations,
        with every score compared.
    * - ``dbe_deep_history``
-     - default, large
+     - default, large, matrix
      - Double-bit errors in the deepest ring, in a word about to be read as
        ``x[t-2d]``, one about to be read as ``x[t-d]`` and one that only
        the scrubber reaches before its next read. The first comes while
@@ -427,16 +475,16 @@ Top-level tests
 Upset tests
 -----------
 
-The upset tests reach the storage of the block from the testbench. An agent
-module in ``tb_top`` calls ``tb_flip`` of the RAM wrapper in every weight
+The upset tests reach the storage of the block from the testbench. An upset
+driver module in ``tb_top`` (``gq_upset_agent``) calls ``tb_flip`` of the RAM wrapper in every weight
 bank, history ring and post-mortem memory, ``tb_upset`` of each copy of a
 voted register, the upset hooks of the decision checker bound to each
 decision copy, and deposits a flipped value into the permit copies, which
 have no task. The classes post their requests to it through an interface.
 Nothing is added to the RTL for this. The decision copies are reached
 through their bound checker because Verilator 5.052 stops with an internal
-fault on a direct deposit into them from the agent in the large build, where
-only the agent is specialized by a parameter.
+fault on a direct deposit into them from the upset driver in the large build,
+where only the driver is specialized by a parameter.
 
 We keep every single-bit error a single-bit error. A word is hit again only
 after its earlier error is gone, and only one error per memory class is
@@ -451,7 +499,7 @@ must have risen. A word read several times before the scrubber writes it back
 counts more than once, so the count per error has no upper bound.
 
 The three memory classes plant and look up their errors in parallel threads.
-The upset agent handles one request per time step, so the requests take
+The upset driver handles one request per time step, so the requests take
 turns, and the run reports how many had to wait.
 
 A double-bit error is planted with ``IRQ_ENABLE.ECC_UNCORR`` set, and the
@@ -544,9 +592,11 @@ Unit tests
        late evaluations back to back raise one miss each, and ``DEADLINE``
        writes during an evaluation raise the miss in the second cycle after
        the write.
-   * - ``pm``
+   * - ``pm``, ``pm_small``
      - Post-mortem capture, memories and drain against a reference and an
-       AXI memory model, with ECC faults and a scrub race.
+       AXI memory model, with ECC faults and a scrub race, for eight and for
+       three cavities. With three, the slots of the missing cavities must
+       read zero.
    * - ``ram``, ``ram_macro``
      - RAM wrapper shapes against a reference, in flops and mapped to
        macros.
@@ -886,5 +936,6 @@ signal column names the ``gq_top`` signal that each one observes.
      - ``net_deadline_miss``
 
 Reset itself always disarms, so the reset cause is covered by
-``c_reset_traffic`` rather than by a point of its own. The figures and the
-points not yet hit are listed in the coverage note.
+``c_reset_traffic`` rather than by a point of its own. ``make coverage``
+fails when any point is not hit (``dv/coverage/README.rst``), and the README's
+measured results give the figures of its last run.
