@@ -705,6 +705,12 @@ flip in a word that the schedule never reads is still counted.
    * - ``u_arm.u_outcome``
      - 5
      - swap outcome, ``ARM_STATUS`` bits 12:8
+   * - ``u_arm.u_prev_bank``
+     - 1
+     - active bank of the previous cycle (bank change)
+   * - ``u_arm.u_wk_start``
+     - 1
+     - walk start request
    * - ``u_net.u_wstore.u_walk.u_bank``
      - 1
      - bank of the digest walk in progress
@@ -789,9 +795,12 @@ flip in a word that the schedule never reads is still counted.
    * - ``u_regs.u_cfg.g_cav[c].g_feat[j].u_scl``
      - 22
      - scale and shift of feature ``j``
-   * - ``u_regs.u_cfg.g_cav[c].g_cal[k].u_cal``, ``k`` 0 to 3
+   * - ``u_regs.u_cfg.g_cav[c].g_cal[k].u_cal``, ``k`` 0 to 2
+     - 32
+     - ``CAL_KF``, ``CAL_KR``, ``CAL_KU``
+   * - ``u_regs.u_cfg.g_cav[c].u_phi_ref``
      - 16
-     - ``CAL`` words
+     - ``PHI_REF``
    * - ``u_regs.u_cfg.g_cav[c].g_bs[k].u_bs``, ``k`` 0 to 2
      - 32
      - ``BS_PD``, ``BS_D``, ``BS_PR``
