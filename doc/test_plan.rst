@@ -476,15 +476,15 @@ Upset tests
 -----------
 
 The upset tests reach the storage of the block from the testbench. An upset
-driver module in ``tb_top`` (``gq_upset_agent``) calls ``tb_flip`` of the RAM wrapper in every weight
-bank, history ring and post-mortem memory, ``tb_upset`` of each copy of a
-voted register, the upset hooks of the decision checker bound to each
-decision copy, and deposits a flipped value into the permit copies, which
-have no task. The classes post their requests to it through an interface.
-Nothing is added to the RTL for this. The decision copies are reached
-through their bound checker because Verilator 5.052 stops with an internal
-fault on a direct deposit into them from the upset driver in the large build,
-where only the driver is specialized by a parameter.
+driver module in ``tb_top`` (``gq_upset_agent``) calls ``tb_flip`` of the RAM
+wrapper in every weight bank, history ring and post-mortem memory,
+``tb_upset`` of each copy of a voted register, the upset hooks of the decision
+checker bound to each decision copy, and deposits a flipped value into the
+permit copies, which have no task. The classes post their requests to it
+through an interface. Nothing is added to the RTL for this. The decision
+copies are reached through their bound checker because Verilator 5.052 stops
+with an internal fault on a direct deposit into them from the upset driver in
+the large build, where only the driver is specialized by a parameter.
 
 We keep every single-bit error a single-bit error. A word is hit again only
 after its earlier error is gone, and only one error per memory class is
