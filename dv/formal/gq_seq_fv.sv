@@ -102,8 +102,6 @@ module gq_seq_fv (
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),
       .sq_wt_flip      (sq_wt_flip),
-      .hd_vld          (hd_vld),
-      .hd_cav          (hd_cav),
       .hd_score        (hd_score),
       .cfg_deadline    (cfg_deadline),
       .max_lat_clr     (max_lat_clr),

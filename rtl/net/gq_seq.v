@@ -20,8 +20,6 @@ module gq_seq (
     sq_ld_start,
     sq_ld_layer,
     sq_wt_flip,
-    hd_vld,
-    hd_cav,
     hd_score,
     cfg_deadline,
     max_lat_clr,
@@ -148,10 +146,6 @@ module gq_seq (
   output wire sq_ld_start;
   output wire [GQ_LAYER_W-1:0] sq_ld_layer;
   output wire sq_wt_flip;
-  /* verilator lint_off UNUSEDSIGNAL */  // the head's own strobe is checked in gq_outsched
-  input wire hd_vld;
-  input wire [CAV_W-1:0] hd_cav;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [GQ_SCORE_W-1:0] hd_score;
   input wire [GQ_LIMIT_W-1:0] cfg_deadline;
   input wire max_lat_clr;

@@ -144,8 +144,6 @@ module tb_gq_overrun;
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),
       .sq_wt_flip      (sq_wt_flip),
-      .hd_vld          (hd_vld),
-      .hd_cav          (hd_cav),
       .hd_score        (8'h00),
       .cfg_deadline    (deadline),
       .max_lat_clr     (1'b0),
