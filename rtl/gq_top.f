@@ -29,6 +29,8 @@ rtl/net/gq_requant.v
 rtl/net/gq_requant_lane.v
 rtl/net/gq_seq.v
 rtl/net/gq_deadline.v
+rtl/net/gq_wregs_lane.v
+rtl/net/gq_wregs_const.v
 rtl/net/gq_wregs.v
 rtl/net/gq_wstore.v
 rtl/net/gq_wstore_bank.v

@@ -40,16 +40,17 @@ pnr: syn-check-flow rtl/gq_top.f
 # cells are laid out as their sub-units (the feature front end, the weight
 # store, the MAC array, the requantizer, the history rings, the registers and
 # the post-mortem). A unit written module:build is laid out whole at that
-# build. The weight register set has no sub-unit, and the activation buffers
-# and tap registers of the history unit sit outside its rings, so both take
-# the small build. The configuration registers repeat one set per cavity, and
+# build. The weight register set is laid out as one of its eight columns and
+# its constants, both at the small build, and the activation buffers and tap
+# registers of the history unit sit outside its rings, so that unit takes the
+# small build whole. The configuration registers repeat one set per cavity, and
 # their one-cavity small build has a fifth of the cells of the default. The
 # loop goes on past a failing unit and names every failure at the end.
 PNR_UNITS ?= gq_reset_sync gq_permit gq_vote gq_timebase gq_arm gq_decide gq_backstop \
   gq_refill gq_crc_walk gq_regs_bank gq_dma gq_regs_cnt gq_requant_lane gq_decimate \
   gq_featmap gq_mac_row gq_hist_ring gq_pm_mem gq_wstore_bank gq_hist_ring0 gq_seq \
   gq_outsched gq_ingest gq_sample_calc gq_head gq_trip_fifo gq_regs_cfg:small \
-  gq_wregs:small gq_hist:small
+  gq_wregs_lane:small gq_wregs_const:small gq_hist:small
 
 pnr-all: syn-check-flow rtl/gq_top.f
 	@failed=""; \

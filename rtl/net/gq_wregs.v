@@ -29,30 +29,24 @@ module gq_wregs #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = 7;
-  localparam ROWS_MAX = WROWS_LN;
-  localparam SET_W = SLICE_MAX * GQ_SLICE_W;
-  localparam CONST_W = CROWS_BIAS * GQ_ROW_W;
-  localparam SHIFT_W = N_CH * GQ_QSHIFT_W;
-  localparam BIAS_W = N_CH * GQ_ACC_W;
-  localparam BYTE_W = 8;
-  localparam [IDX_W-1:0] MULT_ROW = CROWS_BIAS[IDX_W-1:0];
-  localparam [IDX_W-1:0] SHIFT_ROW = 2 * MULT_ROW;
+  localparam LANES = 8;
+  localparam LANE_W = GQ_SLICE_W / LANES;
+  localparam LANES_PER_ROW = GQ_ROW_W / LANE_W;
+  localparam ROW_POS_W = $clog2(GQ_ROWS_PER_SLICE);
+  localparam SLOT_W = IDX_W - ROW_POS_W;
   localparam [GQ_LAYER_W-1:0] HEAD_LAYER = N_LAYERS[GQ_LAYER_W-1:0];
   localparam [IDX_W-1:0] WROWS_L0_IDX = WROWS_L0[IDX_W-1:0];
   localparam [IDX_W-1:0] WROWS_LN_IDX = WROWS_LN[IDX_W-1:0];
 
-  // HEAD ROW FIELDS
-  localparam HEAD_BIAS_BYTE = 32;
-  localparam HEAD_MULT_BYTE = 36;
-  localparam HEAD_SHIFT_BYTE = 40;
-
   // ROW DECODE
-  wire             wr_head_row;
-  wire             wr_layer0;
-  wire [IDX_W-1:0] wr_weight_rows;
-  wire             wr_weight_row;
-  wire [IDX_W-1:0] wr_const_idx;
-  wire             wr_const_row;
+  wire                 wr_head_row;
+  wire                 wr_layer0;
+  wire [    IDX_W-1:0] wr_weight_rows;
+  wire                 wr_weight_row;
+  wire [    IDX_W-1:0] wr_const_idx;
+  wire                 wr_const_row;
+  wire [ROW_POS_W-1:0] wr_row_pos;
+  wire [   SLOT_W-1:0] wr_slot;
 
   assign wr_head_row    = row_vld && row_layer == HEAD_LAYER;
   assign wr_layer0      = row_layer == 0;
@@ -60,6 +54,8 @@ module gq_wregs #(
   assign wr_weight_row  = row_vld && row_layer < HEAD_LAYER && row_idx < wr_weight_rows;
   assign wr_const_idx   = row_idx - wr_weight_rows;
   assign wr_const_row   = row_vld && row_layer < HEAD_LAYER && !wr_weight_row;
+  assign wr_row_pos     = row_idx[ROW_POS_W-1:0];
+  assign wr_slot        = row_idx[IDX_W-1:ROW_POS_W];
 
   // LAYER OF EACH HALF
   // Only layer 0 has a shorter rotation, so one flag per half is enough.
@@ -77,85 +73,56 @@ module gq_wregs #(
     end
   end
 
-  // ARRAY HALF
-  // The half rotates one slice per MAC cycle, so the array always reads slot
-  // 0 straight from flops. Layer 0 wraps at its own slice count and the slots
-  // above it are unused.
-  reg [SET_W-1:0] wr_arr_q;
-  reg [SET_W-1:0] wr_ld_q;
-  integer slot;
+  // WEIGHT COLUMNS
+  // A row fills LANES_PER_ROW columns of one slice, so each column takes its
+  // part of every row whose position in the slice matches.
+  genvar lane;
 
-  always @(posedge clk) begin
-    for (slot = 0; slot < SLICE_MAX; slot = slot + 1) begin
-      if (wt_flip) wr_arr_q[slot*GQ_SLICE_W+:GQ_SLICE_W] <= wr_ld_q[slot*GQ_SLICE_W+:GQ_SLICE_W];
-      else if (wt_rot && wr_arr_l0_q && slot == SLICES_L0 - 1)
-        wr_arr_q[slot*GQ_SLICE_W+:GQ_SLICE_W] <= wr_arr_q[0+:GQ_SLICE_W];
-      else if (wt_rot)
-        wr_arr_q[slot*GQ_SLICE_W+:GQ_SLICE_W] <=
-            wr_arr_q[((slot+1)%SLICE_MAX)*GQ_SLICE_W+:GQ_SLICE_W];
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam ROW_POS = lane / LANES_PER_ROW;
+      localparam ROW_OFFSET = (lane % LANES_PER_ROW) * LANE_W;
+
+      gq_wregs_lane #(
+          .N_CAV   (N_CAV),
+          .N_CH    (N_CH),
+          .N_LAYERS(N_LAYERS),
+          .LANE_W  (LANE_W),
+          .SLOT_W  (SLOT_W)
+      ) u_lane (
+          .clk      (clk),
+          .wl_load  (wr_weight_row && wr_row_pos == ROW_POS[ROW_POS_W-1:0]),
+          .wl_slot  (wr_slot),
+          .wl_data  (row_data[ROW_OFFSET+:LANE_W]),
+          .wt_flip  (wt_flip),
+          .wt_rot   (wt_rot),
+          .wl_arr_l0(wr_arr_l0_q),
+          .wl_slice (wr_slice[lane*LANE_W+:LANE_W])
+      );
     end
-  end
+  endgenerate
 
-  assign wr_slice = wr_arr_q[GQ_SLICE_W-1:0];
-
-  // LOADING HALF
-  integer row;
-
-  always @(posedge clk) begin
-    for (row = 0; row < ROWS_MAX; row = row + 1) begin
-      if (wr_weight_row && row_idx == row[IDX_W-1:0]) wr_ld_q[row*GQ_ROW_W+:GQ_ROW_W] <= row_data;
-      else if (wt_flip) wr_ld_q[row*GQ_ROW_W+:GQ_ROW_W] <= wr_arr_q[row*GQ_ROW_W+:GQ_ROW_W];
-    end
-  end
-
-  // CONSTANT HALVES BY LAYER PARITY
-  reg     [2*CONST_W-1:0] wr_bias_q;
-  reg     [2*CONST_W-1:0] wr_mult_q;
-  reg     [2*SHIFT_W-1:0] wr_shift_q;
-  integer                 half;
-  integer                 part;
-  integer                 channel;
-
-  always @(posedge clk) begin
-    for (half = 0; half < 2; half = half + 1) begin
-      if (wr_const_row && row_layer[0] == half[0]) begin
-        for (part = 0; part < CROWS_BIAS; part = part + 1) begin
-          if (wr_const_idx == part[IDX_W-1:0])
-            wr_bias_q[half*CONST_W+part*GQ_ROW_W+:GQ_ROW_W] <= row_data;
-          if (wr_const_idx == MULT_ROW + part[IDX_W-1:0])
-            wr_mult_q[half*CONST_W+part*GQ_ROW_W+:GQ_ROW_W] <= row_data;
-        end
-        if (wr_const_idx == SHIFT_ROW) begin
-          for (channel = 0; channel < N_CH; channel = channel + 1)
-          wr_shift_q[half*SHIFT_W+channel*GQ_QSHIFT_W+:GQ_QSHIFT_W] <=
-              row_data[channel*BYTE_W+:GQ_QSHIFT_W];
-        end
-      end
-    end
-  end
-
-  assign wr_bias  = rq_csel ? wr_bias_q[CONST_W+:BIAS_W] : wr_bias_q[0+:BIAS_W];
-  assign wr_mult  = rq_csel ? wr_mult_q[CONST_W+:BIAS_W] : wr_mult_q[0+:BIAS_W];
-  assign wr_shift = rq_csel ? wr_shift_q[SHIFT_W+:SHIFT_W] : wr_shift_q[0+:SHIFT_W];
-
-  // HEAD SET
-  reg [N_CH*BYTE_W-1:0] wr_hw_q;
-  reg [   GQ_ACC_W-1:0] wr_hbias_q;
-  reg [  GQ_MULT_W-1:0] wr_hmult_q;
-  reg [GQ_QSHIFT_W-1:0] wr_hshift_q;
-
-  always @(posedge clk) begin
-    if (wr_head_row) begin
-      wr_hw_q     <= row_data[N_CH*BYTE_W-1:0];
-      wr_hbias_q  <= row_data[HEAD_BIAS_BYTE*BYTE_W+:GQ_ACC_W];
-      wr_hmult_q  <= row_data[HEAD_MULT_BYTE*BYTE_W+:GQ_MULT_W];
-      wr_hshift_q <= row_data[HEAD_SHIFT_BYTE*BYTE_W+:GQ_QSHIFT_W];
-    end
-  end
-
-  assign wr_hw     = wr_hw_q;
-  assign wr_hbias  = wr_hbias_q;
-  assign wr_hmult  = wr_hmult_q;
-  assign wr_hshift = wr_hshift_q;
+  // CONSTANTS AND HEAD
+  gq_wregs_const #(
+      .N_CAV   (N_CAV),
+      .N_CH    (N_CH),
+      .N_LAYERS(N_LAYERS),
+      .IDX_W   (IDX_W)
+  ) u_const (
+      .clk      (clk),
+      .wc_load  (wr_const_row),
+      .wc_half  (row_layer[0]),
+      .wc_idx   (wr_const_idx),
+      .wc_head  (wr_head_row),
+      .row_data (row_data),
+      .rq_csel  (rq_csel),
+      .wr_bias  (wr_bias),
+      .wr_mult  (wr_mult),
+      .wr_shift (wr_shift),
+      .wr_hw    (wr_hw),
+      .wr_hbias (wr_hbias),
+      .wr_hmult (wr_hmult),
+      .wr_hshift(wr_hshift)
+  );
 
 endmodule
