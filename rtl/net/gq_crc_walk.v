@@ -47,8 +47,7 @@ module gq_crc_walk #(
   reg  [        CRC_W-1:0] ws_result_q;
 
   // ROW READS
-  // A restart clears the read pipe, so rows still in flight for the old walk
-  // are dropped when they arrive.
+  // A restart clears the read pipe to drop rows still in flight for the old walk.
   reg                      ws_rd_s1;
   reg                      ws_rd_s2;
   reg                      ws_row_vld_s3;
@@ -100,7 +99,6 @@ module gq_crc_walk #(
   end
 
   // CRC UPDATE
-  // The row term is one XOR tree from registered data to the CRC register.
   wire [CRC_W-1:0] ws_crc_row;
   wire [CRC_W-1:0] ws_crc_reg;
 
@@ -171,8 +169,8 @@ module gq_crc_walk #(
   end
 
   // VOTED BANK AND DONE
-  // A stray done would hand the arm monitor the result of an earlier walk,
-  // and a stray bank bit would walk the other bank, so both are voted.
+  // Both are voted, because a stray done would hand the arm monitor an old
+  // result and a stray bank bit would walk the other bank.
   wire ws_done_d;
 
   assign ws_done_d = !wk_start && ws_state_q == ST_DONE;

@@ -23,8 +23,7 @@ module gq_deadline (
 
   localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
 
-  // One timer for the running evaluation and one for each queue entry
-  localparam TIMERS = 3;
+  localparam TIMERS = 3;  // running evaluation and two queue entries
   localparam DM_W = TIMERS * (2 + N_CAV + GQ_OFS_W);
   localparam AGE_NEW = GQ_TRIG_DELAY + 1;
 
@@ -46,12 +45,8 @@ module gq_deadline (
   output reg dm_due;
 
   // TIMERS
-  // A timer waits beside its queue entry, which it finds by age, because
-  // both count from the same reference cycle and no two triggers share one.
-  // It is attached to the evaluation that starts from that entry and
-  // collects the cavities decided. It is freed when every cavity has
-  // decided, or with a miss when it reaches DEADLINE, when its evaluation
-  // ends short of a decision, or when its entry is gone from the queue.
+  // A timer finds its queue entry by age, because both count from the same
+  // reference cycle and no two triggers share one.
   wire    [         TIMERS-1:0] dm_vld_q;
   wire    [         TIMERS-1:0] dm_att_q;
   wire    [   TIMERS*N_CAV-1:0] dm_done_q;
@@ -100,10 +95,9 @@ module gq_deadline (
       dm_age_d[dm_index*GQ_OFS_W+:GQ_OFS_W] = dm_age;
     end
 
-    // new trigger, into the lowest free timer
-    // A trigger that the full queue drops takes no timer and raises its miss
-    // at once, even while a timer is free. Running out of timers otherwise
-    // takes an upset, and such a trigger raises its miss at once too.
+    // new trigger
+    // A trigger dropped by the full queue raises its miss at once, even with a
+    // timer free. Running out of timers takes an upset and is a miss as well.
     if (trig && sq_tq0_q && sq_tq1_q && !sq_start) begin
       dm_due = 1'b1;
     end else if (trig) begin

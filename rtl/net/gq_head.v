@@ -72,10 +72,8 @@ module gq_head (
   reg [GRP_W:0] hd_count_s3;  // groups taken in this pass
   wire [GRP_W:0] hd_count_next;
 
-  // A score is strobed only after every group of its pass was taken, so an
-  // upset of the take, first or last flops drops the strobe and is caught by
-  // the tag check instead of leaving a wrong score unflagged. The count
-  // resets to a full pass, so a lost first flag fails from the first pass on.
+  // Strobe a score only after every group of its pass was taken. An upset take,
+  // first or last flop then drops the strobe, which the tag check reports.
   assign hd_count_next = hd_first_s2 ? {{GRP_W{1'b0}}, 1'b1} : hd_count_s3 + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -90,7 +88,7 @@ module gq_head (
       hd_cav_s1      <= {CAV_W{1'b0}};
       hd_cav_s2      <= {CAV_W{1'b0}};
       hd_cav_s3      <= {CAV_W{1'b0}};
-      hd_count_s3    <= C_GROUPS;
+      hd_count_s3    <= C_GROUPS;  // a lost first flag fails on the first pass
     end else begin
       hd_take_s1     <= hd_take_s0;
       hd_take_s2     <= hd_take_s1;
@@ -164,8 +162,6 @@ module gq_head (
   always @(posedge clk) hd_gsum_s2 <= $unsigned(hd_gsum);
 
   // ACCUMULATOR
-  // The bias is the starting value, and one extra bit keeps the sum exact
-  // until the saturation to 32 bits.
   wire [SUM_W-1:0] hd_gsum_ext;
   wire [SUM_W-1:0] hd_acc_base;
   reg  [SUM_W-1:0] hd_acc_s3;

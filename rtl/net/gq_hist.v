@@ -97,8 +97,7 @@ module gq_hist (
   output wire hs_init_done;
 
   // EVALUATION COUNT
-  // Only t mod 2^N_LAYERS is kept, which covers the deepest ring.
-  reg [N_LAYERS-1:0] hs_t_q;
+  reg [N_LAYERS-1:0] hs_t_q;  // t mod 2^N_LAYERS covers the deepest ring
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) hs_t_q <= {N_LAYERS{1'b0}};
@@ -106,10 +105,8 @@ module gq_hist (
   end
 
   // WINDOW EVENTS
-  // A window opens at its port cycle 0 and the MAC pass follows
-  // GQ_HS_MAC_DELAY cycles later. The delayed events pick the ring, cavity
-  // and slot of every ring write and the tag of the pass, so they are voted
-  // like the schedule they come from.
+  // The delayed events are voted like the schedule, because they pick the
+  // ring, cavity and slot of every ring write and the tag of the pass.
   localparam EV_W = 3 + 3 * GQ_LAYER_W + 2 * CAV_W;
 
   wire                  hs_ev1_q;
@@ -190,8 +187,8 @@ module gq_hist (
   end
 
   // LAYER 0 RING
-  // Slot t mod 2 holds x[t-2] and the other slot x[t-1]. Both are read at
-  // the window and x[t] replaces x[t-2] in the next cycle.
+  // Slot t mod 2 holds x[t-2] and the other slot x[t-1]. Both are read at the
+  // window, and x[t] replaces x[t-2] in the next cycle.
   wire                   hs_slot0_b;
   wire [2*GQ_FEAT_W-1:0] hs_ring0_data;
   wire [  GQ_FEAT_W-1:0] hs_ring0_a;
@@ -204,8 +201,8 @@ module gq_hist (
       hs_ring0_data[GQ_FEAT_W-1:0];
 
   // ACTIVATION BUFFERS
-  // Layer l reads buffer l mod 2 and its outputs fill the other one. The last
-  // layer's outputs go to the head only.
+  // Layer l reads buffer l mod 2 and fills the other one. The last layer's
+  // outputs go to the head only.
   reg     [    K-1:0] hs_buf_q     [0:2*N_CAV-1];
   wire                hs_rq_take;
   wire                hs_rq_parity;
@@ -293,7 +290,7 @@ module gq_hist (
             .hs_init_done (hs_rg_init[0])
         );
 
-        // The layer-0 ring never drives the shared read data.
+        // no shared read data
         assign hs_rg_init[1]       = 1'b1;
         assign hs_rg_data[2*K-1:0] = {(2 * K) {1'b0}};
       end else begin : g_ring
@@ -412,10 +409,8 @@ module gq_hist (
   end
 
   // MAC FEED
-  // The pass starts two cycles after its window and mac_act is registered,
-  // so the first MAC cycle is GQ_HS_MAC_DELAY cycles after the window. The
-  // pass control is voted, because a lost or extra slice strobe would also
-  // turn the weight rotation against every later pass of the layer.
+  // The pass control is voted, because a lost or extra slice strobe would turn
+  // the weight rotation against every later pass of the layer.
   localparam FD_W = 5 + SLICE_W + 2 * TAG_W;
 
   wire               hs_fd_busy_q;

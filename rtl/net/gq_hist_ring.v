@@ -62,7 +62,6 @@ module gq_hist_ring (
   assign hs_init_done = !hs_init_q;
 
   // SCRUBBER
-  // Schedule ops own the port and the scrubber takes the free cycles.
   wire              hs_free;
   wire              hs_wb_go;
   wire              hs_sc_go;

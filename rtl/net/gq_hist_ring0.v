@@ -72,10 +72,9 @@ module gq_hist_ring0 (
   );
 
   // SLOT MEMORIES
-  // A window reads both slots of its cavity in one cycle and overwrites the
-  // older one in the next, so each slot sees at most two ops a window and
-  // windows two cycles apart never collide. The decoder is unregistered to
-  // keep the taps on the cycle after the read.
+  // Each slot sees at most a read and a write per window, so windows two
+  // cycles apart never collide. The decoder is unregistered to keep the taps
+  // on the cycle after the read.
   genvar slot;
   generate
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
@@ -95,9 +94,8 @@ module gq_hist_ring0 (
       assign free = !hs_init_q && !op_rd && !wr;
 
       // scrubber
-      // Scrubs issue only in free cycles, so the ring write that can race a
-      // correction lands in the decode cycle or while the write-back waits.
-      // Either one cancels it, because the new ring data win.
+      // A ring write that races a correction cancels the write-back, because
+      // the new ring data win.
       gq_scrub #(
           .K     (K),
           .DEPTH (DEPTH),

@@ -56,11 +56,8 @@ module gq_mac_array (
   wire [COUNT_W-1:0] mc_count_next;
   wire [COUNT_W-1:0] mc_count_want;
 
-  // The result is strobed only when the pass accumulated exactly the slices
-  // of its layer. An upset of an enable or first flop then drops the result,
-  // which the tag check reports, instead of passing on a wrong sum. The
-  // count resets to a full pass, so a lost first flag fails from the first
-  // pass on.
+  // Strobe only a pass that summed the slice count of its layer. An upset
+  // enable or first flop then drops the result, which the tag check reports.
   assign mc_count_next = mc_first_s3 ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : mc_count_s4 + 1'b1;
   assign mc_count_want = mc_tag_s3[TAG_W-1:CAV_W] == {GQ_LAYER_W{1'b0}} ? C_SLICES_L0 : C_SLICES_LN;
 
@@ -78,7 +75,7 @@ module gq_mac_array (
       mc_tag_s1   <= {TAG_W{1'b0}};
       mc_tag_s2   <= {TAG_W{1'b0}};
       mc_tag_s3   <= {TAG_W{1'b0}};
-      mc_count_s4 <= C_SLICES_LN;
+      mc_count_s4 <= C_SLICES_LN;  // a lost first flag fails on the first pass
       mc_vld      <= 1'b0;
       mc_tag      <= {TAG_W{1'b0}};
     end else begin

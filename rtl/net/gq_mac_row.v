@@ -75,11 +75,10 @@ module gq_mac_row (
   endgenerate
 
   // REMAINING ADDER LEVELS
-  // The array is built for 8 or 16 lanes, so two or four partial sums remain.
   wire signed [ROW_W-1:0] mc_row_sum;
 
   generate
-    if (QUAD_N == 2) begin : g_tree2
+    if (QUAD_N == 2) begin : g_tree2  // 8 lanes
       wire signed [QUAD_W-1:0] quad0;
       wire signed [QUAD_W-1:0] quad1;
 

@@ -181,9 +181,8 @@ module gq_net (
   wire                        hs_init_done;
 
   // REFILL RESTARTS
-  // Stream faults restart the refill like a calibration write, and so does
-  // the end of an evaluation that was triggered before its cavity faulted.
-  // A failed tag check restarts the cavity that the schedule names.
+  // An evaluation triggered before its cavity faulted also restarts the refill
+  // when it ends.
   wire [           N_CAV-1:0] rf_restart;
 
   assign rf_restart = cfg_touch | flt_cav | ({N_CAV{sq_end}} & sq_skip) | os_restart;
@@ -291,9 +290,8 @@ module gq_net (
   );
 
   // OUTPUT SCHEDULE AND TAG CHECK
-  // The head and the activation buffers take the pass control from the
-  // voted schedule. The requantizer's tags and the head's strobe are only
-  // compared with it.
+  // The requantizer tags and the head strobe are only compared with the voted
+  // schedule, which drives the head and the activation buffers.
   gq_outsched #(
       .N_CAV   (N_CAV),
       .N_CH    (N_CH),

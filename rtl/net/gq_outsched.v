@@ -40,8 +40,7 @@ module gq_outsched (
   localparam TAG_W = GQ_LAYER_W + CAV_W;
   localparam GRP_W = 2;
 
-  // A window's first output group leaves the requantizer this many cycles
-  // after the window.
+  // window to first output group
   localparam OUT_L0 = GQ_HS_MAC_DELAY + SLICES_L0 - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY;
   localparam OUT_LN = GQ_HS_MAC_DELAY + SLICES_LN - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY;
   localparam P0 = max2(SLICES_L0, RQ_GROUPS);
@@ -87,10 +86,8 @@ module gq_outsched (
   output wire [N_CAV-1:0] os_restart;
 
   // VOTED OUTPUT SCHEDULE
-  // The first window of a layer arms a countdown to its first output group.
-  // The run that follows steps through the groups of every cavity at the
-  // window period of the layer. A layer's outputs end before the next
-  // layer's countdown expires, so one run and one countdown suffice.
+  // One countdown and one run are enough, because a layer's outputs end before
+  // the next layer's countdown expires.
   wire                  os_wait_q;
   wire [     CNT_W-1:0] os_cnt_q;
   wire [GQ_LAYER_W-1:0] os_wait_layer_q;
@@ -163,10 +160,8 @@ module gq_outsched (
   assign os_last = os_step_q == C_GRP_END;
 
   // TAG CHECK
-  // Tags are compared only while valid, so a flip of an idle tag is
-  // harmless and goes unreported. A failing requantizer check names the
-  // cavity of the expected group and a failing head check the cavity of the
-  // scheduled decision, and neither names one where none is expected.
+  // Tags are compared only while valid, because a flip of an idle tag is
+  // harmless.
   wire             os_rq_bad;
   wire             os_hd_bad;
   wire             os_bad;
@@ -180,11 +175,9 @@ module gq_outsched (
       ({N_CAV{os_hd_bad && sq_dec_vld}} & ({{(N_CAV - 1) {1'b0}}, 1'b1} << sq_dec_cav));
 
   // ERROR EVENTS
-  // Every failing cycle disarms. The counter takes only the first failure
-  // after reset or after the end of an evaluation, and a run of failing
-  // cycles that spans that end counts once. A named cavity restarts its
-  // refill at once and again at the end of the evaluation, so the
-  // evaluation's own increase cannot follow the restart.
+  // Every failing cycle disarms, but the counter takes only the first failure
+  // after reset or after an evaluation ends. A failing run across that end
+  // counts once.
   reg             os_bad_q;
   reg             os_seen_q;
   reg [N_CAV-1:0] os_named_q;
@@ -208,6 +201,8 @@ module gq_outsched (
     end
   end
 
+  // A named cavity restarts its refill at once and again when the evaluation
+  // ends, so that the evaluation's own increase cannot follow the restart.
   assign os_restart = os_named_q | ({N_CAV{sq_end}} & os_mark_q);
 
 endmodule

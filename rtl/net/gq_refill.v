@@ -49,8 +49,8 @@ module gq_refill (
   );
 
   // COUNTS
-  // The counts are voted because one of them can complete the refill check
-  // of a swap. A restart in the cycle of an increase wins.
+  // The counts are voted, because any one of them can complete the refill check
+  // of a swap. A restart wins over an increase in the same cycle.
   genvar cav;
   generate
     for (cav = 0; cav < N_CAV; cav = cav + 1) begin : g_cav

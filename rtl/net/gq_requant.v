@@ -51,9 +51,7 @@ module gq_requant (
 
   genvar o;
 
-  // CONSTANT HALF
-  // The layer LSB of the arriving vector picks the constant half, which is
-  // sampled together with the accumulators.
+  // CONSTANT HALF BY LAYER LSB
   assign rq_csel = acc_tag[CAV_W];
 
   // BIAS ADD AND CAPTURE
@@ -80,8 +78,8 @@ module gq_requant (
   endgenerate
 
   // GROUP HOLD
-  // The held vector moves down by one group a cycle, so the lanes always
-  // read group 0 of the register and need no selector.
+  // Shift the held vector down one group a cycle, so the lanes read group 0
+  // with no selector.
   reg [N_CH*CHAN_W-1:0] rq_hold_s1;
 
   always @(posedge clk) begin

@@ -31,9 +31,8 @@ module gq_requant_lane (
   output reg [GQ_ACT_W-1:0] rq_y_s4;
 
   // PARTIAL PRODUCTS
-  // The signed 32 x 32 product is formed from four 16 x 16 products. The
-  // low halves are unsigned, so the mixed products take a zero-extended
-  // 17-bit operand.
+  // The mixed products take a zero-extended 17-bit operand, because the low
+  // halves are unsigned.
   wire signed [HALF_W:0] rq_sum_high;
   wire signed [HALF_W:0] rq_mult_high;
   wire signed [HALF_W:0] rq_sum_low;
@@ -65,9 +64,8 @@ module gq_requant_lane (
   end
 
   // PRODUCT SUM
-  // Bits 63:16 of the product are the sum of three terms. A carry-save level
-  // reduces them to two, and the 48-bit add is split as a carry-select adder
-  // so that the longest carry chain stays at 32 bits.
+  // The 48-bit add of bits 63:16 is split as a carry-select adder to keep the
+  // longest carry chain at 32 bits.
   wire [UPPER_W-1:0] rq_term_a;
   wire [UPPER_W-1:0] rq_term_b;
   wire [UPPER_W-1:0] rq_term_c;
@@ -104,8 +102,7 @@ module gq_requant_lane (
   end
 
   // SHIFT AND ROUNDING BITS
-  // Guard is the bit just below the quotient and sticky the OR of the bits
-  // below it, both taken through masks so that no subtraction is needed.
+  // Guard and sticky are taken through masks to avoid a subtraction.
   wire [PROD_W-1:0] rq_rem_mask;
   wire [PROD_W-1:0] rq_sticky_mask;
   wire [PROD_W-1:0] rq_quotient;
@@ -126,7 +123,7 @@ module gq_requant_lane (
 
   // ROUND AND SATURATE
   // A quotient of 127 saturates whether or not it rounds up, so the 8-bit
-  // increment below never overflows.
+  // increment never overflows.
   localparam [GQ_ACT_W-1:0] INT8_MAX = {1'b0, {(GQ_ACT_W - 1) {1'b1}}};
   localparam [GQ_ACT_W-1:0] INT8_MIN = {1'b1, {(GQ_ACT_W - 1) {1'b0}}};
 

@@ -49,13 +49,10 @@ module gq_seq (
   endfunction
 
   // SCHEDULE
-  // Offsets count from the first feature read of the evaluation. A window
-  // opens every P cycles per cavity, the MAC pass follows GQ_HS_MAC_DELAY
-  // cycles later, and a layer starts only when the previous layer's outputs
-  // for its first cavity are in the buffer, the previous layer has left the
-  // array, and its weights have loaded. One idle cycle separates the last MAC
-  // cycle of a layer from the weight flip.
-  localparam FLIP_GAP = 1;
+  // Offsets count from the first feature read of the evaluation. A layer starts
+  // once the previous layer's outputs for its first cavity are buffered, the
+  // previous layer has left the array and the weights have loaded.
+  localparam FLIP_GAP = 1;  // idle cycle between last MAC cycle and flip
   localparam P0 = max2(SLICES_L0, RQ_GROUPS);
   localparam PN = max2(SLICES_LN, RQ_GROUPS);
   localparam RQ_SPAN = GQ_MC_LATENCY + GQ_RQ_LATENCY + RQ_GROUPS;
@@ -160,17 +157,16 @@ module gq_seq (
   output reg [GQ_OFS_W-1:0] sq_max_latency;
 
   // VOTED STATE
-  // Everything that decides which cavity a window or a decision belongs to,
-  // and whether it is issued, is held in three copies that reload the vote
-  // every cycle. The latency counters only time and report, so they stay
-  // single.
+  // Everything that decides the cavity of a window or decision, or whether it
+  // is issued, is voted. The latency counters only time and report, so they
+  // stay single.
   localparam TQ_W = 2 + 2 * N_CAV + GQ_OFS_W;
   localparam SCHED_W = 5 + PRE_W + GQ_LAYER_W + CYC_W + STEP_W + WCAV_W;
   localparam EVAL_W = 1 + 2 * N_CAV;
 
   // TRIGGER QUEUE
-  // Entry 0 is the oldest. Ages count cycles since the reference cycle. Two
-  // entries cover every case the two window buffers allow.
+  // Two entries cover every case that the two window buffers allow. Entry 0 is
+  // the oldest.
   wire                sq_tq0_q;
   wire                sq_tq1_q;
   wire                sq_tq0_slot_q;
@@ -233,9 +229,8 @@ module gq_seq (
   end
 
   // STREAM FAULTS
-  // A cavity that faults after a trigger must not count that evaluation
-  // toward its refill, because its window predates the discontinuity. The
-  // mark follows the trigger through the queue into the evaluation.
+  // Mark a cavity that faults after its trigger, because that evaluation's
+  // window predates the discontinuity and must not count toward the refill.
   wire [N_CAV-1:0] sq_skip_q;
   reg  [N_CAV-1:0] sq_skip_d;
 
@@ -307,7 +302,7 @@ module gq_seq (
   assign sq_bound_next = (sq_state_q == ST_INIT && sq_init_done) ||
       (sq_run && sq_last_layer && sq_lcyc_q == C_BOUND);
 
-  // Preload layer 0, flip it into the array, then load layer 1 and the head.
+  // preload loads and flip
   assign sq_pre_ld = sq_state_q == ST_PRE && sq_pre_tmr_q == {PRE_W{1'b0}} && !ws_ld_busy &&
       (sq_pre_q == PR_LOAD0 || sq_pre_q == PR_LOAD1 || sq_pre_q == PR_HEAD);
   assign
@@ -424,8 +419,8 @@ module gq_seq (
       .q    ({sq_slot_q, sq_valid_q, sq_skip_q})
   );
 
-  // The init flag gates the first preload and boundary, done moves the rings
-  // on and the boundary lets a swap in, so each is voted like the schedule.
+  // Init, done and boundary are voted like the schedule, because they gate the
+  // first preload, move the rings on and let a swap in.
   gq_tmr_reg #(
       .W  (3),
       .RST(3'b000)
@@ -444,10 +439,8 @@ module gq_seq (
   assign sq_eval_valid = sq_valid_q;
 
   // DECISIONS
-  // Cavity c decides DEC_FIRST + c * PN cycles into the last layer. The strobe
-  // and cavity are decoded a cycle early from the voted layer counter and
-  // kept in their own voted group, so no upset in the datapath can drop,
-  // add or move a decision. The score is the head's in that cycle.
+  // Strobe and cavity are decoded from the voted counter into their own voted
+  // group, so no datapath upset can drop, add or move a decision.
   localparam DEC_FIRST = DEC_REL - (N_CAV - 1) * PN;
 
   reg                 sq_dec_vld_d;
@@ -504,9 +497,7 @@ module gq_seq (
   );
 
   // LATENCY
-  // The latency counter runs from the reference cycle, so a decision's
-  // figure is the counter value in its strobe cycle.
-  reg [GQ_OFS_W-1:0] sq_lat_q;
+  reg [GQ_OFS_W-1:0] sq_lat_q;  // cycles since the reference cycle
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

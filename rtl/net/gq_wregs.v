@@ -61,8 +61,8 @@ module gq_wregs #(
   assign wr_const_idx   = row_idx - wr_weight_rows;
   assign wr_const_row   = row_vld && row_layer < HEAD_LAYER && !wr_weight_row;
 
-  // LAYER OF EACH HALF
-  // Only layer 0 has a shorter rotation, so one flag per half is enough.
+  // LAYER 0 FLAGS
+  // One flag per half is enough, because only layer 0 has a shorter rotation.
   reg wr_arr_l0_q;
   reg wr_ld_l0_q;
 
@@ -78,9 +78,8 @@ module gq_wregs #(
   end
 
   // ARRAY HALF
-  // The half rotates one slice per MAC cycle, so the array always reads slot
-  // 0 straight from flops. Layer 0 wraps at its own slice count and the slots
-  // above it are unused.
+  // Rotate the half one slice per MAC cycle, so the array reads slot 0 straight
+  // from flops. Layer 0 wraps at its own slice count.
   reg [SET_W-1:0] wr_arr_q;
   reg [SET_W-1:0] wr_ld_q;
   integer slot;

@@ -238,10 +238,9 @@ module gq_wstore #(
   assign ws_uncorr     = |ws_bk_uncorr;
 
   // HOST READ DATA
-  // The host fields stay stable until the acknowledge, so the bank and half
-  // of a read are taken from the request itself. The data holds until the
-  // next host read, because the register file loads it a cycle after the
-  // acknowledge.
+  // Bank and half come straight from the request, which holds until the
+  // acknowledge. The data holds until the next host read, because the register
+  // file loads it a cycle after the acknowledge.
   always @(posedge clk) begin
     if (ws_hs_rd_s2)
       ws_hs_rdata_q <= bank_half ? ws_bk_data[bank_sel][GQ_ROW_W-1:GQ_WORD_W] :

@@ -58,9 +58,8 @@ module gq_wstore_bank (
   assign ws_sc_req   = !ws_sc_wb_q || |ws_sc_wb_en;
 
   // HOST REQUEST COPY
-  // The bank takes the host fields from its own registers. The register
-  // file holds them for the whole command and asks one cycle before the
-  // request can be granted, so the copies are always current at the grant.
+  // The copies are current at the grant, because the register file holds the
+  // fields for the whole command and asks a cycle before a grant is possible.
   reg                     ws_hs_we_q;
   reg                     ws_hs_half_q;
   reg [GQ_ROW_ADDR_W-1:0] ws_hs_row_q;
@@ -83,8 +82,8 @@ module gq_wstore_bank (
   end
 
   // PORT ARBITER
-  // Loads come first and are never held off. The host is refused on the
-  // active bank before it gets here, so on that bank the walk follows loads.
+  // Loads are never held off. The host is refused on the active bank before it
+  // gets here, so there the walk waits only for loads.
   wire ws_free;
   wire ws_ld_gnt;
   wire ws_sc_gnt;
@@ -207,8 +206,8 @@ module gq_wstore_bank (
   assign ws_hw_hit_now  = (ws_hs_wr && ws_hs_row_q == ws_sc_row_s2) ? ws_hw_mask : 2'b00;
   assign ws_hw_hit_last = (ws_hw_s1 && ws_hw_row_s1 == ws_sc_row_s2) ? ws_hw_mask_s1 : 2'b00;
 
-  // A corrected row rewinds the read pointer to the row after it and drops
-  // the reads still in flight, so the single write-back buffer never overflows.
+  // A corrected row drops the reads in flight and rewinds the pointer to the
+  // row after it, so the single write-back buffer never overflows.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ws_sc_s1      <= 1'b0;
