@@ -136,8 +136,8 @@ module gq_arm (
       .q    (ctl_q)
   );
 
-  // The bank change and the walk start are taken from voted state, so one
-  // upset can neither drop nor raise them.
+  // Bank change and walk start come from voted state, so one upset can neither
+  // drop nor raise them.
   wire prev_bank_q;
   wire restart;
 
@@ -186,8 +186,8 @@ module gq_arm (
   assign disarm_event = prot_wr || ev_uncorr || ev_deadline || ev_stream;
 
   // WALK RESTART
-  // A restart is issued one cycle later as arm_wk_start, and a done seen in
-  // that cycle still belongs to the walk being abandoned, so it is dropped.
+  // Drop a done in the cycle of arm_wk_start, because it still belongs to the
+  // abandoned walk.
   wire target_wr;
   wire done_take;
   wire new_target;
@@ -235,8 +235,7 @@ module gq_arm (
   end
 
   // VOTED CAUSES, DIGEST AND OUTCOME
-  // A flip in any of these could let a swap arm, so each is voted like the
-  // armed flag itself.
+  // These are voted like the armed flag, because one flip could let a swap arm.
   localparam [GQ_CAUSE_W-1:0] CAUSE_RST = {{(GQ_CAUSE_W - 1) {1'b0}}, 1'b1} << GQ_CAUSE_RESET;
 
   wire [GQ_CAUSE_W-1:0] cause_d;
@@ -317,8 +316,8 @@ module gq_arm (
     status[GQ_ARM_SWAPS_LSB+:SWAPS_W] = swaps_q;
   end
 
-  // The walk samples its bank with arm_wk_start, when the voted target
-  // already holds the new value.
+  // The walk samples its bank at arm_wk_start, when the voted target already
+  // holds the new value.
   assign arm_wk_bank     = target_q;
   assign arm_status      = status;
   assign arm_armed       = armed_q;

@@ -29,8 +29,8 @@ module gq_permit (
   output reg pmt_sum;
 
   // NEXT PHASE
-  // The permit flops load the level of the phase they will show, so a pin is
-  // high exactly while the voted counter sits in the high half.
+  // The permit flops load the level of the next phase, so a pin is high while
+  // the voted counter is in the high half.
   wire [GQ_PHASE_W-1:0] phase_d;
   wire high_d;
   wire [N_CAV-1:0] cav_ok;

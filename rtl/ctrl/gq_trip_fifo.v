@@ -64,8 +64,8 @@ module gq_trip_fifo (
   output wire [N_CAV*GQ_SCORE_W-1:0] tf_last_score;
 
   // EDGE DETECT
-  // Trip latches come out of reset set, so the delayed copy resets to ones
-  // and no record is pushed for the reset state.
+  // The delayed copy resets to ones, so that the trip latches, which leave
+  // reset set, push no record.
   reg [N_CAV-1:0] trip_prev;
 
   always @(posedge clk or negedge rst_n) begin
@@ -76,8 +76,7 @@ module gq_trip_fifo (
   assign tf_trip_rise = vt_trip & ~trip_prev;
 
   // TRIP CYCLE FIELDS
-  // The latch was set one cycle before its voted edge, so armed, digest and
-  // time are taken from that cycle.
+  // Armed, digest and time are taken a cycle back, when the latch was set.
   reg armed_prev;
   reg [WORD_W-1:0] digest_prev;
   reg [GQ_TS_W-1:0] stamp_prev;
@@ -98,7 +97,7 @@ module gq_trip_fifo (
   end
 
   // RECORDS OF THIS CYCLE
-  // Every edge gives its own record in the cycle it is seen, so a clear and
+  // Every edge gets its own record in the cycle it is seen, so a clear and
   // re-trip never merge two edges.
   reg  [GQ_SCORE_W-1:0] last_score [0:N_CAV-1];
   wire [     REC_W-1:0] rise_rec   [0:N_CAV-1];
@@ -156,8 +155,8 @@ module gq_trip_fifo (
   end
 
   // ROOM
-  // A pop in the push cycle frees its entry first. Edges past the free
-  // entries are lost, so the highest cavities of a cycle go first.
+  // A pop in the push cycle frees its entry first. Edges beyond the free
+  // entries are dropped, highest cavity first.
   reg [REC_W-1:0] fifo_mem[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] rd_ptr;
