@@ -59,7 +59,7 @@ module gq_cordic (
   endfunction
 
   // PRE-ROTATION
-  // -I of -32768 needs 17 bits, so the negation is taken one bit wider.
+  // Negate one bit wider, because -I of -32768 needs 17 bits.
   wire signed [GQ_IQ_W:0] in_i_wide;
   wire signed [GQ_IQ_W:0] in_q_wide;
   wire in_left;

@@ -89,9 +89,8 @@ module gq_featmap (
   end
 
   // COARSE SHIFT
-  // The product is placed one bit up, so after a shift by SHF bit 0 is the
-  // rounding bit and the bits below it feed the sticky flag. A shift of 0
-  // leaves a zero rounding bit.
+  // The product sits one bit up, so after a shift by SHF bit 0 is the rounding
+  // bit. A shift of 0 leaves a zero rounding bit.
   wire [EXT_W-1:0] guard_ext;
   wire [GROUPS-1:0] group_any;
   wire [GROUPS-1:0] group_below;

@@ -1,4 +1,4 @@
-// Feature front end: per-sample values, decimation, INT8 mapping and the window buffer.
+// Feature front end from LLRF samples to INT8 feature words.
 module gq_feature (
     clk,
     rst_n,
@@ -164,9 +164,8 @@ module gq_feature (
   );
 
   // MAPPER PASSES
-  // Features 0 to 3 enter in the cycle the raw values appear and 4 to 7 in
-  // the next. Closing samples are at least two cycles apart, so four lanes
-  // keep up with every cavity closing back to back.
+  // Four lanes take features 0 to 3 and then 4 to 7. They keep up because
+  // closing samples are at least two cycles apart.
   reg  fe_second_m0;
   wire pass;
 
@@ -270,9 +269,8 @@ module gq_feature (
   end
 
   // WINDOW BUFFER
-  // Two slots of one feature word per cavity, small enough to sit in flops
-  // with a separate read port, so a write of one window never waits for the
-  // network reading the other.
+  // The two slots per cavity sit in flops with their own read port, so a
+  // window write never waits for the network reading the other slot.
   reg [GQ_FEAT_W-1:0] fe_buf_q[0:ENTRIES-1];
   wire [ENTRY_W-1:0] read_entry;
 

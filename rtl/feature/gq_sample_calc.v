@@ -101,7 +101,6 @@ module gq_sample_calc (
   endgenerate
 
   // TAG PIPELINE
-  // Stage s holds the tags of the sample that entered s cycles ago.
   wire [TAG_W-1:0] tag_in;
   reg  [TAG_W-1:0] fe_tag_q[1:LAST];
 
@@ -125,13 +124,13 @@ module gq_sample_calc (
   endgenerate
 
   // SHARED CORDIC
-  // The probe enters with the sample and the forward signal one cycle later.
-  // Samples are at least two cycles apart, so the two never meet.
+  // The forward signal follows the probe a cycle later. They never meet,
+  // because samples are at least two cycles apart.
   reg [2*GQ_IQ_W-1:0] fe_fwd_s1;
   wire cr_in_vld;
   wire [GQ_IQ_W-1:0] cr_in_i;
   wire [GQ_IQ_W-1:0] cr_in_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the tag pipeline carries validity, the checker watches this one
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   wire cr_vld;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [GQ_AMP_W-1:0] cr_amp;
@@ -236,8 +235,8 @@ module gq_sample_calc (
   end
 
   // PARTIAL PRODUCTS
-  // Each 32 x 32 product is split into four 16 x 16 products, with the high
-  // half of dE signed. The products are held sign-extended to the sum width.
+  // Each 32 x 32 product is split into four 16 x 16 products, and only the high
+  // half of dE is signed.
   wire [CAV_W-1:0] cav_s3;
   wire [GQ_CAL_W-1:0] kf_s3;
   wire [GQ_CAL_W-1:0] kr_s3;

@@ -1,4 +1,4 @@
-// LLRF stream slave with framing, per-cavity sequence checks, window tracking and trigger.
+// LLRF stream slave with per-cavity sequence checks and the window trigger.
 module gq_ingest (
     clk,
     rst_n,
@@ -114,14 +114,14 @@ module gq_ingest (
   assign in_beat0 = ing_state_q == ST_BEAT0;
   assign in_beat1 = ing_state_q == ST_BEAT1;
 
-  // A closing beat 0 waits while its slot still holds another window.
-  // The idle and completion timers of every cavity hold in such a cycle.
+  // A closing beat 0 waits while its slot holds another window, and the idle
+  // and completion timers hold meanwhile.
   assign stall = in_beat0 && s_axis_tvalid && bus_pos == POS_CLOSE && ing_held_q[bus_slot] &&
       ing_held_win_q[bus_slot] != bus_win;
 
-  // The synchronized reset is used directly so that the slave is ready in the
-  // first cycle after reset. Its port copy has one load, so the stream inputs
-  // are not timed against the slew of the block's reset net.
+  // Ready takes the synchronized reset directly to be ready in the first cycle
+  // after reset. The port copy has one load to keep the block reset slew off
+  // the stream inputs.
   assign s_axis_tready = rst_port_n && !stall;
   assign beat_acc = s_axis_tvalid && s_axis_tready;
 
@@ -277,16 +277,14 @@ module gq_ingest (
       assign in_window = ing_next_q[POS_W-1:0] != POS_OPEN;
       assign expected = ing_open_q && ing_sync_q && ing_next_q[GQ_SEQ_W-1:POS_W] == ing_open_win_q;
 
-      // The completion timer runs a tick behind, so that it meets SKEW_LIMIT
-      // without an adder and a limit write reaches it in the same cycle as the
-      // skew timer.
+      // The completion timer runs a tick behind, so it meets SKEW_LIMIT without
+      // an adder and sees a limit write together with the skew timer.
       assign idle_due = in_window && ing_idle_q >= cfg_stale_limit;
       assign wait_due = !ing_wait_q[WAIT_W-1] && ing_wait_q[GQ_LIMIT_W-1:0] >= cfg_skew_limit;
 
-      // A sample committed in the limit cycle keeps the cavity alive. A skew
-      // declaration it defers fires in the next cycle. The skew timer runs
-      // through a stall, because only it can release a closing beat that
-      // waits behind the open window.
+      // A sample in the limit cycle keeps the cavity alive and defers a skew
+      // fault by a cycle. The skew timer runs through a stall, because only it
+      // can release a closing beat waiting behind the open window.
       assign stale_fire[c] = cfg_cav_en[c] && ing_sync_q && !this_cav[c] &&
           ((!stall && (idle_due || wait_due)) || (skew_fire && expected));
 
@@ -353,9 +351,9 @@ module gq_ingest (
       if (opening) ing_skew_q <= {{(GQ_LIMIT_W - 1) {1'b0}}, 1'b1};
       else if (ing_open_q && ~&ing_skew_q) ing_skew_q <= ing_skew_q + 1'b1;
 
-      // The last triggered window is forgotten while no enabled cavity is
-      // synchronized, so that a stream resuming after an outage is not
-      // compared with a stale window number.
+      // Forget the last triggered window while no enabled cavity is
+      // synchronized, so that a resumed stream is not compared with a stale
+      // window number.
       if (trig_now) begin
         ing_trig_seen_q <= 1'b1;
         ing_trig_win_q  <= open_win_pre;
