@@ -302,10 +302,9 @@ module gq_regs (
   endfunction
 
   // SETUP PHASE
-  // The transfer is decoded in its setup cycle and held for the access
-  // phase, so pready, pslverr and prdata do not depend on the APB inputs.
-  // An access phase with no decode (reset released during a transfer) gets
-  // one wait state while it is decoded.
+  // Decode in the setup cycle and hold for the access phase, so pready, pslverr
+  // and prdata do not depend on the APB inputs. An access phase with no decode
+  // (reset released mid-transfer) gets one wait state.
   wire          rg_setup;
   wire [AW-1:0] rg_word_addr;
   wire          rg_cmd_write;
@@ -385,9 +384,8 @@ module gq_regs (
   assign rg_dma_start   = wr_hit(GQ_R_DMA_CTRL) && rg_wdata_q[DMA_CTRL_START];
 
   // AUTHORIZED CLEAR
-  // The window counts down from the key write. A mask write in the 64th
-  // cycle after the key is still inside it. The count is voted because one
-  // flipped bit would otherwise open a window without a key.
+  // A mask write in the 64th cycle after the key is still inside the window.
+  // The count is voted, because one flipped bit could open a window without a key.
   wire [CLEAR_W-1:0] rg_clear_win_q;
   reg  [CLEAR_W-1:0] rg_clear_win_d;
   wire               rg_key_wr;

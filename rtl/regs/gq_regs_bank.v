@@ -38,9 +38,8 @@ module gq_regs_bank (
   output reg rg_bank_status;
 
   // REQUEST
-  // One request per command. The command word and the bank address are
-  // held in registers that only the bus can change, and the bus is held
-  // for the whole command, so the fields stay put until the answer.
+  // One request per command. The fields stay put until the answer, because
+  // only the bus can change them and the bus is held for the whole command.
   reg rg_issued_q;
 
   assign rg_bank_req  = rg_cmd_vld && !rg_issued_q;

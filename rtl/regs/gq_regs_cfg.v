@@ -313,14 +313,12 @@ module gq_regs_cfg (
   assign rg_bank_half = rg_bank_word[GQ_BANK_ADDR_HALF];
   assign rg_bank_row  = rg_bank_word[GQ_BANK_ADDR_ROW_LSB+:GQ_ROW_ADDR_W];
 
-  // BANK_DATA write copy and load
-  // The data words take their APB data from a copy that loads only for their
-  // own offsets, and a bank read is loaded one cycle after the command ends
-  // from flops replicated per byte. A single flop would drive every data
-  // word's mux, which synthesis does not buffer across the register copies.
-  // The late load is not seen at the bus: the next access cannot complete
-  // before the second cycle after the command, and a bank read never meets
-  // an APB write because the command holds the bus until it is done.
+  // BANK_DATA WRITE COPY AND LOAD
+  // The data words have their own write data copy and a read load replicated
+  // per byte, because synthesis does not buffer one flop across the register
+  // copies. The read load a cycle after the command is not seen at the bus,
+  // because the command holds the bus and the next access completes two
+  // cycles later at the earliest.
   localparam BANK_DATA_HI = GQ_R_BANK_DATA0 + BANK_WORDS * WORD_BYTES;
   localparam BYTES = DW / 8;
   localparam LOAD_COPIES = BANK_WORDS * BYTES;
@@ -416,8 +414,8 @@ module gq_regs_cfg (
   assign rg_dma_addr = {rg_dma_hi, rg_dma_lo, {DMA_LO_LSB{1'b0}}};
 
   // CALIBRATION
-  // Every calibration word is also placed in digest order, with the address
-  // it answers to, for the walk port and the APB read.
+  // Each word is also listed in digest order with its address, for the walk
+  // port and the APB read.
   wire [CRC_NREG*DW-1:0] rg_dig_word;
   wire [CRC_NREG*AW-1:0] rg_dig_addr;
   wire [      N_CAV-1:0] rg_norm_hit;
@@ -439,10 +437,9 @@ module gq_regs_cfg (
       localparam [AW-1:0] BS_HI = BS_TOP[AW-1:0];
 
       // write data copy
-      // The cavity's registers take their data from a copy of the APB data
-      // register that loads only for the cavity's own offsets. One shared flop
-      // would drive every configuration register, about 600 loads that
-      // synthesis does not buffer across the register hierarchy.
+      // Each cavity has its own copy of the write data, because one shared flop
+      // would drive about 600 loads that synthesis does not buffer across the
+      // register hierarchy.
       wire cav_setup;
       reg [DW-1:0] rg_cav_wdata_q;
 
@@ -602,8 +599,7 @@ module gq_regs_cfg (
   assign rg_cfg_touch = {N_CAV{rg_wr_en}} & (rg_norm_hit | rg_cal_hit);
 
   // DIGEST WALK PORT
-  // The index comes from a flop in the weight store and the word goes back
-  // registered, one cycle later.
+  // The index comes from a flop in the weight store and the word returns a cycle later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rg_wk_reg_data <= {DW{1'b0}};
     else if (wk_reg_idx < NREG) rg_wk_reg_data <= rg_dig_word[wk_reg_idx*DW+:DW];
@@ -611,8 +607,8 @@ module gq_regs_cfg (
   end
 
   // READ BACK
-  // The indexed groups are searched outside the case, so that every
-  // variable is assigned on every path.
+  // Search the indexed groups outside the case, so that every variable is
+  // assigned on every path.
   reg     [DW-1:0] rg_cfg_rd_table;
   integer          i;
 
