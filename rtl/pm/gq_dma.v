@@ -323,8 +323,7 @@ module gq_dma (
   end
 
   // WRITE DATA
-  // The beat register loads whenever it is empty or being taken. A new burst
-  // starts at most one burst ahead of the accepted addresses.
+  // A new burst starts at most one burst ahead of the accepted addresses.
   reg                   dma_wvalid_q;
   reg                   dma_wlast_q;
   reg  [    BEAT_W-1:0] dma_wdata_q;
@@ -405,8 +404,6 @@ module gq_dma (
   assign m_axi_bready = dma_busy_q;
 
   // COMPLETION
-  // Every addressed burst has had its data and its response, and no record
-  // read is still in flight.
   assign dma_finish = dma_busy_q && !dma_go && !dma_awvalid_q && !dma_wvalid_q && dma_w_new_burst &&
       dma_aw_cnt_q == dma_w_burst_q && dma_b_cnt_q == dma_aw_cnt_q && dma_rd_out_q ==
       {RD_CNT_W{1'b0}} && !dma_rd_req_q && !dma_rd_go && (dma_stop_q || dma_b_cnt_q == BURST_TOTAL);

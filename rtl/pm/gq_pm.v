@@ -158,9 +158,8 @@ module gq_pm (
   end
 
   // TRIPS OF THIS CYCLE
-  // Several latches can rise in one cycle. The lowest cavity's record
-  // starts the capture, and every record of a cycle that finds the buffer
-  // frozen, counting or draining is a missed capture.
+  // The lowest cavity's record starts the capture. Every trip that finds the
+  // buffer frozen, counting or draining is a missed capture.
   wire trip_event;
   reg [MISS_W-1:0] trip_total;
   integer k;

@@ -39,9 +39,8 @@ module gq_pm_mem (
   output wire pm_mem_init_done;
 
   // INIT PASS
-  // A record write pauses the pass. Records come far apart, so the pass
-  // address always stays ahead of the record pointer and never clears a
-  // record.
+  // A record write pauses the pass. The pass never clears a record, because
+  // records come far apart and it stays ahead of the record pointer.
   reg              pm_init_q;
   reg [ADDR_W-1:0] pm_init_addr_q;
 
@@ -58,8 +57,6 @@ module gq_pm_mem (
   assign pm_mem_init_done = !pm_init_q;
 
   // SCRUBBER
-  // Record writes and drain reads own the port and the scrubber takes the
-  // free cycles.
   wire              pm_free;
   wire              pm_init_go;
   wire              pm_wb_go;
