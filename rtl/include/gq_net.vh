@@ -5,6 +5,6 @@ localparam GQ_MC_LATENCY = 4;  // mac_last to mc_vld
 localparam GQ_RQ_LATENCY = 5;  // acc_vld to first group
 localparam GQ_HD_LATENCY = 7;  // rq_last to hd_vld
 
-// History rings and schedule
+// HISTORY RINGS AND SCHEDULE
 localparam GQ_HS_MAC_DELAY = 3;  // window start to first MAC cycle
 localparam GQ_HS_PORT_WORDS = 1024;  // largest ring behind one port

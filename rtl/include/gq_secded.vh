@@ -1,8 +1,8 @@
 // Hsiao SECDED code parameters and parity-check matrix columns.
-//
-// Include this file inside a module body. It has no include guard because
-// every module that uses the functions needs its own copy. Local names carry
-// a secded_ prefix so that they never shadow names of the including module.
+
+// There is no include guard, because every module that uses the functions
+// includes a copy in its body. Local names carry a secded_ prefix to avoid
+// shadowing.
 
 // CHECK BITS FOR K DATA BITS
 // Smallest r with at least k odd-weight columns of weight 3 or more.
@@ -29,9 +29,9 @@ function integer gq_secded_binom(input integer secded_n, input integer secded_k)
 endfunction
 
 // COLUMN OF ONE DATA BIT
-// Columns run through the r-bit vectors of odd weight 3, 5, 7 and so on,
-// each weight in increasing numeric order. The rank within one weight is
-// unranked directly so that elaboration stays fast for wide words.
+// Columns run through the r-bit vectors of odd weight 3, 5, 7 and so on, each
+// weight in numeric order. The rank is unranked directly to keep elaboration
+// fast for wide words.
 function integer gq_secded_column(input integer secded_r, input integer secded_bit);
   integer secded_weight;
   integer secded_rank;

@@ -11,9 +11,9 @@ module gq_crc32 #(
   localparam IN_W = 32 + W;
 
   // UPDATE MATRIX
-  // The bit-serial update is run once at elaboration on input masks, so each
-  // output bit is a balanced XOR over the inputs it depends on. Unrolling the
-  // serial form in logic left a chain of about 30 XOR levels at W = 256.
+  // Run the serial update at elaboration on input masks, so each output bit is
+  // one balanced XOR tree. Unrolling the serial form in logic left about 30 XOR
+  // levels at W = 256.
   function [32*IN_W-1:0] update_masks;
     input integer width;
     reg     [32*IN_W-1:0] state;

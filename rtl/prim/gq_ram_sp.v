@@ -68,9 +68,8 @@ module gq_ram_sp #(
   endfunction
 
   // TILE SELECTION
-  // Every macro shape is costed as a full tiling of the array and the
-  // smallest total footprint wins. The fixed overhead per macro breaks
-  // near-ties in favour of fewer, larger macros.
+  // The shape whose full tiling has the smallest footprint wins. The overhead
+  // per macro breaks near-ties toward fewer, larger macros.
   function integer macro_count(input integer kind);
     macro_count = ((DEPTH + macro_words(kind) - 1) / macro_words(kind)) *
         ((WIDTH + macro_bits(kind) - 1) / macro_bits(kind));
@@ -308,8 +307,8 @@ module gq_ram_sp #(
         if (en && !we) rdata_q <= mem[addr];
       end
 `else
-      // Read data is scrambled after a write or an idle cycle so that a
-      // caller relying on the output holding fails in simulation.
+      // Scramble read data after a write or an idle cycle, so that a caller
+      // relying on the output holding fails in simulation.
       reg read_q;
 
       always @(posedge clk) begin

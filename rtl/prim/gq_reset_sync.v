@@ -8,9 +8,7 @@ module gq_reset_sync (
 
   localparam STAGES = 3;
 
-  // The last stage is the reset of the block, so the chain is both flopped
-  // and used as an asynchronous reset by design.
-  /* verilator lint_off SYNCASYNCNET */
+  /* verilator lint_off SYNCASYNCNET */  // the last stage drives the block reset
   reg [STAGES-1:0] sync_q;
   /* verilator lint_on SYNCASYNCNET */
 
@@ -22,10 +20,9 @@ module gq_reset_sync (
   assign rst_sync_n = sync_q[STAGES-1];
 
   // PORT READY COPY
-  // A twin of the last stage, loaded from the same middle stage so that it
-  // releases in the same cycle, gates the port ready signals alone. The block
-  // reset reaches every flop and is slow until placement buffers it, and a
-  // ready gate on that net would carry its slew into the stream inputs.
+  // A twin of the last stage releases in the same cycle and gates only the port
+  // ready signals. The block reset is slow until placement buffers it, and its
+  // slew would otherwise reach the stream inputs through ready.
   reg port_q;
 
   always @(posedge clk or negedge rst_n) begin

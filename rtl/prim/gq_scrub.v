@@ -32,8 +32,7 @@ module gq_scrub #(
   wire              sc_wb_load;
 
   // PORT REQUESTS
-  // A held write-back takes the next free cycle and scrub reads fill the
-  // others. No read issues while a word is held or being loaded, so the
+  // No read issues while a word is held or being loaded, so the write-back
   // buffer is never overwritten.
   assign sc_wr   = port_free && sc_wb_q;
   assign sc_rd   = port_free && !sc_wb_q && !sc_wb_load;
@@ -58,8 +57,8 @@ module gq_scrub #(
   wire [ADDR_W-1:0] sc_addr_dec;
   wire              sc_dirty_dec;
 
-  // A read still behind the decoder register is dropped when a corrected
-  // word is loaded, and the pointer rewinds to it.
+  // Loading a corrected word drops the read still behind the decoder register,
+  // and the pointer rewinds to that read.
   generate
     if (PIPE != 0) begin : g_pipe
       reg              sc_rd_s2;
