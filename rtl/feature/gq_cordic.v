@@ -1,4 +1,4 @@
-// Pipelined vectoring CORDIC giving amplitude and phase of one I/Q pair per cycle.
+// Pipelined vectoring CORDIC for the amplitude and phase of an I/Q pair.
 module gq_cordic (
     clk,
     rst_n,

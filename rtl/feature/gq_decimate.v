@@ -1,4 +1,4 @@
-// Per-cavity window accumulators giving the eight raw features of a complete window.
+// Per-cavity window accumulators for the eight raw features.
 module gq_decimate (
     clk,
     rst_n,

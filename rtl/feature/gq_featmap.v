@@ -1,4 +1,4 @@
-// One INT8 feature mapper lane: offset, scale, round half to even and saturate.
+// One feature mapper lane from raw feature to INT8.
 module gq_featmap (
     clk,
     fm_raw_m0,

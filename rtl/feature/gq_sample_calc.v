@@ -1,4 +1,4 @@
-// Per-sample amplitude, phase, powers, dissipated-power residual and decay.
+// Per-sample amplitude, phase, powers and dissipated-power residual.
 module gq_sample_calc (
     clk,
     rst_n,

@@ -1,4 +1,4 @@
-// Network engine: weight store, MAC array, history rings and sequencer.
+// Network engine that turns feature words into per-cavity scores.
 module gq_net (
     clk,
     rst_n,

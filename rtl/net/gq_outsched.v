@@ -1,4 +1,4 @@
-// Output schedule of the network engine and the check of the pass tags against it.
+// Output schedule of the network engine and the pass tag check against it.
 module gq_outsched (
     clk,
     rst_n,

@@ -1,4 +1,4 @@
-// One requantizer lane: multiply, round half to even, saturate to INT8.
+// One requantizer lane from INT32 sum to INT8.
 module gq_requant_lane (
     clk,
     rq_sum,

@@ -1,4 +1,4 @@
-// Weight store: two SECDED banks, host port, layer loads and digest walk.
+// Weight store of two SECDED banks with layer loads and the digest walk.
 module gq_wstore #(
     parameter N_CAV    = 8,
     parameter N_CH     = 32,

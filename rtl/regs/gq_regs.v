@@ -1,4 +1,4 @@
-// APB register file: decode, read mux, pulses and authorized clear.
+// APB register file with the authorized clear.
 module gq_regs (
     clk,
     rst_n,

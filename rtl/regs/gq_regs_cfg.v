@@ -1,4 +1,4 @@
-// Triplicated configuration registers, protected-write detection and digest read port.
+// Triplicated configuration registers with protected-write detection.
 module gq_regs_cfg (
     clk,
     rst_n,
@@ -314,11 +314,8 @@ module gq_regs_cfg (
   assign rg_bank_row  = rg_bank_word[GQ_BANK_ADDR_ROW_LSB+:GQ_ROW_ADDR_W];
 
   // BANK_DATA WRITE COPY AND LOAD
-  // The data words have their own write data copy and a read load replicated
-  // per byte, because synthesis does not buffer one flop across the register
-  // copies. The read load a cycle after the command is not seen at the bus,
-  // because the command holds the bus and the next access completes two
-  // cycles later at the earliest.
+  // A write data copy for these offsets and a load flop per byte keep one flop
+  // from driving every data word, because synthesis does not buffer it.
   localparam BANK_DATA_HI = GQ_R_BANK_DATA0 + BANK_WORDS * WORD_BYTES;
   localparam BYTES = DW / 8;
   localparam LOAD_COPIES = BANK_WORDS * BYTES;
@@ -336,6 +333,7 @@ module gq_regs_cfg (
       rg_bank_load_q   <= {LOAD_COPIES{1'b0}};
     end else begin
       if (bank_data_setup) rg_bdata_wdata_q <= rg_setup_data;
+      // a cycle late, but before any later access can complete
       rg_bank_load_q <= {LOAD_COPIES{rg_bank_load}};
     end
   end
