@@ -57,8 +57,8 @@ module gq_wregs #(
   assign wr_row_pos     = row_idx[ROW_POS_W-1:0];
   assign wr_slot        = row_idx[IDX_W-1:ROW_POS_W];
 
-  // LAYER OF EACH HALF
-  // Only layer 0 has a shorter rotation, so one flag per half is enough.
+  // LAYER 0 FLAGS
+  // One flag per half is enough, because only layer 0 has a shorter rotation.
   reg wr_arr_l0_q;
   reg wr_ld_l0_q;
 
