@@ -165,10 +165,10 @@ $(call top_dir,$(1))/status: build/top/$(call top_field,$(1),1)/Vtb_top FORCE
 endef
 $(foreach pair,$(TOP_TESTS),$(eval $(call top_test_rules,$(pair))))
 
+# Every status file is remade on each run, so several of these goals can share one make
+# and its jobs, and a build or record that two of them need is made once.
 define single_test_rule
-test-$(call entry_id,$(1)):
-	@rm -f $(call entry_dir,$(1))/status
-	@$$(MAKE) --no-print-directory $(call entry_dir,$(1))/status
+test-$(call entry_id,$(1)): $(call entry_dir,$(1))/status
 	@$$(call summarize,$(1))
 endef
 $(foreach entry,$(TEST_ENTRIES),$(eval $(call single_test_rule,$(entry))))
