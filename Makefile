@@ -9,7 +9,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-BUILDS := default small large c3_16_8 c5_32_5 c2_16_7 c8_16_6
+BUILDS := default small large c3_16_8 c5_32_5 c2_16_7 c8_16_6 c4_32_4 c6_16_5 c7_32_7
 # One job per core. The C++ compile of every simulation build draws on the same job slots, and
 # a make that was itself started with -j passes its own slots down instead.
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)

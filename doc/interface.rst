@@ -28,11 +28,12 @@ parameter     default  allowed      meaning
 ``N_LAYERS``  6        4 to 8       convolution layers, layer l has dilation 2^l
 ============  =======  ===========  ==============================================
 
-Seven builds ship with file lists: default (8, 32, 6), small (1, 16, 4),
-large (8, 32, 8) and four named by their cavities, channels and layers
-(c3_16_8, c5_32_5, c2_16_7 and c8_16_6). The receptive field is
-``RF = 2^(N_LAYERS+1) - 1`` evaluations (127 for six layers). ``N_LANE = 256 / N_CH`` is the number of
-inputs each MAC row takes per cycle.
+Ten builds ship with file lists: default (8, 32, 6), small (1, 16, 4),
+large (8, 32, 8) and seven named by their cavities, channels and layers
+(c3_16_8, c5_32_5, c2_16_7, c8_16_6, c4_32_4, c6_16_5 and c7_32_7). The
+receptive field is ``RF = 2^(N_LAYERS+1) - 1`` evaluations (127 for six
+layers). ``N_LANE = 256 / N_CH`` is the number of inputs each MAC row takes
+per cycle.
 
 Ports
 -----

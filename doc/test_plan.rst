@@ -17,11 +17,11 @@ model-float``, ``make model-onnx``) run apart from ``make test``, and their
 notes are in ``dv/formal``, ``dv/mutants`` and ``dv/model``.
 
 Every test is a ``make test`` entry. Top-level tests are named
-``build.test`` and run with seed 1. They run on the seven builds that have
-file lists in ``rtl/``. In the builds column, matrix stands for the four
-builds c3_16_8, c5_32_5, c2_16_7 and c8_16_6, which run ``smoke``,
-``e2e_quench``, ``stream_faults``, ``swap_inflight``, ``seu_sram`` and
-``dbe_deep_history``.
+``build.test`` and run with seed 1. They run on the ten builds that have
+file lists in ``rtl/``. In the builds column, matrix stands for the seven
+builds c3_16_8, c5_32_5, c2_16_7, c8_16_6, c4_32_4, c6_16_5 and c7_32_7,
+which run ``smoke``, ``e2e_quench``, ``stream_faults``, ``swap_inflight``,
+``seu_sram`` and ``dbe_deep_history``.
 
 Top-level tests
 ---------------

@@ -205,7 +205,8 @@ static const struct {
     int n_layers;
 } builds[] = {
     {"default", 8, 32, 6}, {"small", 1, 16, 4},   {"large", 8, 32, 8},   {"c3_16_8", 3, 16, 8},
-    {"c5_32_5", 5, 32, 5}, {"c2_16_7", 2, 16, 7}, {"c8_16_6", 8, 16, 6},
+    {"c5_32_5", 5, 32, 5}, {"c2_16_7", 2, 16, 7}, {"c8_16_6", 8, 16, 6}, {"c4_32_4", 4, 32, 4},
+    {"c6_16_5", 6, 16, 5}, {"c7_32_7", 7, 32, 7},
 };
 
 static int build_sizes(const char *name, int *n_cav, int *n_ch, int *n_layers)

@@ -161,4 +161,7 @@ void test_cases(const char *directory)
     check_build(directory, "c5_32_5", 5, 32, 5);
     check_build(directory, "c2_16_7", 2, 16, 7);
     check_build(directory, "c8_16_6", 8, 16, 6);
+    check_build(directory, "c4_32_4", 4, 32, 4);
+    check_build(directory, "c6_16_5", 6, 16, 5);
+    check_build(directory, "c7_32_7", 7, 32, 7);
 }

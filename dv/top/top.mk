@@ -23,13 +23,16 @@ TOP_TESTS += large:seu_sram large:seu_voted large:dbe_deep_history large:dbe_ban
   large:dbe_postmortem
 
 # BUILD MATRIX
-# Together with the three builds above these cover every layer count from 4 to 8, both
-# channel counts at 8 layers, and 1, 2, 3, 5 and 8 cavities.
+# Together with the three builds above these cover both channel counts at every layer count
+# from 4 to 8, and every cavity count from 1 to 8.
 MATRIX_TESTS := smoke e2e_quench stream_faults swap_inflight seu_sram dbe_deep_history
 TOP_TESTS += $(addprefix c3_16_8:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c5_32_5:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c2_16_7:,$(MATRIX_TESTS))
 TOP_TESTS += $(addprefix c8_16_6:,$(MATRIX_TESTS))
+TOP_TESTS += $(addprefix c4_32_4:,$(MATRIX_TESTS))
+TOP_TESTS += $(addprefix c6_16_5:,$(MATRIX_TESTS))
+TOP_TESTS += $(addprefix c7_32_7:,$(MATRIX_TESTS))
 TOP_TESTS += default:trip_fifo_full
 TOP_TESTS += default:stale_stall default:burst_catchup
 TOP_TESTS += default:fault_refill default:swap_edge_event default:parity_stall
