@@ -50,7 +50,7 @@ BUILD_JOBS ?= $(or $(TOP_BUILD_JOBS),2)
 # A top-level build needs more memory than a unit build, so at most TOP_LANES of them are in
 # flight in make test. The builds with the most test time go first.
 TOP_LANES ?= 2
-TOP_BUILD_ORDER := default large c3_16_8 c5_32_5 c8_16_6 small c2_16_7
+TOP_BUILD_ORDER := default large c7_32_7 c3_16_8 c5_32_5 c8_16_6 c6_16_5 small c2_16_7 c4_32_4
 # ccache, where installed, serves the Verilator runtime objects that every build compiles
 # alike. Its cache stays under build/.
 ifeq ($(origin OBJCACHE),undefined)
