@@ -77,11 +77,11 @@ model-onnx-$(1): $(foreach case,$(MODEL_CASES),build/model/runs/$(1)/$(case).sco
 endef
 $(foreach set,$(MODEL_SETS),$(eval $(call model_set_rules,$(set))))
 
-model-float:
-	@$(MAKE) --no-print-directory -k $(addprefix model-float-,$(MODEL_SETS))
+# Both checks read the same score files, so they stay in one make and run together
+# under -j without making a file twice.
+model-float: $(addprefix model-float-,$(MODEL_SETS))
 
-model-onnx:
-	@$(MAKE) --no-print-directory -k $(addprefix model-onnx-,$(MODEL_SETS))
+model-onnx: $(addprefix model-onnx-,$(MODEL_SETS))
 
 .PHONY: model-selftest model-dpi model-cli model-stats model-float model-onnx \
   $(addprefix model-float-,$(MODEL_SETS)) $(addprefix model-onnx-,$(MODEL_SETS))
