@@ -60,14 +60,23 @@ struct stream {
     int8_t pending_features[GQ_N_FEAT];
 };
 
-/* stream fault status, set at the edge that ends the cycle after the fault */
-#define FAULT_QUEUE 64
+/* status bits and counts waiting for the edge that sets them */
+#define EDGE_QUEUE 128
 #define FAULT_FRAME_KIND 3
 
-struct fault_event {
+struct edge_change {
     long long edge;
-    int cav;
-    int kind; /* FAULT_CAUSE bit, or FAULT_FRAME_KIND */
+    struct sticky *sticky;
+    uint32_t bits;
+    struct counter *counter;
+};
+
+/* armed flag as reads see it, from the changes at the edges before the read */
+#define FLAG_LOG 16
+
+struct flag_change {
+    long long edge;
+    int value;
 };
 
 /* DISARM_CAUSE changes by the edge that makes them, an event's bits at the
@@ -164,8 +173,8 @@ struct model {
     long long last_event_edge; /* edge of the latest disarm event */
     struct sticky fifo_ovf;
     struct sticky fault_cause[GQ_MAX_CAV];
-    struct fault_event faults[FAULT_QUEUE]; /* waiting for their edge */
-    int fault_count;
+    struct edge_change edges[EDGE_QUEUE];
+    int edge_count;
     struct counter counters[16]; /* 0x180 to 0x1BC */
     struct counter fault_cav[GQ_MAX_CAV];
     struct counter sat_cav[GQ_MAX_CAV];
@@ -177,7 +186,10 @@ struct model {
     int refill_free; /* ARM_STATUS bit 9 of the latest swap is free */
 
     /* arm monitor */
-    int armed;
+    int armed; /* after the latest edge the model has taken */
+    int flag_base; /* flag before the changes in flag_log */
+    struct flag_change flag_log[FLAG_LOG];
+    int flag_changes;
     long long fell_cycle; /* latest disarming event of an armed block */
     long long release_cycle; /* trigger reference cycle of a CAV_EN release, or NEVER */
     int active_bank;
@@ -328,6 +340,53 @@ static void cause_change(long long edge, uint32_t set, uint32_t clear)
     change->set = set;
     change->clear = clear;
     model->cause_changes++;
+}
+
+/* The flag as a read in the cycle returns it. A change at a later edge is not yet seen, and at
+   one edge the change logged last wins. */
+static int armed_in(long long cycle)
+{
+    int value = model->flag_base;
+    int k;
+
+    for (k = 0; k < model->flag_changes; k++)
+        if (model->flag_log[k].edge < cycle)
+            value = model->flag_log[k].value;
+    return value;
+}
+
+static void flag_change(long long edge, int value)
+{
+    struct flag_change *change;
+    int k;
+
+    while (model->flag_changes == FLAG_LOG ||
+           (model->flag_changes && model->flag_log[0].edge < model->now - 8)) {
+        model->flag_base = model->flag_log[0].value;
+        memmove(model->flag_log, model->flag_log + 1, (size_t)(model->flag_changes - 1) * sizeof(*change));
+        model->flag_changes--;
+    }
+    for (k = model->flag_changes; k > 0 && model->flag_log[k - 1].edge > edge; k--)
+        model->flag_log[k] = model->flag_log[k - 1];
+    change = &model->flag_log[k];
+    change->edge = edge;
+    change->value = value;
+    model->flag_changes++;
+}
+
+static void at_edge(long long edge, struct sticky *sticky, uint32_t bits, struct counter *counter)
+{
+    struct edge_change *change;
+
+    if (model->edge_count == EDGE_QUEUE) {
+        note_error("edge queue full");
+        return;
+    }
+    change = &model->edges[model->edge_count++];
+    change->edge = edge;
+    change->sticky = sticky;
+    change->bits = bits;
+    change->counter = counter;
 }
 
 static struct counter *counter_at(int offset)
@@ -567,7 +626,8 @@ static void disarm_at(int cause, long long cycle, long long edge)
     if (model->armed) {
         model->armed = 0;
         model->fell_cycle = edge - 1;
-        sticky_set(&model->irq_status, 1u << 5, cycle);
+        flag_change(edge, 0);
+        at_edge(edge, &model->irq_status, 1u << 5, NULL);
         mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
     }
     for (c = 0; c < GQ_MAX_CAV; c++)
@@ -653,44 +713,37 @@ static void end_idle(long long cycle)
 
 static void fault_status(int cav, int kind, long long edge)
 {
-    struct fault_event *event;
+    static const int counters[3] = {GQ_R_FAULT_GAP, GQ_R_FAULT_ORDER, GQ_R_FAULT_STALE};
 
-    if (model->fault_count == FAULT_QUEUE) {
-        note_error("stream fault queue full");
-        return;
+    if (kind == FAULT_FRAME_KIND) {
+        at_edge(edge, &model->module_fault, 1u, counter_at(GQ_R_FAULT_FRAME));
+    } else {
+        at_edge(edge, &model->fault_cause[cav], 1u << kind, counter_at(counters[kind]));
+        at_edge(edge, NULL, 0, &model->fault_cav[cav]);
     }
-    event = &model->faults[model->fault_count++];
-    event->edge = edge;
-    event->cav = cav;
-    event->kind = kind;
+    at_edge(edge, &model->irq_status, 1u << 1, NULL);
 }
 
-/* Applies the fault status of every edge before the cycle. A W1C or counter clear made at
-   the same edge has been applied already, so the event wins. */
-static void settle_faults(long long before)
+/* Applies the changes of every edge before the cycle. A W1C or counter clear made at the
+   same edge has been applied already, so the event wins. */
+static void settle_edges(long long before)
 {
-    static const int counters[3] = {GQ_R_FAULT_GAP, GQ_R_FAULT_ORDER, GQ_R_FAULT_STALE};
     int kept = 0;
     int k;
 
-    for (k = 0; k < model->fault_count; k++) {
-        const struct fault_event *event = &model->faults[k];
+    for (k = 0; k < model->edge_count; k++) {
+        const struct edge_change *change = &model->edges[k];
 
-        if (event->edge >= before) {
-            model->faults[kept++] = *event;
+        if (change->edge >= before) {
+            model->edges[kept++] = *change;
             continue;
         }
-        if (event->kind == FAULT_FRAME_KIND) {
-            counter_add(counter_at(GQ_R_FAULT_FRAME), 1, event->edge);
-            sticky_set(&model->module_fault, 1u, event->edge);
-        } else {
-            sticky_set(&model->fault_cause[event->cav], 1u << event->kind, event->edge);
-            counter_add(counter_at(counters[event->kind]), 1, event->edge);
-            counter_add(&model->fault_cav[event->cav], 1, event->edge);
-        }
-        sticky_set(&model->irq_status, 1u << 1, event->edge);
+        if (change->sticky)
+            sticky_set(change->sticky, change->bits, change->edge);
+        if (change->counter)
+            counter_add(change->counter, 1, change->edge);
     }
-    model->fault_count = kept;
+    model->edge_count = kept;
 }
 
 static void stream_fault(int cav, int kind, long long cycle)
@@ -871,7 +924,7 @@ static void advance_to(long long cycle, int inclusive)
         }
         if (model->release_cycle != NEVER && model->release_cycle < cycle &&
             (earliest == NEVER || model->release_cycle < earliest)) {
-            settle_faults(model->release_cycle);
+            settle_edges(model->release_cycle);
             push_waiting(model->release_cycle);
             check_trigger(model->release_cycle);
             continue;
@@ -879,14 +932,14 @@ static void advance_to(long long cycle, int inclusive)
         if (earliest == NEVER)
             break;
         fire = earliest < model->now ? model->now : earliest;
-        settle_faults(fire);
+        settle_edges(fire);
         push_waiting(fire);
         for (c = 0; c < model->config.n_cav; c++)
             if (stale_due(c) == earliest)
                 stream_fault(c, GQ_FLT_STALE_BIT, fire);
         check_trigger(fire);
     }
-    settle_faults(cycle);
+    settle_edges(cycle);
     push_waiting(cycle);
     if (cycle > model->now)
         model->now = cycle;
@@ -1703,6 +1756,7 @@ int gqm_swap_effect(long long cycle)
     int refill_complete = 1;
     int no_cause;
     int checks;
+    int armed_by_swap;
     int was_armed;
     int c;
 
@@ -1736,33 +1790,38 @@ int gqm_swap_effect(long long cycle)
         for (c = 0; c < GQ_MAX_CAV; c++)
             refill_restart(c, cycle);
 
-    was_armed = model->armed;
+    was_armed = armed_in(edge);
     checks = computed == model->digest && !changed && any_enabled && refill_complete && no_cause;
+    armed_by_swap = checks && model->last_event_edge != edge;
     model->armed = checks && model->last_event_edge < edge;
     if (!model->armed)
         for (c = 0; c < GQ_MAX_CAV; c++)
             model->decision[c].count = 0;
     model->swap_outcome = (uint32_t)(computed == model->digest) | (uint32_t)refill_complete << 1 |
-                          (uint32_t)no_cause << 2 | (uint32_t)!changed << 3 |
-                          (uint32_t)(checks && model->last_event_edge != edge) << 4;
+                          (uint32_t)no_cause << 2 | (uint32_t)!changed << 3 | (uint32_t)armed_by_swap << 4;
     model->swap_count = (model->swap_count + 1) & 0xFF;
     model->swap_cycle = cycle;
     sticky_set(&model->irq_status, 1u << 6, cycle);
-    if (checks && model->last_event_edge > edge) {
+    flag_change(edge, armed_by_swap);
+    if (was_armed && !armed_by_swap)
+        at_edge(edge, &model->irq_status, 1u << 5, NULL);
+    if (armed_by_swap && model->last_event_edge > edge) {
         /* armed for one cycle by the swap, then cleared by the event */
         was_armed = 1;
         model->fell_cycle = model->last_event_edge - 1;
+        flag_change(model->last_event_edge, 0);
+        at_edge(model->last_event_edge, &model->irq_status, 1u << 5, NULL);
     }
     if (was_armed != model->armed)
         mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
-    if (was_armed && !model->armed)
-        sticky_set(&model->irq_status, 1u << 5, cycle);
     if (computed != model->digest)
         cause_change(edge, 1u << GQ_CAUSE_SWAP_BIT, 0);
     apply_policy(cycle);
     return model->armed;
 }
 
+/* The counter, ECC_UNCORR, the cause and the flag all change at the edge that ends the cycle
+   given, which a testbench finds two cycles before irq rises. */
 void gqm_uncorrectable(long long cycle, int memory, int cav_mask)
 {
     static const int counters[3] = {GQ_R_ECC_UNCORR_WBANK, GQ_R_ECC_UNCORR_HIST, GQ_R_ECC_UNCORR_PM};
@@ -1778,7 +1837,7 @@ void gqm_uncorrectable(long long cycle, int memory, int cav_mask)
         for (c = 0; c < model->config.n_cav; c++)
             if ((cav_mask >> c) & 1)
                 refill_restart(c, cycle);
-    disarm(GQ_CAUSE_ECC_BIT, cycle);
+    disarm_at(GQ_CAUSE_ECC_BIT, cycle, cycle);
 }
 
 /* A reported miss belongs to the evaluation whose miss falls in that cycle. One that the model
@@ -1818,14 +1877,13 @@ void gqm_withhold(int index, int cav)
     model->withhold_count++;
 }
 
-/* A schedule error counts, interrupts and disarms like an uncorrectable error, and restarts the
-   refill count of the cavity the schedule names. */
+/* A schedule error counts, interrupts and disarms at the edge that ends the cycle after the
+   failing one, and restarts the refill count of the cavity the schedule names. */
 void gqm_schedule_error(long long cycle, int cav)
 {
     if (!enter(cycle))
         return;
-    counter_add(counter_at(GQ_R_SCHED_ERR), 1, cycle);
-    sticky_set(&model->irq_status, 1u << 3, cycle);
+    at_edge(cycle + 1, &model->irq_status, 1u << 3, counter_at(GQ_R_SCHED_ERR));
     if (cav >= 0 && cav < model->config.n_cav)
         refill_restart(cav, cycle);
     disarm(GQ_CAUSE_ECC_BIT, cycle);
@@ -1854,7 +1912,7 @@ static int near_trigger(long long cycle)
     return model->eval_count && cycle <= model->evals[model->eval_count - 1].ref_cycle + (long long)model->deadline;
 }
 
-static uint32_t irq_raw(void)
+static uint32_t irq_raw(long long cycle)
 {
     uint32_t raw = 0;
     int c;
@@ -1867,7 +1925,7 @@ static uint32_t irq_raw(void)
     }
     if (model->module_fault.value)
         raw |= 2u;
-    if (!model->armed)
+    if (!armed_in(cycle))
         raw |= 1u << 5;
     if (model->swap_pending)
         raw |= 1u << 6;
@@ -1938,7 +1996,7 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             data = model->scratch;
             break;
         case GQ_R_STATUS:
-            data = (uint32_t)model->armed << 1 | 1u;
+            data = (uint32_t)armed_in(cycle) << 1 | 1u;
             mask = cycle - model->reset_cycle > INIT_CYCLES ? ~0xCu : ~0xDu;
             break;
         case GQ_R_CAV_EN:
@@ -1967,7 +2025,7 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
         case GQ_R_DMA_CTRL:
             break;
         case GQ_R_ARM_STATUS:
-            data = (uint32_t)model->armed | (uint32_t)model->active_bank << 1 |
+            data = (uint32_t)armed_in(cycle) | (uint32_t)model->active_bank << 1 |
                    (uint32_t)model->swap_pending << 2 | (uint32_t)(model->swap_pending && model->swap_target) << 5 |
                    model->swap_outcome << 8 | (uint32_t)model->swap_count << 16;
             mask = ~(0x18u | (model->swap_pending ? 0u : 0x20u) | (model->refill_free ? 1u << 9 : 0u));
@@ -2020,7 +2078,7 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             data = model->irq_enable;
             break;
         case GQ_R_IRQ_RAW:
-            data = irq_raw();
+            data = irq_raw(cycle);
             mask = ~0x380u;
             break;
         case GQ_R_MODULE_FAULT:

@@ -1037,6 +1037,22 @@ static void test_review_rules(void)
 
 /* EDGES OF STREAM AND PROTECTED WRITE EVENTS */
 
+/* STATUS.armed, ARM_STATUS bit 0, IRQ_RAW bit 5 and IRQ_STATUS.DISARM as bits 0 to 3 */
+static uint32_t armed_reads(long long cycle)
+{
+    return (read_at(GQ_R_STATUS, cycle) >> 1 & 1u) | (read_at(GQ_R_ARM_STATUS, cycle) & 1u) << 1 |
+           (~read_at(GQ_R_IRQ_RAW, cycle) >> 5 & 1u) << 2 | (read_at(GQ_R_IRQ_STATUS, cycle) >> 5 & 1u) << 3;
+}
+
+static void rearm(uint32_t enables)
+{
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    apb(GQ_R_SWAP, 0);
+    snprintf(text, sizeof(text), "armed again with enables 0x%x", (unsigned)enables);
+    test_check(gqm_swap_effect(now += 2) == 1, text);
+}
+
 static void test_event_edges(void)
 {
     struct source source;
@@ -1069,31 +1085,47 @@ static void test_event_edges(void)
                "policy trip of a protected write in the cycle after it");
 
     /* gap fault, status at the edge that ends the cycle after it */
-    apb(GQ_R_DISARM_CAUSE, 0x3F);
-    apb(GQ_R_IRQ_STATUS, 0x7FF);
+    rearm(0x3);
     fault = now + 2;
     sample_at(fault, 0, (uint16_t)(source.seq + 1));
     test_check(read_at(GQ_R_FAULT_CAUSE0, fault + 1) == 0 && read_at(GQ_R_FAULT_GAP, fault + 1) == 0 &&
                    read_at(GQ_R_FAULT_CAV0, fault + 1) == 0 && (read_at(GQ_R_IRQ_STATUS, fault + 1) & 2u) == 0 &&
                    read_at(GQ_R_DISARM_CAUSE, fault + 1) == 0,
                "gap fault status unchanged in the cycle after the fault");
+    test_check(armed_reads(fault + 1) == 0x7, "gap fault, still armed in the cycle after the fault");
     write_at(GQ_R_FAULT_CAUSE0, 1, fault + 1);
     test_check(read_at(GQ_R_FAULT_CAUSE0, fault + 2) == 1u << GQ_FLT_GAP_BIT && read_at(GQ_R_FAULT_GAP, fault + 2) == 1 &&
                    read_at(GQ_R_FAULT_CAV0, fault + 2) == 1 && (read_at(GQ_R_IRQ_STATUS, fault + 2) & 2u) &&
                    read_at(GQ_R_DISARM_CAUSE, fault + 2) == 1u << GQ_CAUSE_STREAM_BIT,
                "gap fault status two cycles after the fault, a W1C at its edge lost");
+    test_check(armed_reads(fault + 2) == 0x8, "gap fault, disarmed two cycles after the fault");
 
-    /* framing fault on TLAST */
-    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    /* framing fault on TLAST, with a W1C of DISARM at its edge */
+    apb(GQ_R_CAV_EN, 0x2);
+    rearm(0x2);
     fault = now + 2;
     gqm_frame_fault(fault);
     test_check(read_at(GQ_R_MODULE_FAULT, fault + 1) == 0 && read_at(GQ_R_FAULT_FRAME, fault + 1) == 0 &&
                    read_at(GQ_R_DISARM_CAUSE, fault + 1) == 0,
                "framing fault status unchanged in the cycle after the beat");
+    test_check(armed_reads(fault + 1) == 0x7, "framing fault, still armed in the cycle after the beat");
     write_at(GQ_R_FAULT_FRAME, 0, fault + 1);
+    write_at(GQ_R_IRQ_STATUS, 0x20u, fault + 1);
     test_check(read_at(GQ_R_MODULE_FAULT, fault + 2) == 1 && read_at(GQ_R_FAULT_FRAME, fault + 2) == 1 &&
                    read_at(GQ_R_DISARM_CAUSE, fault + 2) == 1u << GQ_CAUSE_STREAM_BIT,
                "framing fault status two cycles after the beat, a counter clear at its edge");
+    test_check(armed_reads(fault + 2) == 0x8, "framing fault, disarmed two cycles after the beat");
+
+    /* uncorrectable error, everything at the edge that ends the cycle given */
+    rearm(0x2);
+    fault = now + 2;
+    test_check(armed_reads(fault) == 0x7 && read_at(GQ_R_ECC_UNCORR_PM, fault) == 0,
+               "armed and no error count in the cycle of the uncorrectable error's edge");
+    gqm_uncorrectable(fault, GQM_MEM_PM, 0);
+    test_check(armed_reads(fault + 1) == 0x8 && read_at(GQ_R_ECC_UNCORR_PM, fault + 1) == 1 &&
+                   (read_at(GQ_R_IRQ_STATUS, fault + 1) & 0x8u) &&
+                   read_at(GQ_R_DISARM_CAUSE, fault + 1) == 1u << GQ_CAUSE_ECC_BIT,
+               "uncorrectable error counts, interrupts and disarms at one edge");
 
     /* cavity index out of range, a fault of beat 0 in the cycle before beat 1 */
     apb(GQ_R_DISARM_CAUSE, 0x3F);
@@ -1275,9 +1307,11 @@ static void test_decisions(void)
     written = now + 2;
     test_check(apb_read(GQ_R_SCHED_ERR) == 0, "SCHED_ERR reads 0");
     gqm_schedule_error(written, 1);
-    test_check(read_at(GQ_R_SCHED_ERR, written + 1) == 1 && !(read_at(GQ_R_DISARM_CAUSE, written + 1) & 4u) &&
-                   (read_at(GQ_R_DISARM_CAUSE, written + 2) & 4u),
-               "schedule error counts and sets cause ECC at the edge after the next cycle");
+    test_check(read_at(GQ_R_SCHED_ERR, written + 1) == 0 && !(read_at(GQ_R_IRQ_STATUS, written + 1) & 8u) &&
+                   !(read_at(GQ_R_DISARM_CAUSE, written + 1) & 4u) && (read_at(GQ_R_STATUS, written + 1) & 2u) &&
+                   read_at(GQ_R_SCHED_ERR, written + 2) == 1 && (read_at(GQ_R_IRQ_STATUS, written + 2) & 0x28u) == 0x28u &&
+                   (read_at(GQ_R_DISARM_CAUSE, written + 2) & 4u) && !(read_at(GQ_R_STATUS, written + 2) & 2u),
+               "schedule error counts, interrupts, disarms and sets cause ECC at the edge after the next cycle");
     test_check((apb_read(GQ_R_IRQ_STATUS) & 0x8u) && gqm_refill(1) == 0 && gqm_refill(0) == 31 && !gqm_armed(),
                "schedule error raises ECC_UNCORR, restarts the named cavity's refill and disarms");
     apb(GQ_R_SCHED_ERR, 0);
