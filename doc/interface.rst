@@ -588,27 +588,59 @@ Disarm causes
 
 Each of these events clears the armed flag and sets the matching
 ``DISARM_CAUSE`` bit, whether or not the block was armed. The flag clears and
-the bit sets at one edge, which we call the edge of the event:
+the bit sets at one edge, which we call the edge of the event. The event's own
+status bits and counters change at the same edge.
 
-* for a protected write, the edge that completes the write, at which its
-  value takes effect,
-* for a gap, order or stale fault, the edge that sets the cavity's
-  ``FAULT_CAUSE`` bit and ``IRQ_STATUS.STREAM``, which ends the cycle after
-  the fault's cycle (see Refill),
-* for a framing fault, the edge that sets ``MODULE_FAULT.FRAME`` and
-  ``IRQ_STATUS.STREAM``, which ends the cycle after the one in which the beat
-  was accepted,
-* for an uncorrectable error, the edge that sets ``IRQ_STATUS.ECC_UNCORR``,
-* for a deadline miss, the edge that ends the cycle of the miss (see
-  Latency),
-* for a swap whose digest did not match, the edge at which the swap takes
-  effect.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
 
-The flag reads 0 from the cycle after the edge of the event. In every cycle
-the decision path uses the same flag that a ``STATUS`` or ``ARM_STATUS`` read
-completing in that cycle returns. A decision in the first cycle after the
-edge therefore finds the block disarmed, and a policy trip caused by the
-event has that cycle as its trip cycle. The bits are write-one-to-clear.
+   * - event
+     - edge of the event
+     - also changing at that edge
+   * - protected write
+     - the edge that completes the write, at which its value takes effect
+     - the written register
+   * - gap, order or stale fault of cavity ``c``
+     - the edge that ends the cycle after the fault's cycle (see Refill)
+     - the ``FAULT_CAUSE[c]`` bit, ``FAULT_GAP``, ``FAULT_ORDER`` or
+       ``FAULT_STALE``, ``FAULT_CAV[c]`` and ``IRQ_STATUS.STREAM``
+   * - framing fault
+     - the edge that ends the cycle after the one in which the beat was
+       accepted
+     - ``MODULE_FAULT.FRAME``, ``FAULT_FRAME`` and ``IRQ_STATUS.STREAM``
+   * - uncorrectable error
+     - the edge at which the failing read is flagged
+     - the ``ECC_UNCORR`` counter of the memory and
+       ``IRQ_STATUS.ECC_UNCORR``
+   * - schedule error
+     - the edge that ends the cycle after the failing cycle (see Single
+       upsets)
+     - ``SCHED_ERR`` and ``IRQ_STATUS.ECC_UNCORR`` when the failing cycle is
+       counted
+   * - deadline miss
+     - the edge that ends the cycle of the miss (see Latency)
+     - ``DEADLINE_MISS`` and ``IRQ_STATUS.DEADLINE``
+   * - swap whose digest did not match
+     - the edge at which the swap takes effect
+     - the swap's ``ARM_STATUS`` fields and ``IRQ_STATUS.SWAP``
+
+``IRQ_STATUS.DISARM`` sets at every edge at which the flag falls from 1 to 0,
+and at no other. ``STATUS.armed``, ``ARM_STATUS`` bit 0 and ``IRQ_RAW`` bit 5
+all show the flag. A read that completes in the cycle that the edge of the
+event ends still returns every one of these registers as it was before the
+event, and a read that completes in the next cycle returns the new values. For
+example, for a gap fault revealed by a sample accepted in cycle ``n``, reads
+completing in cycle ``n + 1`` return ``STATUS.armed`` 1 and the old
+``FAULT_GAP``, and reads completing in cycle ``n + 2`` return 0 and the
+incremented count. Since ``irq`` is a flop, an enabled interrupt of the event
+rises in the cycle after that.
+
+In every cycle the decision path uses the same flag that a ``STATUS`` or
+``ARM_STATUS`` read completing in that cycle returns. A decision in the first
+cycle after the edge therefore finds the block disarmed, and a policy trip
+caused by the event has that cycle as its trip cycle. The bits are
+write-one-to-clear.
 
 ===  ============  =============================================================
 bit  name          event
