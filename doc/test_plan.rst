@@ -471,6 +471,34 @@ Top-level tests
        cavity flops). A pass flip is requested at a random point of an
        evaluation, so it lands on the next pass of any cavity and layer, and
        assertions are off from the flip until that evaluation has decided.
+   * - ``edges``
+     - default
+     - The edges of the disarm events that the stream, a planted error and
+       the deadline can make: gap, order and stale faults, a framing fault
+       on ``TLAST``, a double-bit error in the inactive bank and a deadline
+       miss. Back-to-back reads are placed so that ``STATUS``,
+       ``ARM_STATUS``, ``IRQ_STATUS``, ``IRQ_RAW``, ``DISARM_CAUSE``, the
+       four stream fault counters, ``DEADLINE_MISS``, ``FAULT_CAV`` and
+       ``FAULT_CAUSE`` of the faulting cavity, ``MODULE_FAULT`` and the
+       three ``ECC_UNCORR`` counters are each read, for every kind of
+       event, in the cycle before the cycle that the edge ends, in that
+       cycle and in the cycle after. Every read is held against the model
+       with no settle time, and each read next to an edge also against the
+       value the specification gives from the registers read before the
+       event. The flag registers are read at events of an armed block. The
+       others are also read at stream faults of a disarmed block, which
+       change them at the same edge, so that fewer refills are needed.
+
+       The scrubber's read cannot be placed, so the edge of an error is
+       taken as two cycles before ``irq`` rises, and errors are planted
+       until every register has been read on every side of one. With
+       ``DEADLINE`` at 200 every evaluation misses, so the block is armed
+       by a same-bank swap at the end of an evaluation whose miss has been
+       cleared from ``DISARM_CAUSE``, and the next evaluation's miss is the
+       event. A protected write is left out, because the APB port completes
+       no other transfer in the cycle before, in or after the write.
+       Schedule errors and swaps with a digest that does not match are not
+       made by this test.
 
 Upset tests
 -----------

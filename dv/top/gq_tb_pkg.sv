@@ -47,6 +47,7 @@ package gq_tb_pkg;
   `include "gq_tests_upset.svh"
   `include "gq_tests_cover.svh"
   `include "gq_tests_review.svh"
+  `include "gq_tests_edges.svh"
 endpackage
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */
