@@ -452,9 +452,9 @@ Top-level tests
        the model. As a control, with the model stopped, two copies of the
        valid bit of the trigger queue's head entry are upset while a
        trigger waits in it. The lost trigger must raise one miss and the
-       seven evaluations after it none. Assertions are off from the first
-       withheld decision on, because the checkers rightly flag it and the
-       output schedule checker does not come back in step.
+       seven evaluations after it none. The agent tells the checkers of the
+       sequencer and the output schedule of each withheld strobe and of the
+       lost trigger, so assertions stay on throughout.
    * - ``seu_tags``
      - default
      - 24 flips through the hooks of the checkers bound to the MAC array,
@@ -469,8 +469,10 @@ Top-level tests
        output, and every score must match the model, except those of a
        cavity hit by a pass flip that can change data (all but the head's
        cavity flops). A pass flip is requested at a random point of an
-       evaluation, so it lands on the next pass of any cavity and layer, and
-       assertions are off from the flip until that evaluation has decided.
+       evaluation, so it lands on the next pass of any cavity and layer. The
+       agent tells the checkers of the sequencer and the output schedule of
+       each pass flip, and they excuse the datapath's tags and constant
+       halves until that evaluation ends, with assertions on throughout.
 
 Upset tests
 -----------

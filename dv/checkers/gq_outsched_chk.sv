@@ -13,6 +13,12 @@ module gq_outsched_chk #(
     input logic                           sq_end,
     input logic                           sq_dec_vld,
     input logic [           CAV_BITS-1:0] sq_dec_cav,
+    input logic                           rq_vld,
+    input logic [LAYER_BITS+CAV_BITS-1:0] rq_tag,
+    input logic [                    1:0] rq_grp,
+    input logic                           rq_last,
+    input logic                           hd_vld,
+    input logic [           CAV_BITS-1:0] hd_cav,
     input logic                           os_vld,
     input logic [LAYER_BITS+CAV_BITS-1:0] os_tag,
     input logic [                    1:0] os_grp,
@@ -33,9 +39,26 @@ module gq_outsched_chk #(
   localparam int OUT_LN = GQ_HS_MAC_DELAY + SLICES_LN - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY;
   localparam int DEC_DELAY = OUT_LN + RQ_GROUPS - 1 + GQ_HD_LATENCY;
 
-  // A testbench that flips datapath flops on purpose sets this, because the
-  // tag check is then expected to fail.
-  bit upsets_expected = 1'b0;
+  // TESTBENCH EVENTS
+  // A testbench that forces a decision strobe away calls tb_withhold in that
+  // cycle, and one that flips a control flop of a MAC pass calls tb_upset
+  // after the flip. The pass may then leave the schedule until the end of
+  // the evaluation in progress, and the tag check must still fail exactly
+  // where the datapath does.
+  int withholds = 0;
+  int withholds_seen;
+  int withheld_cav = 0;
+  int upsets = 0;
+  int upsets_closed;
+
+  task automatic tb_withhold(int cav);
+    withheld_cav = cav;
+    withholds++;
+  endtask
+
+  task automatic tb_upset();
+    upsets++;
+  endtask
 
   typedef struct {
     longint due;
@@ -48,6 +71,7 @@ module gq_outsched_chk #(
   group_t groups   [    $];
   group_t decisions[    $];
   int     seen     [N_CAV];
+  bit     missing  [N_CAV];
   int     next_cav;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -55,10 +79,16 @@ module gq_outsched_chk #(
       cycle <= 0;
       groups.delete();
       decisions.delete();
-      next_cav <= 0;
-      for (int c = 0; c < N_CAV; c++) seen[c] <= 0;
+      next_cav       <= 0;
+      withholds_seen <= withholds;
+      upsets_closed  <= upsets;
+      for (int c = 0; c < N_CAV; c++) begin
+        seen[c]    <= 0;
+        missing[c] <= 1'b0;
+      end
     end else begin
-      bit exp_vld, exp_dec;
+      bit exp_vld, exp_dec, withheld, slot, rq_fail, hd_fail;
+      int slot_cav;
       group_t exp;
       exp_vld = groups.size() > 0 && groups[0].due == cycle;
       exp = exp_vld ? groups[0] : '{0, 0, 0, 0};
@@ -85,28 +115,69 @@ module gq_outsched_chk #(
       end
 
       // DECISIONS FOLLOW THE LAST LAYER'S WINDOWS
-      exp_dec = decisions.size() > 0 && decisions[0].due == cycle;
-      a_decision_scheduled :
-      assert (sq_dec_vld == exp_dec && (!exp_dec || int'(sq_dec_cav) == decisions[0].cav))
-      else $error("decision strobe %0b cavity %0d off the schedule", sq_dec_vld, sq_dec_cav);
+      exp_dec  = decisions.size() > 0 && decisions[0].due == cycle;
+      withheld = withholds != withholds_seen;
+      withholds_seen <= withholds;
+      if (withheld) begin
+        a_withheld_strobe :
+        assert (exp_dec && decisions[0].cav == withheld_cav && !sq_dec_vld)
+        else $error("decision of cavity %0d withheld off the schedule", withheld_cav);
+      end else begin
+        a_decision_scheduled :
+        assert (sq_dec_vld == exp_dec && (!exp_dec || int'(sq_dec_cav) == decisions[0].cav))
+        else $error("decision strobe %0b cavity %0d off the schedule", sq_dec_vld, sq_dec_cav);
+      end
       if (exp_dec) void'(decisions.pop_front());
 
       // ONE DECISION PER CAVITY PER EVALUATION
-      if (sq_dec_vld) begin
+      // A withheld strobe keeps its place in cavity order and leaves its
+      // cavity undecided. Every evaluation starts again at cavity 0.
+      slot     = sq_dec_vld || withheld;
+      slot_cav = withheld ? withheld_cav : int'(sq_dec_cav);
+      if (slot) begin
         a_decision_order :
-        assert (int'(sq_dec_cav) == next_cav)
-        else $error("decision of cavity %0d where cavity %0d is next", sq_dec_cav, next_cav);
-        seen[sq_dec_cav] <= seen[sq_dec_cav] + 1;
-        next_cav <= next_cav == N_CAV - 1 ? 0 : next_cav + 1;
+        assert (slot_cav == next_cav)
+        else $error("decision of cavity %0d where cavity %0d is next", slot_cav, next_cav);
       end
+      if (sq_dec_vld) seen[sq_dec_cav] <= seen[sq_dec_cav] + 1;
+      if (withheld) missing[withheld_cav] <= 1'b1;
       if (sq_end) begin
+        a_all_slots :
+        assert (next_cav == N_CAV && !slot)
+        else $error("evaluation ends after %0d decisions", next_cav);
         for (int c = 0; c < N_CAV; c++) begin
           a_one_decision_each :
-          assert (seen[c] == 1)
+          assert (seen[c] == (missing[c] ? 0 : 1))
           else $error("cavity %0d got %0d decisions in the evaluation", c, seen[c]);
-          seen[c] <= 0;
+          seen[c]    <= 0;
+          missing[c] <= 1'b0;
         end
+        next_cav <= 0;
+      end else if (slot) begin
+        next_cav <= next_cav + 1;
       end
+
+      // TAG CHECK
+      // The requantizer output is compared with the expected group and the
+      // head's strobe with the decision strobe, in every cycle in which
+      // either side is valid. Without an upset only a withheld strobe may
+      // leave the head's own strobe unmatched.
+      rq_fail = (rq_vld || exp_vld) &&
+          !(rq_vld && exp_vld && int'(rq_tag[LAYER_BITS+CAV_BITS-1:CAV_BITS]) == exp.layer &&
+            int'(rq_tag[CAV_BITS-1:0]) == exp.cav && int'(rq_grp) == exp.grp &&
+            rq_last == (exp.grp == RQ_GROUPS - 1));
+      hd_fail = (hd_vld || sq_dec_vld) && !(hd_vld && sq_dec_vld && hd_cav == sq_dec_cav);
+      a_tag_check :
+      assert (os_bad == (rq_fail || hd_fail))
+      else
+        $error(
+            "tag check %0b, requantizer %0b head %0b off the schedule", os_bad, rq_fail, hd_fail
+        );
+      a_datapath_on_schedule :
+      assert (upsets != upsets_closed ||
+              (!rq_fail && (!hd_fail || (withheld && hd_vld && int'(hd_cav) == withheld_cav))))
+      else $error("requantizer %0b head %0b off the schedule with no upset", rq_fail, hd_fail);
+      if (sq_end) upsets_closed <= upsets;
 
       if (sq_win) begin
         longint first;
@@ -121,12 +192,6 @@ module gq_outsched_chk #(
       cycle <= cycle + 1;
     end
   end
-
-  // FAULT-FREE TAGS
-  // Without an upset the datapath's tags and the head's strobe are exactly
-  // the schedule's, so decisions keep the head's timing.
-  a_tags_match_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n || upsets_expected) !os_bad);
 
 endmodule
 
@@ -145,6 +210,12 @@ bind gq_outsched gq_outsched_chk #(
     .sq_end      (sq_end),
     .sq_dec_vld  (sq_dec_vld),
     .sq_dec_cav  (sq_dec_cav),
+    .rq_vld      (rq_vld),
+    .rq_tag      (rq_tag),
+    .rq_grp      (rq_grp),
+    .rq_last     (rq_last),
+    .hd_vld      (hd_vld),
+    .hd_cav      (hd_cav),
     .os_vld      (os_vld),
     .os_tag      (os_tag),
     .os_grp      (os_grp),

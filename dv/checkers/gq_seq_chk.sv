@@ -165,14 +165,32 @@ module gq_seq_chk #(
 
   assign const_index = int'(row_idx) - weight_rows(row_layer);
 
-  // A testbench that upsets a pipeline flop can end a vector early, which this count would
-  // keep for ever. It calls tb_resync, and the count is cleared at the next evaluation end,
-  // when no vector is in flight.
-  int resync_requests = 0;
-  int resync_done;
+  // TESTBENCH EVENTS
+  // A testbench that flips a control flop of a MAC pass calls tb_upset after
+  // the flip. The pass may then be dropped or take the other half's
+  // constants, so the constant checks pause until the end of the evaluation
+  // in progress. A testbench that forces a decision strobe away calls
+  // tb_withhold in that cycle, and one that upsets the trigger queue so that
+  // its only waiting trigger is lost calls tb_trigger_lost in that cycle.
+  int upsets = 0;
+  int upsets_closed;
+  int withholds = 0;
+  int withholds_seen;
+  int withheld_cav = 0;
+  int losses = 0;
+  int losses_seen;
 
-  task automatic tb_resync();
-    resync_requests++;
+  task automatic tb_upset();
+    upsets++;
+  endtask
+
+  task automatic tb_withhold(int cav);
+    withheld_cav = cav;
+    withholds++;
+  endtask
+
+  task automatic tb_trigger_lost();
+    losses++;
   endtask
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,8 +198,9 @@ module gq_seq_chk #(
       inflight    <= '{0, 0};
       const_layer <= '{4'd0, 4'd0};
       const_rows  <= '{0, 0};
-      resync_done <= 0;
+      upsets_closed <= upsets;
     end else begin
+      automatic logic upset_open = upsets != upsets_closed;
       automatic logic mc_parity = mc_tag[CW];
       automatic logic rq_parity = rq_tag[CW];
       automatic logic row_parity = row_layer[0];
@@ -189,7 +208,7 @@ module gq_seq_chk #(
 
       if (const_row) begin
         a_const_half_free :
-        assert (inflight[row_parity] == 0 && !(mc_vld && mc_parity == row_parity))
+        assert (upset_open || (inflight[row_parity] == 0 && !(mc_vld && mc_parity == row_parity)))
         else $error("constant row of layer %0d lands while its half is in use", row_layer);
         if (const_index == 0) begin
           const_layer[row_parity] <= row_layer;
@@ -201,14 +220,26 @@ module gq_seq_chk #(
 
       if (mc_vld) begin
         a_const_loaded :
-        assert (const_layer[mc_parity] == mc_tag[TW-1:CW] && const_rows[mc_parity] == CROWS)
+        assert (upset_open ||
+                (const_layer[mc_parity] == mc_tag[TW-1:CW] && const_rows[mc_parity] == CROWS))
         else $error("layer %0d reaches the requantizer before its constants", mc_tag[TW-1:CW]);
         next_inflight[mc_parity] = next_inflight[mc_parity] + 1;
       end
       if (rq_vld && rq_last) next_inflight[rq_parity] = next_inflight[rq_parity] - 1;
-      if (eval_done && resync_done != resync_requests) begin
-        inflight    <= '{0, 0};
-        resync_done <= resync_requests;
+
+      // Every vector of an evaluation has left the requantizer when it ends,
+      // so the count starts again from zero there.
+      if (eval_done) begin
+        a_vectors_drained :
+        assert (upset_open || (next_inflight[0] == 0 && next_inflight[1] == 0))
+        else
+          $error(
+              "%0d and %0d vectors in flight at the end of the evaluation",
+              next_inflight[0],
+              next_inflight[1]
+          );
+        inflight      <= '{0, 0};
+        upsets_closed <= upsets;
       end else begin
         inflight <= next_inflight;
       end
@@ -257,10 +288,17 @@ module gq_seq_chk #(
       max_model        <= '0;
       eval_max         <= '0;
       boundaries_alone <= 0;
+      withholds_seen   <= withholds;
+      losses_seen      <= losses;
       for (int c = 0; c < N_CAV; c++) static_lat[c] <= -1;
     end else begin
       automatic longint latency = cycle - eval_ref;
       automatic logic [15:0] latency16 = latency[15:0];
+      automatic logic withheld = withholds != withholds_seen;
+      automatic logic lost = losses != losses_seen;
+
+      withholds_seen <= withholds;
+      losses_seen    <= losses;
 
       cycle <= cycle + 1;
 
@@ -269,6 +307,13 @@ module gq_seq_chk #(
         assert (refs.size() < 2)
         else $error("trigger arrived with two already waiting");
         refs.push_back(cycle - GQ_TRIG_DELAY);
+      end
+
+      if (lost) begin
+        a_lost_trigger_waits :
+        assert (refs.size() == 1 && !(sq_win && sq_win_layer == 0 && sq_win_cav == 0))
+        else $error("trigger lost with %0d waiting or as its evaluation starts", refs.size());
+        if (refs.size() > 0) void'(refs.pop_front());
       end
 
       if (sq_win && sq_win_layer == 0 && sq_win_cav == 0) begin
@@ -313,8 +358,20 @@ module gq_seq_chk #(
         if (latency16 > eval_max) eval_max <= latency16;
       end
 
+      // A withheld strobe keeps its place in cavity order and decides nothing.
+      if (withheld) begin
+        a_withheld_strobe :
+        assert (!dec_vld && in_eval && withheld_cav == next_cav)
+        else
+          $error(
+              "decision of cavity %0d withheld where cavity %0d is next", withheld_cav, next_cav
+          );
+        next_cav <= next_cav + 1;
+      end
+
       // One miss for each evaluation, in the cycle after the one in which its
-      // latency reaches DEADLINE, or in which it ends, with a cavity undecided.
+      // latency reaches DEADLINE, or in which it ends, with a cavity undecided,
+      // or in which its trigger is lost from the queue.
       begin
         automatic logic miss_now = 1'b0;
         automatic longint refs_next[$] = wait_refs;
@@ -322,6 +379,11 @@ module gq_seq_chk #(
         automatic logic [N_CAV-1:0] dec_now = run_dec;
         automatic logic late_now = run_late;
         if (dec_vld && run_open) dec_now[dec_cav] = 1'b1;
+        if (lost && refs_next.size() > 0) begin
+          if (!late_next[0]) miss_now = 1'b1;
+          void'(refs_next.pop_front());
+          void'(late_next.pop_front());
+        end
         foreach (refs_next[i]) begin
           if (!late_next[i] && cycle - refs_next[i] >= longint'(cfg_deadline)) begin
             miss_now = 1'b1;
@@ -353,7 +415,8 @@ module gq_seq_chk #(
         wait_late     <= late_next;
         miss_expect_q <= miss_now;
       end
-      last_dec_q <= dec_vld && int'(dec_cav) == N_CAV - 1;
+      last_dec_q <= (dec_vld && int'(dec_cav) == N_CAV - 1) ||
+          (withheld && withheld_cav == N_CAV - 1);
       if (max_lat_clr) max_model <= dec_vld ? latency16 : '0;
       else if (dec_vld && latency16 > max_model) max_model <= latency16;
 

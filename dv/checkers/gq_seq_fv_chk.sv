@@ -43,6 +43,36 @@ module gq_seq_fv_chk #(
 
   assign eval_start = sq_win && sq_win_layer == 0 && sq_win_cav == 0;
 
+  // TESTBENCH EVENTS
+  // A testbench that forces a decision strobe away calls tb_withhold in that
+  // cycle, and one that upsets the trigger queue so that its only waiting
+  // trigger is lost calls tb_trigger_lost in that cycle.
+  int   withholds = 0;
+  int   withholds_seen;
+  int   withheld_cav = 0;
+  int   losses = 0;
+  int   losses_seen;
+  logic withheld;
+  logic lost;
+
+  task automatic tb_withhold(int cav);
+    withheld_cav = cav;
+    withholds++;
+  endtask
+
+  task automatic tb_trigger_lost();
+    losses++;
+  endtask
+
+  assign withheld = withholds != withholds_seen;
+  assign lost = losses != losses_seen;
+
+  // Counted at every edge, reset or not, so the first cycle after reset sees no event.
+  always_ff @(posedge clk) begin
+    withholds_seen <= withholds;
+    losses_seen    <= losses;
+  end
+
   // A trigger that arrives after the init pass has the DEADLINE reset value
   // from its reference cycle to the last decision of its evaluation.
   localparam int DEC_BOUND = int'(GQ_DEADLINE_RST);
@@ -76,7 +106,7 @@ module gq_seq_fv_chk #(
 
       for (int k = 0; k < QUEUE; k++) age[k] = age[k] + 1;
 
-      if (eval_start) begin
+      if (eval_start || lost) begin
         for (int k = 0; k < QUEUE - 1; k++) begin
           vld[k]  = vld[k+1];
           age[k]  = age[k+1];
@@ -109,6 +139,9 @@ module gq_seq_fv_chk #(
 
   a_start_progress :
   assert property (@(posedge clk) disable iff (!rst_n) wait_vld[0] |-> wait_age[0] <= START_BOUND);
+
+  a_lost_trigger_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> wait_vld == 1 && !eval_start);
 
   a_start_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> wait_vld[0] &&
@@ -148,7 +181,8 @@ module gq_seq_fv_chk #(
   // DEADLINE MISSES
   // An evaluation, waiting or running, whose latency is at or above the DEADLINE of the cycle
   // and whose decisions are not all in by the end of that cycle, or that ends with one
-  // outstanding, raises one miss in the next cycle, unless it has raised one.
+  // outstanding, or whose trigger is lost in that cycle, raises one miss in the next cycle,
+  // unless it has raised one.
   logic miss_expect_q;
 
   always_comb begin
@@ -161,7 +195,7 @@ module gq_seq_fv_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) miss_expect_q <= 1'b0;
-    else miss_expect_q <= wait_due != '0 || eval_due;
+    else miss_expect_q <= wait_due != '0 || eval_due || (lost && !wait_miss[0]);
   end
 
   a_deadline_miss_once :
@@ -224,11 +258,16 @@ module gq_seq_fv_chk #(
     end
   end
 
+  // A withheld strobe decides nothing and is due like any other.
   for (genvar c = 0; c < N_CAV; c++) begin : g_cav
     a_decision_when_due :
-    assert property (
-        @(posedge clk) disable iff (!rst_n) (dec_vld && int'(dec_cav) == c) == (due[c] == 1));
+    assert property (@(posedge clk) disable iff (!rst_n) (dec_vld && int'(dec_cav) == c) ==
+                     (due[c] == 1 && !(withheld && withheld_cav == c)));
   end
+
+  a_withheld_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   withheld |-> !dec_vld && withheld_cav < N_CAV && due[withheld_cav] == 1);
 
 endmodule
 

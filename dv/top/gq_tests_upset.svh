@@ -1199,18 +1199,15 @@ class gq_tests_upset extends gq_tests_ctrl;
 
     // BETWEEN EVALUATIONS
     // The swap took effect at the boundary after the latest evaluation, so the next strobe of
-    // the cavity belongs to the next evaluation. The bound checkers rightly flag the missing
-    // decision, and the output schedule checker counts decisions in cavity order from reset, so
-    // it never comes back in step. Assertions therefore stay off for the rest of the test. The
-    // tag check may see the missing strobe against the head's and raise a schedule error,
-    // which names no cavity and goes to the model as it is seen.
+    // the cavity belongs to the next evaluation. The agent tells the bound checkers of the
+    // strobe it withholds. The tag check may see the missing strobe against the head's and
+    // raise a schedule error, which names no cavity and goes to the model as it is seen.
     index = gqm_eval_count();
     if (index > 0) void'(gqm_eval_decided(index - 1, previous));
     env.read(gq_regs::DEADLINE_MISS, misses);
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
     strobes = up.vif.withheld_count;
     schedule_errors = 0;
-    $assertoff;
     gqm_withhold(index, cav);
     up.withhold(cav);
     limit = vif.cycle + 3 * env.TICK;
@@ -1307,7 +1304,6 @@ class gq_tests_upset extends gq_tests_ctrl;
     logic [127:0] empty, held;
     longint limit;
 
-    $assertoff;
     env.sb.enter_reset();
     env.permits.paused = 1;
     env.stream.start(vif.cycle + 20);
@@ -1436,15 +1432,12 @@ class gq_tests_upset extends gq_tests_ctrl;
 
     // FLIP
     // A pass flip waits for the next pass, so it is requested at a random point of the
-    // evaluation to reach every cavity and layer. The sequencer's checker counts the vectors
-    // in flight again only from the end of the evaluation, so assertions are off until the
-    // evaluation has decided.
+    // evaluation to reach every cavity and layer.
     if (expect_error) begin
       int offset = $urandom_range(520, 20);
       env.wait_evals(index + 1);
       void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
       while (vif.cycle < ref_cycle + offset) @(negedge vif.clk);
-      $assertoff;
     end
     flips = up.vif.tag_flips;
     up.request(0, gq_upset::KIND_TAG, stage, unit, 0, bitpos, -1, 0, word);
@@ -1507,7 +1500,6 @@ class gq_tests_upset extends gq_tests_ctrl;
       void'(gqm_eval_get(evals - 1, ref_cycle, valid, features, scores, flags));
       while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
     end
-    $asserton;
     env.wait_evals(gqm_eval_count() + 2);
     wait_between_evaluations();
     evals = gqm_eval_count() - index;

@@ -245,7 +245,45 @@ module gq_upset_agent #(
     bus.tmr_deadline  = TMR_SEQ_BASE + 5;
   end
 
-  `GQ_UP_TMR(TMR_SEQ_BASE, tb_top.dut.u_net.u_seq.u_tq0)
+  // QUEUE HEAD
+  // Written out in full, because two upset copies of its valid bit lose the waiting trigger,
+  // and the sequencer's checkers are told so in that cycle.
+  initial bus.tmr_width[TMR_SEQ_BASE] = $bits(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q);
+
+  function automatic bit head_valid();
+    logic [127:0] copy_a, copy_b, copy_c, voted;
+    copy_a = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q);
+    copy_b = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.state_q);
+    copy_c = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.state_q);
+    voted  = (copy_a & copy_b) | (copy_a & copy_c) | (copy_b & copy_c);
+    return voted[bus.tmr_width[TMR_SEQ_BASE]-1];
+  endfunction
+
+  task automatic upset_queue_head();
+    bit held;
+    held = head_valid();
+    if (bus.op == 0 && bus.copies[0]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.tb_upset(bus.bit0);
+    if (bus.op == 0 && bus.copies[1]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.tb_upset(bus.bit0);
+    if (bus.op == 0 && bus.copies[2]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.tb_upset(bus.bit0);
+    if (held && !head_valid()) begin
+      tb_top.dut.u_net.u_seq_chk.tb_trigger_lost();
+      tb_top.dut.u_net.u_seq.u_seq_fv_chk.tb_trigger_lost();
+    end
+    bus.word = {
+      256'd0,
+      128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.state_q) ^
+          128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q),
+      128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.state_q) ^
+          128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q)
+    };
+    bus.word[383:256] = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q);
+    bus.hits++;
+  endtask
+
+  always @(bus.requests) begin
+    `GQ_UP_HIT(bus.kind == KIND_TMR && bus.unit == TMR_SEQ_BASE) upset_queue_head();
+  end
+
   `GQ_UP_TMR(TMR_SEQ_BASE + 1, tb_top.dut.u_net.u_seq.u_tq1)
   `GQ_UP_TMR(TMR_SEQ_BASE + 2, tb_top.dut.u_net.u_seq.u_sched)
   `GQ_UP_TMR(TMR_SEQ_BASE + 3, tb_top.dut.u_net.u_seq.u_eval)
@@ -303,14 +341,19 @@ module gq_upset_agent #(
 
   // WITHHELD DECISIONS
   // The strobe is seen at the falling edge and forced low until the next falling edge, so the
-  // edge that ends its cycle samples 0 everywhere the port reaches.
+  // edge that ends its cycle samples 0 everywhere the port reaches. The checkers that follow
+  // the strobe are told of it before that edge.
   localparam int KIND_WITHHOLD = 7;
 
   task automatic withhold_decision(input int cav);
-    do @(negedge tb_top.clk);
+    @(negedge tb_top.clk);
     while (!(tb_top.dut.u_net.u_seq.sq_dec_vld === 1'b1 &&
-             int'(tb_top.dut.u_net.u_seq.sq_dec_cav) == cav));
+             int'(tb_top.dut.u_net.u_seq.sq_dec_cav) == cav))
+      @(negedge tb_top.clk);
     force tb_top.dut.u_net.u_seq.sq_dec_vld = 1'b0;
+    tb_top.dut.u_net.u_seq_chk.tb_withhold(cav);
+    tb_top.dut.u_net.u_seq.u_seq_fv_chk.tb_withhold(cav);
+    tb_top.dut.u_net.u_outsched.u_outsched_chk.tb_withhold(cav);
     bus.withheld_cycle = tb_top.tb.cycle;
     @(negedge tb_top.clk);
     release tb_top.dut.u_net.u_seq.sq_dec_vld;
@@ -340,13 +383,9 @@ module gq_upset_agent #(
   // runs apart from the request, and tag_flips counts the flips done.
   localparam int KIND_TAG = 8;
 
-  initial begin
-    bus.tag_hooks = 1'b1;
-    tb_top.dut.u_net.u_outsched.u_outsched_chk.upsets_expected = 1'b1;
-  end
+  initial bus.tag_hooks = 1'b1;
 
   task automatic flip_tag(input int stage, input int unit, input int bitpos);
-    if (stage > 0) tb_top.dut.u_net.u_seq_chk.tb_resync();
     case (stage)
       0: tb_top.dut.u_net.u_hist.u_feed_chk.tb_upset(unit % 2, unit / 2, bitpos);
       1: begin
@@ -360,6 +399,10 @@ module gq_upset_agent #(
       end
       default: tb_top.dut.u_net.u_head.u_head_chk.tb_upset(unit, bitpos, 1'b1);
     endcase
+    if (stage > 0) begin
+      tb_top.dut.u_net.u_seq_chk.tb_upset();
+      tb_top.dut.u_net.u_outsched.u_outsched_chk.tb_upset();
+    end
     bus.tag_cycle = tb_top.tb.cycle;
     bus.tag_flips++;
   endtask
