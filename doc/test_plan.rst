@@ -594,6 +594,15 @@ Unit tests
        late evaluations back to back raise one miss each, and ``DEADLINE``
        writes during an evaluation raise the miss in the second cycle after
        the write.
+   * - ``outsched``
+     - The failing-cycle flag, the ``SCHED_ERR`` count event and the refill
+       restarts of the output schedule's tag check against a reference. No
+       window is issued, so every failing cycle comes from the head's strobe
+       against the scheduled decision. Directed cases put failures in the
+       cycle that ends an evaluation and runs across an end, and 40,000
+       random cycles follow. The bound checker ``gq_sched_err_chk`` asserts
+       the counting rule of ``SCHED_ERR`` from the failing-cycle flag and the
+       end strobe, here and in every top-level build.
    * - ``pm``, ``pm_small``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race, for eight and for

@@ -23,7 +23,8 @@ module gq_outsched_chk #(
     input logic [LAYER_BITS+CAV_BITS-1:0] os_tag,
     input logic [                    1:0] os_grp,
     input logic                           os_last,
-    input logic                           os_bad
+    input logic                           os_bad,
+    input logic                           os_fail
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most are not used here
@@ -73,6 +74,7 @@ module gq_outsched_chk #(
   int     seen     [N_CAV];
   bit     missing  [N_CAV];
   int     next_cav;
+  bit     fail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,6 +84,7 @@ module gq_outsched_chk #(
       next_cav       <= 0;
       withholds_seen <= withholds;
       upsets_closed  <= upsets;
+      fail_q         <= 1'b0;
       for (int c = 0; c < N_CAV; c++) begin
         seen[c]    <= 0;
         missing[c] <= 1'b0;
@@ -179,6 +182,12 @@ module gq_outsched_chk #(
       else $error("requantizer %0b head %0b off the schedule with no upset", rq_fail, hd_fail);
       if (sq_end) upsets_closed <= upsets;
 
+      // FAILING CYCLE FLAG
+      a_fail_flag :
+      assert (os_fail == fail_q)
+      else $error("failing cycle flag %0b, the check failed %0b", os_fail, fail_q);
+      fail_q <= rq_fail || hd_fail;
+
       if (sq_win) begin
         longint first;
         first = sq_win_layer == 0 ? longint'(OUT_L0) : longint'(OUT_LN);
@@ -220,5 +229,6 @@ bind gq_outsched gq_outsched_chk #(
     .os_tag      (os_tag),
     .os_grp      (os_grp),
     .os_last     (os_last),
-    .os_bad      (os_bad)
+    .os_bad      (os_bad),
+    .os_fail     (os_fail)
 );
