@@ -707,8 +707,8 @@ module gq_seq_fv (
         end
       end
       for (int c = 0; c < N_CAV; c++) begin
-        if (state == ST_RUN && layer == N_LAYERS - 1 && lcyc > c * PN && lcyc <= c * PN + PIPE_LAT)
-        begin
+        if (state == ST_RUN && layer == N_LAYERS - 1 && lcyc > c * PN &&
+            lcyc <= c * PN + PIPE_LAT) begin
           assert (int'(due[c]) == PIPE_LAT - (lcyc - c * PN - 1));
         end else begin
           assert (due[c] == '0);
@@ -736,8 +736,8 @@ module gq_seq_fv (
           if (lag) begin
             assert (!wait_miss[0] && age == int'(wait_age[0]) && dm_done(i) == '0);
           end else begin
-            assert (in_eval && !eval_miss && age == int'(eval_age) &&
-                    int'(next_dec) < N_CAV && dm_done(i) == N_CAV'((1 << next_dec) - 1));
+            assert (in_eval && !eval_miss && age == int'(eval_age) && int'(next_dec) < N_CAV &&
+                    dm_done(i) == N_CAV'((1 << next_dec) - 1));
           end
         end else begin
           assert (dm_done(i) == '0);

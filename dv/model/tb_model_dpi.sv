@@ -53,11 +53,13 @@ module tb_model_dpi;
     end
     check(gqm_eval_count() == 1, "one evaluation");
     check(gqm_eval_get(0, ref_cycle, valid, features, scores, flags
-          ) == 0 && valid == 1 && ref_cycle == 10 + 166 * 7 && flags == 32'h1_0000, "evaluation record");
+          ) == 0 && valid == 1 && ref_cycle == 10 + 166 * 7 && flags == 32'h1_0000,
+          "evaluation record");
     check(features[0][7:0] == 8'h7F && scores[0] == 0, "features and score of an empty bank");
     check(gqm_eval_decided(0, scores) == 1, "withheld decision");
     gqm_schedule_error(longint'(10 + 166 * 7 + 4), 0);
-    check(gqm_apb_read(32'h1BC, longint'(10 + 166 * 7 + 6), data, mask) == 0 && data == 1, "SCHED_ERR");
+    check(gqm_apb_read(32'h1BC, longint'(10 + 166 * 7 + 6), data, mask) == 0 && data == 1,
+          "SCHED_ERR");
     check(gqm_disarm_cause() == 32'h7, "disarm causes");
     gqm_stall(longint'(10 + 166 * 8));
     check(gqm_error() == "", "no API misuse");

@@ -1228,15 +1228,15 @@ class gq_tests_upset extends gq_tests_ctrl;
     withheld = gqm_eval_decided(index, decided);
     if (schedule_errors > 0)
       gq_log::info($sformatf(
-                   "the withheld decision of cavity %0d raised %0d schedule error", cav,
-                   schedule_errors));
+                   "withholding cavity %0d raised %0d schedule error", cav, schedule_errors));
 
     // THE HOOK
     if (up.vif.withheld_count != strobes + 1)
       gq_log::error($sformatf("no decision strobe of cavity %0d was withheld", cav));
-    else if (up.vif.withheld_cycle <= ref_cycle || up.vif.withheld_cycle > ref_cycle + env.sb.deadline)
+    else if (up.vif.withheld_cycle <= ref_cycle ||
+             up.vif.withheld_cycle > ref_cycle + env.sb.deadline)
       gq_log::error($sformatf(
-                    "decision of cavity %0d withheld in cycle %0d, outside evaluation %0d (reference %0d)",
+                    "cavity %0d withheld in cycle %0d, outside evaluation %0d (reference %0d)",
                     cav,
                     up.vif.withheld_cycle,
                     index,
@@ -1272,7 +1272,7 @@ class gq_tests_upset extends gq_tests_ctrl;
                     ));
     if (index > 0 && scores[cav][7:0] == previous[cav][7:0])
       gq_log::info($sformatf(
-                   "cavity %0d scored 0x%02x again, so SCORE does not show the decision was kept out",
+                   "cavity %0d scored 0x%02x again, so SCORE cannot show the decision was kept out",
                    cav,
                    scores[cav] & 'hFF
                    ));
@@ -1323,17 +1323,11 @@ class gq_tests_upset extends gq_tests_ctrl;
       held = word[383:256];
     end while (held == empty && vif.cycle < limit);
     if (held == empty || !held[valid_bit]) begin
-      gq_log::error($sformatf(
-                    "queue head 0x%0h within 100 cycles of the window, no trigger seen waiting", held
-                    ));
+      gq_log::error($sformatf("no trigger waiting by 100 cycles, queue head 0x%0h", held));
       return;
     end
     up.upset(gq_upset::KIND_TMR, unit, 0, valid_bit, 3'b011);
-    gq_log::info($sformatf(
-                 "control: valid bit of queue head 0x%0h upset in two copies at cycle %0d",
-                 held,
-                 vif.cycle
-                 ));
+    gq_log::info($sformatf("control: head 0x%0h, two valid copies upset at %0d", held, vif.cycle));
 
     env.wait_cycles(env.sb.deadline + 100);
     env.apb.read_value(gq_regs::DEADLINE_MISS, value);
@@ -1345,7 +1339,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.apb.read_value(gq_regs::EVAL_COUNT, evals_after);
     if (evals_after - evals_before < AFTER_LATE)
       gq_log::error($sformatf(
-                    "only %0d evaluations ended after the lost trigger", evals_after - evals_before));
+                    "%0d evaluations ended after the lost trigger", evals_after - evals_before));
     if (value != misses + 1)
       gq_log::error($sformatf(
                     "lost trigger: %0d misses in all, one expected, after %0d evaluations",
@@ -1385,7 +1379,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       return;
     end
     if (!up.vif.tag_hooks) begin
-      gq_log::error("seu_tags: this build has no hooks for the pipeline flops (GQ_UPSET_TAG_HOOKS)");
+      gq_log::error("seu_tags: no hooks for the pipeline flops in this build");
       return;
     end
     bring_up(rec, all_cav);
@@ -1448,7 +1442,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       return;
     end
     flagged = -1;
-    limit = up.vif.tag_cycle + 2 * env.TICK;
+    limit   = up.vif.tag_cycle + 2 * env.TICK;
     while (vif.cycle < limit) begin
       @(negedge vif.clk);
       if (vif.irq === 1'b1) begin
@@ -1471,8 +1465,8 @@ class gq_tests_upset extends gq_tests_ctrl;
         end
       end
       if (restarted > 1)
-        gq_log::error($sformatf("%s: %0d refill counts restarted, at most one expected", what,
-                                restarted));
+        gq_log::error($sformatf(
+                      "%s: %0d refill counts restarted, at most one expected", what, restarted));
       env.sb.post_schedule_error(vif.cycle, restarted == 1 ? cav : -1);
       tag_errors_seen++;
       if (!data_kept && restarted == 1) begin
@@ -1491,8 +1485,8 @@ class gq_tests_upset extends gq_tests_ctrl;
     if (expect_error && flagged < 0)
       gq_log::error($sformatf("%s flipped at %0d raised no interrupt", what, up.vif.tag_cycle));
     if (!expect_error && flagged >= 0)
-      gq_log::error($sformatf("%s: one voted copy flipped at %0d raised an interrupt", what,
-                              up.vif.tag_cycle));
+      gq_log::error($sformatf(
+                    "%s: one copy flipped at %0d raised an interrupt", what, up.vif.tag_cycle));
 
     // OUTCOME
     evals = gqm_eval_count();
@@ -1504,16 +1498,13 @@ class gq_tests_upset extends gq_tests_ctrl;
     wait_between_evaluations();
     evals = gqm_eval_count() - index;
     env.read(sched_err, value);
-    if (value != errors_before + int'(expect_error))
+    value -= errors_before;
+    if (value != int'(expect_error))
       gq_log::error($sformatf(
-                    "%s: SCHED_ERR rose by %0d, %0d expected",
-                    what,
-                    value - errors_before,
-                    int'(expect_error)
-                    ));
+                    "%s: SCHED_ERR rose by %0d, %0d expected", what, value, int'(expect_error)));
     if (expect_error) begin
-      expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field(
-                      "CAUSE_ECC"), {what, ", disarm cause"});
+      value = gq_regs::field("CAUSE_ECC");
+      expect_register(gq_regs::DISARM_CAUSE, value, value, {what, ", disarm cause"});
       if (was_armed) expect_armed(0, {what, ", armed flag"});
     end
     for (int c = 0; c < n_cav; c++)

@@ -1,8 +1,6 @@
-`define GQ_UP_HIT(cond) if (bus.requests > 0 && (cond))
-
 `define GQ_UP_MEM(cond, path) \
   always @(bus.requests) begin \
-    `GQ_UP_HIT(cond) begin \
+    if (bus.requests > 0 && (cond)) begin \
       if (bus.op == 0) begin \
         path.tb_flip(bus.address, bus.bit0); \
         if (bus.bit1 >= 0) path.tb_flip(bus.address, bus.bit1); \
@@ -15,7 +13,7 @@
 `define GQ_UP_TMR(number, path) \
   initial bus.tmr_width[number] = $bits(path.u_copy_a.state_q); \
   always @(bus.requests) begin \
-    `GQ_UP_HIT(bus.kind == KIND_TMR && bus.unit == (number)) begin \
+    if (bus.requests > 0 && bus.kind == KIND_TMR && bus.unit == (number)) begin \
       if (bus.op == 0 && bus.copies[0]) path.u_copy_a.tb_upset(bus.bit0); \
       if (bus.op == 0 && bus.copies[1]) path.u_copy_b.tb_upset(bus.bit0); \
       if (bus.op == 0 && bus.copies[2]) path.u_copy_c.tb_upset(bus.bit0); \
@@ -67,7 +65,8 @@ module gq_upset_agent #(
   // WEIGHT BANKS
   initial begin
     bus.bank_depth = $size(tb_top.dut.u_net.u_wstore.g_bank[0].u_bank.g_half[0].u_ram.g_array.mem);
-    bus.bank_width = $bits(tb_top.dut.u_net.u_wstore.g_bank[0].u_bank.g_half[0].u_ram.g_array.mem[0]);
+    bus.bank_width =
+        $bits(tb_top.dut.u_net.u_wstore.g_bank[0].u_bank.g_half[0].u_ram.g_array.mem[0]);
   end
 
   genvar bank, half;
@@ -110,10 +109,12 @@ module gq_upset_agent #(
 
   genvar layer, port;
   for (layer = 1; layer < N_LAYERS; layer++) begin : g_layer
+    // verilog_format: off  // the path does not fit on one line
     initial
       bus.hist_width[layer] = $bits(
           tb_top.dut.u_net.u_hist.g_layer[layer].g_ring.g_port[0].g_mem.u_ring.u_ram.g_array.mem[0]
       );
+    // verilog_format: on
 
     for (port = 0; port < ((N_CAV << (layer + 1)) > HS_PORT_WORDS ? 2 : 1); port++) begin : g_port
       `GQ_UP_MEM(bus.kind == KIND_HIST && bus.unit == layer && bus.index == port,
@@ -127,7 +128,7 @@ module gq_upset_agent #(
   initial bus.ring0_bits = $bits(tb_top.dut.u_net.u_hist.hs_ring0_q);
 
   always @(bus.requests) begin
-    `GQ_UP_HIT(bus.kind == KIND_RING0) begin
+    if (bus.requests > 0 && bus.kind == KIND_RING0) begin
       if (bus.op == 0) `GQ_UP_FLIP(tb_top.dut.u_net.u_hist.hs_ring0_q, bus.bit0);
       bus.hits++;
     end
@@ -136,9 +137,12 @@ module gq_upset_agent #(
   initial begin
     bus.ring0_bits = 0;
     bus.hist_ports[0] = 2;
-    bus.hist_width[0] = $bits(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem[0]);
-    bus.hist_depth[0][0] = $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem);
-    bus.hist_depth[0][1] = $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[1].u_ram.g_array.mem);
+    bus.hist_width[0] =
+        $bits(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem[0]);
+    bus.hist_depth[0][0] =
+        $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem);
+    bus.hist_depth[0][1] =
+        $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[1].u_ram.g_array.mem);
   end
 
   genvar slot;
@@ -189,7 +193,8 @@ module gq_upset_agent #(
     end
     `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 19, tb_top.dut.u_regs.u_cfg.g_cav[c].u_phi_ref)
     for (j = 0; j < 3; j++) begin : g_bs
-      `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 20 + j, tb_top.dut.u_regs.u_cfg.g_cav[c].g_bs[j].u_bs)
+      `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 20 + j,
+                 tb_top.dut.u_regs.u_cfg.g_cav[c].g_bs[j].u_bs)
     end
   end
 
@@ -281,7 +286,7 @@ module gq_upset_agent #(
   endtask
 
   always @(bus.requests) begin
-    `GQ_UP_HIT(bus.kind == KIND_TMR && bus.unit == TMR_SEQ_BASE) upset_queue_head();
+    if (bus.requests > 0 && bus.kind == KIND_TMR && bus.unit == TMR_SEQ_BASE) upset_queue_head();
   end
 
   `GQ_UP_TMR(TMR_SEQ_BASE + 1, tb_top.dut.u_net.u_seq.u_tq1)
@@ -308,7 +313,7 @@ module gq_upset_agent #(
       logic [11:0] state0;
       logic [11:0] state1;
       logic [11:0] state2;
-      `GQ_UP_HIT(bus.kind == KIND_DECIDE && bus.index == c) begin
+      if (bus.requests > 0 && bus.kind == KIND_DECIDE && bus.index == c) begin
         if (bus.op == 0) begin
           open_windows(bus.copies[2:0], 1'b0);
           if (bus.copies[0])
@@ -361,7 +366,7 @@ module gq_upset_agent #(
   endtask
 
   always @(bus.requests) begin
-    `GQ_UP_HIT(bus.kind == KIND_WITHHOLD) begin
+    if (bus.requests > 0 && bus.kind == KIND_WITHHOLD) begin
       fork
         withhold_decision(bus.index);
       join_none
@@ -408,7 +413,7 @@ module gq_upset_agent #(
   endtask
 
   always @(bus.requests) begin
-    `GQ_UP_HIT(bus.kind == KIND_TAG) begin
+    if (bus.requests > 0 && bus.kind == KIND_TAG) begin
       fork
         flip_tag(bus.unit, bus.index, bus.bit0);
       join_none
@@ -419,7 +424,7 @@ module gq_upset_agent #(
   // PERMIT COPIES
   // Unit 0 is the phase counter, 1 the pin flop of cavity index and 2 the summary pin flop.
   always @(bus.requests) begin
-    `GQ_UP_HIT(bus.kind == KIND_PERMIT) begin
+    if (bus.requests > 0 && bus.kind == KIND_PERMIT) begin
       if (bus.op == 0) begin
         open_windows(bus.copies[2:0], 1'b1);
         case (bus.unit)
@@ -451,7 +456,6 @@ module gq_upset_agent #(
   end
 endmodule
 
-`undef GQ_UP_HIT
 `undef GQ_UP_MEM
 `undef GQ_UP_TMR
 `undef GQ_UP_FLIP

@@ -118,7 +118,7 @@ module tb_gq_outsched;
         $error("cycle %0d: restart %b, expected %b", cycle, os_restart, restart_min);
       end
 
-      bad = failing_now();
+      bad   = failing_now();
       count = bad && !ref_failed && !ref_bad_prev;
       failing += int'(bad);
       counted += int'(count);

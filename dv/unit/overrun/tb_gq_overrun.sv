@@ -11,7 +11,7 @@ module tb_gq_overrun;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam int INIT_CYCLES = 900;  // init pass of the memories, triggers wait for it
   localparam int RELEASE_DELAY = 2;  // last layer-0 window to the feature release
-  localparam int DECISION_DELAY = 33;  // last-layer window to the head's decision, the schedule's figure
+  localparam int DECISION_DELAY = 33;  // last-layer window to decision, the schedule's figure
   localparam int RELEASE_BOUND = 64;  // evaluation start to feature release
   localparam int TICK = 1332;
   localparam int SAMPLE_GAP = TICK / 8;
