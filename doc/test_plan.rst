@@ -452,9 +452,9 @@ Top-level tests
        the model. As a control, with the model stopped, two copies of the
        valid bit of the trigger queue's head entry are upset while a
        trigger waits in it. The lost trigger must raise one miss and the
-       seven evaluations after it none. Assertions are off from the first
-       withheld decision on, because the checkers rightly flag it and the
-       output schedule checker does not come back in step.
+       seven evaluations after it none. The agent tells the checkers of the
+       sequencer and the output schedule of each withheld strobe and of the
+       lost trigger, so assertions stay on throughout.
    * - ``seu_tags``
      - default
      - 24 flips through the hooks of the checkers bound to the MAC array,
@@ -469,8 +469,10 @@ Top-level tests
        output, and every score must match the model, except those of a
        cavity hit by a pass flip that can change data (all but the head's
        cavity flops). A pass flip is requested at a random point of an
-       evaluation, so it lands on the next pass of any cavity and layer, and
-       assertions are off from the flip until that evaluation has decided.
+       evaluation, so it lands on the next pass of any cavity and layer. The
+       agent tells the checkers of the sequencer and the output schedule of
+       each pass flip, and they excuse the datapath's tags and constant
+       halves until that evaluation ends, with assertions on throughout.
    * - ``edges``
      - default
      - The edges of the disarm events that the stream, a planted error and
@@ -620,6 +622,15 @@ Unit tests
        late evaluations back to back raise one miss each, and ``DEADLINE``
        writes during an evaluation raise the miss in the second cycle after
        the write.
+   * - ``outsched``
+     - The failing-cycle flag, the ``SCHED_ERR`` count event and the refill
+       restarts of the output schedule's tag check against a reference. No
+       window is issued, so every failing cycle comes from the head's strobe
+       against the scheduled decision. Directed cases put failures in the
+       cycle that ends an evaluation and runs across an end, and 40,000
+       random cycles follow. The bound checker ``gq_sched_err_chk`` asserts
+       the counting rule of ``SCHED_ERR`` from the failing-cycle flag and the
+       end strobe, here and in every top-level build.
    * - ``pm``, ``pm_small``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race, for eight and for

@@ -1199,18 +1199,15 @@ class gq_tests_upset extends gq_tests_ctrl;
 
     // BETWEEN EVALUATIONS
     // The swap took effect at the boundary after the latest evaluation, so the next strobe of
-    // the cavity belongs to the next evaluation. The bound checkers rightly flag the missing
-    // decision, and the output schedule checker counts decisions in cavity order from reset, so
-    // it never comes back in step. Assertions therefore stay off for the rest of the test. The
-    // tag check may see the missing strobe against the head's and raise a schedule error,
-    // which names no cavity and goes to the model as it is seen.
+    // the cavity belongs to the next evaluation. The agent tells the bound checkers of the
+    // strobe it withholds. The tag check may see the missing strobe against the head's and
+    // raise a schedule error, which names no cavity and goes to the model as it is seen.
     index = gqm_eval_count();
     if (index > 0) void'(gqm_eval_decided(index - 1, previous));
     env.read(gq_regs::DEADLINE_MISS, misses);
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
     strobes = up.vif.withheld_count;
     schedule_errors = 0;
-    $assertoff;
     gqm_withhold(index, cav);
     up.withhold(cav);
     limit = vif.cycle + 3 * env.TICK;
@@ -1231,15 +1228,15 @@ class gq_tests_upset extends gq_tests_ctrl;
     withheld = gqm_eval_decided(index, decided);
     if (schedule_errors > 0)
       gq_log::info($sformatf(
-                   "the withheld decision of cavity %0d raised %0d schedule error", cav,
-                   schedule_errors));
+                   "withholding cavity %0d raised %0d schedule error", cav, schedule_errors));
 
     // THE HOOK
     if (up.vif.withheld_count != strobes + 1)
       gq_log::error($sformatf("no decision strobe of cavity %0d was withheld", cav));
-    else if (up.vif.withheld_cycle <= ref_cycle || up.vif.withheld_cycle > ref_cycle + env.sb.deadline)
+    else if (up.vif.withheld_cycle <= ref_cycle ||
+             up.vif.withheld_cycle > ref_cycle + env.sb.deadline)
       gq_log::error($sformatf(
-                    "decision of cavity %0d withheld in cycle %0d, outside evaluation %0d (reference %0d)",
+                    "cavity %0d withheld in cycle %0d, outside evaluation %0d (reference %0d)",
                     cav,
                     up.vif.withheld_cycle,
                     index,
@@ -1275,7 +1272,7 @@ class gq_tests_upset extends gq_tests_ctrl;
                     ));
     if (index > 0 && scores[cav][7:0] == previous[cav][7:0])
       gq_log::info($sformatf(
-                   "cavity %0d scored 0x%02x again, so SCORE does not show the decision was kept out",
+                   "cavity %0d scored 0x%02x again, so SCORE cannot show the decision was kept out",
                    cav,
                    scores[cav] & 'hFF
                    ));
@@ -1307,7 +1304,6 @@ class gq_tests_upset extends gq_tests_ctrl;
     logic [127:0] empty, held;
     longint limit;
 
-    $assertoff;
     env.sb.enter_reset();
     env.permits.paused = 1;
     env.stream.start(vif.cycle + 20);
@@ -1327,17 +1323,11 @@ class gq_tests_upset extends gq_tests_ctrl;
       held = word[383:256];
     end while (held == empty && vif.cycle < limit);
     if (held == empty || !held[valid_bit]) begin
-      gq_log::error($sformatf(
-                    "queue head 0x%0h within 100 cycles of the window, no trigger seen waiting", held
-                    ));
+      gq_log::error($sformatf("no trigger waiting by 100 cycles, queue head 0x%0h", held));
       return;
     end
     up.upset(gq_upset::KIND_TMR, unit, 0, valid_bit, 3'b011);
-    gq_log::info($sformatf(
-                 "control: valid bit of queue head 0x%0h upset in two copies at cycle %0d",
-                 held,
-                 vif.cycle
-                 ));
+    gq_log::info($sformatf("control: head 0x%0h, two valid copies upset at %0d", held, vif.cycle));
 
     env.wait_cycles(env.sb.deadline + 100);
     env.apb.read_value(gq_regs::DEADLINE_MISS, value);
@@ -1349,7 +1339,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.apb.read_value(gq_regs::EVAL_COUNT, evals_after);
     if (evals_after - evals_before < AFTER_LATE)
       gq_log::error($sformatf(
-                    "only %0d evaluations ended after the lost trigger", evals_after - evals_before));
+                    "%0d evaluations ended after the lost trigger", evals_after - evals_before));
     if (value != misses + 1)
       gq_log::error($sformatf(
                     "lost trigger: %0d misses in all, one expected, after %0d evaluations",
@@ -1389,7 +1379,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       return;
     end
     if (!up.vif.tag_hooks) begin
-      gq_log::error("seu_tags: this build has no hooks for the pipeline flops (GQ_UPSET_TAG_HOOKS)");
+      gq_log::error("seu_tags: no hooks for the pipeline flops in this build");
       return;
     end
     bring_up(rec, all_cav);
@@ -1436,15 +1426,12 @@ class gq_tests_upset extends gq_tests_ctrl;
 
     // FLIP
     // A pass flip waits for the next pass, so it is requested at a random point of the
-    // evaluation to reach every cavity and layer. The sequencer's checker counts the vectors
-    // in flight again only from the end of the evaluation, so assertions are off until the
-    // evaluation has decided.
+    // evaluation to reach every cavity and layer.
     if (expect_error) begin
       int offset = $urandom_range(520, 20);
       env.wait_evals(index + 1);
       void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
       while (vif.cycle < ref_cycle + offset) @(negedge vif.clk);
-      $assertoff;
     end
     flips = up.vif.tag_flips;
     up.request(0, gq_upset::KIND_TAG, stage, unit, 0, bitpos, -1, 0, word);
@@ -1455,7 +1442,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       return;
     end
     flagged = -1;
-    limit = up.vif.tag_cycle + 2 * env.TICK;
+    limit   = up.vif.tag_cycle + 2 * env.TICK;
     while (vif.cycle < limit) begin
       @(negedge vif.clk);
       if (vif.irq === 1'b1) begin
@@ -1478,8 +1465,8 @@ class gq_tests_upset extends gq_tests_ctrl;
         end
       end
       if (restarted > 1)
-        gq_log::error($sformatf("%s: %0d refill counts restarted, at most one expected", what,
-                                restarted));
+        gq_log::error($sformatf(
+                      "%s: %0d refill counts restarted, at most one expected", what, restarted));
       env.sb.post_schedule_error(vif.cycle, restarted == 1 ? cav : -1);
       tag_errors_seen++;
       if (!data_kept && restarted == 1) begin
@@ -1498,8 +1485,8 @@ class gq_tests_upset extends gq_tests_ctrl;
     if (expect_error && flagged < 0)
       gq_log::error($sformatf("%s flipped at %0d raised no interrupt", what, up.vif.tag_cycle));
     if (!expect_error && flagged >= 0)
-      gq_log::error($sformatf("%s: one voted copy flipped at %0d raised an interrupt", what,
-                              up.vif.tag_cycle));
+      gq_log::error($sformatf(
+                    "%s: one copy flipped at %0d raised an interrupt", what, up.vif.tag_cycle));
 
     // OUTCOME
     evals = gqm_eval_count();
@@ -1507,21 +1494,17 @@ class gq_tests_upset extends gq_tests_ctrl;
       void'(gqm_eval_get(evals - 1, ref_cycle, valid, features, scores, flags));
       while (vif.cycle < ref_cycle + env.sb.deadline + 16) @(negedge vif.clk);
     end
-    $asserton;
     env.wait_evals(gqm_eval_count() + 2);
     wait_between_evaluations();
     evals = gqm_eval_count() - index;
     env.read(sched_err, value);
-    if (value != errors_before + int'(expect_error))
+    value -= errors_before;
+    if (value != int'(expect_error))
       gq_log::error($sformatf(
-                    "%s: SCHED_ERR rose by %0d, %0d expected",
-                    what,
-                    value - errors_before,
-                    int'(expect_error)
-                    ));
+                    "%s: SCHED_ERR rose by %0d, %0d expected", what, value, int'(expect_error)));
     if (expect_error) begin
-      expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field(
-                      "CAUSE_ECC"), {what, ", disarm cause"});
+      value = gq_regs::field("CAUSE_ECC");
+      expect_register(gq_regs::DISARM_CAUSE, value, value, {what, ", disarm cause"});
       if (was_armed) expect_armed(0, {what, ", armed flag"});
     end
     for (int c = 0; c < n_cav; c++)

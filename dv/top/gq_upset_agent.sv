@@ -1,8 +1,6 @@
-`define GQ_UP_HIT(cond) if (bus.requests > 0 && (cond))
-
 `define GQ_UP_MEM(cond, path) \
   always @(bus.requests) begin \
-    `GQ_UP_HIT(cond) begin \
+    if (bus.requests > 0 && (cond)) begin \
       if (bus.op == 0) begin \
         path.tb_flip(bus.address, bus.bit0); \
         if (bus.bit1 >= 0) path.tb_flip(bus.address, bus.bit1); \
@@ -15,7 +13,7 @@
 `define GQ_UP_TMR(number, path) \
   initial bus.tmr_width[number] = $bits(path.u_copy_a.state_q); \
   always @(bus.requests) begin \
-    `GQ_UP_HIT(bus.kind == KIND_TMR && bus.unit == (number)) begin \
+    if (bus.requests > 0 && bus.kind == KIND_TMR && bus.unit == (number)) begin \
       if (bus.op == 0 && bus.copies[0]) path.u_copy_a.tb_upset(bus.bit0); \
       if (bus.op == 0 && bus.copies[1]) path.u_copy_b.tb_upset(bus.bit0); \
       if (bus.op == 0 && bus.copies[2]) path.u_copy_c.tb_upset(bus.bit0); \
@@ -67,7 +65,8 @@ module gq_upset_agent #(
   // WEIGHT BANKS
   initial begin
     bus.bank_depth = $size(tb_top.dut.u_net.u_wstore.g_bank[0].u_bank.g_half[0].u_ram.g_array.mem);
-    bus.bank_width = $bits(tb_top.dut.u_net.u_wstore.g_bank[0].u_bank.g_half[0].u_ram.g_array.mem[0]);
+    bus.bank_width =
+        $bits(tb_top.dut.u_net.u_wstore.g_bank[0].u_bank.g_half[0].u_ram.g_array.mem[0]);
   end
 
   genvar bank, half;
@@ -110,10 +109,12 @@ module gq_upset_agent #(
 
   genvar layer, port;
   for (layer = 1; layer < N_LAYERS; layer++) begin : g_layer
+    // verilog_format: off  // the path does not fit on one line
     initial
       bus.hist_width[layer] = $bits(
           tb_top.dut.u_net.u_hist.g_layer[layer].g_ring.g_port[0].g_mem.u_ring.u_ram.g_array.mem[0]
       );
+    // verilog_format: on
 
     for (port = 0; port < ((N_CAV << (layer + 1)) > HS_PORT_WORDS ? 2 : 1); port++) begin : g_port
       `GQ_UP_MEM(bus.kind == KIND_HIST && bus.unit == layer && bus.index == port,
@@ -127,7 +128,7 @@ module gq_upset_agent #(
   initial bus.ring0_bits = $bits(tb_top.dut.u_net.u_hist.hs_ring0_q);
 
   always @(bus.requests) begin
-    `GQ_UP_HIT(bus.kind == KIND_RING0) begin
+    if (bus.requests > 0 && bus.kind == KIND_RING0) begin
       if (bus.op == 0) `GQ_UP_FLIP(tb_top.dut.u_net.u_hist.hs_ring0_q, bus.bit0);
       bus.hits++;
     end
@@ -136,9 +137,12 @@ module gq_upset_agent #(
   initial begin
     bus.ring0_bits = 0;
     bus.hist_ports[0] = 2;
-    bus.hist_width[0] = $bits(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem[0]);
-    bus.hist_depth[0][0] = $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem);
-    bus.hist_depth[0][1] = $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[1].u_ram.g_array.mem);
+    bus.hist_width[0] =
+        $bits(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem[0]);
+    bus.hist_depth[0][0] =
+        $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[0].u_ram.g_array.mem);
+    bus.hist_depth[0][1] =
+        $size(tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.g_slot[1].u_ram.g_array.mem);
   end
 
   genvar slot;
@@ -189,7 +193,8 @@ module gq_upset_agent #(
     end
     `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 19, tb_top.dut.u_regs.u_cfg.g_cav[c].u_phi_ref)
     for (j = 0; j < 3; j++) begin : g_bs
-      `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 20 + j, tb_top.dut.u_regs.u_cfg.g_cav[c].g_bs[j].u_bs)
+      `GQ_UP_TMR(TMR_FIXED + TMR_PER_CAV * c + 20 + j,
+                 tb_top.dut.u_regs.u_cfg.g_cav[c].g_bs[j].u_bs)
     end
   end
 
@@ -245,7 +250,45 @@ module gq_upset_agent #(
     bus.tmr_deadline  = TMR_SEQ_BASE + 5;
   end
 
-  `GQ_UP_TMR(TMR_SEQ_BASE, tb_top.dut.u_net.u_seq.u_tq0)
+  // QUEUE HEAD
+  // Written out in full, because two upset copies of its valid bit lose the waiting trigger,
+  // and the sequencer's checkers are told so in that cycle.
+  initial bus.tmr_width[TMR_SEQ_BASE] = $bits(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q);
+
+  function automatic bit head_valid();
+    logic [127:0] copy_a, copy_b, copy_c, voted;
+    copy_a = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q);
+    copy_b = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.state_q);
+    copy_c = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.state_q);
+    voted  = (copy_a & copy_b) | (copy_a & copy_c) | (copy_b & copy_c);
+    return voted[bus.tmr_width[TMR_SEQ_BASE]-1];
+  endfunction
+
+  task automatic upset_queue_head();
+    bit held;
+    held = head_valid();
+    if (bus.op == 0 && bus.copies[0]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.tb_upset(bus.bit0);
+    if (bus.op == 0 && bus.copies[1]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.tb_upset(bus.bit0);
+    if (bus.op == 0 && bus.copies[2]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.tb_upset(bus.bit0);
+    if (held && !head_valid()) begin
+      tb_top.dut.u_net.u_seq_chk.tb_trigger_lost();
+      tb_top.dut.u_net.u_seq.u_seq_fv_chk.tb_trigger_lost();
+    end
+    bus.word = {
+      256'd0,
+      128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.state_q) ^
+          128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q),
+      128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.state_q) ^
+          128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q)
+    };
+    bus.word[383:256] = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q);
+    bus.hits++;
+  endtask
+
+  always @(bus.requests) begin
+    if (bus.requests > 0 && bus.kind == KIND_TMR && bus.unit == TMR_SEQ_BASE) upset_queue_head();
+  end
+
   `GQ_UP_TMR(TMR_SEQ_BASE + 1, tb_top.dut.u_net.u_seq.u_tq1)
   `GQ_UP_TMR(TMR_SEQ_BASE + 2, tb_top.dut.u_net.u_seq.u_sched)
   `GQ_UP_TMR(TMR_SEQ_BASE + 3, tb_top.dut.u_net.u_seq.u_eval)
@@ -270,7 +313,7 @@ module gq_upset_agent #(
       logic [11:0] state0;
       logic [11:0] state1;
       logic [11:0] state2;
-      `GQ_UP_HIT(bus.kind == KIND_DECIDE && bus.index == c) begin
+      if (bus.requests > 0 && bus.kind == KIND_DECIDE && bus.index == c) begin
         if (bus.op == 0) begin
           open_windows(bus.copies[2:0], 1'b0);
           if (bus.copies[0])
@@ -303,14 +346,19 @@ module gq_upset_agent #(
 
   // WITHHELD DECISIONS
   // The strobe is seen at the falling edge and forced low until the next falling edge, so the
-  // edge that ends its cycle samples 0 everywhere the port reaches.
+  // edge that ends its cycle samples 0 everywhere the port reaches. The checkers that follow
+  // the strobe are told of it before that edge.
   localparam int KIND_WITHHOLD = 7;
 
   task automatic withhold_decision(input int cav);
-    do @(negedge tb_top.clk);
+    @(negedge tb_top.clk);
     while (!(tb_top.dut.u_net.u_seq.sq_dec_vld === 1'b1 &&
-             int'(tb_top.dut.u_net.u_seq.sq_dec_cav) == cav));
+             int'(tb_top.dut.u_net.u_seq.sq_dec_cav) == cav))
+      @(negedge tb_top.clk);
     force tb_top.dut.u_net.u_seq.sq_dec_vld = 1'b0;
+    tb_top.dut.u_net.u_seq_chk.tb_withhold(cav);
+    tb_top.dut.u_net.u_seq.u_seq_fv_chk.tb_withhold(cav);
+    tb_top.dut.u_net.u_outsched.u_outsched_chk.tb_withhold(cav);
     bus.withheld_cycle = tb_top.tb.cycle;
     @(negedge tb_top.clk);
     release tb_top.dut.u_net.u_seq.sq_dec_vld;
@@ -318,7 +366,7 @@ module gq_upset_agent #(
   endtask
 
   always @(bus.requests) begin
-    `GQ_UP_HIT(bus.kind == KIND_WITHHOLD) begin
+    if (bus.requests > 0 && bus.kind == KIND_WITHHOLD) begin
       fork
         withhold_decision(bus.index);
       join_none
@@ -340,13 +388,9 @@ module gq_upset_agent #(
   // runs apart from the request, and tag_flips counts the flips done.
   localparam int KIND_TAG = 8;
 
-  initial begin
-    bus.tag_hooks = 1'b1;
-    tb_top.dut.u_net.u_outsched.u_outsched_chk.upsets_expected = 1'b1;
-  end
+  initial bus.tag_hooks = 1'b1;
 
   task automatic flip_tag(input int stage, input int unit, input int bitpos);
-    if (stage > 0) tb_top.dut.u_net.u_seq_chk.tb_resync();
     case (stage)
       0: tb_top.dut.u_net.u_hist.u_feed_chk.tb_upset(unit % 2, unit / 2, bitpos);
       1: begin
@@ -360,12 +404,16 @@ module gq_upset_agent #(
       end
       default: tb_top.dut.u_net.u_head.u_head_chk.tb_upset(unit, bitpos, 1'b1);
     endcase
+    if (stage > 0) begin
+      tb_top.dut.u_net.u_seq_chk.tb_upset();
+      tb_top.dut.u_net.u_outsched.u_outsched_chk.tb_upset();
+    end
     bus.tag_cycle = tb_top.tb.cycle;
     bus.tag_flips++;
   endtask
 
   always @(bus.requests) begin
-    `GQ_UP_HIT(bus.kind == KIND_TAG) begin
+    if (bus.requests > 0 && bus.kind == KIND_TAG) begin
       fork
         flip_tag(bus.unit, bus.index, bus.bit0);
       join_none
@@ -376,7 +424,7 @@ module gq_upset_agent #(
   // PERMIT COPIES
   // Unit 0 is the phase counter, 1 the pin flop of cavity index and 2 the summary pin flop.
   always @(bus.requests) begin
-    `GQ_UP_HIT(bus.kind == KIND_PERMIT) begin
+    if (bus.requests > 0 && bus.kind == KIND_PERMIT) begin
       if (bus.op == 0) begin
         open_windows(bus.copies[2:0], 1'b1);
         case (bus.unit)
@@ -408,7 +456,6 @@ module gq_upset_agent #(
   end
 endmodule
 
-`undef GQ_UP_HIT
 `undef GQ_UP_MEM
 `undef GQ_UP_TMR
 `undef GQ_UP_FLIP
