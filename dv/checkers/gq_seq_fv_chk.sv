@@ -17,6 +17,12 @@ module gq_seq_fv_chk #(
     input logic [N_CAV-1:0] sq_valid,
     input logic             dec_vld,
     input logic [   CW-1:0] dec_cav,
+    input logic             dec_vld_next,
+    input logic             start,
+    input logic [      1:0] queue_next,
+    input logic [      1:0] queue,
+    input logic [     15:0] queue_age0,
+    input logic [     15:0] queue_age1,
     input logic             eval_done,
     input logic [     15:0] cfg_deadline,
     input logic             deadline_miss
@@ -43,6 +49,29 @@ module gq_seq_fv_chk #(
 
   assign eval_start = sq_win && sq_win_layer == 0 && sq_win_cav == 0;
 
+  // TWO-COPY UPSETS
+  // Every copy of the decision strobe and of a queue entry loads its next
+  // value in every cycle, so the voted value differs from the one loaded
+  // only when two copies are upset. A strobe that was loaded but reads low
+  // is a withheld decision, and a valid bit that reads low a lost trigger.
+  logic       dec_loaded;
+  logic [1:0] queue_loaded;
+  logic       dec_held;
+  logic [1:0] queue_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_loaded   <= 1'b0;
+      queue_loaded <= '0;
+    end else begin
+      dec_loaded   <= dec_vld_next;
+      queue_loaded <= queue_next;
+    end
+  end
+
+  assign dec_held   = dec_loaded && !dec_vld;
+  assign queue_lost = queue_loaded & ~queue;
+
   // A trigger that arrives after the init pass has the DEADLINE reset value
   // from its reference cycle to the last decision of its evaluation.
   localparam int DEC_BOUND = int'(GQ_DEADLINE_RST);
@@ -50,12 +79,34 @@ module gq_seq_fv_chk #(
   // WAITING TRIGGERS
   // Entry 0 is the oldest trigger whose evaluation has not started.
   logic [QUEUE-1:0] wait_vld;
-  int               wait_age  [QUEUE];
+  int               wait_age   [QUEUE];
   logic [QUEUE-1:0] wait_slot;
-  logic [N_CAV-1:0] wait_mask [QUEUE];
+  logic [N_CAV-1:0] wait_mask  [QUEUE];
   logic [QUEUE-1:0] wait_late;
   logic [QUEUE-1:0] wait_miss;
   logic [QUEUE-1:0] wait_due;
+  logic [QUEUE-1:0] wait_lost;
+  logic             queue_full;
+
+  // A lost entry is matched to its trigger by age, because no two triggers
+  // share a reference cycle.
+  always_comb begin
+    for (int k = 0; k < QUEUE; k++) begin
+      wait_lost[k] = wait_vld[k] && ((queue_lost[0] && wait_age[k] == int'(queue_age0)) ||
+                                     (queue_lost[1] && wait_age[k] == int'(queue_age1)));
+    end
+  end
+
+  // A trigger that finds two others waiting, with no evaluation starting
+  // from the queue in its cycle, is lost. The sequencer's own start decides
+  // this, because the first window comes a cycle later.
+  always_comb begin
+    automatic int waiting = 0;
+    for (int k = 0; k < QUEUE; k++) begin
+      if (wait_vld[k] && !wait_lost[k] && !(k == 0 && eval_start)) waiting++;
+    end
+    queue_full = waiting >= 2 && !start;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,20 +127,23 @@ module gq_seq_fv_chk #(
 
       for (int k = 0; k < QUEUE; k++) age[k] = age[k] + 1;
 
-      if (eval_start) begin
-        for (int k = 0; k < QUEUE - 1; k++) begin
-          vld[k]  = vld[k+1];
-          age[k]  = age[k+1];
-          slot[k] = slot[k+1];
-          mask[k] = mask[k+1];
-          late[k] = late[k+1];
-          miss[k] = miss[k+1];
+      // started and lost triggers leave, the rest close up
+      for (int k = QUEUE - 1; k >= 0; k--) begin
+        if (wait_lost[k] || (k == 0 && eval_start)) begin
+          for (int j = k; j < QUEUE - 1; j++) begin
+            vld[j]  = vld[j+1];
+            age[j]  = age[j+1];
+            slot[j] = slot[j+1];
+            mask[j] = mask[j+1];
+            late[j] = late[j+1];
+            miss[j] = miss[j+1];
+          end
+          vld[QUEUE-1] = 1'b0;
         end
-        vld[QUEUE-1] = 1'b0;
       end
 
       while (fill < QUEUE && vld[fill]) fill++;
-      if (trig && fill < QUEUE) begin
+      if (trig && !queue_full && fill < QUEUE) begin
         vld[fill]  = 1'b1;
         age[fill]  = GQ_TRIG_DELAY + 1;
         slot[fill] = trig_slot;
@@ -107,6 +161,12 @@ module gq_seq_fv_chk #(
     end
   end
 
+  a_start_opens_window :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> eval_start);
+
+  a_window_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> $past(start));
+
   a_start_progress :
   assert property (@(posedge clk) disable iff (!rst_n) wait_vld[0] |-> wait_age[0] <= START_BOUND);
 
@@ -115,28 +175,34 @@ module gq_seq_fv_chk #(
                    sq_slot == wait_slot[0] && sq_valid == wait_mask[0]);
 
   // RUNNING EVALUATION
-  logic in_eval;
-  logic eval_timed;
-  int   eval_age;
-  int   eval_decided;
-  logic eval_miss;
-  logic eval_due;
+  logic             in_eval;
+  logic             eval_timed;
+  int               eval_age;
+  logic [N_CAV-1:0] eval_decided;
+  logic [N_CAV-1:0] dec_now;
+  logic             eval_miss;
+  logic             eval_due;
+
+  always_comb begin
+    dec_now = '0;
+    if (dec_vld) dec_now[dec_cav] = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_eval      <= 1'b0;
       eval_timed   <= 1'b0;
       eval_age     <= 0;
-      eval_decided <= 0;
+      eval_decided <= '0;
       eval_miss    <= 1'b0;
     end else begin
       eval_age <= eval_age + 1;
-      if (dec_vld) eval_decided <= eval_decided + 1;
+      eval_decided <= eval_decided | dec_now;
       if (eval_start) begin
         in_eval      <= 1'b1;
         eval_timed   <= wait_late[0];
         eval_age     <= wait_age[0] + 1;
-        eval_decided <= 0;
+        eval_decided <= '0;
         eval_miss    <= wait_miss[0] || wait_due[0];
       end else begin
         if (eval_done) in_eval <= 1'b0;
@@ -147,21 +213,23 @@ module gq_seq_fv_chk #(
 
   // DEADLINE MISSES
   // An evaluation, waiting or running, whose latency is at or above the DEADLINE of the cycle
-  // and whose decisions are not all in by the end of that cycle, or that ends with one
-  // outstanding, raises one miss in the next cycle, unless it has raised one.
+  // and whose decisions are not all in by the end of that cycle, that ends with one
+  // outstanding, or whose trigger is lost from the queue or finds it full, raises one miss in
+  // the next cycle, unless it has raised one.
   logic miss_expect_q;
 
   always_comb begin
     for (int k = 0; k < QUEUE; k++) begin
-      wait_due[k] = wait_vld[k] && !wait_miss[k] && wait_age[k] >= int'(cfg_deadline);
+      wait_due[k] = wait_vld[k] && !wait_miss[k] &&
+          (wait_age[k] >= int'(cfg_deadline) || wait_lost[k]);
     end
-    eval_due = in_eval && !eval_miss && eval_decided + int'(dec_vld) < N_CAV &&
+    eval_due = in_eval && !eval_miss && (eval_decided | dec_now) != '1 &&
         (eval_age >= int'(cfg_deadline) || eval_done);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) miss_expect_q <= 1'b0;
-    else miss_expect_q <= wait_due != '0 || eval_due;
+    else miss_expect_q <= wait_due != '0 || eval_due || (trig && queue_full);
   end
 
   a_deadline_miss_once :
@@ -209,7 +277,7 @@ module gq_seq_fv_chk #(
                    eval_done |-> int'(next_layer) == N_LAYERS && next_cav == 0);
 
   // DECISION PIPELINE
-  // Every decision follows its cavity's last-layer window by PIPE_LAT.
+  // Every decision follows its cavity's last-layer window by PIPE_LAT, unless it is withheld.
   int due[N_CAV];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -226,8 +294,8 @@ module gq_seq_fv_chk #(
 
   for (genvar c = 0; c < N_CAV; c++) begin : g_cav
     a_decision_when_due :
-    assert property (
-        @(posedge clk) disable iff (!rst_n) (dec_vld && int'(dec_cav) == c) == (due[c] == 1));
+    assert property (@(posedge clk) disable iff (!rst_n) (dec_vld && int'(dec_cav) == c) ==
+                     (due[c] == 1 && !dec_held));
   end
 
 endmodule
@@ -250,6 +318,12 @@ bind gq_seq gq_seq_fv_chk #(
     .sq_valid     (sq_valid),
     .dec_vld      (sq_dec_vld),
     .dec_cav      (sq_dec_cav),
+    .dec_vld_next (sq_dec_vld_d),
+    .start        (sq_start),
+    .queue_next   ({sq_tq1_d, sq_tq0_d}),
+    .queue        ({sq_tq1_q, sq_tq0_q}),
+    .queue_age0   (sq_tq0_age_q),
+    .queue_age1   (sq_tq1_age_q),
     .eval_done    (sq_eval_done),
     .cfg_deadline (cfg_deadline),
     .deadline_miss(sq_deadline_miss)

@@ -2,7 +2,7 @@ FORMAL_JOBS += arm vote seq
 
 arm_TASKS  := prove cover
 vote_TASKS := prove cover
-seq_TASKS  := prove cover
+seq_TASKS  := prove cover cover_loss
 
 # Every task is a target of its own, so that the jobs can run at once. The tasks
 # of one job run one after the other, because sby keeps one status database per
@@ -22,6 +22,7 @@ $(addprefix formal-$(1).,$($(1)_TASKS)): formal-$(1).%: dv/formal/$(1).sby FORCE
 	  { echo "formal-$(1): task $$* left no passing log" >&2; exit 1; }
 
 $(if $(word 2,$($(1)_TASKS)),formal-$(1).$(word 2,$($(1)_TASKS)): | formal-$(1).$(word 1,$($(1)_TASKS)))
+$(if $(word 3,$($(1)_TASKS)),formal-$(1).$(word 3,$($(1)_TASKS)): | formal-$(1).$(word 2,$($(1)_TASKS)))
 endef
 $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rules,$(job))))
 

@@ -16,7 +16,9 @@ module gq_seq_fv (
     input logic [ 127:0] hw,
     input logic [  31:0] hbias,
     input logic [  31:0] hmult,
-    input logic [   5:0] hshift
+    input logic [   5:0] hshift,
+    input logic          dec_drop,
+    input logic [   1:0] queue_drop
 );
 
   localparam int N_CAV = 2;
@@ -115,6 +117,39 @@ module gq_seq_fv (
       .sq_deadline_miss(sq_deadline_miss),
       .sq_max_latency  (sq_max_latency)
   );
+
+  // TWO-COPY UPSETS
+  // Copies a and b of the decision strobe and of both queue entries are cut
+  // points in seq.sby, and follow copy c here. While dec_drop or queue_drop[k]
+  // is high, both show the strobe or the valid bit of entry k cleared, which
+  // outvotes copy c for that cycle, as an upset of two copies would.
+  localparam int DEC_W = 1 + CAV_W;
+  localparam int TQ_W = 2 + 2 * N_CAV + GQ_OFS_W;
+
+  logic [DEC_W-1:0] dec_copy;
+  logic [ TQ_W-1:0] tq0_copy;
+  logic [ TQ_W-1:0] tq1_copy;
+  logic [DEC_W-1:0] dec_upset;
+  logic [ TQ_W-1:0] tq0_upset;
+  logic [ TQ_W-1:0] tq1_upset;
+  logic [      1:0] queue_lost;
+
+  assign dec_copy   = u_seq.u_dec.u_copy_c.state_q;
+  assign tq0_copy   = u_seq.u_tq0.u_copy_c.state_q;
+  assign tq1_copy   = u_seq.u_tq1.u_copy_c.state_q;
+  assign dec_upset  = {dec_copy[DEC_W-1] && !dec_drop, dec_copy[DEC_W-2:0]};
+  assign tq0_upset  = {tq0_copy[TQ_W-1] && !queue_drop[0], tq0_copy[TQ_W-2:0]};
+  assign tq1_upset  = {tq1_copy[TQ_W-1] && !queue_drop[1], tq1_copy[TQ_W-2:0]};
+  assign queue_lost = queue_drop & {tq1_copy[TQ_W-1], tq0_copy[TQ_W-1]};
+
+  always_comb begin
+    assume (u_seq.u_dec.u_copy_a.state_q == dec_upset);
+    assume (u_seq.u_dec.u_copy_b.state_q == dec_upset);
+    assume (u_seq.u_tq0.u_copy_a.state_q == tq0_upset);
+    assume (u_seq.u_tq0.u_copy_b.state_q == tq0_upset);
+    assume (u_seq.u_tq1.u_copy_a.state_q == tq1_upset);
+    assume (u_seq.u_tq1.u_copy_b.state_q == tq1_upset);
+  end
 
   // WEIGHT STORE LOADS
   // A load keeps the store busy for one cycle per row of its block.
@@ -297,9 +332,9 @@ module gq_seq_fv (
   end
 
   // TRIGGER ARRIVALS
-  // The two window buffers hold back the closing beat of a third window, so
-  // a trigger never finds two others still waiting. Triggers one window
-  // apart at 2 MS/s are a special case.
+  // Triggers are free. The two window buffers hold back the closing beat of
+  // a third window, so a stream that keeps to the Trigger rules never sends
+  // a trigger that finds two others waiting, but one that breaks them can.
   logic [      2:0] wait_vld;
   logic [AGE_W-1:0] wait_age   [3];
   logic [      2:0] wait_slot;
@@ -309,12 +344,36 @@ module gq_seq_fv (
   logic [      2:0] wait_due;
   logic             eval_start;
 
+  // A lost queue entry is matched to its trigger by age, because no two
+  // triggers share a reference cycle.
+  logic [      2:0] wait_lost;
+  logic [      2:0] drop_due;
+
+  // A trigger that finds two others waiting is held in entry 2 for one
+  // cycle. An evaluation starts in the cycle before its first window, so the
+  // trigger is kept if that window comes in the next cycle and dropped
+  // otherwise, raising its miss at once.
+  logic             full_drop;
+
+  assign full_drop = wait_vld[2] && !eval_start;
+
   always_comb begin
-    if (rst_n) assume (!trig || !wait_vld[1]);
+    for (int k = 0; k < 3; k++) begin
+      wait_lost[k] = wait_vld[k] &&
+          ((queue_lost[0] && int'(wait_age[k]) == int'(tq0_copy[GQ_OFS_W-1:0])) ||
+           (queue_lost[1] && int'(wait_age[k]) == int'(tq1_copy[GQ_OFS_W-1:0])));
+    end
+  end
+
+  // Entry 0 is lost only with entry 1 empty or lost as well. The sequencer
+  // does not close the gap that entry 0 alone would leave, so entry 1 would
+  // wait for the next trigger.
+  always_comb begin
+    if (rst_n) assume (!(queue_lost[0] && tq1_copy[TQ_W-1] && !queue_drop[1]));
   end
 
 `ifdef GQ_FV_COVER
-  // The cover build sends a trigger whenever the rule above allows one.
+  // The cover builds send a trigger whenever fewer than two wait.
   always_comb begin
     if (rst_n) assume (trig || wait_vld[1]);
   end
@@ -345,17 +404,25 @@ module gq_seq_fv (
       for (int k = 0; k < 3; k++) begin
         if (age[k] != AGE_W'(AGE_MAX)) age[k] = age[k] + 1'b1;
       end
+      if (full_drop) begin
+        vld[2]  = 1'b0;
+        miss[2] = 1'b0;
+      end
 
-      if (eval_start) begin
-        for (int k = 0; k < 2; k++) begin
-          vld[k]  = vld[k+1];
-          age[k]  = age[k+1];
-          slot[k] = slot[k+1];
-          mask[k] = mask[k+1];
-          late[k] = late[k+1];
-          miss[k] = miss[k+1];
+      // started and lost triggers leave, the rest close up
+      for (int k = 2; k >= 0; k--) begin
+        if (wait_lost[k] || (k == 0 && eval_start)) begin
+          for (int j = k; j < 2; j++) begin
+            vld[j]  = vld[j+1];
+            age[j]  = age[j+1];
+            slot[j] = slot[j+1];
+            mask[j] = mask[j+1];
+            late[j] = late[j+1];
+            miss[j] = miss[j+1];
+          end
+          vld[2]  = 1'b0;
+          miss[2] = 1'b0;
         end
-        vld[2] = 1'b0;
       end
 
       fill = vld[0] ? (vld[1] ? 2 : 1) : 0;
@@ -384,6 +451,9 @@ module gq_seq_fv (
   logic [GQ_LAYER_W-1:0] next_layer;
   logic [     CAV_W-1:0] next_win_cav;
   logic [           1:0] next_dec;
+  logic [     N_CAV-1:0] eval_decided;
+  logic [     N_CAV-1:0] dec_now;
+  logic                  dec_slot;
   logic                  last_dec_q;
   logic                  done_q;
   logic                  init_boundary;
@@ -401,6 +471,7 @@ module gq_seq_fv (
       next_layer    <= '0;
       next_win_cav  <= '0;
       next_dec      <= '0;
+      eval_decided  <= '0;
       last_dec_q    <= 1'b0;
       done_q        <= 1'b0;
       init_boundary <= 1'b0;
@@ -418,6 +489,7 @@ module gq_seq_fv (
         eval_timed <= wait_late[0];
         eval_miss  <= wait_miss[0] || wait_due[0];
         next_dec   <= '0;
+        eval_decided <= '0;
         if (evals != 2'd3) evals <= evals + 1'b1;
       end else begin
         if (sq_eval_done) in_eval <= 1'b0;
@@ -434,7 +506,8 @@ module gq_seq_fv (
         end
       end
 
-      if (sq_dec_vld) next_dec <= next_dec + 1'b1;
+      if (dec_slot) next_dec <= next_dec + 1'b1;
+      if (!eval_start) eval_decided <= eval_decided | dec_now;
 
       for (int c = 0; c < N_CAV; c++) begin
         if (sq_win && int'(sq_win_layer) == N_LAYERS - 1 && int'(sq_win_cav) == c)
@@ -442,31 +515,44 @@ module gq_seq_fv (
         else if (due[c] != 0) due[c] <= due[c] - 1'b1;
       end
 
-      last_dec_q <= sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1;
+      last_dec_q <= due[N_CAV-1] == 5'd1;
       done_q     <= sq_eval_done;
       if (sq_boundary && !done_q) init_boundary <= 1'b1;
     end
   end
 
+  // A decision slot is the cycle in which the schedule gives a decision,
+  // whether it comes or is withheld.
+  always_comb begin
+    dec_slot = 1'b0;
+    for (int c = 0; c < N_CAV; c++) if (due[c] == 5'd1) dec_slot = 1'b1;
+    dec_now = '0;
+    if (sq_dec_vld) dec_now[sq_dec_cav] = 1'b1;
+  end
+
   // DEADLINE MISSES
   // An evaluation, waiting or running, whose latency is at or above the
   // DEADLINE of the cycle and whose decisions are not all in by the end of
-  // that cycle, or that ends with one outstanding, raises one miss in the
-  // next cycle, unless it has raised one. DEADLINE is free in every cycle,
-  // so this covers its writes too.
+  // that cycle, that ends with one outstanding, or whose trigger leaves the
+  // queue unstarted, raises one miss in the next cycle, unless it has raised
+  // one. A trigger dropped by the full queue raises its miss in the cycle
+  // after it arrives. DEADLINE is free in every cycle, so this covers its
+  // writes too.
   logic miss_expect_q;
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      wait_due[k] = wait_vld[k] && !wait_miss[k] && int'(wait_age[k]) >= int'(cfg_deadline);
+      wait_due[k] = wait_vld[k] && !(k == 2 && full_drop) && !wait_miss[k] &&
+          int'(wait_age[k]) >= int'(cfg_deadline);
     end
-    eval_due = in_eval && !eval_miss && int'(next_dec) + int'(sq_dec_vld) < N_CAV &&
+    drop_due = wait_lost & ~wait_miss & ~{full_drop, 2'b00};
+    eval_due = in_eval && !eval_miss && (eval_decided | dec_now) != '1 &&
         (int'(eval_age) >= int'(cfg_deadline) || sq_eval_done);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) miss_expect_q <= 1'b0;
-    else miss_expect_q <= wait_due != '0 || eval_due;
+    else miss_expect_q <= wait_due != '0 || drop_due != '0 || eval_due;
   end
 
   // PROPERTIES
@@ -474,7 +560,6 @@ module gq_seq_fv (
     if (rst_n) begin
       // nothing lost, nothing invented, in arrival order
       assert (!wait_vld[0] || int'(wait_age[0]) <= START_BOUND);
-      assert (!(trig && wait_vld[2]));
       assert (!eval_start || wait_vld[0]);
       assert (!eval_start || !in_eval);
       assert (!eval_start || int'(wait_age[0]) >= GQ_FE_LATENCY);
@@ -485,16 +570,16 @@ module gq_seq_fv (
       assert (!sq_win || eval_start || (sq_win_layer == next_layer && sq_win_cav == next_win_cav));
       assert (!sq_win || int'(sq_win_layer) < N_LAYERS);
 
-      // one decision per cavity, in cavity order, within the bound
+      // one decision per cavity, in cavity order, within the bound, unless withheld
       assert (!sq_dec_vld || in_eval);
       assert (!sq_dec_vld || (int'(next_dec) < N_CAV && sq_dec_cav == next_dec[CAV_W-1:0]));
       assert (!(sq_dec_vld && eval_timed) || int'(eval_age) <= DEC_BOUND);
       for (int c = 0; c < N_CAV; c++) begin
-        assert ((sq_dec_vld && int'(sq_dec_cav) == c) == (due[c] == 5'd1));
+        assert ((sq_dec_vld && int'(sq_dec_cav) == c) == (due[c] == 5'd1 && !dec_drop));
       end
 
       // one miss for each late evaluation, none for one in time
-      assert (sq_deadline_miss == miss_expect_q);
+      assert (sq_deadline_miss == (miss_expect_q || full_drop));
 
       // done after the last decision, then the boundary
       assert (sq_eval_done == last_dec_q);
@@ -510,7 +595,7 @@ module gq_seq_fv (
     end
   end
 
-`ifndef GQ_FV_COVER
+`ifdef GQ_FV_PROVE
   // STRENGTHENING
   // Induction needs the wrapper's records tied to the sequencer's own state.
   // These invariants are proved like the properties, so none of them narrows
@@ -670,16 +755,19 @@ module gq_seq_fv (
               (pre_time + pre_timer <= PRE_MAX && rows <= pre_timer));
 
       // waiting triggers against the sequencer queue, one cycle behind at a start
-      assert (!wait_vld[2]);
       assert (!wait_vld[1] || wait_vld[0]);
+      assert (!wait_vld[2] || (wait_vld[1] && int'(wait_age[2]) == GQ_TRIG_DELAY + 1));
       if (lag) begin
-        assert (wait_vld[0] && wait_vld[1] == u_seq.sq_tq0_q && !u_seq.sq_tq1_q);
+        assert (wait_vld[0] && wait_vld[1] == tq0_copy[TQ_W-1] && wait_vld[2] == tq1_copy[TQ_W-1]);
         assert (int'(wait_age[0]) == int'(u_seq.sq_lat_q));
         assert (!wait_vld[1] ||
                 (wait_slot[1] == u_seq.sq_tq0_slot_q && wait_mask[1] == u_seq.sq_tq0_mask_q &&
                  int'(wait_age[1]) == int'(u_seq.sq_tq0_age_q)));
+        assert (!wait_vld[2] ||
+                (wait_slot[2] == u_seq.sq_tq1_slot_q && wait_mask[2] == u_seq.sq_tq1_mask_q &&
+                 int'(wait_age[2]) == int'(u_seq.sq_tq1_age_q)));
       end else begin
-        assert (wait_vld[0] == u_seq.sq_tq0_q && wait_vld[1] == u_seq.sq_tq1_q);
+        assert (wait_vld[0] == tq0_copy[TQ_W-1] && wait_vld[1] == tq1_copy[TQ_W-1]);
         assert (!wait_vld[0] ||
                 (wait_slot[0] == u_seq.sq_tq0_slot_q && wait_mask[0] == u_seq.sq_tq0_mask_q &&
                  int'(wait_age[0]) == int'(u_seq.sq_tq0_age_q)));
@@ -687,8 +775,7 @@ module gq_seq_fv (
                 (wait_slot[1] == u_seq.sq_tq1_slot_q && wait_mask[1] == u_seq.sq_tq1_mask_q &&
                  int'(wait_age[1]) == int'(u_seq.sq_tq1_age_q)));
       end
-      assert (!(wait_vld[0] && wait_late[0]) || u_seq.sq_init_done);
-      assert (!(wait_vld[1] && wait_late[1]) || u_seq.sq_init_done);
+      assert ((wait_vld & wait_late) == '0 || u_seq.sq_init_done);
 
       // the running evaluation
       assert (in_eval == (state == ST_RUN && !lag));
@@ -707,8 +794,8 @@ module gq_seq_fv (
         end
       end
       for (int c = 0; c < N_CAV; c++) begin
-        if (state == ST_RUN && layer == N_LAYERS - 1 && lcyc > c * PN && lcyc <= c * PN + PIPE_LAT)
-        begin
+        if (state == ST_RUN && layer == N_LAYERS - 1 && lcyc > c * PN &&
+            lcyc <= c * PN + PIPE_LAT) begin
           assert (int'(due[c]) == PIPE_LAT - (lcyc - c * PN - 1));
         end else begin
           assert (due[c] == '0);
@@ -720,6 +807,7 @@ module gq_seq_fv (
           if (layer == N_LAYERS - 1 && lcyc > c * PN + PIPE_LAT) decided++;
         end
         assert (int'(next_dec) == decided);
+        assert ((eval_decided & ~N_CAV'((1 << next_dec) - 1)) == '0);
       end
 
       // deadline timers against the waiting and running evaluations
@@ -727,6 +815,7 @@ module gq_seq_fv (
       // no miss, with its age, and the running one holds the cavities decided
       // so far. Every such evaluation with decisions outstanding has a timer.
       assert (!wait_vld[1] || wait_age[1] < wait_age[0]);
+      assert (!wait_vld[2] || wait_age[2] < wait_age[1]);
       assert (!(in_eval && wait_vld[0]) || int'(wait_age[0]) < int'(eval_age));
       for (int i = 0; i < DM_TIMERS; i++) begin
         automatic int age = int'(dm_age(i));
@@ -736,19 +825,20 @@ module gq_seq_fv (
           if (lag) begin
             assert (!wait_miss[0] && age == int'(wait_age[0]) && dm_done(i) == '0);
           end else begin
-            assert (in_eval && !eval_miss && age == int'(eval_age) &&
-                    int'(next_dec) < N_CAV && dm_done(i) == N_CAV'((1 << next_dec) - 1));
+            assert (in_eval && !eval_miss && age == int'(eval_age) && eval_decided != '1 &&
+                    dm_done(i) == eval_decided);
           end
         end else begin
           assert (dm_done(i) == '0);
           assert ((wait_vld[0] && !lag && !wait_miss[0] && age == int'(wait_age[0])) ||
-                  (wait_vld[1] && !wait_miss[1] && age == int'(wait_age[1])));
+                  (wait_vld[1] && !wait_miss[1] && age == int'(wait_age[1])) ||
+                  (wait_vld[2] && lag && !wait_miss[2] && age == int'(wait_age[2])));
         end
         for (int j = i + 1; j < DM_TIMERS; j++)
         assert (!(dm_vld[i] && dm_vld[j]) || dm_age(i) != dm_age(j));
       end
-      for (int k = 0; k < 2; k++) begin
-        if (wait_vld[k] && !wait_miss[k]) begin
+      for (int k = 0; k < 3; k++) begin
+        if (wait_vld[k] && !wait_miss[k] && (k < 2 || lag)) begin
           automatic logic found = 1'b0;
           for (int i = 0; i < DM_TIMERS; i++) begin
             if (dm_vld[i] && dm_att[i] == (lag && k == 0) && int'(dm_age(i)) == int'(wait_age[k]))
@@ -757,7 +847,7 @@ module gq_seq_fv (
           assert (found);
         end
       end
-      if (in_eval && !eval_miss && int'(next_dec) < N_CAV) begin
+      if (in_eval && !eval_miss && eval_decided != '1) begin
         automatic logic found = 1'b0;
         for (int i = 0; i < DM_TIMERS; i++) begin
           if (dm_vld[i] && dm_att[i] && int'(dm_age(i)) == int'(eval_age)) found = 1'b1;
@@ -770,20 +860,32 @@ module gq_seq_fv (
       assert (!(wait_vld[0] && !lag) || int'(wait_age[0]) + to_start <= START_BOUND);
       assert (!(wait_vld[1] && !lag) || int'(wait_age[1]) + to_start + NEXT_START <= START_BOUND);
       assert (!(wait_vld[1] && lag) || int'(wait_age[1]) + NEXT_START <= START_BOUND);
+      assert (!(wait_vld[2] && lag) || int'(wait_age[2]) + 2 * NEXT_START <= START_BOUND);
       assert (!(wait_vld[0] && wait_late[0] && !lag) ||
               int'(wait_age[0]) + to_start + DEC_ELAPSED <= DEC_BOUND);
       assert (!(wait_vld[1] && wait_late[1] && !lag) ||
               int'(wait_age[1]) + to_start + NEXT_START + DEC_ELAPSED <= DEC_BOUND);
       assert (!(wait_vld[1] && wait_late[1] && lag) ||
               int'(wait_age[1]) + NEXT_START + DEC_ELAPSED <= DEC_BOUND);
+      assert (!(wait_vld[2] && wait_late[2] && lag) ||
+              int'(wait_age[2]) + 2 * NEXT_START + DEC_ELAPSED <= DEC_BOUND);
       assert (!(lag && wait_late[0]) || int'(wait_age[0]) + DEC_ELAPSED <= DEC_BOUND);
       assert (!(in_eval && eval_timed && elapsed <= DEC_ELAPSED) ||
               int'(eval_age) + DEC_ELAPSED - elapsed <= DEC_BOUND);
     end
   end
 
-`else
+`endif
+
+`ifdef GQ_FV_COVER
   // COVER
+`ifndef GQ_FV_LOSS
+  // No upsets, and no trigger while two wait, as from a stream that keeps
+  // to the Trigger rules.
+  always_comb begin
+    if (rst_n) assume (!dec_drop && queue_drop == '0 && !(trig && wait_vld[1]));
+  end
+
   always_comb begin
     if (rst_n) begin
       cover (trig && !sq_init_done);
@@ -799,6 +901,35 @@ module gq_seq_fv (
       cover (miss_expect_q && in_eval);
     end
   end
+`else
+  // Losses come only up to the end of the first evaluation, at the reset
+  // DEADLINE, which keeps the search small.
+  always_comb begin
+    if (rst_n) begin
+      assume ((!dec_drop && queue_drop == '0 && !(trig && wait_vld[1])) || evals <= 2'd1);
+      assume (cfg_deadline == GQ_DEADLINE_RST);
+    end
+  end
+
+  logic lost_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lost_any <= 1'b0;
+    else if (queue_lost != '0) lost_any <= 1'b1;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (dec_slot && dec_drop);
+      cover (sq_deadline_miss && done_q && eval_decided != '1);
+      cover (full_drop);
+      cover (wait_vld[2] && eval_start);
+      cover (queue_lost[0]);
+      cover (queue_lost[1]);
+      cover (eval_start && lost_any);
+    end
+  end
+`endif
 `endif
 
 endmodule

@@ -1,20 +1,27 @@
 [tasks]
 prove
 cover
+cover_loss
 
 [options]
 prove: mode prove
 prove: depth 24
 cover: mode cover
 cover: depth 250
+cover_loss: mode cover
+cover_loss: depth 130
 
 [engines]
 smtbmc yices
 
 [script]
-prove: read_slang -I include gq_vote3.v gq_tmr_copy.v gq_tmr_reg.v gq_seq.v gq_deadline.v gq_mac_row.v gq_mac_array.v gq_requant_lane.v gq_requant.v gq_head.v gq_seq_fv.sv --top gq_seq_fv
+prove: read_slang -DGQ_FV_PROVE -I include gq_vote3.v gq_tmr_copy.v gq_tmr_reg.v gq_seq.v gq_deadline.v gq_mac_row.v gq_mac_array.v gq_requant_lane.v gq_requant.v gq_head.v gq_seq_fv.sv --top gq_seq_fv
 cover: read_slang -DGQ_FV_COVER -I include gq_vote3.v gq_tmr_copy.v gq_tmr_reg.v gq_seq.v gq_deadline.v gq_mac_row.v gq_mac_array.v gq_requant_lane.v gq_requant.v gq_head.v gq_seq_fv.sv --top gq_seq_fv
+cover_loss: read_slang -DGQ_FV_COVER -DGQ_FV_LOSS -I include gq_vote3.v gq_tmr_copy.v gq_tmr_reg.v gq_seq.v gq_deadline.v gq_mac_row.v gq_mac_array.v gq_requant_lane.v gq_requant.v gq_head.v gq_seq_fv.sv --top gq_seq_fv
 prep -top gq_seq_fv
+# two-copy upsets of the decision strobe and the queue entries
+select -assert-count 6 c:$driver$u_seq.u_dec.u_copy_[ab].state_q c:$driver$u_seq.u_tq[01].u_copy_[ab].state_q
+cutpoint -noscopeinfo c:$driver$u_seq.u_dec.u_copy_[ab].state_q c:$driver$u_seq.u_tq[01].u_copy_[ab].state_q
 
 [files]
 include ../../rtl/include
