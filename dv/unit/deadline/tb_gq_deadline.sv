@@ -135,6 +135,10 @@ module tb_gq_deadline;
   //   are not all in, whether it waits or runs,
   // - it ends with a cavity undecided,
   // - its trigger has been lost from the queue.
+  // A trigger that arrives while two others wait and no evaluation starts
+  // is lost and raises its miss in the next cycle. An evaluation starts in
+  // the cycle before its first window, so such a trigger is held as pending
+  // for a cycle, and kept only if a first window comes then.
   // Misses of several evaluations in one cycle are one pulse. The latency
   // counts from the trigger reference cycle, GQ_TRIG_DELAY before the
   // trigger. An evaluation takes the oldest trigger still queued, and its
@@ -149,6 +153,7 @@ module tb_gq_deadline;
   eval_t  evals           [$];
   int     waiting         [$];
   int     running;
+  int     pending;
   bit     miss_expect;
   int     pulses_seen;
   int     pulses_expected;
@@ -159,6 +164,7 @@ module tb_gq_deadline;
     evals.delete();
     waiting.delete();
     running = -1;
+    pending = -1;
     miss_expect = 0;
   endtask
 
@@ -167,14 +173,25 @@ module tb_gq_deadline;
       ref_reset();
     end else begin
       bit due;
+      bit first_window;
+      bit full_drop;
 
-      if (sq_deadline_miss !== miss_expect)
+      first_window = sq_win && sq_win_layer == 0 && sq_win_cav == 0;
+      full_drop = pending >= 0 && !first_window;
+      if (full_drop) begin
+        evals[pending].dropped = 1;
+        evals[pending].missed = 1;
+        pending = -1;
+        if (!miss_expect) pulses_expected++;
+      end
+
+      if (sq_deadline_miss !== (miss_expect || full_drop))
         $fatal(
             1,
             "cycle %0d: deadline miss %b, expected %b (DEADLINE %0d)",
             cycle,
             sq_deadline_miss,
-            miss_expect,
+            miss_expect || full_drop,
             deadline
         );
       if (sq_deadline_miss) begin
@@ -182,11 +199,13 @@ module tb_gq_deadline;
         last_pulse = cycle;
       end
 
-      if (sq_win && sq_win_layer == 0 && sq_win_cav == 0) begin
+      if (first_window) begin
         if (waiting.size() == 0) $fatal(1, "cycle %0d: evaluation without a trigger", cycle);
         if (running >= 0) $fatal(1, "cycle %0d: evaluation started inside another", cycle);
         running = waiting.pop_front();
         evals_started++;
+        if (pending >= 0) waiting.push_back(pending);
+        pending = -1;
       end
 
       if (u_seq.sq_dec_vld) begin
@@ -203,36 +222,46 @@ module tb_gq_deadline;
           due = 1;
         end
       end
-      miss_expect = due;
-      if (due) pulses_expected++;
-
-      if (sq_eval_done) running = -1;
-
       if (trig) begin
         eval_t e;
-        if (waiting.size() >= 2)
-          $fatal(1, "cycle %0d: trigger with two waiting, the stream rule forbids it", cycle);
         e.ref_cycle = cycle - GQ_TRIG_DELAY;
         e.decided = '0;
         e.missed = 0;
         e.dropped = 0;
         evals.push_back(e);
-        waiting.push_back(evals.size() - 1);
+        if (waiting.size() >= 2) pending = evals.size() - 1;
+        else waiting.push_back(evals.size() - 1);
       end
+
+      miss_expect = due;
+      if (due) pulses_expected++;
+
+      if (sq_eval_done) running = -1;
     end
   end
 
   // TRIGGER DRIVER
   // A trigger fires at its time, or later while two are waiting, as the
-  // window buffers of the specification would hold its closing beat.
-  longint trig_times[$];
+  // window buffers of the specification would hold its closing beat. A
+  // trigger at full_at, or with full_at_start set in the next cycle that
+  // starts an evaluation behind two waiting, fires whatever the queue holds,
+  // as from a stream that breaks the Trigger rules. The start is read from
+  // the sequencer only to place the trigger.
+  longint trig_times    [$];
+  longint full_at;
+  bit     full_at_start;
 
   always @(negedge clk) begin
-    trig = rst_n && trig_times.size() > 0 && trig_times[0] <= cycle && waiting.size() < 2;
-    if (trig) begin
-      void'(trig_times.pop_front());
-      trig_slot = ~trig_slot;
+    if (rst_n &&
+        (cycle == full_at || (full_at_start && u_seq.sq_start && waiting.size() == 2))) begin
+      trig = 1'b1;
+      full_at_start = 0;
+    end else begin
+      trig = rst_n && trig_times.size() > 0 && trig_times[0] <= cycle && waiting.size() < 2 &&
+          pending < 0;
+      if (trig) void'(trig_times.pop_front());
     end
+    if (trig) trig_slot = ~trig_slot;
   end
 
   // WITHHELD DECISIONS
@@ -292,6 +321,8 @@ module tb_gq_deadline;
     hold_cycles.delete();
     write_at.delete();
     write_value.delete();
+    full_at = -1;
+    full_at_start = 0;
     evals_started = 0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -306,8 +337,8 @@ module tb_gq_deadline;
   task automatic wait_idle(string what);
     int guard;
     guard = 0;
-    while (trig_times.size() > 0 || waiting.size() > 0 || running >= 0 || hold_cycles.size() > 0 ||
-           write_at.size() > 0) begin
+    while (trig_times.size() > 0 || waiting.size() > 0 || running >= 0 || pending >= 0 ||
+           hold_cycles.size() > 0 || write_at.size() > 0) begin
       @(negedge clk);
       guard++;
       if (guard > 200000) $fatal(1, "%s: evaluations never drained", what);
@@ -402,6 +433,122 @@ module tb_gq_deadline;
     if (last_pulse != drop_cycle + 1)
       $fatal(1, "dropped trigger: miss in cycle %0d, expected %0d", last_pulse, drop_cycle + 1);
     report("dropped trigger", pulses_start);
+  endtask
+
+  // Three triggers close together, and while the first evaluation runs
+  // with the other two waiting, a fourth arrives. It is lost and raises one
+  // miss in the next cycle. With late_first set, DEADLINE is first low
+  // enough that the running evaluation misses, and then raised before the
+  // waiting ones reach it, so the fourth arrives with that evaluation's
+  // timer already free. DEADLINE then stays high enough that the waiting
+  // evaluations are in time, and seven more one tick apart at the reset
+  // DEADLINE raise nothing.
+  task automatic run_full(bit late_first);
+    string what = late_first ? "full queue, running evaluation late" : "full queue";
+    int pulses_start = pulses_seen;
+    int guard;
+    longint start_at;
+    do_reset();
+    start_at = cycle;
+    deadline = late_first ? 16'd100 : 16'd3000;
+    for (int k = 0; k < 3; k++) trig_times.push_back(start_at + 10 + 20 * k);
+    if (late_first) begin
+      write_at.push_back(start_at + 10 + GQ_TRIG_DELAY + 110);
+      write_value.push_back(3000);
+    end
+    guard = 0;
+    while (!(running == 0 && waiting.size() == 2 && write_at.size() == 0)) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 10000)
+        $fatal(1, "%s: the queue never held two behind a running evaluation", what);
+    end
+    full_at = cycle + 20;
+    while (cycle <= full_at + 1) @(negedge clk);
+    if (running != 0 || evals.size() != 4 || !evals[3].dropped)
+      $fatal(1, "%s: the fourth trigger did not meet a full queue", what);
+    for (int k = 0; k < 3; k++) trig_times.push_back(cycle + 100 + 300 * k);
+    wait_idle({what, ", burst"});
+    deadline = DEADLINE_RST;
+    paced(cycle + 10, 7);
+    wait_idle({what, ", after"});
+    if (late_first) expect_missed(what, 0, 3);
+    else expect_missed(what, 3);
+    if (pulses_seen - pulses_start != (late_first ? 2 : 1))
+      $fatal(
+          1, "%s: %0d misses, expected %0d", what, pulses_seen - pulses_start, late_first ? 2 : 1
+      );
+    report(what, pulses_start);
+  endtask
+
+  // Three triggers close together, and when the first evaluation has ended,
+  // with the other two waiting through the preload, a fourth arrives. No
+  // evaluation runs or starts, so it is lost and raises one miss in the
+  // next cycle.
+  task automatic run_full_idle();
+    string what = "full queue between evaluations";
+    int pulses_start = pulses_seen;
+    int guard;
+    do_reset();
+    deadline = 16'd6000;
+    for (int k = 0; k < 3; k++) trig_times.push_back(cycle + 10 + 20 * k);
+    guard = 0;
+    while (!(evals.size() == 3 && running < 0 && waiting.size() == 2 &&
+             u_seq.sq_state_q == 2'd1)) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 10000) $fatal(1, "%s: the queue never held two in a preload", what);
+    end
+    full_at = cycle + 2;
+    while (cycle <= full_at + 1) @(negedge clk);
+    if (evals.size() != 4 || !evals[3].dropped || evals_started != 1)
+      $fatal(1, "%s: the fourth trigger did not meet a full queue between evaluations", what);
+    wait_idle({what, ", burst"});
+    deadline = DEADLINE_RST;
+    paced(cycle + 10, 7);
+    wait_idle({what, ", after"});
+    expect_missed(what, 3);
+    if (pulses_seen - pulses_start != 1)
+      $fatal(1, "%s: %0d misses, expected 1", what, pulses_seen - pulses_start);
+    report(what, pulses_start);
+  endtask
+
+  // Three triggers close together, and a fourth in the cycle in which an
+  // evaluation starts with two waiting. The queue takes it, it is evaluated
+  // after the other two, and no evaluation is late.
+  task automatic run_full_start();
+    string what = "full queue at a start";
+    int pulses_start = pulses_seen;
+    int guard;
+    do_reset();
+    deadline = 16'd6000;
+    for (int k = 0; k < 3; k++) trig_times.push_back(cycle + 10 + 20 * k);
+    guard = 0;
+    while (evals.size() < 3) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 10000) $fatal(1, "%s: three triggers never came", what);
+    end
+    full_at_start = 1;
+    guard = 0;
+    while (full_at_start) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 10000) $fatal(1, "%s: no evaluation started behind two waiting", what);
+    end
+    repeat (2) @(negedge clk);
+    if (evals.size() != 4 || evals[3].dropped || pending >= 0 || waiting[waiting.size()-1] != 3)
+      $fatal(1, "%s: the fourth trigger was not queued behind the other two", what);
+    wait_idle({what, ", burst"});
+    if (evals_started != 4)
+      $fatal(1, "%s: %0d evaluations started, expected 4", what, evals_started);
+    deadline = DEADLINE_RST;
+    paced(cycle + 10, 7);
+    wait_idle({what, ", after"});
+    expect_missed(what);
+    if (pulses_seen - pulses_start != 0)
+      $fatal(1, "%s: %0d misses, expected none", what, pulses_seen - pulses_start);
+    report(what, pulses_start);
   endtask
 
   // Triggers as fast as the queue takes them. Every evaluation that waits
@@ -586,11 +733,18 @@ module tb_gq_deadline;
     held = 0;
     last_pulse = -1;
     running = -1;
+    pending = -1;
+    full_at = -1;
+    full_at_start = 0;
     void'($urandom(7));
 
     run_in_time();
     run_withheld();
     run_dropped();
+    run_full(0);
+    run_full(1);
+    run_full_idle();
+    run_full_start();
     run_back_to_back();
     run_writes();
     run_random(60);
