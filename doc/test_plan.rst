@@ -591,7 +591,12 @@ Unit tests
        the queue by two upset copies raises one miss in the next cycle,
        late evaluations back to back raise one miss each, and ``DEADLINE``
        writes during an evaluation raise the miss in the second cycle after
-       the write.
+       the write. A trigger that finds two others waiting is lost with one
+       miss in the next cycle when it comes during an evaluation, during one
+       whose own miss has already freed its timer, and during the preload
+       between two evaluations. One that comes in the cycle in which an
+       evaluation starts is queued behind the other two and is in time. The
+       reference takes a start from the first window in the next cycle.
    * - ``pm``, ``pm_small``
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race, for eight and for
@@ -620,6 +625,68 @@ Unit tests
        read and while its write-back waits for the port. The host data must
        win, and a host write to the other word of the row must leave the
        write-back of the corrected word in place.
+
+Deadline monitor checker
+------------------------
+
+The checker ``gq_deadline_chk`` is bound to ``gq_deadline`` in the
+``deadline`` and ``overrun`` unit tests and in every top-level build. We
+call a timer late when its evaluation has a decision outstanding at the end
+of the cycle and has reached ``DEADLINE``, has ended, or has left the queue
+unstarted. The checker asserts the following:
+
+* a miss is raised exactly when a timer is late or a trigger meets two
+  waiting with no start, or (after an upset) when a trigger finds every
+  timer taken,
+* a timer is taken only by a trigger, never by one that the full queue
+  drops, and exactly one is taken by any other trigger while one is free,
+* a free timer is clear and a waiting one holds no decision,
+* a late or complete timer is free in the next cycle, so no evaluation
+  raises a second miss,
+* a running timer counts up by one and collects the decisions of its
+  evaluation,
+* a timer is attached only at a start, to the oldest queue entry, at most
+  one timer is attached, and no two timers share an age.
+
+Each assertion was seen to fail on a copy of ``gq_deadline.v`` with one of
+the faults below, run against the ``deadline`` test. These are deliberate
+test bugs, planted in a copy and never in the product. The copy read its
+fault number from a plusarg, so that one build served every row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - planted fault
+     - assertions that failed
+   * - a timer whose decisions are all in still raises a miss
+     - ``a_miss_has_cause``
+   * - a trigger dropped by the full queue raises no miss
+     - ``a_late_raises_miss``
+   * - a start without a trigger takes a timer
+     - ``a_timer_only_for_trigger``
+   * - a trigger dropped by the full queue takes a timer as well
+     - ``a_full_drop_takes_no_timer``
+   * - a new timer is written with its valid bit clear
+     - ``a_trigger_takes_timer``, ``a_free_timer_clear``
+   * - a freed timer keeps its age
+     - ``a_free_timer_clear``
+   * - decisions are collected by waiting timers too
+     - ``a_waiting_undecided``, ``a_timer_advances``
+   * - a late or complete timer stays valid
+     - ``a_timer_freed``
+   * - a running timer counts up by two
+     - ``a_timer_advances``
+   * - timers are attached again at every decision
+     - ``a_waiting_undecided``
+   * - the start attaches the timer of entry 1
+     - ``a_start_attaches_oldest``
+   * - a trigger takes every free timer
+     - ``a_trigger_takes_timer``, ``a_ages_distinct``
+   * - the start attaches every valid timer
+     - ``a_one_attached``, ``a_start_attaches_oldest``
+   * - a new timer is attached at once
+     - ``a_attach_at_start``, ``a_trigger_takes_timer``
 
 Upset injection points
 ----------------------
