@@ -270,10 +270,7 @@ module gq_upset_agent #(
     if (bus.op == 0 && bus.copies[0]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.tb_upset(bus.bit0);
     if (bus.op == 0 && bus.copies[1]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.tb_upset(bus.bit0);
     if (bus.op == 0 && bus.copies[2]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.tb_upset(bus.bit0);
-    if (held && !head_valid()) begin
-      tb_top.dut.u_net.u_seq_chk.tb_trigger_lost();
-      tb_top.dut.u_net.u_seq.u_seq_fv_chk.tb_trigger_lost();
-    end
+    if (held && !head_valid()) tb_top.dut.u_net.u_seq_chk.tb_trigger_lost();
     bus.word = {
       256'd0,
       128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.state_q) ^
@@ -357,7 +354,6 @@ module gq_upset_agent #(
       @(negedge tb_top.clk);
     force tb_top.dut.u_net.u_seq.sq_dec_vld = 1'b0;
     tb_top.dut.u_net.u_seq_chk.tb_withhold(cav);
-    tb_top.dut.u_net.u_seq.u_seq_fv_chk.tb_withhold(cav);
     tb_top.dut.u_net.u_outsched.u_outsched_chk.tb_withhold(cav);
     bus.withheld_cycle = tb_top.tb.cycle;
     @(negedge tb_top.clk);
