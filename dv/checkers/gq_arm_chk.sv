@@ -81,8 +81,9 @@ module gq_arm_chk (
   a_swap_take_leads_done :
   assert property (@(posedge clk) disable iff (!rst_n) arm_swap_done == $past(arm_swap_take));
 
+  // The pulse comes in the cycle whose closing edge clears the flag.
   a_disarm_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_disarm == $fell(arm_armed));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(arm_disarm) == $fell(arm_armed));
 
   // BANK
   a_bank_moves_at_swap :

@@ -83,7 +83,7 @@ module gq_arm (
   output wire [CRC_W-1:0] arm_crc_result;
   output reg arm_swap_done;
   output wire arm_swap_take;  // the swap takes effect at the end of this cycle
-  output reg arm_disarm;
+  output wire arm_disarm;
 
   // VOTED STATE
   wire armed_q;
@@ -293,13 +293,15 @@ module gq_arm (
     if (!rst_n) begin
       swaps_q       <= {SWAPS_W{1'b0}};
       arm_swap_done <= 1'b0;
-      arm_disarm    <= 1'b0;
     end else begin
       if (swap_take) swaps_q <= swaps_q + 1'b1;
       arm_swap_done <= swap_take;
-      arm_disarm    <= armed_q && !armed_d;
     end
   end
+
+  // The falling flag raises IRQ_STATUS.DISARM at its own edge, so the pulse
+  // is taken from the voted flag and its next value rather than registered.
+  assign arm_disarm = armed_q && !armed_d;
 
   // ARM_STATUS
   reg [STATUS_W-1:0] status;

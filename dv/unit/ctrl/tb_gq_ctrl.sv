@@ -494,6 +494,8 @@ module tb_gq_ctrl;
     r_swap_done = take;
     r_bank_change = take && !same;
     r_disarm = r_armed && !next_armed;
+    if (disarm_mid !== r_disarm)
+      $fatal(1, "%s: disarm pulse expected %0b seen %0b", stim(), r_disarm, disarm_mid);
     r_wk_start = restart;
     if (restart) r_wk_bank = swap_req ? swap_bank : r_target;
     r_cause = (r_cause & ~cause_clr) |
@@ -528,6 +530,11 @@ module tb_gq_ctrl;
       r_offset++;
     end
   endtask
+
+  // The disarm pulse leads the edge that clears the flag, so it is taken mid-cycle.
+  bit disarm_mid;
+
+  always @(negedge clk) disarm_mid = arm_disarm;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -589,17 +596,16 @@ module tb_gq_ctrl;
       $fatal(1, "%s: DISARM_CAUSE expected %h seen %h", stim(), r_cause, arm_cause);
     if (arm_crc_result !== r_crc)
       $fatal(1, "%s: CRC_RESULT expected %h seen %h", stim(), r_crc, arm_crc_result);
-    if ({arm_swap_done, arm_bank_change, arm_disarm, arm_wk_start} !==
-        {r_swap_done, r_bank_change, r_disarm, r_wk_start})
+    if ({arm_swap_done, arm_bank_change, arm_wk_start} !== {r_swap_done, r_bank_change, r_wk_start})
       $fatal(
           1,
-          "%s: swap_done/bank_change/disarm/wk_start expected %b seen %b",
+          "%s: swap_done/bank_change/wk_start expected %b seen %b",
           stim(),
           {
-            r_swap_done, r_bank_change, r_disarm, r_wk_start
+            r_swap_done, r_bank_change, r_wk_start
           },
           {
-            arm_swap_done, arm_bank_change, arm_disarm, arm_wk_start
+            arm_swap_done, arm_bank_change, arm_wk_start
           }
       );
     if (r_wk_start && arm_wk_bank !== r_wk_bank)
