@@ -51,7 +51,7 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
 - One 333 MHz clock and one asynchronous active-low reset with synchronized
   release.
 - Builds of 1 to 8 cavities, 16 or 32 channels and 4 to 8 layers, each
-  selected by its file list `rtl/build_<name>.f`. Seven builds are tested
+  selected by its file list `rtl/build_<name>.f`. Ten builds are tested
   (see Builds).
 - Per-cavity stream checks for gap, order and stale data with per-cavity
   timers, resynchronization on the next window, and disabled cavities
@@ -155,7 +155,7 @@ exclusions.
 
 ## Builds
 
-The top-level tests run on seven builds. Each build has its own file list,
+The top-level tests run on ten builds. Each build has its own file list,
 weight set and Verilator binary, which all of its tests share.
 
 | build | cavities | channels | layers | file list |
@@ -167,6 +167,9 @@ weight set and Verilator binary, which all of its tests share.
 | `c5_32_5` | 5 | 32 | 5 | `rtl/build_c5_32_5.f` |
 | `c2_16_7` | 2 | 16 | 7 | `rtl/build_c2_16_7.f` |
 | `c8_16_6` | 8 | 16 | 6 | `rtl/build_c8_16_6.f` |
+| `c4_32_4` | 4 | 32 | 4 | `rtl/build_c4_32_4.f` |
+| `c6_16_5` | 6 | 16 | 5 | `rtl/build_c6_16_5.f` |
+| `c7_32_7` | 7 | 32 | 7 | `rtl/build_c7_32_7.f` |
 
 Within `make test` the C++ compile of every Verilator build shares make's
 job slots with the test runs. The top-level builds are started ahead of the
@@ -195,8 +198,8 @@ commit where it is known.
 | network decision latency, small build, unit level | at most 800 at the pins | 115 to the decision strobe | `make test-hist_small` |
 | backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 27 to 31, 27 on a quench collapse | `make test` (`default.pd_residual`, `default.dr_gap_backstop`, `default.dr_permit_rule`, `default.policy_trip`) |
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
-| scores within 2 LSB of the float64 model | 99 % of ticks | worst record per weight set: default 100 %, small 100 %, large 99.56 %, c3_16_8 99.56 %, c5_32_5 99.11 %, c2_16_7 100 %, c8_16_6 99.17 %, on seven of the fourteen scenario records | `make model-float` |
-| network against onnxruntime | within 1 LSB | every score of the seven weight sets on the same seven records | `make model-onnx` |
+| scores within 2 LSB of the float64 model | 99 % of ticks | worst record per weight set, over all twenty scenario records: default 100 %, small 100 %, large 99.56 %, c3_16_8 99.56 %, c5_32_5 99.11 %, c2_16_7 100 %, c8_16_6 99.17 %, c4_32_4 100 %, c6_16_5 100 %, c7_32_7 100 % | `make model-float` |
+| network against onnxruntime | within 1 LSB | every score of the ten weight sets on the twenty scenario records | `make model-onnx` |
 | single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter within three cycles of its word being rewritten, counters 63, 120 and 60 (large 66, 120, 60). Passes on c3_16_8, c5_32_5, c2_16_7 and c8_16_6 too | `make test-default.seu_sram` and the `seu_sram` test of each build |
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | one upset copy of any voted register | no score, permit or record changes | default: 922 register upsets drawn from every voted register (among them the sequencer's six groups, and 38, 38, 36 and 38 on the walk's bank and done, the previous bank and the walk start), 544 decision-copy and 360 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state and raise one deadline miss. Large: 3,429 register, 2,022 decision-copy and 1,352 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
@@ -422,12 +425,9 @@ weakness found by a test, a probe or by reading.
   which disarm the block (13 misses for a burst of 12 windows in
   `default.stream_overrun`, and 3 for three windows caught up after a pause
   in `default.burst_catchup`, at latencies up to 1,571).
-- Builds of 4, 6 and 7 cavities are not tested. The tested cavity counts are
-  1, 2, 3, 5 and 8.
 - The float64 misses are given in "Measured results" of `dv/model/README.rst`
   as the worst record of each weight set and where the misses fall, not tick
-  by tick. They were measured on seven of the fourteen scenario records, and
-  so were the onnxruntime figures.
+  by tick.
 - The weight sets are trained on twelve records of one envelope model, and
   their thresholds (`TRIP_HI`, `TRIP_LO` and `PERSIST`, chosen per set by the
   generator from its training scores) have been tried only on its records.
@@ -438,7 +438,7 @@ weakness found by a test, a probe or by reading.
 - No 32-bit counter can saturate in simulation, so saturation is tested in
   the register unit test only.
 - `make coverage` counts the unit tests and the default build only. The other
-  six builds run the same RTL with other parameters and carry no counters.
+  nine builds run the same RTL with other parameters and carry no counters.
   Unit tests that share a testbench under several parameter sets are counted
   once per set, and the word-2 arm of the record assembly in `gq_pm.v` cannot
   be taken in `pm_small` (a hole of 3 branch points).
@@ -508,37 +508,33 @@ weakness found by a test, a probe or by reading.
   the proof's 784, and holds only for evaluations that started without
   waiting. The `arm` properties and the other `seq` properties are concurrent
   assertions in `gq_arm_chk` and `gq_seq_fv_chk`.
-- The deadline monitor `gq_deadline` has no bound checker. Its miss output is
-  checked at the sequencer by `gq_seq_chk` and `gq_seq_fv_chk`, and its
-  timers only in the `seq` proof.
-- The counting rule of `SCHED_ERR` has no assertion. The `outsched` unit test
-  checks it against a reference of the rule in its testbench.
-- The `seq` proof delivers every decision and never drops a trigger. Lost
-  decisions are checked by the `deadline` unit test and
-  `default.deadline_lost_decision` only, and lost triggers (two upset copies
-  of a queue entry) by those two and the `overrun` unit test.
-- No test reaches the full-queue branch of `gq_deadline`, in which a trigger
-  that arrives while two others wait and no evaluation starts raises its miss
-  at once. The Latency section of the specification gives this case to a
-  stream that breaks the Trigger rules, while the Trigger section bounds the
-  waiting triggers to two by the stall. The `deadline` testbench never sends
-  such a trigger, and the `overrun` scoreboard and the `a_trigger_kept`
-  assertion of `gq_seq_chk` fail on one. A probe of the `deadline` unit test
-  counted no clock edge in the branch. Its line counter in that test still
-  reads 41, because the testbench drives the trigger at the falling edge, so
-  the trigger just taken shows for half a cycle beside the full queue.
+- The `seq` proof loses decisions and queue entries only as two upset
+  copies of the decision strobe or of an entry's valid bit would, not by
+  upsets of the deadline timers, and never entry 0 alone while entry 1
+  waits. After such a loss entry 1 waits for the next trigger and starts
+  after it, out of arrival order, and can raise a miss that the loss caused,
+  which the Latency section rules out. A simulation probe of the `deadline`
+  testbench, not kept, showed entry 1 never starting when no later trigger
+  came. This needs two upset copies, which the single-upset targets do not
+  cover.
+- A trigger that meets the full queue is sent only by the `deadline` unit
+  test and taken only by the `seq` proof. The `overrun` scoreboard and the
+  `a_trigger_kept` assertion of `gq_seq_chk` assume the stall of the Trigger
+  section and fail on one.
 - The branch for a trigger that finds all three deadline timers busy is
-  reached only by an upset and stays uncovered. The sequencer's saturating
+  reached only by an upset and stays uncovered, because a trigger that meets
+  the full queue takes the full-queue branch first. The sequencer's saturating
   age and latency counters saturate only while no trigger waits, and their
   value is then discarded, so no test can see the saturation.
 - The sequencer's trigger ages and latency counters and the deadline timers
   take their width from `GQ_OFS_W`, the name of the trip record's cycle
   offset width, rather than a width of their own.
-- The output schedule checker counts decisions in cavity order from reset and
-  does not recover after a withheld decision, and the sequencer's checker has
-  no pause for upsets. `deadline_lost_decision` therefore runs with
-  assertions off from its first withheld decision, and `seu_tags` from each
-  flip until that evaluation has decided.
+- The schedule checkers follow a withheld decision, a lost trigger and a
+  pass flip only when the testbench reports them. From a reported pass flip
+  to the end of that evaluation they excuse the datapath's tags and constant
+  halves, and only the check of the tag check itself stays on. A lost
+  trigger is modelled with one trigger waiting. `seu_voted` still turns
+  assertions off in its two-copy control at the end.
 
 ### Reference model and testbench
 
@@ -552,23 +548,23 @@ weakness found by a test, a probe or by reading.
   misframed packet, never from an enabled cavity. The bound of 64 cycles from
   the start of an evaluation to the release of its window buffer cannot be
   seen at the ports and is not checked.
-- The model shows `STATUS.armed`, `ARM_STATUS` bit 0 and `IRQ_STATUS.DISARM`
-  one cycle before the edge of a stream, framing or uncorrectable-error
-  event, and sets `IRQ_STATUS.ECC_UNCORR` one edge before it disarms. The
-  top-level tests do not read these registers in that cycle. The
-  specification does not say at which edge the stream fault counters
-  (`FAULT_GAP` to `FAULT_FRAME`, `FAULT_CAV`) change, and the model changes
-  them with the status bits.
+- The top-level tests other than `edges` report an uncorrectable error to
+  the model in the cycle in which they see `irq` high, two cycles after its
+  edge, so in them the model changes the `ECC_UNCORR` counter, `IRQ_STATUS`
+  bits 3 and 5, `DISARM_CAUSE.ECC` and the armed flag two edges after the
+  block does. Their reads do not fall in those cycles.
+- `edges` takes the edge of an uncorrectable error as two cycles before `irq`
+  rises, because the specification does not place the scrubber's reads, so
+  a block that delayed the registers and `irq` alike would pass. It makes no
+  uncorrectable error in a history ring or the post-mortem buffer, no
+  schedule error and no swap with a digest that does not match, and a
+  protected write cannot be read next to its edge through APB.
 
 ### Tools
 
-- `make format-check` fails on seven testbench files. Verible cannot parse
-  `dv/top/gq_upset_agent.sv`, because of its macro calls followed by `begin`,
-  and `dv/formal/gq_seq_fv.sv`, `dv/model/tb_model_dpi.sv`,
-  `dv/top/gq_tests_upset.svh`, `dv/top/gq_upset_if.sv`,
-  `dv/unit/outsched/tb_gq_outsched.sv` and `dv/unit/overrun/tb_gq_overrun.sv`
-  differ from its output. The RTL passes. The include files in
-  `rtl/include` turn the formatter off to keep their tables aligned.
+- The include files in `rtl/include` turn the formatter off to keep their
+  tables aligned, and `dv/top/gq_upset_agent.sv` turns it off for one
+  hierarchical path that does not fit on a line.
 - The top-level builds run with Verilator's data-flow optimizer off
   (`-fno-dfg`), because its one-hot tables for the SECDED syndromes made
   g++ 12 take about 4 GB and over half a minute for each of two files of the
