@@ -206,7 +206,8 @@ lint-slang-%: rtl/build_%.f rtl/gq_top.f
 
 # Bound checkers reach into generate blocks of the module they are bound to by upward names:
 # the decision checker's upset hooks reach the copy's flops, and the ingest checker reads the
-# per-cavity timers, which a bind port list cannot gather for a parameterized count.
+# per-cavity timers, which a bind port list cannot gather for a parameterized count. The voter
+# has no clock, so its checker takes the clock of the decision copy u_decide0 beside it.
 lint-checkers-%: rtl/build_%.f rtl/gq_top.f
 	$(SLANG) $(SLANG_FLAGS) -Wno-upward-name -f $< $(CHECKERS) --top gq_top
 

@@ -400,9 +400,11 @@ Top-level tests
        and done, the previous bank and the walk start get one register
        draw in eight, taken in turn, and every one during an arming swap.
        Each must be upset at least once during a swap, and every register
-       upset must leave the upset copy differing from the other two. As a
-       control, after
-       the stream has stopped, two copies of the previous bank, then of one
+       upset must leave the upset copy differing from the other two.
+       ``gq_vote_chk`` asserts in every cycle that two agreeing decision or
+       phase copies give the voted value, so a vote that follows the upset
+       copy fails the run in that cycle. As a control, after the stream has
+       stopped, two copies of the previous bank, then of one
        trip latch, then of the armed flag, then of the first deadline
        timer's valid bit are upset. Every refill count must fall from
        ``RF`` to 0 with the active bank and ``FAULT_CAV`` unchanged, the
@@ -534,7 +536,8 @@ Unit tests
        due and outside it, and a pop of the empty FIFO in a push cycle. The
        persistence count saturates at 255 and falls to 0 below ``TRIP_LO``,
        and with no tick for 65,600 cycles the cycle offset holds at 65,535,
-       also in a trip record.
+       also in a trip record. The voter checker ``gq_vote_chk`` runs here
+       too.
    * - ``front``
      - Ingest, CORDIC, per-sample values, decimation, feature mapping and
        backstop against the C model. Stream faults of every kind. Samples
