@@ -1071,10 +1071,11 @@ module tb_gq_ctrl;
     walk_auto = 1;
     wait_walk();
     boundary = 1;
+    #1 expect_bit(arm_disarm, 1, "disarm pulse ahead of the swap edge");
     tick_cycle();
     expect_bit(arm_bank_change, 1, "bank change after second swap");
     expect_bit(arm_armed, 0, "bank-changing swap disarms");
-    expect_bit(arm_disarm, 1, "disarm pulse");
+    expect_bit(arm_disarm, 0, "disarm pulse after the swap edge");
     tick_cycle();
 
     // boundary without a finished walk does nothing
@@ -1110,9 +1111,9 @@ module tb_gq_ctrl;
         2: ev_deadline = 1;
         default: ev_stream = 1;
       endcase
+      #1 expect_bit(arm_disarm, 1, "disarm pulse in the cycle of an event");
       tick_cycle();
       expect_bit(arm_armed, 0, "armed after a disarm event");
-      expect_bit(arm_disarm, 1, "disarm pulse after an event");
       expect_bit(arm_cause[k+1], 1, "cause bit of the event");
       tick_cycle();
     end
