@@ -238,54 +238,27 @@ CI, from one configuration and SDC in `syn/`.
 
 ### Synthesis
 
-The whole block was last synthesized at 3.0 ns on the RTL of commit 3bc9706,
-before the decision-path, deadline and order changes. Hold figures are with
-an ideal clock.
+The default and small builds were synthesized at 3.0 ns on the RTL of commit
+a2a0f6a. The landed RTL differs from it in three ways that no netlist here
+contains: two unused sequencer inputs are gone (8b2ba2d), the weight register
+set is split into eight column modules and a constant module with the same
+logic (72d637b), and the arm monitor's disarm pulse is combinational, one
+flop fewer (ba1972e). The large build was last synthesized on the RTL of
+commit 3bc9706. Hold figures are with an ideal clock.
 
-| build | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing endpoints | make target |
-|---|---|---|---|---|---|---|---|---|
-| default | 936,732 | 186,193 | 115,737 | 106 | +1,165 / +1,564 | +67 / +25 | none at WC or BC | `make synth` |
-| large | 960,784 | 231,441 | 117,615 | 166 | +1,162 / +1,564 | +67 / +25 | none | `make synth SYN_BUILD=large` |
-| small | 537,141 | 119,696 | 53,030 | 70 | +1,333 / +1,643 | +67 / +30 | none | `make synth SYN_BUILD=small` |
+| build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing endpoints | run time, peak memory | make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| default | a2a0f6a | 939,172 | 186,382 | 116,035 | 106 | +1,170 / +1,535 | +67 / +25 | none at WC or BC | 109 min, 5.4 GB | `make synth` |
+| small | a2a0f6a | 538,862 | 119,913 | 53,208 | 70 | +1,384 / +1,624 | +67 / +30 | none | 101 min, 3.2 GB | `make synth SYN_BUILD=small` |
+| large | 3bc9706 | 960,784 | 231,441 | 117,615 | 166 | +1,162 / +1,564 | +67 / +25 | none | | `make synth SYN_BUILD=large` |
 
 The copy check of `syn/sta.tcl` (in `make synth`) finds three flops for every
-voted bit. The default netlist has 235 `gq_tmr_reg` instances (5,906 bits),
-96 decision and 12 permit bits, each in three copies, and 27 permit pins each
-driven from its own copy. The large netlist has 5,922 voted bits.
-
-The `failing setup endpoints` lines of `make synth` list no endpoint of the
-default build at WC or BC. A run with the registered bank write path, before
-the sequencer's voted state and the stall rule, gave WC +1,187 ps and BC
-+1,549 ps. The run before it, without that path, failed by -641 ps on 812
-endpoints, all from the APB write-data register.
-
-Units synthesized alone at the default build, with ports at the SDC's default
-delays (`make synth SYN_UNIT=<module>`), show no negative slack. `gq_hist`,
-`gq_seq`, `gq_outsched`, `gq_ingest`, `gq_regs` and `gq_head` were
-synthesized on the RTL of commit 445709b, and the others on earlier RTL of
-their own modules. All used the SDC from before its launching clock latency.
-
-| unit | setup WC / BC (ps) | note |
-|---|---|---|
-| `gq_wstore` | +1,178 / +1,909 | |
-| `gq_hist` | +1,485 / +1,726 | window events and feed control voted |
-| `gq_requant` | +1,639 / +1,791 | |
-| `gq_wregs` | +1,541 / +1,676 | |
-| `gq_head` | +1,204 / +1,815 | |
-| `gq_seq` | +1,684 / +1,745 | voted decision strobe, one deadline timer per evaluation |
-| `gq_outsched` | +1,654 / +1,726 | |
-| `gq_refill` | +2,069 / +2,238 | |
-| `gq_feature` | +794 / +1,636 | |
-| `gq_ingest` | +1,268 / +1,547 | modular window compare |
-| `gq_backstop` | +1,801 / +2,111 | |
-| `gq_decide` | +1,718 / +2,072 | |
-| `gq_arm` | +1,990 / +2,200 | |
-| `gq_permit` | +2,220 / +2,316 | |
-| `gq_timebase` | +2,169 / +2,289 | |
-| `gq_trip_fifo` | +1,229 / +1,526 | |
-| `gq_regs` | +1,135 / +1,597 | with `SCHED_ERR` |
-| `gq_pm` | +1,714 / +1,791 | |
-| `gq_dma` | +1,703 / +2,072 | |
+voted bit. The default netlist has 239 `gq_tmr_reg` instances (6,000 bits),
+among them the deadline timers (78 bits), the two trigger queue entries (34
+bits each), the sequencer's and the output schedule's voted state (30 and 22
+bits) and the history unit's window events and feed (21 and 23 bits), and 96
+decision and 12 permit bits, each in three copies. Each of its 27 permit pins
+is driven from its own copy. The small netlist has 71 instances (1,368 bits).
 
 ### Layout
 
@@ -498,16 +471,21 @@ weakness found by a test, a probe or by reading.
 - The proofs hold at the wrapper sizes only (2 cavities, and 16 channels and
   4 layers for the sequencer). The decision bound of the default and large
   builds is measured by the top-level tests, not proved.
-- Not every proved property also runs as concurrent SVA in Verilator, as the
-  requirements ask. The `vote` property (one faulty decision copy can neither
-  trip nor mask a trip) has none, and `gq_decide_chk` asserts only that every
-  copy steps from the voted state. Of the `seq` properties, the order of done
-  and the boundary after the last decision and the decision bound are checked
-  only by immediate assertions in a clocked block of `gq_seq_chk`. The bound
-  there is 794 cycles (the 800-cycle pin target less the permit delay), not
-  the proof's 784, and holds only for evaluations that started without
-  waiting. The `arm` properties and the other `seq` properties are concurrent
-  assertions in `gq_arm_chk` and `gq_seq_fv_chk`.
+- Two `seq` properties are not concurrent SVA, as the requirements ask for
+  every proved property. The order of done and the boundary after the last
+  decision, and the decision bound, are immediate assertions in a clocked
+  block of `gq_seq_chk`, and that bound is 794 cycles (the 800-cycle pin
+  target less the permit delay), not the proof's 784, for evaluations that
+  started without waiting only. The other properties run as concurrent SVA
+  in Verilator: `arm` in `gq_arm_chk`, `vote` in `gq_vote_chk` with
+  `gq_decide_chk`, and the rest of `seq` in `gq_seq_fv_chk`.
+- `gq_vote_chk` checks the voter at its ports. The `vote` proof's comparison
+  of the whole path with a fault-free copy is not one assertion in
+  simulation, and follows from `gq_vote_chk` and `gq_decide_chk` together.
+  The checker takes its clock from the sibling instance `u_decide0` by an
+  upward name, because the voter has no clock. `default.seu_voted` reaches
+  a single copy lacking a held trip (the masking case) in only 2 cycles,
+  because its decision-copy upsets are drawn at random times.
 - The `seq` proof loses decisions and queue entries only as two upset
   copies of the decision strobe or of an entry's valid bit would, not by
   upsets of the deadline timers, and never entry 0 alone while entry 1
