@@ -24,6 +24,7 @@ module gq_seq_fv_chk #(
     input logic [     15:0] queue_age0,
     input logic [     15:0] queue_age1,
     input logic             eval_done,
+    input logic             boundary,
     input logic [     15:0] cfg_deadline,
     input logic             deadline_miss
 );
@@ -72,8 +73,8 @@ module gq_seq_fv_chk #(
   assign dec_held   = dec_loaded && !dec_vld;
   assign queue_lost = queue_loaded & ~queue;
 
-  // A trigger that arrives after the init pass has the DEADLINE reset value
-  // from its reference cycle to the last decision of its evaluation.
+  // A trigger taken after the init pass has the DEADLINE reset value from its
+  // reference cycle to the last decision of its evaluation.
   localparam int DEC_BOUND = int'(GQ_DEADLINE_RST);
 
   // WAITING TRIGGERS
@@ -178,6 +179,7 @@ module gq_seq_fv_chk #(
   logic             in_eval;
   logic             eval_timed;
   int               eval_age;
+  int               eval_wait;  // cycles waited after the features were ready
   logic [N_CAV-1:0] eval_decided;
   logic [N_CAV-1:0] dec_now;
   logic             eval_miss;
@@ -193,6 +195,7 @@ module gq_seq_fv_chk #(
       in_eval      <= 1'b0;
       eval_timed   <= 1'b0;
       eval_age     <= 0;
+      eval_wait    <= 0;
       eval_decided <= '0;
       eval_miss    <= 1'b0;
     end else begin
@@ -202,6 +205,7 @@ module gq_seq_fv_chk #(
         in_eval      <= 1'b1;
         eval_timed   <= wait_late[0];
         eval_age     <= wait_age[0] + 1;
+        eval_wait    <= wait_age[0] > GQ_FE_LATENCY ? wait_age[0] - GQ_FE_LATENCY : 0;
         eval_decided <= '0;
         eval_miss    <= wait_miss[0] || wait_due[0];
       end else begin
@@ -238,9 +242,16 @@ module gq_seq_fv_chk #(
   a_window_in_eval :
   assert property (@(posedge clk) disable iff (!rst_n) sq_win |-> in_eval || eval_start);
 
-  // The decision bound holds only while the stream keeps to the sample rate, which the seq proof
-  // assumes. A stream that runs ahead gives late decisions that count as deadline misses, so
-  // simulation only covers them here.
+  // DECISION BOUND
+  // The cycles that an evaluation waited for the sequencer after its features
+  // were ready are not counted. At the proof's size two evaluations and their
+  // preloads fit in the bound, but in the default build an evaluation that
+  // waits behind another can end late and raise a deadline miss, which a
+  // stream that runs ahead is allowed to cause. The cover counts those.
+  a_decision_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_vld &&
+                   eval_timed |-> eval_age - eval_wait <= DEC_BOUND);
+
   c_decision_late :
   cover
       property (@(posedge clk) disable iff (!rst_n) dec_vld && eval_timed && eval_age > DEC_BOUND);
@@ -298,6 +309,51 @@ module gq_seq_fv_chk #(
                      (due[c] == 1 && !dec_held));
   end
 
+  // DONE AND BOUNDARY
+  // A decision slot is the cycle in which the schedule gives a decision,
+  // whether it comes or is withheld. Done follows the slot of the last cavity
+  // and the boundary follows done. The only other boundary is the one after
+  // the init pass, before any evaluation.
+  logic last_slot;
+  int   slots;
+  logic done_q;
+  logic lone_boundary;
+  logic any_eval;
+
+  assign last_slot = due[N_CAV-1] == 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots         <= 0;
+      done_q        <= 1'b0;
+      lone_boundary <= 1'b0;
+      any_eval      <= 1'b0;
+    end else begin
+      automatic int slots_next = eval_start ? 0 : slots;
+      for (int c = 0; c < N_CAV; c++) if (due[c] == 1) slots_next++;
+      slots  <= slots_next;
+      done_q <= eval_done;
+      if (eval_start) any_eval <= 1'b1;
+      if (boundary && !done_q) lone_boundary <= 1'b1;
+    end
+  end
+
+  a_done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) last_slot |=> eval_done);
+
+  a_done_only_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_done |-> $past(last_slot));
+
+  a_done_all_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_done |-> in_eval && slots == N_CAV);
+
+  a_boundary_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_done |=> boundary);
+
+  a_boundary_only_after_done :
+  assert property (
+      @(posedge clk) disable iff (!rst_n) boundary && !done_q |-> !lone_boundary && !any_eval);
+
 endmodule
 
 bind gq_seq gq_seq_fv_chk #(
@@ -325,6 +381,7 @@ bind gq_seq gq_seq_fv_chk #(
     .queue_age0   (sq_tq0_age_q),
     .queue_age1   (sq_tq1_age_q),
     .eval_done    (sq_eval_done),
+    .boundary     (sq_boundary),
     .cfg_deadline (cfg_deadline),
     .deadline_miss(sq_deadline_miss)
 );
