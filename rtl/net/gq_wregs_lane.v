@@ -26,6 +26,7 @@ module gq_wregs_lane #(
   reg     [SET_W-1:0] wl_arr_q;
   reg     [SET_W-1:0] wl_ld_q;
   integer             slot;
+  integer             load;
 
   // ARRAY HALF
   // Slot 0 feeds the MAC array, and layer 0 wraps at its own slice count.
@@ -43,9 +44,9 @@ module gq_wregs_lane #(
 
   // LOADING HALF
   always @(posedge clk) begin
-    for (slot = 0; slot < SLICE_MAX; slot = slot + 1) begin
-      if (wl_load && wl_slot == slot[SLOT_W-1:0]) wl_ld_q[slot*LANE_W+:LANE_W] <= wl_data;
-      else if (wt_flip) wl_ld_q[slot*LANE_W+:LANE_W] <= wl_arr_q[slot*LANE_W+:LANE_W];
+    for (load = 0; load < SLICE_MAX; load = load + 1) begin
+      if (wl_load && wl_slot == load[SLOT_W-1:0]) wl_ld_q[load*LANE_W+:LANE_W] <= wl_data;
+      else if (wt_flip) wl_ld_q[load*LANE_W+:LANE_W] <= wl_arr_q[load*LANE_W+:LANE_W];
     end
   end
 
