@@ -116,19 +116,13 @@ idle. Each group writes `build/ci/<group>.log`. The logs are printed in that
 order when the last group ends, with a table of each group's result and
 seconds, and the run fails if any group fails.
 
-Measured by `.ci/run` on this eight-core machine with nothing else running,
-the command took 880 s against the aim of half an hour. The groups took
-682 s (`make test coverage`), 880 s (checks, of which the `seq` cover task is
-the longest) and 846 s (`make mutants`). A run while layouts and the
-gate-level smoke test shared the machine took 1,807 s. Both runs were on the
-RTL of commit cb74609. The last run, on the RTL of commit 445709b while two
-layouts and the netlist tests shared the machine, took 3,465 s (`make test
-coverage` 3,052 s, checks 3,465 s, `make mutants` 3,372 s). It failed
-`large.seu_voted` alone, on a 64-bit copy compare in the upset agent that the
-78-bit deadline timers had outgrown. The compare was widened to 128 bits
-before landing (commit 6ae7a6c), and `make test-large.seu_voted` then passed
-alone. The `make coverage` of that run was repeated after it with the landed
-exclusions.
+`.ci/run` of commit a7dfd31 took 2,656 s on this eight-core machine, while a
+layout and, for its first half, the gate-level tests shared it: `make test
+coverage` 2,394 s, the checks 2,656 s (the `seq` proof and its cover tasks
+are the longest) and `make mutants` 2,521 s. It failed `make elab` alone,
+on the loop variable of `gq_wregs_lane` that two always blocks shared, which
+was fixed before landing, and `make elab` and `make lint` then passed alone.
+An earlier run on eight idle cores, with seven builds, took 880 s.
 
 | target | what it does |
 |---|---|
@@ -181,32 +175,32 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 ## Measured results
 
 Every figure names the make target that measured it, and the targets are the
-requirements' figures. Every figure here was measured before commit 2081727,
-which changed when `SCHED_ERR` counts a failure in the cycle that ends an
-evaluation and made a trigger that meets a full queue raise its miss at once.
-Commit 8b2ba2d then removed two unused sequencer inputs, and commit 72d637b
-split the weight register set into column and constant modules. These rows have not
-been measured again on the landed RTL. Rows measured on older RTL name its
-commit where it is known.
+requirements' figures. Every test named here passed in a `.ci/run` of commit
+a7dfd31, and the figures of the latency, SRAM upset, proof, coverage and
+mutant rows were read from that run. The other figures were read from
+earlier runs of the same tests, before commit 2081727, and were not read
+again. Commit a7dfd31 differs from main in a loop variable of
+`gq_wregs_lane`, which `make elab` took for two drivers, and in the line
+number of one mutant.
 
 ### Targets
 
 | quantity | target | measured | make target |
 |---|---|---|---|
 | network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors | at most 800 cycles after the trigger reference cycle | default 582 (over 24 network drops in the run), large (8, 32, 8) 775 | `make test-default.seu_sram`, `make test-large.seu_sram` (`LATENCY` line) |
-| the same, worst over every test of a build | at most 800 | default 582, large 775, small 117, c3_16_8 203, c5_32_5 326, c8_16_6 204, c2_16_7 177 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
+| the same, worst over every test of a build | at most 800 | default 582, large 775, small 117, c3_16_8 203, c5_32_5 326, c2_16_7 177, c8_16_6 204, c4_32_4 245, c6_16_5 155, c7_32_7 603 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
 | network decision latency, small build, unit level | at most 800 at the pins | 115 to the decision strobe | `make test-hist_small` |
 | backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 27 to 31, 27 on a quench collapse | `make test` (`default.pd_residual`, `default.dr_gap_backstop`, `default.dr_permit_rule`, `default.policy_trip`) |
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
 | scores within 2 LSB of the float64 model | 99 % of ticks | worst record per weight set, over all twenty scenario records: default 100 %, small 100 %, large 99.56 %, c3_16_8 99.56 %, c5_32_5 99.11 %, c2_16_7 100 %, c8_16_6 99.17 %, c4_32_4 100 %, c6_16_5 100 %, c7_32_7 100 % | `make model-float` |
 | network against onnxruntime | within 1 LSB | every score of the ten weight sets on the twenty scenario records | `make model-onnx` |
-| single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter within three cycles of its word being rewritten, counters 63, 120 and 60 (large 66, 120, 60). Passes on c3_16_8, c5_32_5, c2_16_7 and c8_16_6 too | `make test-default.seu_sram` and the `seu_sram` test of each build |
+| single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 63, 120 and 60 (large 66, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of each build |
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | one upset copy of any voted register | no score, permit or record changes | default: 922 register upsets drawn from every voted register (among them the sequencer's six groups, and 38, 38, 36 and 38 on the walk's bank and done, the previous bank and the walk start), 544 decision-copy and 360 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state and raise one deadline miss. Large: 3,429 register, 2,022 decision-copy and 1,352 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
-| proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24), with a late evaluation raising exactly one miss and an evaluation whose decisions all come in time raising none. 31 of 31 cover points reached (11, 9 and 11), `seq` through a second evaluation at step 245 | `make formal` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.9 %, branches 99.8 %, 40 of 40 cover points, from 73 runs (the unit tests and the default build), RTL of commit 445709b | `make coverage` |
-| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). The last full run, on the RTL of commit 445709b, killed 31 and proved `m11` equivalent with eqy, none waived | `make mutants` |
-| CI command, eight cores | half an hour | 880 s idle, 3,465 s shared (see Running the tests) | `.ci/run` |
+| proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24), with a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 38 of 38 cover points reached (arm 11, vote 9, seq 11 and 7), `seq` through a second evaluation at step 245 | `make formal` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.5 %, branches 99.5 %, 40 of 40 cover points, from 75 runs (the unit tests and the default build) | `make coverage` |
+| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 30 killed, `m11` proved equivalent with eqy, none waived. `m54` could not be placed, because comment edits moved its line and its text stands on two lines of the file, and its line number was then corrected to the same statement | `make mutants` |
+| CI command, eight cores | half an hour | 2,656 s on a machine shared with a layout and the netlist tests (see Running the tests) | `.ci/run` |
 
 ### Specified cases
 
@@ -270,80 +264,94 @@ past 40,000 cells are laid out as their sub-units: the feature front end as
 `gq_requant_lane`, the history unit as its rings and refill, the registers as
 `gq_regs_cfg`, `gq_regs_cnt` and `gq_regs_bank`, and the post-mortem as
 `gq_pm_mem`. The weight register set is laid out as one of its eight columns
-(`gq_wregs_lane`) and its constant set (`gq_wregs_const`). These, the whole
-history unit and the configuration registers are laid out at the small build. Every data input
-and output carries a maximum delay of 20 % and a minimum delay of 5 % of the
-clock period.
+(`gq_wregs_lane`) and its constant set (`gq_wregs_const`). These two, the
+whole history unit and the configuration registers are laid out at the small
+build. Every data input and output carries a maximum delay of 20 % and a
+minimum delay of 5 % of the clock period, counted from a virtual launching
+clock with 22 ps of source latency.
 
-The glue outside the laid-out units is in no layout. This is `gq_net`,
-`gq_wstore`, `gq_pm`, `gq_feature`, `gq_requant`, `gq_regs` and `gq_wregs`
-outside their sub-units, the slice counter of `gq_mac_array` and the wiring
-of `gq_top`.
+The glue outside the laid-out units is in no layout: `gq_net`, `gq_wstore`,
+`gq_pm`, `gq_feature`, `gq_requant`, `gq_regs` and `gq_wregs` outside their
+sub-units, the slice counter of `gq_mac_array` and the wiring of `gq_top`.
 
-Of the 30 units in `PNR_UNITS`, 17 are laid out, all with every net routed,
-no router DRC violation and no negative slack at WC or BC. 16 of them are on
-the landed RTL of their modules. `gq_head` was laid out on its RTL before
-commit ba134fc and must be laid out again.
+The table holds the 26 units of `PNR_UNITS` that are laid out, each with
+every net routed, no router DRC violation and no negative slack at WC or BC.
+The RTL column names the commit the layout ran on. The RTL of every one of
+these modules on main differs from it in comments at most, except where the
+row says otherwise.
 
-| unit | build | cells | macros | area (um2) | unrouted nets | DRC | setup WC / BC (ps) | hold WC / BC (ps) | command |
-|---|---|---|---|---|---|---|---|---|---|
-| `gq_reset_sync` | default | 17 | 0 | 2.0 | 0 | 0 | +2,214 / +2,314 | +75 / +34 | `make pnr PNR_UNIT=gq_reset_sync` |
-| `gq_permit` | default | 100 | 0 | 10.8 | 0 | 0 | +2,209 / +2,313 | +88 / +119 | `make pnr PNR_UNIT=gq_permit` |
-| `gq_vote` (utilization 15 % for 396 pins) | default | 495 | 0 | 41.9 | 0 | 0 | +1,702 / +1,755 | +369 / +335 | `make pnr PNR_UNIT=gq_vote` |
-| `gq_timebase` | default | 590 | 0 | 67.2 | 0 | 0 | +2,090 / +2,262 | +71 / +45 | `make pnr PNR_UNIT=gq_timebase` |
-| `gq_arm` | default | 1,359 | 0 | 154.3 | 0 | 0 | +1,573 / +1,699 | +31 / +42 | `make pnr PNR_UNIT=gq_arm` |
-| `gq_decide` | default | 1,588 | 0 | 167.1 | 0 | 0 | +1,703 / +2,077 | +57 / +100 | `make pnr PNR_UNIT=gq_decide` |
-| `gq_backstop` (utilization 15 % for 879 pins) | default | 2,505 | 0 | 222.2 | 0 | 0 | +1,348 / +1,937 | +106 / +56 | `make pnr PNR_UNIT=gq_backstop` |
-| `gq_refill` | default | 1,651 | 0 | 183.0 | 0 | 0 | +1,947 / +2,191 | +46 / +97 | `make pnr PNR_UNIT=gq_refill` |
-| `gq_crc_walk` | default | 6,946 | 0 | 1,095.7 | 0 | 0 | +2,038 / +2,220 | +62 / +38 | `make pnr PNR_UNIT=gq_crc_walk` |
-| `gq_dma` | default | 10,816 | 0 | 1,517.5 | 0 | 0 | +1,722 / +2,115 | +29 / +46 | `make pnr PNR_UNIT=gq_dma` |
-| `gq_requant_lane` | default | 8,173 | 0 | 1,006.5 | 0 | 0 | +935 / +1,708 | +61 / +33 | `make pnr PNR_UNIT=gq_requant_lane` |
-| `gq_decimate` | default | 11,465 | 0 | 1,764.3 | 0 | 0 | +1,556 / +2,028 | +35 / +45 | `make pnr PNR_UNIT=gq_decimate` |
-| `gq_featmap` | default | 4,612 | 0 | 594.6 | 0 | 0 | +1,290 / +1,880 | +38 / +34 | `make pnr PNR_UNIT=gq_featmap` |
-| `gq_mac_row` | default | 5,010 | 0 | 612 | 0 | 0 | +1,564 / +2,025 | +94 / +52 | `make pnr PNR_UNIT=gq_mac_row` |
-| `gq_hist_ring` (layer 5, 512 words per port) | default | 9,155 | 10 | 8,089.3 | 0 | 0 | +1,263 / +1,837 | +54 / +12 | `make pnr PNR_UNIT=gq_hist_ring` |
-| `gq_head` (RTL before commit ba134fc) | default | 13,950 | 0 | 1,680 | 0 | 0 | +989 / +1,770 | +35 / +26 | `make pnr PNR_UNIT=gq_head` |
-| `gq_trip_fifo` | default | 15,066 | 0 | 2,055.5 | 0 | 0 | +948 / +1,418 | +30 / +50 | `make pnr PNR_UNIT=gq_trip_fifo` |
+| unit | build | cells | macros | area (um2) | unrouted nets | DRC | setup WC / BC (ps) | hold WC / BC (ps) | RTL | command |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `gq_permit` | default | 99 | 0 | 10.7 | 0 | 0 | +2,210 / +2,307 | +113 / +142 | a2a0f6a | `make pnr PNR_UNIT=gq_permit` |
+| `gq_vote` (utilization 15 % for 396 pins) | default | 495 | 0 | 41.9 | 0 | 0 | +1,680 / +1,733 | +391 / +357 | 8b2ba2d | `make pnr PNR_UNIT=gq_vote` |
+| `gq_timebase` | default | 590 | 0 | 67.2 | 0 | 0 | +2,056 / +2,237 | +93 / +45 | 8b2ba2d | `make pnr PNR_UNIT=gq_timebase` |
+| `gq_arm` | default | 1,357 | 0 | 154.0 | 0 | 0 | +1,371 / +1,594 | +53 / +42 | 99b782e | `make pnr PNR_UNIT=gq_arm` |
+| `gq_decide` | default | 1,588 | 0 | 167.1 | 0 | 0 | +1,692 / +2,064 | +80 / +123 | 0730579 | `make pnr PNR_UNIT=gq_decide` |
+| `gq_outsched` | default | 666 | 0 | 78.7 | 0 | 0 | +1,577 / +1,686 | +82 / +37 | 0730579 | `make pnr PNR_UNIT=gq_outsched` |
+| `gq_regs_bank` | default | 34 | 0 | 3.3 | 0 | 0 | +1,636 / +1,712 | +110 / +50 | 0730579 | `make pnr PNR_UNIT=gq_regs_bank` |
+| `gq_regs_cnt` | default | 7,998 | 0 | 1,092.6 | 0 | 0 | +724 / +1,288 | +45 / +41 | 0730579 | `make pnr PNR_UNIT=gq_regs_cnt` |
+| `gq_ingest` | default | 5,013 | 0 | 687.4 | 0 | 0 | +1,077 / +1,463 | +32 / +40 | a2a0f6a | `make pnr PNR_UNIT=gq_ingest` |
+| `gq_seq` | default | 5,130 | 0 | 624.6 | 0 | 0 | +1,553 / +1,676 | +27 / +42 | 8b2ba2d | `make pnr PNR_UNIT=gq_seq` |
+| `gq_head` | default | 13,725 | 0 | 1,661.7 | 0 | 0 | +1,030 / +1,782 | +33 / +22 | a2a0f6a | `make pnr PNR_UNIT=gq_head` |
+| `gq_hist_ring0` | default | 7,943 | 0 | 1,239.3 | 0 | 0 | +1,327 / +1,891 | +43 / +34 | 0730579 | `make pnr PNR_UNIT=gq_hist_ring0` |
+| `gq_wregs_lane` (on main its two always blocks take separate loop variables) | small | 9,039 | 0 | 1,248.8 | 0 | 0 | +1,694 / +2,051 | +37 / +41 | 0730579 | `make pnr PNR_UNIT=gq_wregs_lane PNR_BUILD=small` |
+| `gq_wregs_const` | small | 11,867 | 0 | 1,761.4 | 0 | 0 | +956 / +1,331 | +37 / +51 | 99b782e | `make pnr PNR_UNIT=gq_wregs_const PNR_BUILD=small` |
+| `gq_mac_row` | default | 5,010 | 0 | 612.4 | 0 | 0 | +1,537 / +2,003 | +109 / +54 | 99b782e | `make pnr PNR_UNIT=gq_mac_row` |
+| `gq_pm_mem` | default | 8,303 | 10 | 8,009.0 | 0 | 0 | +1,307 / +1,886 | +12 / +3 | 99b782e | `make pnr PNR_UNIT=gq_pm_mem` |
+| `gq_reset_sync` | default | 17 | 0 | 2.0 | 0 | 0 | +2,214 / +2,314 | +75 / +34 | before b287707 | `make pnr PNR_UNIT=gq_reset_sync` |
+| `gq_backstop` (utilization 15 % for 879 pins) | default | 2,505 | 0 | 222.2 | 0 | 0 | +1,348 / +1,937 | +106 / +56 | before b287707 | `make pnr PNR_UNIT=gq_backstop` |
+| `gq_refill` | default | 1,651 | 0 | 183.0 | 0 | 0 | +1,947 / +2,191 | +46 / +97 | before b287707 | `make pnr PNR_UNIT=gq_refill` |
+| `gq_crc_walk` | default | 6,946 | 0 | 1,095.7 | 0 | 0 | +2,038 / +2,220 | +62 / +38 | before b287707 | `make pnr PNR_UNIT=gq_crc_walk` |
+| `gq_dma` | default | 10,816 | 0 | 1,517.5 | 0 | 0 | +1,722 / +2,115 | +29 / +46 | before b287707 | `make pnr PNR_UNIT=gq_dma` |
+| `gq_requant_lane` | default | 8,173 | 0 | 1,006.5 | 0 | 0 | +935 / +1,708 | +61 / +33 | before b287707 | `make pnr PNR_UNIT=gq_requant_lane` |
+| `gq_decimate` | default | 11,465 | 0 | 1,764.3 | 0 | 0 | +1,556 / +2,028 | +35 / +45 | before b287707 | `make pnr PNR_UNIT=gq_decimate` |
+| `gq_featmap` | default | 4,612 | 0 | 594.6 | 0 | 0 | +1,290 / +1,880 | +38 / +34 | before b287707 | `make pnr PNR_UNIT=gq_featmap` |
+| `gq_hist_ring` (layer 5, 512 words per port) | default | 9,155 | 10 | 8,089.3 | 0 | 0 | +1,263 / +1,837 | +54 / +12 | before b287707 | `make pnr PNR_UNIT=gq_hist_ring` |
+| `gq_trip_fifo` (SDC before its launching clock latency) | default | 15,066 | 0 | 2,055.5 | 0 | 0 | +948 / +1,418 | +30 / +50 | before b287707 | `make pnr PNR_UNIT=gq_trip_fifo` |
 
 Notes on the rows:
 
-- The rows of `gq_reset_sync`, laid out again for it, and `gq_hist_ring` are
-  with the SDC's launching clock latency (see Known issues).
-- `gq_hist_ring` took a hold margin of 20 ps in its post-CTS repair, which
-  placed 2,539 hold buffers and took 100 min. It passed at its one attempt
-  with that margin.
+- `gq_hist_ring` takes a hold margin of 20 ps in its post-CTS repair, which
+  placed 2,539 hold buffers and took 100 min.
 - `gq_backstop` and `gq_vote` are bound by their pins, so their cores are
   sized at 15 % utilization. At 40 % the pins of `gq_backstop` could not be
   placed.
 - `gq_dma` was laid out with the register map include from before it gained
   the `SCHED_ERR` offset, which that unit does not read.
-- Detailed routing took about an hour for 8,000 to 15,000 cells on this
-  shared machine.
+- Detailed routing took 20 to 100 minutes for 5,000 to 15,000 cells on this
+  eight-core machine while five layouts, two syntheses and the tests shared
+  it. Peak memory was 1 to 6.4 GB per unit.
 
-Units of `PNR_UNITS` not laid out:
+Units of `PNR_UNITS` not laid out, with their attempts:
 
-| unit | reason |
-|---|---|
-| `gq_wstore_bank` | detailed routing stopped when the machine ran out of memory at a 9.3 GB peak beside other builds, at its one attempt |
-| `gq_regs_cfg` | 113,364 cells at the default build, about 34 GB by the observed memory rate, more than the machine has. `PNR_UNITS` now takes it at the small build, which has a fifth of the cells, and that layout has not been run |
-| `gq_wregs_lane`, `gq_wregs_const` (small) | not reached. The whole weight register set at the small build had 80,091 cells, an estimated 24 GB, so `PNR_UNITS` now takes these two sub-units instead |
-| `gq_sample_calc` | 43,416 cells |
-| `gq_pm_mem`, `gq_regs_bank`, `gq_hist_ring0`, `gq_outsched` | not reached |
-| `gq_seq`, `gq_ingest`, `gq_regs_cnt`, `gq_hist` (small) | changed after the last layouts, and to be laid out only on their landed RTL |
+| unit | attempts | outcome |
+|---|---|---|
+| `gq_wstore_bank` | 2 | Both stopped in detailed routing for memory, with no routed figure. The first ran the machine out of memory at a 9.3 GB peak beside other builds. The second was stopped at 10.4 GB, 60 % into the first routing pass with 2,054 violations, when the machine had 0.4 GB left |
+| `gq_regs_cfg` (small) | 1 | stopped in detailed routing an hour after it started, to leave the machine to the other layouts. At the default build it has 113,364 cells, about 34 GB by the observed memory rate, so `PNR_UNITS` takes its one-cavity small build |
+| `gq_sample_calc` | 0 | 43,416 cells, about 13 GB of routing memory, not started |
+| `gq_hist` (small) | 0 | not reached |
+
+`gq_trip_fifo` was laid out again with the current SDC and stopped in its
+second routing pass, for time. Its row is of the SDC before the launching
+clock latency.
 
 ### Gate-level checks
 
-The gate-level checks run on the small build's netlist of commit 3bc9706,
-before the decision-path, deadline and order changes. Both targets use an
-existing netlist as it is.
+The gate-level checks ran on the small build's netlist of commit a2a0f6a
+(see Synthesis for how the landed RTL differs from it). Both targets take an
+existing netlist as it is, so `make synth SYN_BUILD=small` comes first after
+an RTL change.
 
 | check | target | measured | make target |
 |---|---|---|---|
-| netlist from unknown state | every control output known after reset | pass, 3,000 cycles after reset (537,141 cells, synthesized a second time with the same figures). 13.7 min, 5.7 GB peak in the Icarus compile | `make gl-reset` |
-| netlist running the smoke test against the reference model | pass | 38,349 cycles, 25 of 25 scores equal to the model, 0 errors. 78.5 min on a shared machine, 62 min of them the block builds, 1.75 GB peak, about 110 s per run | `make gl-smoke` |
+| netlist from unknown state in Icarus | every control output known after reset | pass, 3,000 cycles after reset, 538,862 cells. 12 min, 5.8 GB peak | `make gl-reset` |
+| netlist running the smoke test against the reference model | pass | 38,349 cycles, 25 of 25 scores equal to the model, 0 errors | `make gl-smoke` |
 | single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1). Smoke passes and the trace of every output pin (10,736 changes) equals the clean run. The two-copy control (25 upsets) changes the trace and fails the smoke test with 12 errors | `make gl-smoke` |
-| netlist running the armed end-to-end test against the reference model | pass, and the armed flag's single-copy upset leaves every pin as it was | `e2e_quench` over 144,803 cycles, 105 of 105 scores equal to the model, network permit drop 117 cycles after the model's trip. Copy b of the armed flag flipped 100 cycles after arming leaves the voted flag at 1, the test passes and the pin trace (28,090 changes) equals the clean run. With copies b and c flipped the flag clears and the permit keeps toggling through the model's trip, so the test fails with 16 errors. 20.8 min | `make gl-e2e` (also the last step of `make gl-smoke`) |
-| random initial state in the netlist block libraries | each library takes `+verilator+rand+reset` and the seed | a probe of the DMA library before reset read all zeros with `rand+reset+0`, all ones with `+1`, and values that repeat for a seed and change with it for `+2`. Only seed 1 is run | `make gl-smoke` (probe outside the suite) |
+| netlist running the armed end-to-end test against the reference model | pass, and a single-copy upset of the armed flag leaves every pin as it was | `e2e_quench` over 144,803 cycles, armed at cycle 48,193, 105 of 105 scores equal to the model, permit drop 117 cycles after the model's trip at cycle 106,549. Copy b of the armed flag flipped 100 cycles after arming leaves the voted flag at 1, the test passes and the pin trace (28,090 changes) equals the clean run. With copies b and c flipped the flag clears and the permit stays up through the model's trip, so the test fails with 16 errors | `make gl-e2e` (also the last step of `make gl-smoke`) |
+| random initial state in the netlist block libraries | each library takes `+verilator+rand+reset` and the seed | a probe of the DMA library before reset read all zeros with `rand+reset+0`, all ones with `+1`, and values that repeat for a seed and change with it for `+2`. Only seed 1 is run | probe outside the suite, on the netlist of commit 3bc9706 |
+
+`make gl-smoke` with `gl-e2e` took 109 min here, most of it the 27 block
+libraries, with a 1.7 GB peak.
 
 ## Known issues
 
@@ -352,35 +360,28 @@ weakness found by a test, a probe or by reading.
 
 ### Sign-off
 
-- The whole block has not been synthesized on the landed RTL. Runs of the
-  default and small builds were stopped after 60 and 95 minutes in
-  technology mapping, beside the CI run and two layouts. Whole-block
-  synthesis takes about 80 minutes per build here, because ABC runs once for
-  every kept module instance. The units that the decision-path, deadline and
-  order changes touch were synthesized alone on the RTL of commit 445709b
-  with no negative slack (see Synthesis). The MAC array, whose pass count
-  changed, and the glue of `gq_net` are timed only in the whole block.
-  `gq_seq` and `gq_outsched` changed again in commits 2081727 and 8b2ba2d.
+- Release 1.0 is not claimed. The whole-block netlists and the gate-level
+  checks are of the RTL of commit a2a0f6a, not of the landed RTL (see
+  Synthesis), several units are not laid out (see Layout), and the glue
+  outside the laid-out units is in no layout. Whole-block synthesis took
+  about 105 minutes per build here, because ABC runs once for every kept
+  module instance.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement. Its slew
   of 35.7 ns otherwise ran through the `s_axis_tready` gate into the ingest
   data paths (-8,071 ps on 704 endpoints). The ready gate now takes a copy of
   the synchronizer's last stage with a single load. The real reset tree is
   timed only after layout.
-- Layout is not finished, so no release is claimed. 13 of the 30 units in
-  `PNR_UNITS` are not laid out, `gq_head` must be laid out again, and the glue
-  outside the laid-out units is in no layout (see Layout).
 - A unit laid out alone takes its input delays from a virtual launching clock
   with 22 ps of source latency, just below the smallest insertion delay
   measured (22.8 ps at BC in `gq_reset_sync`), while its own flops see 200 to
   400 ps of clock tree. Most input-fed endpoints still need a hold fix (3,492
   buffers after clock tree synthesis in `gq_wstore_bank`). This is an
   artifact of unit-by-unit layout, not of the block.
-- The gate-level checks ran on the small netlist of commit 3bc9706 only.
-  Icarus needed 5.7 GB for the small netlist, so the default netlist
-  (936,732 cells) would need about 10 GB for `make gl-reset GL_BUILD=default`,
-  which this machine cannot spare. Both targets take an existing netlist as
-  it is, so run `make synth` first after an RTL change.
+- The gate-level checks run on the small netlist only. Icarus needed 5.8 GB
+  for it, so the default netlist (939,172 cells) would need about 10 GB for
+  `make gl-reset GL_BUILD=default`, which this machine cannot spare beside
+  other runs.
 - `make gl-smoke` verilates each large instance of `gq_top` alone into a
   library with a wrapper, because the whole netlist in one Verilator run needs
   about 25 kB per cell. The wrapper calls the library on every change of its
@@ -471,14 +472,19 @@ weakness found by a test, a probe or by reading.
 - The proofs hold at the wrapper sizes only (2 cavities, and 16 channels and
   4 layers for the sequencer). The decision bound of the default and large
   builds is measured by the top-level tests, not proved.
-- Two `seq` properties are not concurrent SVA, as the requirements ask for
-  every proved property. The order of done and the boundary after the last
-  decision, and the decision bound, are immediate assertions in a clocked
-  block of `gq_seq_chk`, and that bound is 794 cycles (the 800-cycle pin
-  target less the permit delay), not the proof's 784, for evaluations that
-  started without waiting only. The other properties run as concurrent SVA
-  in Verilator: `arm` in `gq_arm_chk`, `vote` in `gq_vote_chk` with
+- Three `seq` properties (no start while an evaluation runs, features ready
+  at a start, no decision outside an evaluation) are immediate assertions in
+  a clocked block of `gq_seq_chk`, not concurrent SVA as the requirements ask
+  for every proved property. The other properties run as concurrent SVA in
+  Verilator: `arm` in `gq_arm_chk`, `vote` in `gq_vote_chk` with
   `gq_decide_chk`, and the rest of `seq` in `gq_seq_fv_chk`.
+- The decision bound of `gq_seq_fv_chk` (`a_decision_bound`, 784 cycles for
+  triggers taken after `INIT_DONE`, as proved) does not count the cycles an
+  evaluation waited for the sequencer, because in the default build an
+  evaluation that waits behind another can legally exceed it (104 decisions
+  in `default.stream_overrun`). `gq_seq_fv_chk` is bound in the top-level
+  builds and the `deadline` unit test, not in the `hist` and `overrun` unit
+  tests.
 - `gq_vote_chk` checks the voter at its ports. The `vote` proof's comparison
   of the whole path with a fault-free copy is not one assertion in
   simulation, and follows from `gq_vote_chk` and `gq_decide_chk` together.
