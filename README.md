@@ -116,13 +116,9 @@ idle. Each group writes `build/ci/<group>.log`. The logs are printed in that
 order when the last group ends, with a table of each group's result and
 seconds, and the run fails if any group fails.
 
-`.ci/run` of commit a7dfd31 took 2,656 s on this eight-core machine, while a
-layout and, for its first half, the gate-level tests shared it: `make test
-coverage` 2,394 s, the checks 2,656 s (the `seq` proof and its cover tasks
-are the longest) and `make mutants` 2,521 s. It failed `make elab` alone,
-on the loop variable of `gq_wregs_lane` that two always blocks shared, which
-was fixed before landing, and `make elab` and `make lint` then passed alone.
-An earlier run on eight idle cores, with seven builds, took 880 s.
+`.ci/run` of commit 271fa47 passed in 912 s on this eight-core machine with
+nothing else running: `make test coverage` 702 s, the checks 912 s (the `seq`
+proof and its cover tasks are the longest) and `make mutants` 780 s.
 
 | target | what it does |
 |---|---|
@@ -175,13 +171,11 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 ## Measured results
 
 Every figure names the make target that measured it, and the targets are the
-requirements' figures. Every test named here passed in a `.ci/run` of commit
-a7dfd31, and the figures of the latency, SRAM upset, proof, coverage and
-mutant rows were read from that run. The other figures were read from
-earlier runs of the same tests, before commit 2081727, and were not read
-again. Commit a7dfd31 differs from main in a loop variable of
-`gq_wregs_lane`, which `make elab` took for two drivers, and in the line
-number of one mutant.
+requirements' figures. Every test named here passed in the `.ci/run` of
+commit 271fa47, the landed RTL, and the figures of the latency, SRAM upset,
+proof, coverage and mutant rows were read from that run. The other figures
+were read from earlier runs of the same tests, before commit 2081727, and
+were not read again.
 
 ### Targets
 
@@ -199,8 +193,8 @@ number of one mutant.
 | one upset copy of any voted register | no score, permit or record changes | default: 922 register upsets drawn from every voted register (among them the sequencer's six groups, and 38, 38, 36 and 38 on the walk's bank and done, the previous bank and the walk start), 544 decision-copy and 360 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state and raise one deadline miss. Large: 3,429 register, 2,022 decision-copy and 1,352 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24), with a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 38 of 38 cover points reached (arm 11, vote 9, seq 11 and 7), `seq` through a second evaluation at step 245 | `make formal` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.5 %, branches 99.5 %, 40 of 40 cover points, from 75 runs (the unit tests and the default build) | `make coverage` |
-| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 30 killed, `m11` proved equivalent with eqy, none waived. `m54` could not be placed, because comment edits moved its line and its text stands on two lines of the file, and its line number was then corrected to the same statement | `make mutants` |
-| CI command, eight cores | half an hour | 2,656 s on a machine shared with a layout and the netlist tests (see Running the tests) | `.ci/run` |
+| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived | `make mutants` |
+| CI command, eight cores | half an hour | 912 s | `.ci/run` |
 
 ### Specified cases
 
