@@ -715,8 +715,9 @@ cavity is disabled.
 Authorized clear
 ~~~~~~~~~~~~~~~~
 
-A write of 0xC1EA5AFE to ``CLEAR_KEY`` opens a window of 64 cycles. A write
-to ``CLEAR_MASK`` inside the window closes it and clears the trip latch of
+A write of 0xC1EA5AFE to ``CLEAR_KEY`` opens a window of 64 cycles. A
+``CLEAR_MASK`` write is inside the window when its access completes 1 to 64
+cycles after that of the key. It closes the window and clears the trip latch of
 every cavity in the mask whose conditions are gone: the network alarm is
 false, the backstop condition is false, and the policy is not dropping
 permits. Any other value written to ``CLEAR_KEY`` closes the window, and a
@@ -1090,6 +1091,12 @@ trip by up to ``PERSIST`` evaluations.
        wrongly
      - a raised fault disarms, which is fail-safe. A lost fault or a wrong
        window is not covered
+   * - ingest trigger: the open-window state, the trigger pulse, its slot and
+       its cavity mask
+     - one evaluation dropped, added as a repeat of the last window, or run
+       on the other window buffer. The rings then take a missing or repeated
+       window as consecutive, and no deadline miss follows
+     - not covered. The refill counts stay full, so the block stays armed
    * - event pulses on their way to the arm monitor and the counters
        (uncorrectable ECC, schedule error, deadline miss, stream fault)
      - one event raised or lost
@@ -1253,8 +1260,9 @@ score of that evaluation is visible.
 Calibration
 ~~~~~~~~~~~
 
-All are RW and protected. A write to a ``NORM`` or ``CAL`` register of
-cavity ``c`` also restarts its refill.
+All are RW and protected. A write to a ``NORM`` register of cavity ``c``, or
+to its ``CAL_KF``, ``CAL_KR``, ``CAL_KU`` or ``PHI_REF``, also restarts its
+refill. The backstop levels ``BS_*`` do not.
 
 =============================  ==========  ======================================
 offset                         reset       fields
