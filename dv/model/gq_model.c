@@ -121,6 +121,22 @@ struct trip_record {
     int bound;
 };
 
+/* window buffers, one per window parity */
+#define BUFFER_FREE 0
+#define BUFFER_OPEN 1      /* held by the open window */
+#define BUFFER_TRIGGERED 2 /* held until its evaluation reads it, release not seen */
+
+struct window_buffer {
+    int state;
+    uint16_t window;
+    int eval; /* evaluation that reads it, once triggered */
+};
+
+/* place of the next beat in a packet */
+#define PLACE_BEAT0 0
+#define PLACE_BEAT1 1
+#define PLACE_DROP 2 /* after a beat 1 without TLAST, up to a beat with TLAST */
+
 struct decision {
     int latch;
     int count;
@@ -220,6 +236,12 @@ struct model {
     uint16_t last_triggered;
     long long trigger_cycle;
     long long idle_cycle; /* first cycle with no enabled cavity synchronized, or NEVER */
+
+    /* window buffers and beats at the port */
+    struct window_buffer buffers[2];
+    int beat_place;
+    long long last_beat;
+    long long untied_miss; /* latest reported miss not tied to an evaluation */
 
     /* decision path */
     struct decision decision[GQ_MAX_CAV];
@@ -843,14 +865,19 @@ static long long stale_due(int cav)
 
 /* Cycle of an evaluation's miss under the DEADLINE in effect. A write that leaves the latency
    at or above the new value raises it in the second cycle after the write. */
-static long long miss_due(const struct evaluation *eval)
+static long long miss_due_from(long long ref_cycle)
 {
     long long timed = model->deadline < 2 ? 2 : (long long)model->deadline;
-    long long due = eval->ref_cycle + timed + 1;
+    long long due = ref_cycle + timed + 1;
 
     if (model->deadline_cycle != NEVER && due < model->deadline_cycle + 2)
         due = model->deadline_cycle + 2;
     return due;
+}
+
+static long long miss_due(const struct evaluation *eval)
+{
+    return miss_due_from(eval->ref_cycle);
 }
 
 /* Misses of several evaluations in one cycle are one event. A testbench that polls
@@ -1098,6 +1125,7 @@ static int window_behind(uint16_t window, uint16_t reference)
 
 static void check_trigger(long long cycle)
 {
+    struct window_buffer *buffer;
     int c;
 
     if (!model->window_open) {
@@ -1116,6 +1144,9 @@ static void check_trigger(long long cycle)
         model->release_cycle = NEVER;
     }
     evaluate(cycle);
+    buffer = &model->buffers[model->open_window & 1];
+    buffer->state = BUFFER_TRIGGERED;
+    buffer->eval = model->eval_count - 1;
     model->window_open = 0;
     model->have_triggered = 1;
     model->last_triggered = model->open_window;
@@ -1154,9 +1185,14 @@ static void close_window(int cav, uint16_t window, long long cycle)
     stream->window_time = timer_time(cycle);
 
     if (!model->window_open) {
+        struct window_buffer *buffer = &model->buffers[window & 1];
+
         model->window_open = 1;
         model->open_window = window;
         model->open_cycle = cycle;
+        buffer->state = BUFFER_OPEN;
+        buffer->window = window;
+        buffer->eval = -1;
     }
 }
 
@@ -1212,6 +1248,8 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->trigger_cycle = NEVER;
     model->idle_cycle = cycle;
     model->last_stall = NEVER;
+    model->last_beat = NEVER;
+    model->untied_miss = NEVER;
     model->limit_cycle = NEVER;
     model->fifo_ovf.cycle = NEVER;
     model->cause_base = 1u << GQ_CAUSE_RESET_BIT;
@@ -1860,6 +1898,8 @@ void gqm_deadline_miss(long long cycle)
             break;
         }
     }
+    if (!owner)
+        model->untied_miss = cycle;
     raise_miss(owner, cycle, 1);
 }
 
@@ -1887,6 +1927,138 @@ void gqm_schedule_error(long long cycle, int cav)
     if (cav >= 0 && cav < model->config.n_cav)
         refill_restart(cav, cycle);
     disarm(GQ_CAUSE_ECC_BIT, cycle);
+}
+
+/* STREAM READY */
+
+/* The network reads a window's features within 64 cycles of the start of its evaluation, and
+   the ports do not show that start. Every decision of an evaluation follows its start, and
+   all of them come by latency DEADLINE unless the evaluation raises a miss. The release is
+   therefore due by latency DEADLINE + 64, and an evaluation that raised a miss has no bound. */
+#define READ_BOUND 64
+
+static int eval_missed(int index)
+{
+    const struct evaluation *eval = &model->evals[index];
+
+    if (eval->flags & GQM_FLAG_MISS)
+        return 1;
+    if (model->untied_miss != NEVER && model->untied_miss >= miss_due(eval))
+        return 2;
+    return 0;
+}
+
+/* A closing beat 0 waits while the buffer of its parity is held by another window. The buffer
+   is held through the trigger cycle of that window, because its evaluation cannot start
+   earlier, and may be released in any later cycle up to the bound. */
+int gqm_tready(long long cycle, int valid, int seq, long long *detail)
+{
+    const struct window_buffer *buffer;
+    uint16_t window = (uint16_t)((seq & 0xFFFF) >> 3);
+    long long ref_cycle;
+    int eval;
+    int k;
+
+    for (k = 0; k < 5; k++)
+        detail[k] = -1;
+    if (!model)
+        return GQM_READY_TAKE;
+    if (!valid) {
+        detail[0] = GQM_BEAT_NONE;
+        return GQM_READY_TAKE;
+    }
+    if (model->beat_place != PLACE_BEAT0) {
+        detail[0] = GQM_BEAT_NOT_FIRST;
+        return GQM_READY_TAKE;
+    }
+    if ((seq & 7) != 7) {
+        detail[0] = GQM_BEAT_NOT_CLOSING;
+        return GQM_READY_TAKE;
+    }
+    buffer = &model->buffers[window & 1];
+    if (buffer->state == BUFFER_FREE) {
+        detail[0] = GQM_BEAT_BUFFER_FREE;
+        return GQM_READY_TAKE;
+    }
+    detail[1] = buffer->window;
+    if (buffer->window == window) {
+        detail[0] = GQM_BEAT_SAME_WINDOW;
+        return GQM_READY_TAKE;
+    }
+
+    /* The model evaluates a trigger released by a CAV_EN write one cycle after its
+       reference cycle, so the pending release counts as the trigger. */
+    eval = buffer->eval;
+    if (buffer->state == BUFFER_OPEN) {
+        if (model->release_cycle == NEVER) {
+            detail[0] = GQM_BEAT_HELD;
+            return GQM_READY_WAIT;
+        }
+        eval = model->eval_count;
+        ref_cycle = model->release_cycle;
+    } else {
+        ref_cycle = model->evals[eval].ref_cycle;
+    }
+    detail[2] = eval;
+    detail[3] = ref_cycle;
+    detail[4] = miss_due_from(ref_cycle) - 1 + READ_BOUND;
+    if (cycle <= ref_cycle) {
+        detail[0] = GQM_BEAT_HELD;
+        return GQM_READY_WAIT;
+    }
+    if (cycle <= detail[4] || (eval < model->eval_count && eval_missed(eval))) {
+        detail[0] = GQM_BEAT_READING;
+        return GQM_READY_EITHER;
+    }
+    detail[0] = GQM_BEAT_OVERDUE;
+    return GQM_READY_LATE;
+}
+
+/* A closing beat 0 taken while another window's buffer of its parity was being read shows
+   that the read has ended. */
+int gqm_beat(long long cycle, int valid, int seq, int last, int ready)
+{
+    struct window_buffer *buffer;
+    uint16_t window = (uint16_t)((seq & 0xFFFF) >> 3);
+    int released = 0;
+
+    if (!model)
+        return 0;
+    if (cycle <= model->last_beat || cycle < model->reset_cycle) {
+        char message[160];
+
+        snprintf(message, sizeof(message), "beat in cycle %lld after cycle %lld", cycle, model->last_beat);
+        note_error(message);
+        return 0;
+    }
+    model->last_beat = cycle;
+    if (!valid || !ready)
+        return 0;
+    switch (model->beat_place) {
+    case PLACE_BEAT0:
+        buffer = &model->buffers[window & 1];
+        if ((seq & 7) == 7 && buffer->state == BUFFER_TRIGGERED && buffer->window != window) {
+            buffer->state = BUFFER_FREE;
+            released = 1;
+        }
+        model->beat_place = last ? PLACE_BEAT0 : PLACE_BEAT1;
+        break;
+    case PLACE_BEAT1:
+        model->beat_place = last ? PLACE_BEAT0 : PLACE_DROP;
+        break;
+    default:
+        if (last)
+            model->beat_place = PLACE_BEAT0;
+        break;
+    }
+    return released;
+}
+
+int gqm_eval_missed(int index)
+{
+    if (!model || index < 0 || index >= model->eval_count)
+        return -1;
+    return eval_missed(index);
 }
 
 /* RESULTS */

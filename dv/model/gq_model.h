@@ -24,6 +24,7 @@ void gqm_uncorrectable(long long cycle, int memory, int cav_mask);
 void gqm_deadline_miss(long long cycle);
 void gqm_withhold(int index, int cav);
 void gqm_schedule_error(long long cycle, int cav);
+int gqm_beat(long long cycle, int valid, int seq, int last, int ready);
 
 /* RESULTS */
 int gqm_apb_read(int addr, long long cycle, int *data, int *mask);
@@ -31,6 +32,8 @@ int gqm_eval_count(void);
 int gqm_eval_decided(int index, int *scores);
 int gqm_eval_get(int index, long long *ref_cycle, int *valid_mask, long long *features, int *scores,
                  int *flags);
+int gqm_eval_missed(int index);
+int gqm_tready(long long cycle, int valid, int seq, long long *detail);
 int gqm_trip_count(void);
 int gqm_trip_get(int index, int *rec, long long *cycle);
 int gqm_trip_fifo(int slot);
@@ -50,6 +53,22 @@ const char *gqm_error(void);
 #define GQM_FLAG_MISS 0x4
 #define GQM_FLAG_ALARM_LSB 8
 #define GQM_FLAG_WITHHELD_LSB 16
+
+/* S_AXIS_TREADY, AS GQM_TREADY RETURNS IT */
+#define GQM_READY_WAIT 0
+#define GQM_READY_TAKE 1
+#define GQM_READY_EITHER 2 /* the release may have come */
+#define GQM_READY_LATE 3   /* take unless the reading evaluation raised a miss */
+
+/* WHY, IN DETAIL[0] */
+#define GQM_BEAT_NONE 0        /* no beat on the port */
+#define GQM_BEAT_NOT_FIRST 1   /* taken as beat 1, or dropped after a beat 1 without TLAST */
+#define GQM_BEAT_NOT_CLOSING 2 /* seq[2:0] is not 7 */
+#define GQM_BEAT_BUFFER_FREE 3
+#define GQM_BEAT_SAME_WINDOW 4
+#define GQM_BEAT_HELD 5    /* held by another window up to its trigger cycle */
+#define GQM_BEAT_READING 6 /* held by another window that has triggered */
+#define GQM_BEAT_OVERDUE 7 /* past the latest release */
 
 /* MEMORY CLASSES */
 #define GQM_MEM_WBANK 0

@@ -107,6 +107,13 @@ import "DPI-C" function void gqm_schedule_error(
   longint cycle,
   int cav
 );
+import "DPI-C" function int gqm_beat(
+  longint cycle,
+  int valid,
+  int seq,
+  int last,
+  int ready
+);
 
 // BLOCK MODEL RESULTS
 import "DPI-C" function int gqm_apb_read(
@@ -128,6 +135,14 @@ import "DPI-C" function int gqm_eval_get(
   output int scores[8],
   output int flags
 );
+import "DPI-C" function int gqm_eval_missed(int index);
+// detail: why, holding window, its evaluation, reference cycle, latest release
+import "DPI-C" function int gqm_tready(
+  longint cycle,
+  int valid,
+  int seq,
+  output longint detail[5]
+);
 import "DPI-C" function int gqm_trip_count();
 import "DPI-C" function int gqm_trip_get(
   int index,
@@ -148,3 +163,17 @@ import "DPI-C" function int gqm_refill(int cav);
 import "DPI-C" function int gqm_digest(int bank);
 import "DPI-C" function int gqm_image_rows();
 import "DPI-C" function string gqm_error();
+
+// S_AXIS_TREADY, AS GQM_TREADY RETURNS IT
+localparam int GQM_READY_WAIT = 0;
+localparam int GQM_READY_TAKE = 1;
+localparam int GQM_READY_EITHER = 2;
+localparam int GQM_READY_LATE = 3;
+localparam int GQM_BEAT_NONE = 0;
+localparam int GQM_BEAT_NOT_FIRST = 1;
+localparam int GQM_BEAT_NOT_CLOSING = 2;
+localparam int GQM_BEAT_BUFFER_FREE = 3;
+localparam int GQM_BEAT_SAME_WINDOW = 4;
+localparam int GQM_BEAT_HELD = 5;
+localparam int GQM_BEAT_READING = 6;
+localparam int GQM_BEAT_OVERDUE = 7;

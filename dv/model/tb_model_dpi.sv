@@ -11,6 +11,11 @@ module tb_model_dpi;
     end
   endtask
 
+  function automatic bit ready_is(longint cycle, int valid, int seq, int ready, int why);
+    longint detail[5];
+    return gqm_tready(cycle, valid, seq, detail) == ready && detail[0] == longint'(why);
+  endfunction
+
   initial begin
     string text;
     int crc;
@@ -57,6 +62,23 @@ module tb_model_dpi;
           "evaluation record");
     check(features[0][7:0] == 8'h7F && scores[0] == 0, "features and score of an empty bank");
     check(gqm_eval_decided(0, scores) == 1, "withheld decision");
+
+    // WINDOW BUFFERS
+    check(ready_is(ref_cycle, 1, 23, GQM_READY_WAIT, GQM_BEAT_HELD),
+          "closing beat 0 held in the trigger cycle");
+    check(ready_is(ref_cycle + 1, 1, 23, GQM_READY_EITHER, GQM_BEAT_READING), "release free");
+    check(ready_is(ref_cycle + 849, 1, 23, GQM_READY_LATE, GQM_BEAT_OVERDUE), "release overdue");
+    check(ready_is(ref_cycle + 1, 0, 23, GQM_READY_TAKE, GQM_BEAT_NONE), "no beat");
+    check(ready_is(ref_cycle + 1, 1, 16, GQM_READY_TAKE, GQM_BEAT_NOT_CLOSING),
+          "beat 0 closing no window");
+    check(ready_is(ref_cycle + 1, 1, 15, GQM_READY_TAKE, GQM_BEAT_BUFFER_FREE), "odd buffer free");
+    check(ready_is(ref_cycle + 1, 1, 7, GQM_READY_TAKE, GQM_BEAT_SAME_WINDOW),
+          "beat of the held window");
+    check(gqm_beat(ref_cycle + 1, 1, 16, 0, 1) == 0, "beat 0 taken");
+    check(ready_is(ref_cycle + 2, 1, 23, GQM_READY_TAKE, GQM_BEAT_NOT_FIRST), "beat 1 never waits");
+    check(gqm_beat(ref_cycle + 2, 1, 0, 1, 1) == 0, "beat 1 taken");
+    check(gqm_beat(ref_cycle + 3, 1, 23, 0, 1) == 1, "release seen");
+    check(gqm_eval_missed(0) == 0, "no miss yet");
     gqm_schedule_error(longint'(10 + 166 * 7 + 4), 0);
     check(gqm_apb_read(32'h1BC, longint'(10 + 166 * 7 + 6), data, mask) == 0 && data == 1,
           "SCHED_ERR");

@@ -1434,6 +1434,141 @@ static void test_stall(void)
     test_check(gqm_error()[0] != 0, "a stall reported out of order is a misuse");
 }
 
+/* WINDOW BUFFERS AND S_AXIS_TREADY */
+
+static int ready_for(long long cycle, int seq, long long *detail)
+{
+    return gqm_tready(cycle, 1, seq, detail);
+}
+
+/* Samples 0 to 6 of a window for cavities 0 and 1, then the close of cavity 0, whose cycle
+   is returned. */
+static long long open_window(uint16_t base)
+{
+    int k;
+
+    for (k = 0; k < 7; k++) {
+        sample_at(now + 2, 0, base + k);
+        sample_at(now + 2, 1, base + k);
+        now += 150;
+    }
+    sample_at(now + 2, 0, base + 7);
+    return now;
+}
+
+static void test_ready(void)
+{
+    long long detail[5];
+    long long opened;
+    long long ref;
+    long long bound;
+    long long write;
+    int index;
+
+    now = 0;
+    gqm_reset(2, 32, 6, now);
+    apb(GQ_R_CAV_EN, 0x03);
+    test_check(ready_for(now, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_BUFFER_FREE,
+               "closing beat 0 with both buffers free");
+    test_check(gqm_tready(now, 0, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_NONE,
+               "no beat");
+
+    /* window 0 holds the even buffer from its first close */
+    opened = open_window(0);
+    test_check(ready_for(opened + 1, 23, detail) == GQM_READY_WAIT && detail[0] == GQM_BEAT_HELD &&
+                   detail[1] == 0 && detail[3] == -1,
+               "closing beat 0 of window 2 waits on the open window 0");
+    test_check(ready_for(opened + 1, 7, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_SAME_WINDOW,
+               "closing beat 0 of the open window");
+    test_check(ready_for(opened + 1, 15, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_BUFFER_FREE,
+               "closing beat 0 of the other parity");
+    test_check(ready_for(opened + 1, 16, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_NOT_CLOSING,
+               "beat 0 that closes no window");
+
+    /* places of the beats: beat 1, dropped beats, and a lone beat 0 with TLAST */
+    test_check(gqm_beat(opened + 1, 1, 16, 0, 1) == 0, "beat 0 taken");
+    test_check(ready_for(opened + 2, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_NOT_FIRST,
+               "a beat taken as beat 1 never waits");
+    gqm_beat(opened + 2, 1, 23, 0, 1);
+    test_check(ready_for(opened + 3, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_NOT_FIRST,
+               "a beat dropped after a beat 1 without TLAST never waits");
+    gqm_beat(opened + 3, 1, 23, 0, 1);
+    gqm_beat(opened + 4, 1, 23, 1, 1);
+    test_check(ready_for(opened + 5, 23, detail) == GQM_READY_WAIT, "beat 0 again after TLAST ends the drop");
+    gqm_beat(opened + 5, 1, 16, 1, 1);
+    test_check(ready_for(opened + 6, 23, detail) == GQM_READY_WAIT, "beat 0 after a beat 0 with TLAST");
+    test_check(gqm_beat(opened + 6, 1, 23, 0, 0) == 0, "a waiting beat is not taken");
+
+    /* held through the trigger cycle, free up to latency DEADLINE + 64 */
+    sample_at(opened + 20, 1, 7);
+    ref = opened + 20;
+    bound = ref + 784 + 64;
+    test_check(gqm_eval_count() == 1, "window 0 triggered");
+    test_check(ready_for(ref, 23, detail) == GQM_READY_WAIT && detail[3] == ref,
+               "closing beat 0 waits in the trigger cycle");
+    test_check(ready_for(ref + 1, 23, detail) == GQM_READY_EITHER && detail[0] == GQM_BEAT_READING &&
+                   detail[2] == 0 && detail[3] == ref && detail[4] == bound,
+               "release free after the trigger");
+    test_check(ready_for(bound, 23, detail) == GQM_READY_EITHER, "release free up to the bound");
+    test_check(ready_for(bound + 1, 23, detail) == GQM_READY_LATE && detail[0] == GQM_BEAT_OVERDUE,
+               "overdue past latency DEADLINE + 64");
+    test_check(gqm_eval_missed(0) == 0, "no miss of evaluation 0");
+
+    /* a beat taken shows the release */
+    test_check(gqm_beat(ref + 30, 1, 23, 0, 1) == 1, "closing beat 0 taken ends the read");
+    gqm_beat(ref + 31, 1, 23, 1, 1);
+    test_check(ready_for(ref + 32, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_BUFFER_FREE,
+               "buffer free after the release");
+
+    /* an evaluation that raised its miss has no bound, tied or not */
+    now = ref + 100;
+    apb(GQ_R_DEADLINE, 16);
+    opened = open_window(8);
+    sample_at(opened + 20, 1, 15);
+    ref = opened + 20;
+    index = gqm_eval_count() - 1;
+    test_check(ready_for(ref + 81, 31, detail) == GQM_READY_LATE && detail[4] == ref + 80,
+               "bound at latency DEADLINE + 64");
+    gqm_deadline_miss(ref + 17);
+    test_check(gqm_eval_missed(index) == 1, "miss tied to its evaluation");
+    test_check(ready_for(ref + 81, 31, detail) == GQM_READY_EITHER, "no bound after a miss");
+    gqm_beat(ref + 90, 1, 31, 0, 1);
+    gqm_beat(ref + 91, 1, 31, 1, 1);
+
+    now = ref + 100;
+    opened = open_window(16);
+    sample_at(opened + 20, 1, 23);
+    ref = opened + 20;
+    index = gqm_eval_count() - 1;
+    gqm_deadline_miss(ref + 200);
+    test_check(gqm_eval_missed(index) == 2 && gqm_eval_missed(0) == 2,
+               "a miss seen late may be of any evaluation due before it");
+    test_check(ready_for(ref + 201, 39, detail) == GQM_READY_EITHER, "no bound after a miss seen late");
+    test_check(gqm_eval_missed(index + 1) == -1, "unknown evaluation");
+    gqm_beat(ref + 210, 1, 39, 0, 1);
+    gqm_beat(ref + 211, 1, 39, 1, 1);
+
+    /* a trigger released by a CAV_EN write is taken in the cycle after the write */
+    now = ref + 250;
+    apb(GQ_R_DEADLINE, 784);
+    opened = open_window(24);
+    write = opened + 30;
+    now = write;
+    test_check(gqm_apb_write(GQ_R_CAV_EN, 0x01, write) == 0, "CAV_EN write");
+    test_check(ready_for(write + 1, 47, detail) == GQM_READY_WAIT && detail[3] == write + 1,
+               "closing beat 0 waits in the reference cycle of a CAV_EN release");
+    test_check(ready_for(write + 2, 47, detail) == GQM_READY_EITHER && detail[2] == gqm_eval_count() &&
+                   detail[3] == write + 1,
+               "release free after the reference cycle of a CAV_EN release");
+    test_check(gqm_error()[0] == 0, "no API misuse in the ready test");
+
+    gqm_reset(2, 32, 6, 0);
+    test_check(ready_for(0, 23, detail) == GQM_READY_TAKE, "buffers free after reset");
+    gqm_beat(5, 1, 23, 0, 1);
+    gqm_beat(5, 1, 23, 1, 1);
+    test_check(gqm_error()[0] != 0, "a beat reported out of order is a misuse");
+}
+
 void test_block(void)
 {
     int before = test_failures;
@@ -1452,5 +1587,6 @@ void test_block(void)
     test_last_triggered();
     test_stall();
     test_decisions();
+    test_ready();
     printf("block model: %d failures\n", test_failures - before);
 }

@@ -15,6 +15,7 @@ class gq_env;
   gq_timing_receiver timing;
   gq_axi_memory      memory;
   gq_permit_monitor  permits;
+  gq_ready_monitor   ready;
   gq_image           image;
   int                active_bank;
 
@@ -51,6 +52,8 @@ class gq_env;
     memory = new(vif);
     permits = new(vif, sb, n_cav);
     sb.monitor = permits;
+    ready = new(vif, sb);
+    sb.ready = ready;
   endfunction
 
   task start();

@@ -1,10 +1,12 @@
 typedef class gq_apb_master;
 typedef class gq_permit_monitor;
+typedef class gq_ready_monitor;
 
 class gq_scoreboard;
   virtual gq_tb_if vif;
   gq_apb_master apb;
   gq_permit_monitor monitor;
+  gq_ready_monitor ready;
   int n_cav;
   int n_ch;
   int n_layers;
@@ -253,6 +255,7 @@ class gq_scoreboard;
       @(negedge vif.clk);
       flush(vif.cycle - 1);
       note_stall(vif.cycle);
+      if (ready != null) ready.sample();
       if (monitor != null) monitor.sample();
     end
   endtask
@@ -662,6 +665,7 @@ class gq_scoreboard;
 
 
   function void report();
+    if (ready != null) ready.report();
     gq_log::info($sformatf(
                  "SCORES %0d evaluations checked, %0d scores compared, %0d mismatches, %0d evaluations in the model"
                      ,

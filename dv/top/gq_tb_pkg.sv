@@ -40,6 +40,7 @@ package gq_tb_pkg;
   `include "gq_timing_receiver.svh"
   `include "gq_axi_memory.svh"
   `include "gq_permit_monitor.svh"
+  `include "gq_ready_monitor.svh"
   `include "gq_env.svh"
   `include "gq_tests.svh"
   `include "gq_tests_feature.svh"
