@@ -317,13 +317,7 @@ module gq_seq_chk #(
       end
 
       if (sq_win && sq_win_layer == 0 && sq_win_cav == 0) begin
-        a_eval_has_trigger :
-        assert (refs.size() > 0 && !in_eval)
-        else $error("evaluation started without a trigger");
         if (refs.size() > 0) begin
-          a_features_ready :
-          assert (cycle - refs[0] >= GQ_FE_LATENCY)
-          else $error("feature read %0d cycles after the reference", cycle - refs[0]);
           eval_ref  <= refs[0];
           eval_held <= cycle - refs[0] > GQ_FE_LATENCY;
           void'(refs.pop_front());
@@ -334,9 +328,6 @@ module gq_seq_chk #(
       end
 
       if (dec_vld) begin
-        a_decision_in_eval :
-        assert (in_eval)
-        else $error("decision outside an evaluation");
         a_decision_order :
         assert (int'(dec_cav) == next_cav)
         else $error("decision for cavity %0d, expected %0d", dec_cav, next_cav);

@@ -175,6 +175,10 @@ module gq_seq_fv_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> wait_vld[0] &&
                    sq_slot == wait_slot[0] && sq_valid == wait_mask[0]);
 
+  a_features_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_start &&
+                   wait_vld[0] |-> wait_age[0] >= GQ_FE_LATENCY);
+
   // RUNNING EVALUATION
   logic             in_eval;
   logic             eval_timed;
@@ -239,8 +243,14 @@ module gq_seq_fv_chk #(
   a_deadline_miss_once :
   assert property (@(posedge clk) disable iff (!rst_n) deadline_miss == miss_expect_q);
 
+  a_no_start_in_eval :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> !in_eval);
+
   a_window_in_eval :
   assert property (@(posedge clk) disable iff (!rst_n) sq_win |-> in_eval || eval_start);
+
+  a_decision_in_eval :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_vld |-> in_eval);
 
   // DECISION BOUND
   // The cycles that an evaluation waited for the sequencer after its features
