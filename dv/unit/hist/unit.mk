@@ -4,8 +4,8 @@ HIST_FILES := rtl/prim/gq_ram_sp.v rtl/prim/gq_secded_enc.v rtl/prim/gq_secded_d
   rtl/net/gq_hist_ring.v rtl/net/gq_hist_ring0.v rtl/net/gq_refill.v rtl/net/gq_hist.v \
   rtl/net/gq_seq.v rtl/net/gq_deadline.v \
   dv/checkers/gq_secded_dec_chk.sv dv/checkers/gq_hist_chk.sv dv/checkers/gq_seq_chk.sv \
-  dv/checkers/gq_hist_ring0_chk.sv dv/checkers/gq_scrub_chk.sv dv/checkers/gq_tmr_chk.sv \
-  dv/unit/hist/tb_gq_hist.sv
+  dv/checkers/gq_seq_fv_chk.sv dv/checkers/gq_hist_ring0_chk.sv dv/checkers/gq_scrub_chk.sv \
+  dv/checkers/gq_tmr_chk.sv dv/unit/hist/tb_gq_hist.sv
 
 # Verilator reports the SECDED functions of the decoder as hiding those of
 # the encoder once several rings instantiate them, so VARHIDDEN is off.
