@@ -466,19 +466,13 @@ weakness found by a test, a probe or by reading.
 - The proofs hold at the wrapper sizes only (2 cavities, and 16 channels and
   4 layers for the sequencer). The decision bound of the default and large
   builds is measured by the top-level tests, not proved.
-- Three `seq` properties (no start while an evaluation runs, features ready
-  at a start, no decision outside an evaluation) are immediate assertions in
-  a clocked block of `gq_seq_chk`, not concurrent SVA as the requirements ask
-  for every proved property. The other properties run as concurrent SVA in
-  Verilator: `arm` in `gq_arm_chk`, `vote` in `gq_vote_chk` with
-  `gq_decide_chk`, and the rest of `seq` in `gq_seq_fv_chk`.
 - The decision bound of `gq_seq_fv_chk` (`a_decision_bound`, 784 cycles for
   triggers taken after `INIT_DONE`, as proved) does not count the cycles an
   evaluation waited for the sequencer, because in the default build an
   evaluation that waits behind another can legally exceed it (104 decisions
-  in `default.stream_overrun`). `gq_seq_fv_chk` is bound in the top-level
-  builds and the `deadline` unit test, not in the `hist` and `overrun` unit
-  tests.
+  in `default.stream_overrun`). The specification gives no figure from the
+  start of an evaluation to its decisions, so no bound that also counts the
+  waited cycles is asserted.
 - `gq_vote_chk` checks the voter at its ports. The `vote` proof's comparison
   of the whole path with a fault-free copy is not one assertion in
   simulation, and follows from `gq_vote_chk` and `gq_decide_chk` together.
@@ -516,16 +510,23 @@ weakness found by a test, a probe or by reading.
 
 ### Reference model and testbench
 
-- The reference model does not cover `s_axis_tready`, so `parity_stall` and
-  the stall tests check the stall against the specification's rule alone.
-  The `overrun` unit test checks it in every cycle against its own stream
-  reference, which was written alongside the RTL and is not independent of
-  it. The stall tests take the trigger reference cycle from the drained tick
-  records and assume a fixed distance from it to the end of a plain
-  evaluation, and their waiting beat always comes from a disabled cavity or a
-  misframed packet, never from an enabled cavity. The bound of 64 cycles from
-  the start of an evaluation to the release of its window buffer cannot be
-  seen at the ports and is not checked.
+- The reference model gives `s_axis_tready` for every beat from the
+  specification's stall rule, and a monitor holds the pin against it in
+  every cycle of every top-level test. The specification bounds the read of
+  a window buffer at 64 cycles after the start of its evaluation, which the
+  ports do not show, so the monitor checks only that the read ends by latency
+  `DEADLINE` + 64 of the reading evaluation. It checks no bound for an
+  evaluation that raised a deadline miss or that a miss read back later may
+  belong to (`stream_overrun`, `burst_catchup`, `disarm_causes`). A buffer
+  released late is seen only where a closing beat 0 of its parity comes
+  before that bound, which never happens at 2 MS/s. Only `stall_skew`
+  presents a beat that must wait before the holding window triggers, and the
+  waiting beat of the stall tests always comes from a disabled cavity or a
+  misframed packet, never from an enabled cavity. The `overrun` unit test
+  checks the pin against its own stream reference, which was written
+  alongside the RTL and is not independent of it. The stall tests take the
+  trigger reference cycle from the drained tick records and assume a fixed
+  distance from it to the end of a plain evaluation.
 - The top-level tests other than `edges` report an uncorrectable error to
   the model in the cycle in which they see `irq` high, two cycles after its
   edge, so in them the model changes the `ECC_UNCORR` counter, `IRQ_STATUS`
