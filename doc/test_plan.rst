@@ -8,7 +8,8 @@ the cavity envelope model, an APB master, a timing receiver and an AXI memory
 model with configurable backpressure and error responses. A scoreboard
 compares every evaluation's features, scores and decisions with the C
 reference model over DPI-C, and a permit monitor measures every permit drop
-against its latency budget. The bound checkers of ``dv/checkers`` carry the
+against its latency budget. A ready monitor compares ``s_axis_tready`` in
+every cycle with the model's stall rule. The bound checkers of ``dv/checkers`` carry the
 concurrent assertions and are compiled into every build. The hardest units
 also have testbenches of their own, each against a model written from the
 specification. The proofs (``make formal``), the mutants (``make mutants``)
