@@ -2228,6 +2228,14 @@ int gqm_armed(void)
     return model ? model->armed : 0;
 }
 
+/* The flag log keeps every change from eight cycles before the model's cycle on. */
+int gqm_armed_at(long long cycle)
+{
+    if (!model || cycle < model->now - 8)
+        return -1;
+    return armed_in(cycle);
+}
+
 int gqm_disarm_cause(void)
 {
     return model ? (int)cause_final() : 0;

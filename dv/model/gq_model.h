@@ -36,6 +36,7 @@ int gqm_trip_get(int index, int *rec, long long *cycle);
 int gqm_trip_fifo(int slot);
 int gqm_tick_record(int index, int *words, int *mask);
 int gqm_armed(void);
+int gqm_armed_at(long long cycle);
 int gqm_disarm_cause(void);
 int gqm_trip_status(void);
 int gqm_backstop_status(void);

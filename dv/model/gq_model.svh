@@ -141,6 +141,7 @@ import "DPI-C" function int gqm_tick_record(
   output int mask[24]
 );
 import "DPI-C" function int gqm_armed();
+import "DPI-C" function int gqm_armed_at(longint cycle);
 import "DPI-C" function int gqm_disarm_cause();
 import "DPI-C" function int gqm_trip_status();
 import "DPI-C" function int gqm_backstop_status();
