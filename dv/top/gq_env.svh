@@ -20,6 +20,17 @@ class gq_env;
 
   localparam int TICK = 1332;
 
+  // UNCORRECTABLE ERROR WATCH
+  bit ecc_watching;
+  bit ecc_polling;  // the counter is read instead of irq while a swap is pending
+  bit ecc_poll_running;
+  int ecc_class;
+  int ecc_mask;
+  int ecc_count;  // the class counter as the block should show it
+  int ecc_flags;  // flags reported to the model in this watch
+  longint ecc_edges[$];  // the edge of each, by the cycle it ends
+  longint ecc_shown[$];  // the cycle in which each showed
+
   function new(virtual gq_tb_if vif, int n_cav, int n_ch, int n_layers);
     this.vif = vif;
     this.n_cav = n_cav;
@@ -296,6 +307,7 @@ class gq_env;
     int seen = sb.swaps_seen;
     int value;
     longint deadline;
+    if (ecc_watching && !ecc_polling) poll_uncorrectable();
     write(gq_regs::SWAP, bank);
     deadline = vif.cycle + 40 * TICK;
     while (sb.swaps_seen == seen && vif.cycle < deadline) @(negedge vif.clk);
@@ -323,6 +335,175 @@ class gq_env;
     write(gq_regs::CLEAR_MASK, mask);
   endtask
 
+  // UNCORRECTABLE ERRORS
+  // The specification does not place the failing read, so the edge of a flag is taken as the
+  // one that ends the second cycle before irq rises. Reads return the new counter in the cycle
+  // after the edge, and irq follows IRQ_STATUS one cycle later. A block that delayed the counter
+  // and irq alike would pass. irq is sampled just after the clock edge, before the scoreboard
+  // takes the events of the cycle before.
+  function longint uncorrectable_edge(longint irq_cycle);
+    return irq_cycle - 2;
+  endfunction
+
+  function int uncorr_counter(int memory_class);
+    string names[3] = '{"ECC_UNCORR_WBANK", "ECC_UNCORR_HIST", "ECC_UNCORR_PM"};
+    return gq_regs::offset(names[memory_class]);
+  endfunction
+
+  function void report_uncorrectable(longint edge_cycle, longint shown);
+    sb.post_uncorrectable(edge_cycle, ecc_class, ecc_mask);
+    ecc_flags++;
+    ecc_count++;
+    ecc_edges.push_back(edge_cycle);
+    ecc_shown.push_back(shown);
+    gq_log::debug($sformatf(
+                  "uncorrectable error of memory class %0d at the edge ending cycle %0d, shown in %0d"
+                      ,
+                  ecc_class,
+                  edge_cycle,
+                  shown
+                  ));
+  endfunction
+
+  // Starts the watch of one memory class before a planting, or names the cavities whose ring
+  // data the next flags hit.
+  task watch_uncorrectable(int memory_class, int cav_mask);
+    if (ecc_watching) begin
+      if (memory_class != ecc_class)
+        gq_log::error($sformatf(
+                      "memory class %0d planted while class %0d is watched", memory_class, ecc_class
+                      ));
+      ecc_mask = cav_mask;
+      return;
+    end
+    ecc_class = memory_class;
+    ecc_mask  = cav_mask;
+    ecc_flags = 0;
+    ecc_edges.delete();
+    ecc_shown.delete();
+    write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR") | gq_regs::field("IRQ_DISARM"));
+    write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
+    read(uncorr_counter(memory_class), ecc_count);
+    ecc_watching = 1;
+    ecc_polling  = 0;
+    fork
+      watch_irq();
+    join_none
+  endtask
+
+  // Every planted word must have been rewritten by now. The flags up to the last read still
+  // go to the model.
+  task stop_uncorrectable();
+    int value;
+    if (!ecc_watching) return;
+    if (!ecc_polling) poll_uncorrectable();
+    ecc_watching = 0;
+    while (ecc_poll_running) @(negedge vif.clk);
+    poll_once();
+    write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR") | gq_regs::field("IRQ_DISARM"));
+    ecc_polling = 0;
+    read(uncorr_counter(ecc_class), value);
+    gq_log::info($sformatf(
+                 "memory class %0d: %0d uncorrectable flags reported to the model, counter %0d",
+                 ecc_class,
+                 ecc_flags,
+                 value
+                 ));
+  endtask
+
+  task watch_irq();
+    bit high_before = 1;
+    int allowed = gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR");
+    while (ecc_watching) begin
+      @(posedge vif.clk);
+      #1;
+      if (vif.irq === 1'b1 && !high_before && !ecc_polling) begin
+        if (sb.swap_pending || sb.irq_enable != allowed) begin
+          gq_log::error($sformatf(
+                        "irq rose in cycle %0d with a swap pending or IRQ_ENABLE 0x%03x, so no uncorrectable error can be placed"
+                            ,
+                        vif.cycle,
+                        sb.irq_enable
+                        ));
+        end else begin
+          report_uncorrectable(uncorrectable_edge(vif.cycle), vif.cycle);
+          fork
+            clear_uncorrectable();
+          join_none
+        end
+      end
+      high_before = vif.irq === 1'b1;
+    end
+  endtask
+
+  // A flag at the edge that completes the W1C keeps the bit set, so irq is still high two
+  // cycles after that edge, and the flag is reported at it.
+  task clear_uncorrectable();
+    int rdata;
+    bit error, aborted;
+    longint done;
+    forever begin
+      apb.transfer(1, gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"), 4'hF, rdata, error,
+                   done, aborted);
+      if (aborted) return;
+      #1;
+      while (vif.cycle < done + 2) begin
+        @(posedge vif.clk);
+        #1;
+      end
+      if (!ecc_watching || ecc_polling || vif.irq !== 1'b1) return;
+      report_uncorrectable(done, vif.cycle);
+    end
+  endtask
+
+  // While a swap is pending, irq is left to the swap so that no rise is mistaken for it, and the
+  // counter is read over and over instead. Up to the cycle after the IRQ_ENABLE write, irq still
+  // shows the flags before the write's edge, and the reads take the flags from that edge on. A
+  // read shows only that a flag came since the read before, so the latest edge it allows is
+  // taken. The reads go on until the watch ends.
+  task poll_uncorrectable();
+    int rdata;
+    bit error, aborted;
+    longint done;
+    apb.transfer(1, gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"), 4'hF, rdata, error, done,
+                 aborted);
+    #2;
+    while (vif.cycle < done + 1) begin
+      @(posedge vif.clk);
+      #2;
+    end
+    ecc_polling = 1;
+    ecc_poll_running = 1;
+    fork
+      begin
+        while (ecc_watching) begin
+          poll_once();
+          @(negedge vif.clk);
+        end
+        ecc_poll_running = 0;
+      end
+    join_none
+  endtask
+
+  task poll_once();
+    int value;
+    bit error;
+    longint done;
+    apb.read(uncorr_counter(ecc_class), value, error, done);
+    if (value == ecc_count) return;
+    if (value != ecc_count + 1) begin
+      gq_log::error($sformatf(
+                    "memory class %0d counter went from %0d to %0d between two reads, so the edges cannot be placed"
+                        ,
+                    ecc_class,
+                    ecc_count,
+                    value
+                    ));
+      ecc_count = value - 1;
+    end
+    report_uncorrectable(done - 1, done);
+  endtask
+
   // WAITING ON THE MODEL
   task wait_evals(int count, int ticks_limit = 0);
     longint deadline = vif.cycle +
@@ -348,17 +529,19 @@ class gq_env;
     while (sb.trips_seen < count && vif.cycle < deadline) @(negedge vif.clk);
   endtask
 
-  // Reads the oldest trip record, checks it against the model and pops it.
+  // Reads the oldest trip record, checks it against the model and pops it. The model is asked
+  // once the scoreboard has taken the cycle of the read, so that it is not advanced ahead of
+  // events still to be reported for the cycles before.
   task pop_trip(output int rec[5]);
     int value, expected, mask;
     longint done;
     bit error;
     read_settled(gq_regs::TRIP_FIFO_STAT, value);
-    for (int n = 0; n < 5; n++) begin
-      apb.read(gq_regs::trip_rec(n), rec[n], error, done);
-      void'(gqm_apb_read(gq_regs::trip_rec(n), done, expected, mask));
-      if (n == 4) check_offset(rec, expected);
-    end
+    for (int n = 0; n < 5; n++) apb.read(gq_regs::trip_rec(n), rec[n], error, done);
+    @(negedge vif.clk);
+    #1;
+    void'(gqm_apb_read(gq_regs::trip_rec(4), done, expected, mask));
+    check_offset(rec, expected);
     write(gq_regs::TRIP_POP, 0);
   endtask
 

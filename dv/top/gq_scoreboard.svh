@@ -71,6 +71,15 @@ class gq_scoreboard;
   int stall_run;
   int longest_stall;
 
+  // ARMED FLAG OF THE BLOCK
+  longint armed_from;  // first cycle compared, -1 while the check is off
+  longint block_cycle[$];
+  bit block_armed[$];
+  int armed_compares;
+  int armed_mismatches;
+  int armed_missed;
+  int uncorr_reads;
+
   // SETTLING OF EVENT-DRIVEN REGISTERS
   int watched[$];
   int snapshot[int];
@@ -94,6 +103,7 @@ class gq_scoreboard;
     this.n_layers = n_layers;
     rf = (1 << (n_layers + 1)) - 1;
     score_checks = 1;
+    armed_from = -1;
   endfunction
 
   // RESET
@@ -282,6 +292,7 @@ class gq_scoreboard;
     foreach (batch[k]) process(batch[k]);
 
     gqm_advance(upto);
+    compare_armed(upto - 1);
     if (watch_stale) begin
       int value, mask;
       void'(gqm_apb_read(gq_regs::FAULT_STALE, upto, value, mask));
@@ -317,6 +328,54 @@ class gq_scoreboard;
     stall_cycles++;
     stall_run++;
     if (stall_run > longest_stall) longest_stall = stall_run;
+  endfunction
+
+  // ARMED FLAG
+  // From the first planted uncorrectable error to the end of the test, the block's voted armed
+  // flag is compared with the model's in every cycle, and every read of an ECC_UNCORR counter
+  // is compared exactly. The flag of a cycle is compared at the falling edge two cycles later,
+  // because the events that irq shows reach the model only then.
+  function void note_block_armed(longint cycle, bit flag);
+    if (armed_from < 0) begin
+      armed_from = cycle;
+      gq_log::info($sformatf("armed flag compared with the block from cycle %0d on", cycle));
+    end
+    block_cycle.push_back(cycle);
+    block_armed.push_back(flag);
+  endfunction
+
+  function void compare_armed(longint cycle);
+    int expected;
+    bit flag;
+    if (armed_from < 0 || cycle < armed_from || cycle < epoch_cycle) return;
+    while (block_cycle.size() > 0 && block_cycle[0] < cycle) begin
+      void'(block_cycle.pop_front());
+      void'(block_armed.pop_front());
+    end
+    if (block_cycle.size() > 0 && block_cycle[0] == cycle) begin
+      void'(block_cycle.pop_front());
+      flag = block_armed.pop_front();
+      expected = gqm_armed_at(cycle);
+    end else expected = -1;
+    if (expected < 0) begin
+      armed_missed++;
+      if (armed_missed <= 5)
+        gq_log::error($sformatf("armed flag of cycle %0d not compared with the block", cycle));
+      return;
+    end
+    armed_compares++;
+    if (expected != int'(flag)) begin
+      armed_mismatches++;
+      if (armed_mismatches <= 10)
+        gq_log::error(
+            $sformatf(
+            "cycle %0d: the block's armed flag is %0d, the model's %0d", cycle, flag, expected));
+    end
+  endfunction
+
+  function bit uncorr_register(int addr);
+    return addr == gq_regs::offset("ECC_UNCORR_WBANK") ||
+        addr == gq_regs::offset("ECC_UNCORR_HIST") || addr == gq_regs::offset("ECC_UNCORR_PM");
   endfunction
 
   function void process(gq_event ev);
@@ -370,7 +429,8 @@ class gq_scoreboard;
 
     error = gqm_apb_read(ev.addr, ev.cycle, expected, mask);
     refresh_fifo();
-    if (read_free.exists(addr)) mask = 0;
+    if (armed_from >= 0 && uncorr_register(addr)) uncorr_reads++;
+    else if (read_free.exists(addr)) mask = 0;
     reads_checked++;
     if (ev.pslverr != (error != 0)) begin
       gq_log::error($sformatf("read of 0x%03x: pslverr %0d, expected %0d", addr, ev.pslverr, error
@@ -692,5 +752,15 @@ class gq_scoreboard;
                  reads_unsettled,
                  writes_checked
                  ));
+    if (armed_from >= 0)
+      gq_log::info($sformatf(
+                   "ARMED %0d cycles from cycle %0d compared with the block, %0d mismatches, %0d not compared, %0d ECC_UNCORR reads compared"
+                       ,
+                   armed_compares,
+                   armed_from,
+                   armed_mismatches,
+                   armed_missed,
+                   uncorr_reads
+                   ));
   endfunction
 endclass

@@ -12,12 +12,6 @@ class gq_tests_upset extends gq_tests_ctrl;
   int      classes_running;
   bit      drain_running;
 
-  // DOUBLE-BIT ERROR WATCH
-  bit      watching;
-  int      watch_class;
-  int      watch_mask;
-  int      watch_flags;
-
   localparam int FIND_LIMIT = 20 * 1332;  // cycles for a single-bit error to be found and fixed
   localparam int COUNT_LAG = 3;  // cycles from a rewrite to the count of the read before it
   localparam int QUIET_MARGIN = 100;
@@ -54,50 +48,11 @@ class gq_tests_upset extends gq_tests_ctrl;
     end
   endtask
 
-  // Close count_before the next trigger, so that its reads come within one tick of the planting.
+  // Close before the next trigger, so that its reads come within one tick of the planting.
   task wait_before_trigger(int margin);
     while (vif.cycle < env.sb.last_ref_cycle + env.TICK - margin ||
            vif.cycle > env.sb.last_ref_cycle + env.TICK - QUIET_MARGIN / 2)
       @(negedge vif.clk);
-  endtask
-
-  // IRQ FOR UNCORRECTABLE ERRORS
-  task enable_uncorr_irq();
-    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR") | gq_regs::field("IRQ_DISARM"));
-    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
-  endtask
-
-  task disable_uncorr_irq();
-    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
-    env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR") | gq_regs::field("IRQ_DISARM"));
-  endtask
-
-  // A word with a double-bit error is flagged again at every read until it is rewritten. Each
-  // rise of irq is reported to the model and cleared, so that the model restarts the same
-  // refill counts as the block.
-  task watch_uncorrectable();
-    while (watching) begin
-      @(negedge vif.clk);
-      if (vif.irq !== 1'b1 || env.sb.swap_pending) continue;
-      env.sb.post_uncorrectable(vif.cycle, watch_class, watch_mask);
-      watch_flags++;
-      env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_ECC_UNCORR"));
-    end
-  endtask
-
-  task start_watch(int memory_class, int cav_mask);
-    watch_class = memory_class;
-    watch_mask  = cav_mask;
-    if (watching) return;
-    watching = 1;
-    fork
-      watch_uncorrectable();
-    join_none
-  endtask
-
-  task stop_watch();
-    watching = 0;
-    env.wait_cycles(8);
   endtask
 
   // Waits until the planted word no longer holds the planted value.
@@ -138,16 +93,13 @@ class gq_tests_upset extends gq_tests_ctrl;
   endfunction
 
   function void free_ecc_reads();
-    for (int m = 0; m < 3; m++) begin
-      env.sb.read_free[up.corr_counter(m)]   = 1;
-      env.sb.read_free[up.uncorr_counter(m)] = 1;
-    end
+    for (int m = 0; m < 3; m++) env.sb.read_free[up.corr_counter(m)] = 1;
   endfunction
 
   // SINGLE-BIT ERRORS IN ONE MEMORY CLASS
   // One error of the class is outstanding at a time, and every word is hit at most once, so
   // no word ever holds two. An error is planted between evaluations, away from the next
-  // post-mortem slots, so the word must be read or scrubbed count_before it is rewritten and the
+  // post-mortem slots, so the word must be read or scrubbed before it is rewritten and the
   // counter must rise. The flip is done once the word no longer holds the flipped value.
   task seu_class(int memory_class, int count);
     int kinds[$];
@@ -809,7 +761,6 @@ class gq_tests_upset extends gq_tests_ctrl;
     bring_up_with(rec, all_cav, offsets, values);
     free_ecc_reads();
     env.wait_refill(all_cav);
-    enable_uncorr_irq();
     env.arm(armed);
     expect_armed(1, "arming after the refill");
     armed_at   = env.sb.evals_seen;
@@ -819,6 +770,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       int c = (k + 1) % n_cav;
       int t, slot, port, address, latency, limit, b0, b1, value;
       logic [511:0] planted;
+      env.watch_uncorrectable(gq_upset::MEM_HIST, 1 << c);
       if (k < 2) wait_before_trigger(300);
       else wait_between_evaluations();
       t = env.sb.evals_seen;
@@ -834,7 +786,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       up.plant_double(gq_upset::KIND_HIST, layer, port, address, b0, b1, gq_upset::MEM_HIST, 1 << c,
                       limit, latency, planted);
       gq_log::info($sformatf(
-                   "DBE deepest ring, word %s: cavity %0d slot %0d, evaluation %0d, irq %0d cycles after planting"
+                   "DBE deepest ring, word %s: cavity %0d slot %0d, evaluation %0d, flag shown %0d cycles after planting"
                        ,
                    names[k],
                    c,
@@ -847,8 +799,7 @@ class gq_tests_upset extends gq_tests_ctrl;
             $sformatf(
             "double-bit error flagged %0d cycles after planting, more than one tick", latency));
       if (k == 2 && env.sb.evals_seen >= t - 1 + d)
-        gq_log::error("the scrubber did not reach the word count_before its first read");
-      start_watch(gq_upset::MEM_HIST, 1 << c);
+        gq_log::error("the scrubber did not reach the word before its first read");
       env.wait_cycles(16);
       expect_armed(0, "after a double-bit error");
       expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"
@@ -859,16 +810,14 @@ class gq_tests_upset extends gq_tests_ctrl;
         gq_log::error($sformatf("REFILL of cavity %0d is %0d after the error", c, value));
       wait_rewritten(gq_upset::KIND_HIST, layer, port, address, planted, slots + 4);
       env.wait_evals(env.sb.evals_seen + 1);
-      stop_watch();
+      env.stop_uncorrectable();
       skip_scores(env.sb.score_skip & ~(1 << c));
       env.write(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"));
-      enable_uncorr_irq();
     end
     if (env.sb.trips_by_cause[0] != net_before || env.permits.net_drops != 0)
       gq_log::error("a network trip followed the double-bit error");
 
     // RE-ARMING
-    disable_uncorr_irq();
     env.arm(armed);
     expect_armed(0, "same-bank swap before the owner's refill");
     expect_register(gq_regs::ARM_STATUS, gq_regs::field("ARM_LAST_REFILL"), 0,
@@ -886,7 +835,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     int rows;
     int offsets[$];
     int values[$];
-    int row, half, b0, b1, latency, digest, count_before, now, net_before;
+    int row, half, b0, b1, latency, digest, flags, net_before;
     logic [511:0] planted;
     int data[8];
     longint start, found;
@@ -898,7 +847,6 @@ class gq_tests_upset extends gq_tests_ctrl;
     rows = gqm_image_rows();
 
     // INACTIVE BANK, SCRUBBER
-    enable_uncorr_irq();
     row  = $urandom_range(rows - 1, 0);
     half = $urandom_range(1, 0);
     b0   = $urandom_range(up.vif.bank_width - 1, 0);
@@ -912,25 +860,25 @@ class gq_tests_upset extends gq_tests_ctrl;
                  half,
                  latency
                  ));
-    start_watch(gq_upset::MEM_WBANK, 0);
     env.wait_cycles(16);
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
                     "ECC disarm cause");
     expect_counter_at_least(up.uncorr_counter(gq_upset::MEM_WBANK), 1, "ECC_UNCORR_WBANK");
     env.load_bank(0, env.image);
     env.wait_cycles(3 * env.TICK);
-    stop_watch();
-    disable_uncorr_irq();
+    env.stop_uncorrectable();
 
     // INACTIVE BANK, DIGEST WALK
     // Both bits are data bits, so the digest over the data as read differs from DIGEST. The
-    // model gets the word as the walk reads it.
+    // model gets the word as the walk reads it. The flags come while the swap is pending, and
+    // the environment finds them by reading the counter.
     env.write_digest(0, digest);
     row  = $urandom_range(rows - 1, 0);
     half = $urandom_range(1, 0);
     b0   = $urandom_range(gq_upset::DATA_BITS - 1, 0);
     do b1 = $urandom_range(gq_upset::DATA_BITS - 1, 0); while (b1 == b0);
-    env.read(up.uncorr_counter(gq_upset::MEM_WBANK), count_before);
+    env.watch_uncorrectable(gq_upset::MEM_WBANK, 0);
+    flags = env.ecc_flags;
     @(negedge vif.clk);
     up.flip(gq_upset::KIND_WBANK, 0, half, row, b0, b1);
     planted = up.vif.word;
@@ -938,20 +886,8 @@ class gq_tests_upset extends gq_tests_ctrl;
     if (gqm_bank_write(0, row, half, data) != 0)
       gq_log::error("the model refused the planted word");
     start = vif.cycle;
-    found = -1;
-    fork
-      env.swap(0, armed);
-      begin
-        while (found < 0 && vif.cycle < start + 20 * env.TICK) begin
-          env.read(up.uncorr_counter(gq_upset::MEM_WBANK), now);
-          if (now != count_before) begin
-            found = vif.cycle;
-            env.sb.post_uncorrectable(found, gq_upset::MEM_WBANK, 0);
-          end
-          env.wait_cycles(2);
-        end
-      end
-    join
+    env.swap(0, armed);
+    found = env.ecc_flags > flags ? env.ecc_edges[flags] : -1;
     if (found < 0) gq_log::error("the double-bit error met by the digest walk was not counted");
     else begin
       gq_log::info($sformatf(
@@ -981,13 +917,14 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.wait_cycles(3 * env.TICK);
     env.write(gq_regs::IRQ_STATUS, 'h7FF);
     env.write(gq_regs::DISARM_CAUSE, 'h3F);
+    env.stop_uncorrectable();
 
     // ACTIVE BANK, LAYER LOAD
     env.wait_refill(all_cav);
-    enable_uncorr_irq();
     env.arm(armed);
     expect_armed(1, "arming after the refill");
     net_before = env.sb.trips_by_cause[0];
+    env.watch_uncorrectable(gq_upset::MEM_WBANK, 0);
     wait_before_trigger(300);
     row  = $urandom_range(rows - 1, 0);
     half = $urandom_range(1, 0);
@@ -1003,7 +940,6 @@ class gq_tests_upset extends gq_tests_ctrl;
       gq_log::error(
           $sformatf(
           "double-bit error flagged %0d cycles after planting, more than one tick", latency));
-    start_watch(gq_upset::MEM_WBANK, 0);
     env.wait_cycles(16);
     expect_armed(0, "after a double-bit error in the active bank");
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_ECC"), gq_regs::field("CAUSE_ECC"),
@@ -1013,7 +949,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     if (env.sb.trips_by_cause[0] != net_before || env.permits.net_drops != 0)
       gq_log::error("a network trip followed the double-bit error");
     env.finish();
-    stop_watch();
+    env.stop_uncorrectable();
   endtask
 
   // DOUBLE-BIT ERRORS IN THE POST-MORTEM MEMORIES
@@ -1034,7 +970,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.write(gq_regs::PM_CTRL, gq_regs::field("PM_CTRL_CAPTURE"));
     env.write(gq_regs::PM_POST, 8);
     env.wait_evals(6);
-    enable_uncorr_irq();
+    env.watch_uncorrectable(gq_upset::MEM_PM, 0);
     env.read(gq_regs::PM_STATUS, status);
     next_slot = gq_regs::get("PM_STATUS_NEXT_SLOT", status);
     for (int w = 0; w < 3; w++) begin
@@ -1051,7 +987,6 @@ class gq_tests_upset extends gq_tests_ctrl;
                  slot[0],
                  latency
                  ));
-    start_watch(gq_upset::MEM_PM, 0);
     for (int w = 1; w < 3; w++) begin
       @(negedge vif.clk);
       up.flip(gq_upset::KIND_PM, w, 0, slot[w], bit_a[w], bit_b[w]);
@@ -1072,7 +1007,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     wait_dma(gq_regs::field("DMA_STATUS_DONE"), 200000);
     check_planted_records(base, slot, bit_a, bit_b);
     env.finish();
-    stop_watch();
+    env.stop_uncorrectable();
   endtask
 
   // Every drained record against the model, with the planted bits flipped and the

@@ -21,6 +21,7 @@ class gq_upset;
   localparam int MEM_PM = 2;
 
   localparam int DATA_BITS = 256;
+  localparam int TMR_ARMED = 0;  // voted register of the armed flag
 
   function new(gq_env env);
     this.env = env;
@@ -68,6 +69,7 @@ class gq_upset;
 
   task flip(int kind, int unit, int index, int address, int bit0, int bit1 = -1);
     logic [511:0] word;
+    if (bit1 >= 0) sample_armed();
     request(0, kind, unit, index, address, bit0, bit1, 0, word);
   endtask
 
@@ -159,23 +161,54 @@ class gq_upset;
     return gq_regs::offset(names[memory_class]);
   endfunction
 
+  // ARMED FLAG
+  // From the cycle of the first double-bit flip on, the voted value of the flag's three copies
+  // goes to the scoreboard once per cycle.
+  bit sampling;
+
+  task sample_armed();
+    if (sampling) return;
+    sampling = 1;
+    if (vif.tmr_width[TMR_ARMED] != 1)
+      gq_log::error($sformatf("the armed flag hook is %0d bits wide", vif.tmr_width[TMR_ARMED]));
+    fork
+      forever begin
+        logic [511:0] copies;
+        longint cycle;
+        bit a, b, c;
+        cycle = tb.cycle;
+        if (tb.active()) begin
+          request(1, KIND_TMR, TMR_ARMED, 0, 0, 0, -1, 0, copies);
+          a = copies[256];
+          b = a ^ copies[0];
+          c = a ^ copies[128];
+          env.sb.note_block_armed(cycle, (a & b) | (a & c) | (b & c));
+        end
+        @(negedge tb.clk);
+      end
+    join_none
+  endtask
+
   // DOUBLE-BIT ERRORS
-  // Plants two flipped bits at the next falling edge and waits for irq, which the caller has
-  // enabled for ECC_UNCORR. The flag is reported to the model two cycles count_before irq, where the
-  // register behind it was set. Returns the cycles from the planting to irq, or -1.
+  // Plants two flipped bits at the next falling edge and waits until the environment has
+  // reported the flag to the model. Returns the cycles from the planting to the cycle in which
+  // the flag showed, or -1.
   task plant_double(int kind, int unit, int index, int address, int bit0, int bit1,
                     int memory_class, int cav_mask, int limit, output int latency,
                     output logic [511:0] word);
     longint planted;
+    int flags;
     latency = -1;
+    env.watch_uncorrectable(memory_class, cav_mask);
     @(negedge tb.clk);
-    if (tb.irq !== 1'b0) gq_log::error("irq is already high count_before a double-bit error");
+    if (tb.irq !== 1'b0) gq_log::error("irq is already high before a double-bit error");
+    flags = env.ecc_flags;
     flip(kind, unit, index, address, bit0, bit1);
     word = vif.word;
     used[key(kind, unit, index, address)] = 1;
     planted = tb.cycle;
-    while (tb.irq !== 1'b1 && tb.cycle < planted + limit) @(negedge tb.clk);
-    if (tb.irq !== 1'b1) begin
+    while (env.ecc_flags == flags && tb.cycle < planted + limit) @(negedge tb.clk);
+    if (env.ecc_flags == flags) begin
       gq_log::error($sformatf(
                     "double-bit error in memory %0d/%0d/%0d word %0d not flagged within %0d cycles",
                     kind,
@@ -186,10 +219,9 @@ class gq_upset;
                     ));
       return;
     end
-    latency = int'(tb.cycle - planted);
-    env.sb.post_uncorrectable(tb.cycle, memory_class, cav_mask);
+    latency = int'(env.ecc_shown[flags] - planted);
     gq_log::info($sformatf(
-                 "double-bit error in memory %0d/%0d/%0d word %0d (bits %0d, %0d) planted at %0d, irq %0d cycles later"
+                 "double-bit error in memory %0d/%0d/%0d word %0d (bits %0d, %0d) planted at %0d, shown %0d cycles later, edge at the end of cycle %0d"
                      ,
                  kind,
                  unit,
@@ -198,7 +230,8 @@ class gq_upset;
                  bit0,
                  bit1,
                  planted,
-                 latency
+                 latency,
+                 env.ecc_edges[flags]
                  ));
   endtask
 endclass
