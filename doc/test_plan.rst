@@ -9,7 +9,9 @@ model with configurable backpressure and error responses. A scoreboard
 compares every evaluation's features, scores and decisions with the C
 reference model over DPI-C, and a permit monitor measures every permit drop
 against its latency budget. A ready monitor compares ``s_axis_tready`` in
-every cycle with the model's stall rule. The bound checkers of ``dv/checkers`` carry the
+every cycle with the model's stall rule. An uncorrectable error goes to the
+model at its edge, and from the first planted one the model's armed flag is
+compared with the block's in every cycle. The bound checkers of ``dv/checkers`` carry the
 concurrent assertions and are compiled into every build. The hardest units
 also have testbenches of their own, each against a model written from the
 specification. The proofs (``make formal``), the mutants (``make mutants``)

@@ -527,17 +527,36 @@ weakness found by a test, a probe or by reading.
   alongside the RTL and is not independent of it. The stall tests take the
   trigger reference cycle from the drained tick records and assume a fixed
   distance from it to the end of a plain evaluation.
-- The top-level tests other than `edges` report an uncorrectable error to
-  the model in the cycle in which they see `irq` high, two cycles after its
-  edge, so in them the model changes the `ECC_UNCORR` counter, `IRQ_STATUS`
-  bits 3 and 5, `DISARM_CAUSE.ECC` and the armed flag two edges after the
-  block does. Their reads do not fall in those cycles.
-- `edges` takes the edge of an uncorrectable error as two cycles before `irq`
-  rises, because the specification does not place the scrubber's reads, so
-  a block that delayed the registers and `irq` alike would pass. It makes no
-  uncorrectable error in a history ring or the post-mortem buffer, no
-  schedule error and no swap with a digest that does not match, and a
-  protected write cannot be read next to its edge through APB.
+- The top-level tests take the edge of an uncorrectable error as two cycles
+  before `irq` rises, because the specification does not place the failing
+  read, so a block that delayed the registers and `irq` alike would pass.
+  `edges` does this in its own code, and the other tests through the
+  environment's watch. From the first planted double-bit error, the model's
+  armed flag is compared in every cycle with the block's, read through the
+  upset agent's hooks on its three copies (the block has no port for it),
+  except in the last two cycles of a test. In `dbe_postmortem` the block is
+  never armed and no counter read falls within two cycles of an error, so a
+  report two cycles late would pass there.
+- While a swap is pending (in `dbe_bank`), `irq` is left to the swap and the
+  counter is read instead, so an error is placed at the latest edge the reads
+  allow, up to three cycles after the block's. The block is disarmed then.
+  Two errors of one memory class before the clear of
+  `IRQ_STATUS.ECC_UNCORR` completes show as one rise of `irq`, so the second
+  would not be reported and the next counter read would fail. None occurred
+  in the runs.
+- `seu_tags` and `deadline_lost_decision` report a schedule error in the
+  cycle in which they see `irq`, and `seu_tags` only after reading the
+  refill counts, so the model changes `SCHED_ERR`, `IRQ_STATUS` bit 3,
+  `DISARM_CAUSE.ECC` and the armed flag three or more edges after the block
+  does.
+- `expect_model` in the control tests, and `model_value` and the swap checks
+  of `swap_edge_event` in the review tests, ask the model for a register in
+  the current cycle. This moves the model ahead of the scoreboard, so an
+  event reported afterwards for an earlier cycle would be refused as a
+  misuse.
+- `edges` makes no uncorrectable error in a history ring or the post-mortem
+  buffer, no schedule error and no swap with a digest that does not match,
+  and a protected write cannot be read next to its edge through APB.
 
 ### Tools
 
