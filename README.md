@@ -292,6 +292,7 @@ row says otherwise.
 | `gq_wregs_const` | small | 11,867 | 0 | 1,761.4 | 0 | 0 | +956 / +1,331 | +37 / +51 | 99b782e | `make pnr PNR_UNIT=gq_wregs_const PNR_BUILD=small` |
 | `gq_mac_row` | default | 5,010 | 0 | 612.4 | 0 | 0 | +1,537 / +2,003 | +109 / +54 | 99b782e | `make pnr PNR_UNIT=gq_mac_row` |
 | `gq_pm_mem` | default | 8,303 | 10 | 8,009.0 | 0 | 0 | +1,307 / +1,886 | +12 / +3 | 99b782e | `make pnr PNR_UNIT=gq_pm_mem` |
+| `gq_trip_fifo` | default | 14,960 | 0 | 2,046.2 | 0 | 0 | +929 / +1,395 | +27 / +50 | 0730579 | `make pnr PNR_UNIT=gq_trip_fifo` |
 | `gq_reset_sync` | default | 17 | 0 | 2.0 | 0 | 0 | +2,214 / +2,314 | +75 / +34 | before b287707 | `make pnr PNR_UNIT=gq_reset_sync` |
 | `gq_backstop` (utilization 15 % for 879 pins) | default | 2,505 | 0 | 222.2 | 0 | 0 | +1,348 / +1,937 | +106 / +56 | before b287707 | `make pnr PNR_UNIT=gq_backstop` |
 | `gq_refill` | default | 1,651 | 0 | 183.0 | 0 | 0 | +1,947 / +2,191 | +46 / +97 | before b287707 | `make pnr PNR_UNIT=gq_refill` |
@@ -301,7 +302,6 @@ row says otherwise.
 | `gq_decimate` | default | 11,465 | 0 | 1,764.3 | 0 | 0 | +1,556 / +2,028 | +35 / +45 | before b287707 | `make pnr PNR_UNIT=gq_decimate` |
 | `gq_featmap` | default | 4,612 | 0 | 594.6 | 0 | 0 | +1,290 / +1,880 | +38 / +34 | before b287707 | `make pnr PNR_UNIT=gq_featmap` |
 | `gq_hist_ring` (layer 5, 512 words per port) | default | 9,155 | 10 | 8,089.3 | 0 | 0 | +1,263 / +1,837 | +54 / +12 | before b287707 | `make pnr PNR_UNIT=gq_hist_ring` |
-| `gq_trip_fifo` (SDC before its launching clock latency) | default | 15,066 | 0 | 2,055.5 | 0 | 0 | +948 / +1,418 | +30 / +50 | before b287707 | `make pnr PNR_UNIT=gq_trip_fifo` |
 
 Notes on the rows:
 
@@ -324,10 +324,6 @@ Units of `PNR_UNITS` not laid out, with their attempts:
 | `gq_regs_cfg` (small) | 1 | stopped in detailed routing an hour after it started, to leave the machine to the other layouts. At the default build it has 113,364 cells, about 34 GB by the observed memory rate, so `PNR_UNITS` takes its one-cavity small build |
 | `gq_sample_calc` | 0 | 43,416 cells, about 13 GB of routing memory, not started |
 | `gq_hist` (small) | 0 | not reached |
-
-`gq_trip_fifo` was laid out again with the current SDC and stopped in its
-second routing pass, for time. Its row is of the SDC before the launching
-clock latency.
 
 ### Gate-level checks
 
