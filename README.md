@@ -226,18 +226,19 @@ CI, from one configuration and SDC in `syn/`.
 
 ### Synthesis
 
-The default and small builds were synthesized at 3.0 ns on the RTL of commit
-a2a0f6a. The landed RTL differs from it in three ways that no netlist here
-contains: two unused sequencer inputs are gone (8b2ba2d), the weight register
-set is split into eight column modules and a constant module with the same
-logic (72d637b), and the arm monitor's disarm pulse is combinational, one
-flop fewer (ba1972e). The large build was last synthesized on the RTL of
-commit 3bc9706. Hold figures are with an ideal clock.
+The small build was synthesized at 3.0 ns on the RTL of commit 1aab576, which
+the RTL on main equals. The default build was last synthesized on the RTL of
+commit a2a0f6a, which differs from it in three ways: two unused sequencer
+inputs are gone (8b2ba2d), the weight register set is split into eight column
+modules and a constant module with the same logic (72d637b), and the arm
+monitor's disarm pulse is combinational, one flop fewer (ba1972e). The large
+build was last synthesized on the RTL of commit 3bc9706. Hold figures are
+with an ideal clock.
 
 | build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing endpoints | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | default | a2a0f6a | 939,172 | 186,382 | 116,035 | 106 | +1,170 / +1,535 | +67 / +25 | none at WC or BC | 109 min, 5.4 GB | `make synth` |
-| small | a2a0f6a | 538,862 | 119,913 | 53,208 | 70 | +1,384 / +1,624 | +67 / +30 | none | 101 min, 3.2 GB | `make synth SYN_BUILD=small` |
+| small | 1aab576 | 541,848 | 120,079 | 53,207 | 70 | +1,384 / +1,646 | +67 / +30 | none | 43 min, 3.2 GB | `make synth SYN_BUILD=small` |
 | large | 3bc9706 | 960,784 | 231,441 | 117,615 | 166 | +1,162 / +1,564 | +67 / +25 | none | | `make synth SYN_BUILD=large` |
 
 The copy check of `syn/sta.tcl` (in `make synth`) finds three flops for every
@@ -327,20 +328,21 @@ Units of `PNR_UNITS` not laid out, with their attempts:
 
 ### Gate-level checks
 
-The gate-level checks ran on the small build's netlist of commit a2a0f6a
-(see Synthesis for how the landed RTL differs from it). Both targets take an
-existing netlist as it is, so `make synth SYN_BUILD=small` comes first after
-an RTL change.
+The gate-level checks ran on the small build's netlist of commit 1aab576,
+whose RTL main equals, with the testbench of that commit. The ready monitor
+and the armed-flag comparison came later and have not run on a netlist. Both
+targets take an existing netlist as it is, so `make synth SYN_BUILD=small`
+comes first after an RTL change.
 
 | check | target | measured | make target |
 |---|---|---|---|
-| netlist from unknown state in Icarus | every control output known after reset | pass, 3,000 cycles after reset, 538,862 cells. 12 min, 5.8 GB peak | `make gl-reset` |
+| netlist from unknown state in Icarus | every control output known after reset | pass, 3,000 cycles after reset, 541,848 cells. 15 min, 5.8 GB peak | `make gl-reset` |
 | netlist running the smoke test against the reference model | pass | 38,349 cycles, 25 of 25 scores equal to the model, 0 errors | `make gl-smoke` |
 | single-copy upsets of voted flops in the netlist | no output pin changes | 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1). Smoke passes and the trace of every output pin (10,736 changes) equals the clean run. The two-copy control (25 upsets) changes the trace and fails the smoke test with 12 errors | `make gl-smoke` |
 | netlist running the armed end-to-end test against the reference model | pass, and a single-copy upset of the armed flag leaves every pin as it was | `e2e_quench` over 144,803 cycles, armed at cycle 48,193, 105 of 105 scores equal to the model, permit drop 117 cycles after the model's trip at cycle 106,549. Copy b of the armed flag flipped 100 cycles after arming leaves the voted flag at 1, the test passes and the pin trace (28,090 changes) equals the clean run. With copies b and c flipped the flag clears and the permit stays up through the model's trip, so the test fails with 16 errors | `make gl-e2e` (also the last step of `make gl-smoke`) |
 | random initial state in the netlist block libraries | each library takes `+verilator+rand+reset` and the seed | a probe of the DMA library before reset read all zeros with `rand+reset+0`, all ones with `+1`, and values that repeat for a seed and change with it for `+2`. Only seed 1 is run | probe outside the suite, on the netlist of commit 3bc9706 |
 
-`make gl-smoke` with `gl-e2e` took 109 min here, most of it the 27 block
+`make gl-smoke` with `gl-e2e` took 85 min here, most of it the 35 block
 libraries, with a 1.7 GB peak.
 
 ## Known issues
