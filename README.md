@@ -434,6 +434,21 @@ weakness found by a test, a probe or by reading.
   "Decisions, deadline monitor and order check" of doc/design_review.rst. By
   reading only, the ingest then releases each window buffer one evaluation
   late until reset.
+- The ingest's trigger flops (`ing_trig`, `ing_trig_slot`, `ing_trig_valid`)
+  and its open-window state are single. One upset there can drop an
+  evaluation, add one that repeats the last window, or run one on the other
+  window buffer. No deadline miss follows, the refill counts stay full and
+  the block stays armed, so the rings take a missing or repeated window as
+  consecutive (see "Single upsets" in doc/interface.rst). A simulation probe
+  of `gq_ingest`, `gq_seq` and `gq_refill` with two cavities, not kept,
+  showed all three cases. The release strobe `hs_feat_release` of `gq_hist`
+  is single too, and by reading a false release frees a waiting window
+  buffer early when the stream runs ahead of the network. Triplicating this
+  state is a change to the ingest that has not been made.
+- Each `gq_tmr_reg` has one voter, which feeds the repair of all three
+  copies, and one `gq_vote` serves the three decision copies. A glitch on a
+  voter output at the clock edge therefore loads every copy. This is outside
+  the single flipped bit of the requirements.
 - `SCHED_ERR` counts the first schedule error of an evaluation only, so two
   upsets in one evaluation count once, as the specification states.
 - A word with a single-bit error is counted at every read until it is
@@ -442,6 +457,12 @@ weakness found by a test, a probe or by reading.
   `default.seu_sram`).
 
 ### Stream and ingest
+
+- A `NORM` or `CAL` write restarts the refill of its cavity but does not
+  exclude evaluations triggered before it, as the specification does for
+  stream faults. With a second window queued, the first armed receptive
+  field can therefore hold one window normalized before the write (by
+  reading).
 
 - A pause of two windows is longer than the completion limit at the reset
   `SKEW_LIMIT` (1,332 + 192 cycles), so every cavity faults stale, as the
@@ -555,6 +576,29 @@ weakness found by a test, a probe or by reading.
 - `edges` makes no uncorrectable error in a history ring or the post-mortem
   buffer, no schedule error and no swap with a digest that does not match,
   and a protected write cannot be read next to its edge through APB.
+
+### RTL, by reading
+
+- `STATUS.INIT_DONE` is built from the history and weight-store init passes
+  only, not the post-mortem pass that the specification also counts. The
+  passes are all 512 cycles long, so no test can tell.
+- A bank-port write to the target bank granted in the cycle of a swap or the
+  cycle before takes effect without restarting the walk, so `CRC_RESULT` and
+  `ARM_STATUS` bit 8 then describe contents that the bank no longer holds. A
+  bank-changing swap never arms, so the block stays safe.
+- Naming and constants do not follow the house style everywhere: `gq_decide`,
+  `gq_permit`, `gq_trip_fifo` and `gq_arm` have state without the unit
+  prefix, `gq_backstop` uses the stage suffix `_b1`, five units define
+  `CAV_W` locally, the schedule constants `P0`, `PN` and `AGE_NEW` are
+  repeated in `gq_seq`, `gq_outsched` and `gq_deadline`, and a few widths are
+  bare numbers (the sequencer's `C_PRE_WAIT` and the top's trip-count
+  width). The release logic of `gq_ingest` and some sequencer registers use
+  abbreviations.
+- Two testbench tasks (`tb_preset` in `gq_regs_cnt`, `tb_upset` in
+  `gq_tmr_copy`) and the `arm_swap_done` flop, read by the checkers only,
+  sit in the RTL. Synthesis drops the tasks and keeps the flop.
+- `ing_smp_cav` in `gq_ingest` has no reset. It is qualified by its valid
+  bit.
 
 ### Tools
 
