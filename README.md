@@ -596,7 +596,7 @@ weakness found by a test, a probe or by reading.
   abbreviations.
 - Two testbench tasks (`tb_preset` in `gq_regs_cnt`, `tb_upset` in
   `gq_tmr_copy`) and the `arm_swap_done` flop, read by the checkers only,
-  sit in the RTL. Synthesis drops the tasks and keeps the flop.
+  sit in the RTL.
 - `ing_smp_cav` in `gq_ingest` has no reset. It is qualified by its valid
   bit.
 
