@@ -17,6 +17,8 @@ class gq_scoreboard;
   gq_event pending[$];
   int arrivals;
   string model_error_seen;
+  int model_lag;  // cycles the model is held behind the block
+  longint flushed_upto = -1;
 
   // SHADOWS OF WRITTEN REGISTERS
   int cav_en;
@@ -247,11 +249,19 @@ class gq_scoreboard;
 
   // FLUSH
   // Runs at every falling edge and takes the events of the cycles before it, so that the
-  // events of one cycle are complete whatever the order of the agents.
+  // events of one cycle are complete whatever the order of the agents. A test that sees an
+  // event only some cycles after it sets model_lag, so that the model has not passed that
+  // cycle yet. It keeps the stream free of stalls meanwhile, because a stall moves the model
+  // to the current cycle.
   task run();
     forever begin
+      longint upto;
       @(negedge vif.clk);
-      flush(vif.cycle - 1);
+      upto = vif.cycle - 1 - model_lag;
+      if (upto > flushed_upto) begin
+        flush(upto);
+        flushed_upto = upto;
+      end
       note_stall(vif.cycle);
       if (monitor != null) monitor.sample();
     end
