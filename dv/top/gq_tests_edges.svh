@@ -3,14 +3,38 @@ class gq_tests_edges extends gq_tests_review;
   int enables;  // CAV_EN with the cavities that faulted since the latest refill left out
   bit covered[string];  // "event register offset" of every read that landed next to an edge
   int plantings;
-  longint flag_seen;  // cycle in which irq rose for the latest planting, -1 before
+  longint flag_seen;  // cycle in which irq rose for the latest event, -1 before
   bit flag_watch;
+  int sched_err;  // offset of SCHED_ERR
+
+  // WORD OF THE LATEST PLANTED ERROR
+  int spot_kind;
+  int spot_unit;
+  int spot_index;
+  int spot_address;
+  int spot_bit0;
+  int spot_bit1;
+  int spot_owners;  // cavities whose ring data the word holds
+  longint planted_at;
+
+  // DECISIONS AT THE SEQUENCER'S OUTPUT
+  int decisions_seen[8];
+  longint decided_at[8];
+  int edge_delay[8];  // cycles from the request of a head flip to its edge, by unit
+
+  int short_deadline;  // DEADLINE below the latency of every evaluation
+
+  // SWAPS
+  longint swap_distance;  // trigger reference cycle to the first cycle after the swap's edge
+  int digests[2];
 
   // Reads of a train ahead of the one or two that land next to the edge
   localparam int TRAIN_LEAD = 3;
   localparam int DBE_PLANTINGS = 150;
   localparam int DBE_LIMIT = 4 * 1332;  // cycles from a planting to its flag
-  localparam int SHORT_DEADLINE = 200;  // below the latency of every evaluation
+  localparam int EVENT_LIMIT = 60;  // events of one kind with the block armed, and disarmed
+  localparam int HEAD_STAGE = 3;
+  localparam int MODEL_LAG = 2;  // irq rises three cycles after a failing tag check
 
   localparam int EVENT_GAP = 0;
   localparam int EVENT_ORDER = 1;
@@ -18,14 +42,22 @@ class gq_tests_edges extends gq_tests_review;
   localparam int EVENT_FRAME = 3;
   localparam int EVENT_DBE = 4;
   localparam int EVENT_DEADLINE = 5;
+  localparam int EVENT_RING = 6;
+  localparam int EVENT_PM = 7;
+  localparam int EVENT_SCHED = 8;
+  localparam int EVENT_SWAP = 9;
 
   function new(gq_env env);
     super.new(env);
+    sched_err = gq_regs::offset("SCHED_ERR");
   endfunction
 
   virtual task run(string name);
     case (name)
       "edges": edges();
+      "edges_ecc": edges_ecc();
+      "edges_schedule": edges_schedule();
+      "edges_swap": edges_swap();
       default: super.run(name);
     endcase
   endtask
@@ -38,7 +70,11 @@ class gq_tests_edges extends gq_tests_review;
       EVENT_STALE: return "stale";
       EVENT_FRAME: return "framing";
       EVENT_DEADLINE: return "deadline";
-      default: return "uncorrectable";
+      EVENT_DBE: return "bank uncorrectable";
+      EVENT_RING: return "ring uncorrectable";
+      EVENT_PM: return "post-mortem uncorrectable";
+      EVENT_SCHED: return "schedule";
+      default: return "swap";
     endcase
   endfunction
 
@@ -48,6 +84,12 @@ class gq_tests_edges extends gq_tests_review;
 
   function int ecc_uncorr(int memory);
     return up.uncorr_counter(memory);
+  endfunction
+
+  function int ecc_memory(int kind);
+    if (kind == EVENT_RING) return gq_upset::MEM_HIST;
+    if (kind == EVENT_PM) return gq_upset::MEM_PM;
+    return gq_upset::MEM_WBANK;
   endfunction
 
   // Per-cavity registers are named without the cavity, since each stream fault takes another.
@@ -66,6 +108,7 @@ class gq_tests_edges extends gq_tests_review;
     if (addr == ecc_uncorr(gq_upset::MEM_WBANK)) return "ECC_UNCORR_WBANK";
     if (addr == ecc_uncorr(gq_upset::MEM_HIST)) return "ECC_UNCORR_HIST";
     if (addr == ecc_uncorr(gq_upset::MEM_PM)) return "ECC_UNCORR_PM";
+    if (addr == sched_err) return "SCHED_ERR";
     if (addr == gq_regs::fault_cav(c)) return "FAULT_CAV[c]";
     if (addr == gq_regs::fault_cause(c)) return "FAULT_CAUSE[c]";
     return $sformatf("0x%03x", addr);
@@ -89,14 +132,15 @@ class gq_tests_edges extends gq_tests_review;
       gq_regs::MODULE_FAULT,
       ecc_uncorr(gq_upset::MEM_WBANK),
       ecc_uncorr(gq_upset::MEM_HIST),
-      ecc_uncorr(gq_upset::MEM_PM)
+      ecc_uncorr(gq_upset::MEM_PM),
+      sched_err
     };
   endfunction
 
   // Their edge shows only when the block was armed before the event.
   function bit flag_register(int addr);
-    return addr == gq_regs::STATUS || addr == gq_regs::ARM_STATUS ||
-        addr == gq_regs::IRQ_STATUS || addr == gq_regs::IRQ_RAW;
+    return addr == gq_regs::STATUS || addr == gq_regs::ARM_STATUS || addr == gq_regs::IRQ_STATUS ||
+        addr == gq_regs::IRQ_RAW;
   endfunction
 
   function string place(int offset);
@@ -116,40 +160,57 @@ class gq_tests_edges extends gq_tests_review;
     int stream_bit = gq_regs::field("IRQ_STREAM");
     int ecc_bit = gq_regs::field("IRQ_ECC_UNCORR");
     int deadline_bit = gq_regs::field("IRQ_DEADLINE");
+    int disarm_bit = gq_regs::field("IRQ_DISARM");
+    int swap_bit = gq_regs::field("IRQ_SWAP");
     int event_bit = stream_bit;
     string cause = "CAUSE_STREAM";
-    int disarm_bit = gq_regs::field("IRQ_DISARM");
     int counter = -1;
     mask  = -1;
     value = base[addr];
     case (kind)
-      EVENT_GAP: counter = gq_regs::FAULT_GAP;
+      EVENT_GAP:   counter = gq_regs::FAULT_GAP;
       EVENT_ORDER: counter = gq_regs::FAULT_ORDER;
       EVENT_STALE: counter = gq_regs::FAULT_STALE;
       EVENT_FRAME: counter = gq_regs::FAULT_FRAME;
-      EVENT_DEADLINE: counter = gq_regs::DEADLINE_MISS;
-      default: counter = ecc_uncorr(gq_upset::MEM_WBANK);
+      EVENT_DEADLINE: begin
+        counter = gq_regs::DEADLINE_MISS;
+        event_bit = deadline_bit;
+        cause = "CAUSE_DEADLINE";
+      end
+      EVENT_SCHED: begin
+        counter = sched_err;
+        event_bit = ecc_bit;
+        cause = "CAUSE_ECC";
+      end
+      EVENT_SWAP: begin
+        event_bit = swap_bit;
+        cause = "CAUSE_SWAP";
+      end
+      default: begin
+        counter = ecc_uncorr(ecc_memory(kind));
+        event_bit = ecc_bit;
+        cause = "CAUSE_ECC";
+      end
     endcase
-    if (kind == EVENT_DBE) begin
-      event_bit = ecc_bit;
-      cause = "CAUSE_ECC";
-    end else if (kind == EVENT_DEADLINE) begin
-      event_bit = deadline_bit;
-      cause = "CAUSE_DEADLINE";
-    end
 
     if (addr == gq_regs::STATUS) begin
       mask = gq_regs::field("STATUS_ARMED");
       if (after) value = 0;
     end else if (addr == gq_regs::ARM_STATUS) begin
-      mask = gq_regs::field("ARM_ARMED");
-      if (after) value = 0;
+      if (kind == EVENT_SWAP) begin
+        swap_outcome(base, after, mask, value);
+      end else begin
+        mask = ~(gq_regs::field("ARM_WALKING") | gq_regs::field("ARM_READY"));
+        if (after) value &= ~gq_regs::field("ARM_ARMED");
+      end
     end else if (addr == gq_regs::IRQ_STATUS) begin
-      mask = stream_bit | ecc_bit | deadline_bit | disarm_bit;
+      mask = stream_bit | ecc_bit | deadline_bit | disarm_bit | swap_bit;
       if (after) value |= event_bit | (was_armed ? disarm_bit : 0);
     end else if (addr == gq_regs::IRQ_RAW) begin
-      mask = stream_bit | disarm_bit;
-      if (after) value |= (event_bit == stream_bit ? stream_bit : 0) | disarm_bit;
+      if (after) begin
+        value |= disarm_bit | (event_bit == stream_bit ? stream_bit : 0);
+        if (kind == EVENT_SWAP) value &= ~swap_bit;
+      end
     end else if (addr == gq_regs::DISARM_CAUSE) begin
       if (after) value |= gq_regs::field(cause);
     end else if (addr == gq_regs::fault_cause(c)) begin
@@ -161,6 +222,24 @@ class gq_tests_edges extends gq_tests_review;
     end else if (addr == counter || (addr == gq_regs::fault_cav(c) && stream_kind(kind))) begin
       if (after) value += 1;
     end
+  endfunction
+
+  // A swap whose walk has finished reads as pending and ready up to its edge. After the edge
+  // the swap is taken, with the checks as they stood before it. Every swap of these tests
+  // fails the digest, and the refill check is left to the model.
+  function void swap_outcome(int base[int], bit after, output int mask, output int value);
+    int old_value = base[gq_regs::ARM_STATUS];
+    bit target = (old_value & gq_regs::field("ARM_TARGET")) != 0;
+    bit bank = (old_value & gq_regs::field("ARM_BANK")) != 0;
+    int count = (old_value >> 16) & 'hFF;
+    mask  = ~gq_regs::field("ARM_LAST_REFILL");
+    value = old_value;
+    if (!after) return;
+    value = old_value & gq_regs::field("ARM_LAST_REFILL");
+    if (target) value |= gq_regs::field("ARM_BANK");
+    if (base[gq_regs::DISARM_CAUSE] == 0) value |= gq_regs::field("ARM_LAST_CAUSE");
+    if (target == bank) value |= gq_regs::field("ARM_LAST_SAME");
+    value |= ((count + 1) & 'hFF) << 16;
   endfunction
 
   // A read before the edge must hold the old value, one after it the new value.
@@ -238,7 +317,9 @@ class gq_tests_edges extends gq_tests_review;
     if (was_armed) state = "an armed";
     foreach (done[n]) begin
       int offset = int'(done[n] - edge_cycle);
-      line = {line, $sformatf(" %s@%s=0x%0x", register_name(addrs[n], c), place(offset), values[n])};
+      line = {
+        line, $sformatf(" %s@%s=0x%0x", register_name(addrs[n], c), place(offset), values[n])
+      };
       if (offset < -1 || offset > 1) continue;
       check_side(kind, c, addrs[n], values[n], offset, base);
       if (was_armed || !flag_register(addrs[n])) covered[key(kind, addrs[n], c, offset)] = 1;
@@ -260,11 +341,7 @@ class gq_tests_edges extends gq_tests_review;
     edge_set(0, addrs);
     missing.delete();
     foreach (addrs[n])
-    if ((armed || !flag_register(
-            addrs[n]
-        )) && !covered.exists(
-            key(kind, addrs[n], 0, offset)
-        ))
+    if ((armed || !flag_register(addrs[n])) && !covered.exists(key(kind, addrs[n], 0, offset)))
       missing.push_back(addrs[n]);
   endfunction
 
@@ -320,7 +397,8 @@ class gq_tests_edges extends gq_tests_review;
       picked.push_back(zero.size() > 0 ? same_cavity(zero[0], c) : all[0]);
       lead_offset = -2 * TRAIN_LEAD;
     end
-    foreach (all[n]) if (all[n] != picked[0] && all[n] != picked[picked.size()-1]) rest.push_back(all[n]);
+    foreach (all[n])
+      if (all[n] != picked[0] && all[n] != picked[picked.size()-1]) rest.push_back(all[n]);
     addrs.delete();
     for (int n = 0; n < TRAIN_LEAD; n++) addrs.push_back(rest[n]);
     foreach (picked[n]) addrs.push_back(picked[n]);
@@ -399,9 +477,9 @@ class gq_tests_edges extends gq_tests_review;
     report_train(kind, c, edge_cycle, addrs, done, values, base);
   endtask
 
-  // The cavity that faulted is left out, so that the others can arm again at once. When one
-  // cavity is left, every cavity is enabled again and refills.
-  task after_stream_event(int c, string what);
+  // The cavity whose count restarted is left out, so that the others can arm again at once.
+  // When one cavity is left, every cavity is enabled again and refills.
+  task leave_out(int c, string what);
     enables &= ~(1 << c);
     if ($countones(enables) <= 1) begin
       enables = all_cav;
@@ -436,58 +514,22 @@ class gq_tests_edges extends gq_tests_review;
     report_train(EVENT_FRAME, 0, edge_cycle, addrs, done, values, base);
   endtask
 
-  // UNCORRECTABLE ERRORS
-  // A double-bit error in the inactive bank is found by the scrubber at a cycle the test
-  // cannot place, so reads run back to back from the planting on, over the registers whose
-  // edge has not yet been read from every side. irq rises in the second cycle after the edge,
-  // and it is caught just after the clock edge, before the scoreboard takes the reads of the
-  // cycle before. The planted bits are flipped back at once, so the word is flagged once.
-  task watch_flag(int row, int half, int b0, int b1, longint limit);
-    flag_seen = -1;
-    while (flag_watch && vif.cycle < limit) begin
-      @(posedge vif.clk);
-      #1;
-      if (vif.irq === 1'b1) begin
-        flag_seen = vif.cycle;
-        env.sb.post_uncorrectable(flag_seen - 2, gq_upset::MEM_WBANK, 0);
-        up.flip(gq_upset::KIND_WBANK, 0, half, row, b0, b1);
-        break;
-      end
-    end
-    flag_watch = 0;
-  endtask
-
-  task dbe_event(int missing[$]);
-    int rows = gqm_image_rows();
-    int row = $urandom_range(rows - 1, 0);
-    int half = $urandom_range(1, 0);
-    int b0 = $urandom_range(up.vif.bank_width - 1, 0);
-    int b1;
+  // EDGES SEEN BY IRQ
+  // Where the test cannot place the edge, reads run back to back from the stimulus on, over
+  // the registers whose edge is still missing, until irq rises and for a few reads after. irq
+  // rises in the second cycle after the edge. It is caught just after the clock edge, before
+  // the scoreboard takes the reads of the cycle before, and the event goes to the model then.
+  task catch_edge(int kind, int missing[$], longint limit, int base[int]);
     int addrs[$];
-    int base[int];
     int values[$];
     longint done[$];
     int near_addrs[$];
     int near_values[$];
     longint near_done[$];
-    longint planted, limit, edge_cycle;
+    longint edge_cycle;
     int n = 0;
-    do b1 = $urandom_range(up.vif.bank_width - 1, 0); while (b1 == b0);
 
-    edge_set(0, addrs);
-    read_bases(addrs, base);
-    if (vif.irq !== 1'b0) gq_log::error("irq is high before a double-bit error");
-    @(negedge vif.clk);
-    up.flip(gq_upset::KIND_WBANK, 0, half, row, b0, b1);
-    planted = vif.cycle;
-    limit = planted + DBE_LIMIT;
-    flag_watch = 1;
-    flag_seen = -1;
-    fork
-      watch_flag(row, half, b0, b1, limit);
-    join_none
-
-    addrs.delete();
+    start_watch(kind, limit);
     env.apb.lock.get(1);
     while (vif.cycle < limit && (flag_watch || vif.cycle < flag_seen + 2 * TRAIN_LEAD)) begin
       read_one(missing[n%missing.size()], done, values);
@@ -497,36 +539,463 @@ class gq_tests_edges extends gq_tests_review;
     @(posedge vif.clk);
     env.apb.idle();
     env.apb.lock.put(1);
-    if (flag_seen < 0) begin
-      gq_log::error($sformatf(
-                    "double-bit error in inactive bank row %0d word %0d not flagged within %0d cycles"
-                        ,
-                    row,
-                    half,
-                    DBE_LIMIT
-                    ));
-      flag_watch = 0;
-      up.flip(gq_upset::KIND_WBANK, 0, half, row, b0, b1);
-      return;
-    end
-    edge_cycle = flag_seen - 2;
-    gq_log::info($sformatf(
-                 "double-bit error in inactive bank row %0d word %0d planted in cycle %0d, irq in cycle %0d"
-                     ,
-                 row,
-                 half,
-                 planted,
-                 flag_seen
-                 ));
+    flag_watch = 0;
+    if (flag_seen < 0) return;
 
     // Only the reads near the edge are logged.
+    edge_cycle = flag_seen - 2;
     foreach (done[k])
-    if (done[k] >= edge_cycle - 2 * TRAIN_LEAD && done[k] <= edge_cycle + 2 * TRAIN_LEAD) begin
-      near_addrs.push_back(addrs[k]);
-      near_values.push_back(values[k]);
-      near_done.push_back(done[k]);
+      if (done[k] >= edge_cycle - 2 * TRAIN_LEAD && done[k] <= edge_cycle + 2 * TRAIN_LEAD) begin
+        near_addrs.push_back(addrs[k]);
+        near_values.push_back(values[k]);
+        near_done.push_back(done[k]);
+      end
+    report_train(kind, 0, edge_cycle, near_addrs, near_done, near_values, base);
+  endtask
+
+  task start_watch(int kind, longint limit);
+    flag_watch = 1;
+    flag_seen  = -1;
+    for (int c = 0; c < 8; c++) begin
+      decisions_seen[c] = up.vif.decisions[c];
+      decided_at[c] = -1;
     end
-    report_train(EVENT_DBE, 0, edge_cycle, near_addrs, near_done, near_values, base);
+    fork
+      watch_irq(kind, limit);
+    join_none
+  endtask
+
+  task watch_irq(int kind, longint limit);
+    while (flag_watch && vif.cycle < limit) begin
+      @(posedge vif.clk);
+      #1;
+      note_decisions();
+      if (vif.irq === 1'b1) begin
+        flag_seen = vif.cycle;
+        report_event(kind);
+        break;
+      end
+    end
+    flag_watch = 0;
+  endtask
+
+  // The agent counts a decision at the clock edge that ends its cycle.
+  function void note_decisions();
+    for (int c = 0; c < n_cav; c++) begin
+      if (up.vif.decisions[c] == decisions_seen[c]) continue;
+      decisions_seen[c] = up.vif.decisions[c];
+      decided_at[c] = vif.cycle - 1;
+    end
+  endfunction
+
+  function int decided_in(longint cycle);
+    for (int c = 0; c < n_cav; c++) if (decided_at[c] == cycle) return c;
+    return -1;
+  endfunction
+
+  // An uncorrectable error is flagged at its edge, and the planted bits are flipped back at
+  // once, so the word is flagged once. A failing tag check comes a cycle before its edge and
+  // names the cavity decided in that cycle. A swap goes to the model ahead of the reads of the
+  // first cycle after its edge, which must see it.
+  task report_event(int kind);
+    gq_event swap_event;
+    case (kind)
+      EVENT_SCHED: begin
+        int cav = decided_in(flag_seen - 3);
+        if (cav < 0)
+          gq_log::error($sformatf(
+                        "no decision in cycle %0d, where the schedule error of irq %0d failed",
+                        flag_seen - 3,
+                        flag_seen
+                        ));
+        env.sb.post_schedule_error(flag_seen - 3, cav);
+      end
+      EVENT_SWAP: begin
+        swap_event = new(EV_SWAP, flag_seen - 1);
+        if (!env.sb.swap_pending) gq_log::error("irq rose with no swap pending");
+        else env.sb.process(swap_event);
+      end
+      default: begin
+        env.sb.post_uncorrectable(flag_seen - 2, ecc_memory(kind), spot_owners);
+        up.flip(spot_kind, spot_unit, spot_index, spot_address, spot_bit0, spot_bit1);
+      end
+    endcase
+  endtask
+
+  // UNCORRECTABLE ERRORS
+  // Two bits of one word are flipped at a falling edge. A weight bank error goes into the
+  // inactive bank, a post-mortem error into a slot 200 to 299 records ahead of the next tick
+  // record, and a ring error into the slot of the deepest ring that the latest evaluation wrote, planted
+  // before the next one starts. The network reads that slot next as x[t - d], d - 1
+  // evaluations on, so the scrubber finds the error first. Word 1 of a layer-0 memory in a
+  // one-cavity build holds no cavity's data, but the scrubber reads its two-word memory again
+  // before irq shows the first flag, so the second flag cannot be given to the model.
+  task choose_spot(int kind, int owner);
+    int width;
+    spot_owners = 0;
+    if (kind == EVENT_DBE) begin
+      spot_kind = gq_upset::KIND_WBANK;
+      spot_unit = 0;
+      spot_index = $urandom_range(1, 0);
+      spot_address = $urandom_range(gqm_image_rows() - 1, 0);
+      width = up.vif.bank_width;
+    end else if (kind == EVENT_PM) begin
+      int status;
+      env.read(gq_regs::PM_STATUS, status);
+      spot_kind = gq_upset::KIND_PM;
+      spot_unit = plantings % 3;
+      spot_index = 0;
+      spot_address = (gq_regs::get("PM_STATUS_NEXT_SLOT", status) + $urandom_range(299, 200)) %
+          up.vif.pm_depth;
+      width = up.vif.pm_width;
+    end else begin
+      int layer = env.n_layers - 1;
+      spot_kind = gq_upset::KIND_HIST;
+      spot_unit = layer;
+      spot_index = up.ring_port(layer, owner);
+      spot_address = up.ring_address(layer, owner, env.sb.evals_seen - 1);
+      spot_owners = 1 << owner;
+      width = up.width_of(gq_upset::KIND_HIST, layer);
+    end
+    spot_bit0 = $urandom_range(width - 1, 0);
+    do spot_bit1 = $urandom_range(width - 1, 0); while (spot_bit1 == spot_bit0);
+  endtask
+
+  task plant_after(int delay);
+    repeat (delay) @(negedge vif.clk);
+    up.flip(spot_kind, spot_unit, spot_index, spot_address, spot_bit0, spot_bit1);
+    planted_at = vif.cycle;
+    plantings++;
+  endtask
+
+  task memory_event(int kind, int owner, int missing[$]);
+    int addrs[$];
+    int base[int];
+    longint limit;
+
+    edge_set(0, addrs);
+    read_bases(addrs, base);
+    if (vif.irq !== 1'b0) gq_log::error("irq is high before a double-bit error");
+    if (kind == EVENT_RING) wait_between_evaluations();
+    choose_spot(kind, owner);
+
+    // The reads start after a random number of cycles, so that any register of the rotation
+    // can land next to the edge, even where the scrubber reaches the word at a fixed cycle of
+    // the schedule.
+    repeat ($urandom_range(2 * missing.size() + 1, 0)) @(negedge vif.clk);
+    planted_at = -1;
+    limit = vif.cycle + DBE_LIMIT;
+    fork
+      plant_after(1);
+    join_none
+    catch_edge(kind, missing, limit, base);
+    if (flag_seen < 0) begin
+      gq_log::error($sformatf(
+                    "%s error in memory %0d/%0d/%0d word %0d not flagged within %0d cycles",
+                    event_name(
+                        kind
+                    ),
+                    spot_kind,
+                    spot_unit,
+                    spot_index,
+                    spot_address,
+                    limit - planted_at
+                    ));
+      up.flip(spot_kind, spot_unit, spot_index, spot_address, spot_bit0, spot_bit1);
+      return;
+    end
+    gq_log::info($sformatf(
+                 "%s error in memory %0d/%0d/%0d word %0d planted in cycle %0d, irq %0d cycles later"
+                     ,
+                 event_name(
+                     kind
+                 ),
+                 spot_kind,
+                 spot_unit,
+                 spot_index,
+                 spot_address,
+                 planted_at,
+                 flag_seen - planted_at
+                 ));
+  endtask
+
+  // A ring error goes into the words of the spare cavity, which is left disabled, so the block
+  // can arm again at once. A one-cavity build has no spare, and its only cavity refills after
+  // each error of the armed block. The specification does not give the edge at which a ring
+  // error restarts the owner's count, and the model restarts it at the error. An enabled owner
+  // can then read one count apart in the model and the block, after an error between a trigger
+  // and the end of its evaluation, until the count is full again. A disabled cavity's count
+  // stays at 0.
+  task memory_phase(int kind, bit armed, int owner);
+    int missing[$];
+    missing_in(kind, armed, armed, missing);
+    for (int events = 0; missing.size() > 0 && events < EVENT_LIMIT; events++) begin
+      if (!armed) clear_flags();
+      scores_off();
+      memory_event(kind, owner, missing);
+      scores_on();
+      if (armed && kind == EVENT_RING && enables[owner]) begin
+        leave_out(owner, $sformatf("after a %s error", event_name(kind)));
+      end else if (armed) begin
+        clear_flags();
+        rearm($sformatf("after a %s error", event_name(kind)));
+      end
+      missing_in(kind, armed, armed, missing);
+    end
+  endtask
+
+  // SCHEDULE ERRORS
+  // One of the head's cavity flops is flipped at its next pass, so the head strobes the score
+  // for another cavity than the schedule and the check fails in the decision cycle. The score
+  // itself is kept. The model trails the block, because irq shows the error only three cycles
+  // after the failing cycle. It trails only while the test waits for irq, because the permit
+  // monitor follows the model. The flip is requested half a decision period ahead of the
+  // decision of the wanted cavity, placed from MAX_LATENCY, which is the latency of the last
+  // cavity.
+  function int decision_period();
+    int lanes = 256 / env.n_ch;
+    return 3 * env.n_ch / lanes > env.n_ch / 8 ? 3 * env.n_ch / lanes : env.n_ch / 8;
+  endfunction
+
+  task request_flip(int unit, longint at);
+    logic [511:0] word;
+    while (vif.cycle < at) @(negedge vif.clk);
+    env.sb.model_lag = MODEL_LAG;
+    up.request(0, gq_upset::KIND_TAG, HEAD_STAGE, unit, 0, $urandom_range(7, 0), -1, 0, word);
+  endtask
+
+  // The first error of a unit is caught by reads that start a random number of cycles ahead
+  // of the request, so that any register of the rotation can land next to the edge. It gives
+  // the distance from the request to the edge, and the trains of the later errors are placed
+  // by it, as for a stream fault.
+  task schedule_event(int unit, int wanted, int last_latency, bit armed, output int named);
+    int addrs[$];
+    int base[int];
+    int missing[$];
+    int values[$];
+    longint done[$];
+    longint ref_cycle, request_at, edge_cycle;
+    longint features[8];
+    int scores[8];
+    int valid, flags, index, flips, lead_offset;
+    int period = decision_period();
+
+    named = -1;
+    edge_set(0, addrs);
+    read_bases(addrs, base);
+    if (vif.irq !== 1'b0) gq_log::error("irq is high before a schedule error");
+    index = env.sb.evals_seen;
+    env.wait_evals(index + 1);
+    void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+    request_at = ref_cycle + last_latency - (n_cav - 1 - wanted) * period - period / 2;
+    flips = up.vif.tag_flips;
+    if (edge_delay[unit] == 0) begin
+      missing_in(EVENT_SCHED, armed, armed, missing);
+      while (vif.cycle < request_at - $urandom_range(2 * missing.size() + 2, 2)) @(negedge vif.clk);
+      fork
+        request_flip(unit, request_at);
+      join_none
+      catch_edge(EVENT_SCHED, missing, vif.cycle + 2 * env.TICK, base);
+    end else begin
+      plan_train(EVENT_SCHED, 0, armed, armed, addrs, lead_offset);
+      edge_cycle = request_at + edge_delay[unit];
+      while (vif.cycle < edge_cycle + lead_offset - 16) @(negedge vif.clk);
+      start_watch(EVENT_SCHED, vif.cycle + 2 * env.TICK);
+      fork
+        request_flip(unit, request_at);
+      join_none
+      train_at(addrs, edge_cycle + lead_offset, done, values);
+      while (flag_watch) @(negedge vif.clk);
+      if (flag_seen >= 0) report_train(EVENT_SCHED, 0, flag_seen - 2, addrs, done, values, base);
+    end
+    env.sb.model_lag = 0;
+
+    if (up.vif.tag_flips != flips + 1) gq_log::error("the head flop was not flipped");
+    if (flag_seen < 0) begin
+      gq_log::error($sformatf(
+                    "head unit %0d flipped in cycle %0d raised no interrupt", unit, up.vif.tag_cycle
+                    ));
+      return;
+    end
+    if (edge_delay[unit] == 0) edge_delay[unit] = int'(flag_seen - 2 - request_at);
+    else if (flag_seen - 2 != edge_cycle)
+      gq_log::info($sformatf(
+                   "schedule error edge in cycle %0d, placed for %0d", flag_seen - 2, edge_cycle));
+    named = decided_in(flag_seen - 3);
+    gq_log::info($sformatf(
+                 "head unit %0d flipped in cycle %0d for cavity %0d, check failed in cycle %0d, cavity %0d named"
+                     ,
+                 unit,
+                 up.vif.tag_cycle,
+                 wanted,
+                 flag_seen - 3,
+                 named
+                 ));
+  endtask
+
+  // Armed, the errors name a cavity already left out where there is one, and a named cavity
+  // that is still enabled is left out before the block arms again. Disarmed, they name every
+  // cavity in turn.
+  task schedule_phase(bit armed, inout int unit);
+    int missing[$];
+    int named, last_latency, wanted;
+    env.read(gq_regs::MAX_LATENCY, last_latency);
+    last_latency &= 'hFFFF;
+    missing_in(EVENT_SCHED, armed, armed, missing);
+    for (int events = 0; missing.size() > 0 && events < EVENT_LIMIT; events++) begin
+      if (!armed) clear_flags();
+      wanted = events % n_cav;
+      if (armed) begin
+        wanted = 0;
+        while (wanted < n_cav - 1 && enables[wanted]) wanted++;
+        if (enables[wanted]) wanted = 0;
+      end
+      scores_off();
+      schedule_event(unit, wanted, last_latency, armed, named);
+      scores_on();
+      unit = unit == 5 ? 7 : 5;
+      if (armed && named >= 0 && enables[named]) begin
+        leave_out(named, $sformatf("after a schedule error naming cavity %0d", named));
+      end else if (armed) begin
+        clear_flags();
+        rearm("after a schedule error");
+      end
+      missing_in(EVENT_SCHED, armed, armed, missing);
+    end
+  endtask
+
+  // SWAPS WHOSE DIGEST DOES NOT MATCH
+  // The swap takes effect at the boundary after the evaluation in which its walk finished. The
+  // specification does not place that boundary, so the test takes its distance from the
+  // evaluation's trigger reference cycle from the swap before, places the edge there once the
+  // walk is seen to have finished, and takes the edge from irq in the end.
+  function longint distance_of_latest_swap();
+    longint ref_cycle;
+    longint features[8];
+    int scores[8];
+    int valid, flags;
+    for (int index = env.sb.evals_seen - 1; index >= 0; index--) begin
+      void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+      if (ref_cycle < env.sb.last_swap_cycle) return env.sb.last_swap_cycle - ref_cycle;
+    end
+    return -1;
+  endfunction
+
+  task placed_swap(int target, bit armed);
+    int addrs[$];
+    int base[int];
+    int values[$];
+    longint done[$];
+    longint ref_cycle, edge_cycle, limit, ready_at;
+    longint features[8];
+    int scores[8];
+    int valid, flags, value, lead_offset, index;
+    int seen = env.sb.swaps_seen;
+    bit placed = 0;
+    string what = $sformatf("%s swap to bank %0d", armed ? "armed" : "disarmed", target);
+
+    wait_after_decisions();
+    index = env.sb.evals_seen;
+    if (vif.irq !== 1'b0) gq_log::error({what, ": irq is high before the swap"});
+    env.write(gq_regs::SWAP, target);
+    limit = vif.cycle + 6 * env.TICK;
+    start_watch(EVENT_SWAP, limit);
+
+    // WALK
+    do
+      env.read(gq_regs::ARM_STATUS, value);
+    while ((value & gq_regs::field(
+        "ARM_READY"
+    )) == 0 && flag_seen < 0 && vif.cycle < limit);
+    ready_at = vif.cycle;
+
+    // PLACEMENT
+    if (flag_seen < 0 && vif.cycle < limit) begin
+      scores_off();
+      edge_set(0, addrs);
+      read_bases(addrs, base);
+      plan_train(EVENT_SWAP, 0, armed, armed, addrs, lead_offset);
+      forever begin
+        env.wait_evals(index + 1);
+        void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
+        edge_cycle = ref_cycle + swap_distance - 1;
+        if (edge_cycle > ready_at || flag_seen >= 0) break;
+        index++;
+      end
+      placed = flag_seen < 0 && vif.cycle < edge_cycle + lead_offset - 4;
+      if (armed && (base[gq_regs::STATUS] & gq_regs::field("STATUS_ARMED")) == 0)
+        gq_log::error({what, ": the block was not armed before the swap"});
+    end
+    if (placed) train_at(addrs, edge_cycle + lead_offset, done, values);
+    scores_on();
+
+    while (env.sb.swaps_seen == seen && vif.cycle < limit) @(negedge vif.clk);
+    flag_watch = 0;
+    if (env.sb.swaps_seen == seen) begin
+      gq_log::error({what, ": the swap did not take effect"});
+      return;
+    end
+    env.active_bank = target;
+    if (placed) begin
+      if (flag_seen - 2 != edge_cycle)
+        gq_log::info($sformatf(
+                     "%s: edge in cycle %0d, placed for %0d", what, flag_seen - 2, edge_cycle));
+      report_train(EVENT_SWAP, 0, flag_seen - 2, addrs, done, values, base);
+    end else begin
+      gq_log::info($sformatf(
+                   "%s: walk finished in cycle %0d, too late to place the edge", what, ready_at));
+    end
+    swap_distance = distance_of_latest_swap();
+  endtask
+
+  // Bank loaded with the build's image but for one bit in byte 63 of the head row, which the
+  // network does not use, so the two banks give the same scores and different digests.
+  task load_altered_bank(int bank);
+    int row = gqm_image_rows() - 1;
+    int data[8] = env.image.words[2*row+1];
+    data[7] ^= 32'h8000_0000;
+    env.load_bank(bank, env.image);
+    env.write(gq_regs::BANK_ADDR, gq_regs::bank_addr_value(bank, row, 1));
+    for (int k = 0; k < 8; k++) env.write(gq_regs::bank_data(k), data[k]);
+    env.write(gq_regs::BANK_CMD, gq_regs::field("BANK_CMD_WRITE"));
+    env.wait_cycles(3);
+    digests[0] = gqm_digest(0);
+    digests[1] = gqm_digest(1);
+    if (digests[0] == digests[1]) gq_log::error("the two banks have the same digest");
+  endtask
+
+  // An armed swap goes to the other bank, whose digest differs from DIGEST, so the flag falls
+  // at its edge. The bank change restarts every refill count, and while the block refills, swaps
+  // to the same bank fail the digest for the same reason and cover the other registers.
+  task swap_phase();
+    int missing[$];
+    int others [$];
+    for (int events = 0; events < EVENT_LIMIT; events++) begin
+      missing_in(EVENT_SWAP, 1, 1, missing);
+      if (missing.size() == 0) break;
+      placed_swap(1 - env.active_bank, 1);
+      missing_in(EVENT_SWAP, 0, 0, others);
+      while (others.size() > 0 && !env.refill_complete(
+          enables
+      )) begin
+        clear_flags();
+        placed_swap(env.active_bank, 0);
+        missing_in(EVENT_SWAP, 0, 0, others);
+      end
+      env.wait_refill(enables);
+      env.write(gq_regs::DIGEST, digests[env.active_bank]);
+      clear_flags();
+      rearm("after a swap to the other bank");
+      swap_distance = distance_of_latest_swap();
+    end
+
+    missing_in(EVENT_SWAP, 0, 0, others);
+    if (others.size() > 0) env.write(gq_regs::DIGEST, digests[1-env.active_bank]);
+    for (int events = 0; others.size() > 0 && events < EVENT_LIMIT; events++) begin
+      clear_flags();
+      placed_swap(env.active_bank, 0);
+      missing_in(EVENT_SWAP, 0, 0, others);
+    end
   endtask
 
   // DEADLINE MISSES
@@ -551,13 +1020,14 @@ class gq_tests_edges extends gq_tests_review;
       int seen = env.sb.swaps_seen;
       env.write(gq_regs::SWAP, env.active_bank);
       limit = vif.cycle + 20 * env.TICK;
-      do env.read(gq_regs::ARM_STATUS, value);
+      do
+      env.read(gq_regs::ARM_STATUS, value);
       while ((value & gq_regs::field(
           "ARM_READY"
       )) == 0 && env.sb.swaps_seen == seen && vif.cycle < limit);
       if (env.sb.swaps_seen == seen) begin
         next_reference(ref_cycle);
-        while (vif.cycle < ref_cycle + SHORT_DEADLINE + 8) @(negedge vif.clk);
+        while (vif.cycle < ref_cycle + short_deadline + 8) @(negedge vif.clk);
         env.write(gq_regs::DISARM_CAUSE, 'h3F);
         limit = vif.cycle + 4 * env.TICK;
         while (env.sb.swaps_seen == seen && vif.cycle < limit) @(negedge vif.clk);
@@ -594,18 +1064,22 @@ class gq_tests_edges extends gq_tests_review;
       return;
     end
     next_reference(ref_cycle);
-    edge_cycle = ref_cycle + SHORT_DEADLINE + 1;
+    edge_cycle = ref_cycle + short_deadline + 1;
     train_at(addrs, edge_cycle + lead_offset, done, values);
     report_train(EVENT_DEADLINE, 0, edge_cycle, addrs, done, values, base);
   endtask
 
+  // DEADLINE is 200, or half of MAX_LATENCY where that is less, as in the small build.
   task deadline_phase();
     int missing[$];
-    int armed_at;
+    int armed_at, latency;
+    env.read(gq_regs::MAX_LATENCY, latency);
+    latency &= 'hFFFF;
+    short_deadline = latency / 2 < 200 ? latency / 2 : 200;
     wait_after_decisions();
     scores_off();
     env.sb.every_decision_late = 1;
-    env.write(gq_regs::DEADLINE, SHORT_DEADLINE);
+    env.write(gq_regs::DEADLINE, short_deadline);
     missing_in(EVENT_DEADLINE, 1, 0, missing);
     for (int events = 0; missing.size() > 0 && events < 48; events++) begin
       clear_flags();
@@ -638,8 +1112,7 @@ class gq_tests_edges extends gq_tests_review;
       scores_off();
       stream_event(kind, c, armed, armed);
       scores_on();
-      if (armed)
-        after_stream_event(c, $sformatf("after a %s fault of cavity %0d", event_name(kind), c));
+      if (armed) leave_out(c, $sformatf("after a %s fault of cavity %0d", event_name(kind), c));
       c = (c + 1) % n_cav;
       missing_in(kind, armed, armed, missing);
     end
@@ -651,10 +1124,6 @@ class gq_tests_edges extends gq_tests_review;
     int missing[$];
     int c = 0;
     if (rec == null) return;
-    if (n_cav < 3) begin
-      gq_log::error("edges needs three cavities");
-      return;
-    end
     bring_up(rec, all_cav);
     env.read(gq_regs::STALE_LIMIT, stale_limit);
     stale_limit &= 'hFFFF;
@@ -679,9 +1148,8 @@ class gq_tests_edges extends gq_tests_review;
     env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
     missing_in(EVENT_DBE, 1, 0, missing);
     while (missing.size() > 0 && plantings < DBE_PLANTINGS) begin
-      plantings++;
       scores_off();
-      dbe_event(missing);
+      memory_event(EVENT_DBE, -1, missing);
       scores_on();
       clear_flags();
       rearm("after a double-bit error");
@@ -700,6 +1168,70 @@ class gq_tests_edges extends gq_tests_review;
     for (int kind = EVENT_GAP; kind <= EVENT_STALE; kind++) stream_phase(kind, 0, c);
     for (int kind = EVENT_GAP; kind <= EVENT_STALE; kind++) report_coverage(kind);
     scores_on();
+    env.finish();
+  endtask
+
+  // Steady stream, every enabled cavity refilled and the block armed, with irq enabled for
+  // swaps and uncorrectable errors. With ECC_UNCORR enabled as well, the permit monitor accepts
+  // a rise of irq for a swap that the test has already given to the model.
+  task start_armed(gq_record rec, int enable_mask);
+    bring_up(rec, enable_mask);
+    enables = enable_mask;
+    env.wait_refill(enables);
+    clear_flags();
+    rearm("first arming");
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP") | gq_regs::field("IRQ_ECC_UNCORR"));
+  endtask
+
+  // Ring and post-mortem errors. The last cavity stays disabled and takes the ring errors,
+  // except in a one-cavity build, which refills at the end.
+  task edges_ecc();
+    gq_record rec = env.load_record(record_name("steady"));
+    int owner = n_cav - 1;
+    if (rec == null) return;
+    start_armed(rec, n_cav > 1 ? all_cav & ~(1 << owner) : all_cav);
+    for (int kind = EVENT_RING; kind <= EVENT_PM; kind++) memory_phase(kind, 1, owner);
+    for (int kind = EVENT_RING; kind <= EVENT_PM; kind++) memory_phase(kind, 0, owner);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    env.wait_refill(enables);
+    gq_log::info($sformatf("%0d double-bit errors planted", plantings));
+    report_coverage(EVENT_RING);
+    report_coverage(EVENT_PM);
+    env.finish();
+  endtask
+
+  task edges_schedule();
+    gq_record rec = env.load_record(record_name("steady"));
+    int unit = 5;
+    if (rec == null) return;
+    if (!up.vif.tag_hooks) begin
+      gq_log::error("edges_schedule: no hooks for the pipeline flops in this build");
+      return;
+    end
+    start_armed(rec, all_cav);
+    schedule_phase(1, unit);
+    schedule_phase(0, unit);
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    if (env.sb.stall_cycles != 0)
+      gq_log::error("the stream stalled in a test that holds the model back");
+    report_coverage(EVENT_SCHED);
+    env.finish();
+  endtask
+
+  task edges_swap();
+    gq_record rec = env.load_record(record_name("steady"));
+    if (rec == null) return;
+    start_armed(rec, all_cav);
+    load_altered_bank(1 - env.active_bank);
+    swap_distance = distance_of_latest_swap();
+    gq_log::info($sformatf("swap edge %0d cycles after the trigger reference", swap_distance - 1));
+    if (swap_distance < 1 || swap_distance > 880) begin
+      gq_log::error("the arming swap came too late after its trigger to place the next swap by");
+      return;
+    end
+    swap_phase();
+    env.write(gq_regs::IRQ_ENABLE, gq_regs::field("IRQ_SWAP"));
+    report_coverage(EVENT_SWAP);
     env.finish();
   endtask
 endclass

@@ -39,7 +39,8 @@ TOP_TESTS += default:fault_refill default:swap_edge_event default:parity_stall
 TOP_TESTS += default:order_lag default:cav_en_release default:stall_skew default:stall_edges \
   default:stall_misframe
 TOP_TESTS += default:deadline_lost_decision default:seu_tags
-TOP_TESTS += default:edges
+TOP_TESTS += default:edges default:edges_ecc default:edges_schedule default:edges_swap
+TOP_TESTS += small:edges small:edges_ecc small:edges_schedule small:edges_swap
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
   dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
