@@ -479,7 +479,7 @@ Top-level tests
        each pass flip, and they excuse the datapath's tags and constant
        halves until that evaluation ends, with assertions on throughout.
    * - ``edges``
-     - default
+     - default, small
      - The edges of the disarm events that the stream, a planted error and
        the deadline can make: gap, order and stale faults, a framing fault
        on ``TLAST``, a double-bit error in the inactive bank and a deadline
@@ -504,8 +504,28 @@ Top-level tests
        cleared from ``DISARM_CAUSE``, and the next evaluation's miss is the
        event. A protected write is left out, because the APB port completes
        no other transfer in the cycle before, in or after the write.
-       Schedule errors and swaps with a digest that does not match are not
-       made by this test.
+       ``SCHED_ERR`` is read around every event.
+   * - ``edges_ecc``
+     - default, small
+     - The same reads around double-bit errors in a history ring and in the
+       post-mortem buffer. A ring error goes into the deepest slot the last
+       evaluation wrote, so the scrubber finds it before the network reads
+       it, and in the default build into the words of a disabled cavity, so
+       the block can re-arm at once. A post-mortem error goes 200 to 299
+       slots ahead of the next tick record.
+   * - ``edges_schedule``
+     - default, small
+     - The same reads around schedule errors, made by flipping the head's
+       cavity flop in the decision cycle of a chosen cavity, so that every
+       cavity is named in turn. The edge is taken as two cycles before
+       ``irq`` rises.
+   * - ``edges_swap``
+     - default, small
+     - The same reads around swaps whose digest does not match: the other
+       bank holds the image with one bit changed in a byte of the head row
+       that the network does not use, so the scores stay the same. Armed
+       events swap to that bank, and disarmed events are same-bank swaps in
+       the refill wait.
 
 Upset tests
 -----------

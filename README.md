@@ -573,9 +573,26 @@ weakness found by a test, a probe or by reading.
   the current cycle. This moves the model ahead of the scoreboard, so an
   event reported afterwards for an earlier cycle would be refused as a
   misuse.
-- `edges` makes no uncorrectable error in a history ring or the post-mortem
-  buffer, no schedule error and no swap with a digest that does not match,
-  and a protected write cannot be read next to its edge through APB.
+- The `edges` tests place the edge of a schedule error, like that of an
+  uncorrectable error, two cycles before `irq` rises, because the
+  specification does not place the failing cycle of an upset tag. A swap's
+  edge is placed from the distance of the swap before it. A protected write
+  cannot be read next to its edge, because the write holds the APB port in
+  the cycle before its edge and in the cycle of it.
+- The specification does not give the edge at which a ring error restarts
+  its owner's refill count. The model restarts it at the error and counts
+  each evaluation at its trigger, so after an error between a trigger and
+  the end of that evaluation `REFILL` of an enabled owner reads one lower in
+  the model than in the block until the count is full. `edges_ecc` therefore
+  plants ring errors in a disabled cavity's words, or in the small build
+  refills after each one.
+- The scoreboard checks the reads of a cycle before a swap of that cycle, so
+  a read in the first cycle after a swap's edge would see the state before
+  the swap. Only `edges_swap` reports a swap early enough for such reads.
+- A ring word of no cavity (word 1 of a layer-0 memory in a one-cavity build)
+  is read again by the scrubber before `irq` rises and counts twice, so its
+  edge is not tested.
+- The `edges` tests run on the default and small builds only.
 
 ### RTL, by reading
 
