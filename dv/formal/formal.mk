@@ -27,3 +27,12 @@ endef
 $(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rules,$(job))))
 
 formal-jobs: $(addprefix formal-,$(FORMAL_JOBS))
+
+# The loss0 task of seq documents a known weakness by a cover trace, so it
+# stays out of make formal. It passes when the trace is found.
+formal-seq-loss0: dv/formal/seq.sby FORCE
+	@rm -rf build/formal/seq_loss0
+	@mkdir -p build/formal
+	cd build/formal && sby -f --prefix seq ../../dv/formal/seq.sby loss0
+	@grep -q "DONE (PASS" build/formal/seq_loss0/logfile.txt 2>/dev/null || \
+	  { echo "formal-seq-loss0: task loss0 left no passing log" >&2; exit 1; }

@@ -18,7 +18,9 @@ module gq_seq_fv (
     input logic [  31:0] hmult,
     input logic [   5:0] hshift,
     input logic          dec_drop,
-    input logic [   1:0] queue_drop
+    input logic [   1:0] queue_drop,
+    input logic [   1:0] timer_copy,
+    input logic [  59:0] timer_bad
 );
 
   localparam int N_CAV = 2;
@@ -150,6 +152,39 @@ module gq_seq_fv (
     assume (u_seq.u_tq1.u_copy_a.state_q == tq1_upset);
     assume (u_seq.u_tq1.u_copy_b.state_q == tq1_upset);
   end
+
+  // DEADLINE TIMER UPSETS
+  // The prove and cover_loss tasks make all three copies of the deadline
+  // timers cut points. Each copy then shows timer_state, the value every copy
+  // loads, except the one that timer_copy names (3 names none), which shows
+  // timer_bad for that cycle. One copy can so differ in any bits in every
+  // cycle, which takes in every pattern of single-copy upsets.
+  localparam int TIMER_W = 3 * (2 + N_CAV + GQ_OFS_W);
+  localparam int TIMER_VLD = TIMER_W - 3;  // valid bits on top
+
+  logic timer_upset;
+
+`ifdef GQ_FV_TIMER_UPSETS
+  logic [TIMER_W-1:0] timer_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) timer_state <= '0;
+    else timer_state <= u_seq.u_deadline.u_timers.d;
+  end
+
+  assign timer_upset = rst_n && timer_copy != 2'd3;
+
+  always_comb begin
+    assume (u_seq.u_deadline.u_timers.u_copy_a.state_q ==
+            (timer_upset && timer_copy == 2'd0 ? timer_bad : timer_state));
+    assume (u_seq.u_deadline.u_timers.u_copy_b.state_q ==
+            (timer_upset && timer_copy == 2'd1 ? timer_bad : timer_state));
+    assume (u_seq.u_deadline.u_timers.u_copy_c.state_q ==
+            (timer_upset && timer_copy == 2'd2 ? timer_bad : timer_state));
+  end
+`else
+  assign timer_upset = 1'b0;
+`endif
 
   // WEIGHT STORE LOADS
   // A load keeps the store busy for one cycle per row of its block.
@@ -367,16 +402,20 @@ module gq_seq_fv (
 
   // Entry 0 is lost only with entry 1 empty or lost as well. The sequencer
   // does not close the gap that entry 0 alone would leave, so entry 1 would
-  // wait for the next trigger.
+  // wait for the next trigger. The loss0 task lifts this to show it.
+`ifndef GQ_FV_LOSS0
   always_comb begin
     if (rst_n) assume (!(queue_lost[0] && tq1_copy[TQ_W-1] && !queue_drop[1]));
   end
+`endif
 
 `ifdef GQ_FV_COVER
+`ifndef GQ_FV_LOSS0
   // The cover builds send a trigger whenever fewer than two wait.
   always_comb begin
     if (rst_n) assume (trig || wait_vld[1]);
   end
+`endif
 `endif
 
   // WAITING TRIGGERS
@@ -595,11 +634,7 @@ module gq_seq_fv (
     end
   end
 
-`ifdef GQ_FV_PROVE
-  // STRENGTHENING
-  // Induction needs the wrapper's records tied to the sequencer's own state.
-  // These invariants are proved like the properties, so none of them narrows
-  // what is proved.
+  // SCHEDULE LENGTHS
   localparam int ST_INIT = 0;
   localparam int ST_PRE = 1;
   localparam int ST_IDLE = 2;
@@ -647,6 +682,12 @@ module gq_seq_fv (
   // covers the wait for a trigger's features.
   localparam int SLACK = GQ_FE_LATENCY;
   localparam int NEXT_START = RUN_LEN + PRE_MAX + 2 + SLACK;
+
+`ifdef GQ_FV_PROVE
+  // STRENGTHENING
+  // Induction needs the wrapper's records tied to the sequencer's own state.
+  // These invariants are proved like the properties, so none of them narrows
+  // what is proved.
 
   int   state;
   int   layer;
@@ -879,34 +920,56 @@ module gq_seq_fv (
 
 `ifdef GQ_FV_COVER
   // COVER
-`ifndef GQ_FV_LOSS
-  // No upsets, and no trigger while two wait, as from a stream that keeps
-  // to the Trigger rules.
+`ifdef GQ_FV_LOSS0
+  // Entry 0 is lost alone while entry 1 waits, with no other fault and no
+  // trigger while two wait. Entry 1 is stranded if it still waits NEXT_START
+  // cycles later with the sequencer idle and no trigger since the loss. A
+  // queue that closed the gap would have started it by then, because the
+  // invariants bound the wait of the oldest trigger outside the init pass by
+  // NEXT_START.
   always_comb begin
-    if (rst_n) assume (!dec_drop && queue_drop == '0 && !(trig && wait_vld[1]));
+    if (rst_n) begin
+      assume (!dec_drop && !queue_drop[1] && !timer_upset && !(trig && wait_vld[1]));
+      assume (cfg_deadline == GQ_DEADLINE_RST);
+    end
+  end
+
+  logic       stranded;
+  logic [7:0] stranded_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stranded        <= 1'b0;
+      stranded_cycles <= '0;
+    end else if (trig) begin
+      stranded <= 1'b0;
+    end else if (queue_lost[0] && tq1_copy[TQ_W-1]) begin
+      stranded        <= 1'b1;
+      stranded_cycles <= 8'd1;
+    end else if (stranded && stranded_cycles != 8'hff) begin
+      stranded_cycles <= stranded_cycles + 1'b1;
+    end
   end
 
   always_comb begin
     if (rst_n) begin
-      cover (trig && !sq_init_done);
-      cover (sq_dec_vld && sq_dec_cav == '0);
-      cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1);
-      cover (sq_boundary && done_q);
-      cover (trig && in_eval);
-      cover (wait_vld[1]);
-      cover (eval_start && evals == 2'd1);
-      cover (sq_dec_vld && sq_dec_cav == '0 && evals == 2'd2);
-      cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1 && evals == 2'd2 && eval_timed);
-      cover (sq_boundary && done_q && evals == 2'd2);
-      cover (miss_expect_q && in_eval);
+      cover (stranded && int'(stranded_cycles) == NEXT_START && u_seq.sq_tq1_q && !u_seq.sq_tq0_q &&
+             int'(u_seq.sq_state_q) == ST_IDLE);
     end
   end
-`else
-  // Losses come only up to the end of the first evaluation, at the reset
-  // DEADLINE, which keeps the search small.
+`elsif GQ_FV_LOSS
+  // Losses and timer upsets come only up to the end of the first evaluation,
+  // at the reset DEADLINE, which keeps the search small.
+  logic [2:0] timer_shown_vld;
+  logic [2:0] timer_vld;
+
+  assign timer_shown_vld = timer_bad[TIMER_W-1:TIMER_VLD];
+  assign timer_vld = timer_state[TIMER_W-1:TIMER_VLD];
+
   always_comb begin
     if (rst_n) begin
-      assume ((!dec_drop && queue_drop == '0 && !(trig && wait_vld[1])) || evals <= 2'd1);
+      assume ((!dec_drop && queue_drop == '0 && !timer_upset && !(trig && wait_vld[1])) ||
+              evals <= 2'd1);
       assume (cfg_deadline == GQ_DEADLINE_RST);
     end
   end
@@ -927,6 +990,32 @@ module gq_seq_fv (
       cover (queue_lost[0]);
       cover (queue_lost[1]);
       cover (eval_start && lost_any);
+      cover (timer_upset && (timer_vld & ~timer_shown_vld) != '0);
+      cover (timer_upset && (~timer_vld & timer_shown_vld) != '0);
+      cover (timer_upset && timer_bad != timer_state && u_seq.dm_due);
+      cover (timer_upset && timer_bad != timer_state && sq_dec_vld);
+    end
+  end
+`else
+  // No upsets, and no trigger while two wait, as from a stream that keeps
+  // to the Trigger rules.
+  always_comb begin
+    if (rst_n) assume (!dec_drop && queue_drop == '0 && !timer_upset && !(trig && wait_vld[1]));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (trig && !sq_init_done);
+      cover (sq_dec_vld && sq_dec_cav == '0);
+      cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1);
+      cover (sq_boundary && done_q);
+      cover (trig && in_eval);
+      cover (wait_vld[1]);
+      cover (eval_start && evals == 2'd1);
+      cover (sq_dec_vld && sq_dec_cav == '0 && evals == 2'd2);
+      cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1 && evals == 2'd2 && eval_timed);
+      cover (sq_boundary && done_q && evals == 2'd2);
+      cover (miss_expect_q && in_eval);
     end
   end
 `endif
