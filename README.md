@@ -129,6 +129,7 @@ proof and its cover tasks are the longest) and `make mutants` 780 s.
 | `coverage` | merges the coverage data that `make test` left (it first runs any test without a result), and checks lines, branches and the test plan's cover points |
 | `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `formal`, `formal-<job>`, `formal-<job>.<task>` | the proofs `arm`, `vote` and `seq`, one of them, or one of its `prove` and `cover` tasks |
+| `formal-seq-loss0` | the `seq` proof's `loss0` cover task, which shows a queue entry stranded after a two-copy loss of the entry ahead of it. Outside CI, and it passes when the weakness is reached |
 | `mutants` | the rows of `dv/mutants/mutants.tsv` whose unit is listed in `dv/mutants/mutants.mk`, each applied to a copy of `rtl/` and run against its unit test |
 | `model-float`, `model-onnx` | the scores of every build's weight set on every scenario record against the float64 NumPy model and against onnxruntime. `model-float-<build>` and `model-onnx-<build>` take one weight set |
 | `model-selftest` | builds the reference model's self-test and runs it on `dv/tests/cases`, outside CI |
@@ -191,7 +192,7 @@ were not read again.
 | single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 63, 120 and 60 (large 66, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of each build |
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | one upset copy of any voted register | no score, permit or record changes | default: 922 register upsets drawn from every voted register (among them the sequencer's six groups, and 38, 38, 36 and 38 on the walk's bank and done, the previous bank and the walk start), 544 decision-copy and 360 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state and raise one deadline miss. Large: 3,429 register, 2,022 decision-copy and 1,352 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
-| proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24), with a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 38 of 38 cover points reached (arm 11, vote 9, seq 11 and 7), `seq` through a second evaluation at step 245 | `make formal` |
+| proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 42 of 42 cover points reached (arm 11, vote 9, seq 11 and 11), `seq` through a second evaluation at step 245 | `make formal` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.5 %, branches 99.5 %, 40 of 40 cover points, from 75 runs (the unit tests and the default build) | `make coverage` |
 | mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived | `make mutants` |
 | CI command, eight cores | half an hour | 912 s | `.ci/run` |
@@ -499,15 +500,19 @@ weakness found by a test, a probe or by reading.
   upward name, because the voter has no clock. `default.seu_voted` reaches
   a single copy lacking a held trip (the masking case) in only 2 cycles,
   because its decision-copy upsets are drawn at random times.
-- The `seq` proof loses decisions and queue entries only as two upset
-  copies of the decision strobe or of an entry's valid bit would, not by
-  upsets of the deadline timers, and never entry 0 alone while entry 1
-  waits. After such a loss entry 1 waits for the next trigger and starts
-  after it, out of arrival order, and can raise a miss that the loss caused,
-  which the Latency section rules out. A simulation probe of the `deadline`
-  testbench, not kept, showed entry 1 never starting when no later trigger
-  came. This needs two upset copies, which the single-upset targets do not
-  cover.
+- The `seq` proof takes single-copy upsets of the deadline timers, but
+  loses decisions and queue entries only as two upset copies of the
+  decision strobe or of an entry's valid bit would, and its `prove` task
+  never loses entry 0 alone while entry 1 waits. After such a loss entry 1
+  waits for the next trigger and starts after it, out of arrival order, and
+  can raise a miss that the loss caused, which the Latency section rules
+  out. With no later trigger it never starts: `make formal-seq-loss0`,
+  outside CI, reaches a cover of entry 1 still waiting 176 cycles after the
+  loss with the sequencer idle. This needs two upset copies, which the
+  single-upset targets do not cover.
+- The `seq` proof's `cover_loss` task does not check the properties along
+  its traces, because sby's `cover_assert` option made it about three times
+  slower.
 - A trigger that meets the full queue is sent only by the `deadline` unit
   test and taken only by the `seq` proof. The `overrun` scoreboard and the
   `a_trigger_kept` assertion of `gq_seq_chk` assume the stall of the Trigger
