@@ -270,7 +270,7 @@ The glue outside the laid-out units is in no layout: `gq_net`, `gq_wstore`,
 `gq_pm`, `gq_feature`, `gq_requant`, `gq_regs` and `gq_wregs` outside their
 sub-units, the slice counter of `gq_mac_array` and the wiring of `gq_top`.
 
-The table holds the 27 units of `PNR_UNITS` that are laid out, each with
+The table holds the 28 units of `PNR_UNITS` that are laid out, each with
 every net routed, no router DRC violation and no negative slack at WC or BC.
 The RTL column names the commit the layout ran on. The RTL of every one of
 these modules on main differs from it in comments at most, except where the
@@ -296,6 +296,7 @@ row says otherwise.
 | `gq_pm_mem` | default | 8,303 | 10 | 8,009.0 | 0 | 0 | +1,307 / +1,886 | +12 / +3 | 99b782e | `make pnr PNR_UNIT=gq_pm_mem` |
 | `gq_trip_fifo` | default | 14,960 | 0 | 2,046.2 | 0 | 0 | +929 / +1,395 | +27 / +50 | 0730579 | `make pnr PNR_UNIT=gq_trip_fifo` |
 | `gq_sample_calc` | default | 43,699 | 0 | 6,130.9 | 0 | 0 | +517 / +1,692 | +52 / +23 | 1aab576 | `make pnr PNR_UNIT=gq_sample_calc` |
+| `gq_regs_cfg` | small | 23,613 | 0 | 2,940.8 | 0 | 0 | +773 / +1,288 | +48 / +50 | 0730579 | `make pnr PNR_UNIT=gq_regs_cfg PNR_BUILD=small` |
 | `gq_reset_sync` | default | 17 | 0 | 2.0 | 0 | 0 | +2,214 / +2,314 | +75 / +34 | before b287707 | `make pnr PNR_UNIT=gq_reset_sync` |
 | `gq_backstop` (utilization 15 % for 879 pins) | default | 2,505 | 0 | 222.2 | 0 | 0 | +1,348 / +1,937 | +106 / +56 | before b287707 | `make pnr PNR_UNIT=gq_backstop` |
 | `gq_refill` | default | 1,651 | 0 | 183.0 | 0 | 0 | +1,947 / +2,191 | +46 / +97 | before b287707 | `make pnr PNR_UNIT=gq_refill` |
@@ -319,15 +320,17 @@ Notes on the rows:
   eight-core machine while five layouts, two syntheses and the tests shared
   it. Peak memory was 1 to 6.4 GB per unit. `gq_sample_calc` (43,699 cells)
   took 174 minutes in all with three routing threads and a 14.1 GB peak.
-- `gq_trip_fifo` resumed detailed routing from the global route of a run on
-  the same RTL and SDC that had been stopped for time.
+- `gq_trip_fifo` and `gq_regs_cfg` resumed detailed routing from the global
+  route of a run on the same RTL and SDC that had been stopped for time.
+  `gq_regs_cfg` at the default build has 113,364 cells, about 34 GB by the
+  observed memory rate, so `PNR_UNITS` takes its one-cavity small build
+  (7.6 GB peak).
 
 Units of `PNR_UNITS` not laid out, with their attempts:
 
 | unit | attempts | outcome |
 |---|---|---|
 | `gq_wstore_bank` | 2 | Both stopped in detailed routing for memory, with no routed figure. The first ran the machine out of memory at a 9.3 GB peak beside other builds. The second was stopped at 10.4 GB, 60 % into the first routing pass with 2,054 violations, when the machine had 0.4 GB left |
-| `gq_regs_cfg` (small) | 1 | stopped in detailed routing an hour after it started, to leave the machine to the other layouts. At the default build it has 113,364 cells, about 34 GB by the observed memory rate, so `PNR_UNITS` takes its one-cavity small build |
 | `gq_hist` (small) | 0 | not reached |
 
 ### Gate-level checks
