@@ -359,12 +359,14 @@ weakness found by a test, a probe or by reading.
 
 ### Sign-off
 
-- Release 1.0 is not claimed. The whole-block netlists and the gate-level
-  checks are of the RTL of commit a2a0f6a, not of the landed RTL (see
-  Synthesis), several units are not laid out (see Layout), and the glue
-  outside the laid-out units is in no layout. Whole-block synthesis took
-  about 105 minutes per build here, because ABC runs once for every kept
-  module instance.
+- Release 1.0 is not claimed. `gq_wstore_bank` missed its layout in two
+  attempts, both out of memory in detailed routing, `gq_hist` (small) has
+  not been laid out, and the glue outside the laid-out units is in no
+  layout (see Layout). The default build's netlist is of the RTL of commit
+  a2a0f6a (see Synthesis). The small build's netlist and the gate-level
+  checks are of the landed RTL. Whole-block synthesis took 43 to 109
+  minutes per build here, because ABC runs once for every kept module
+  instance.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement. Its slew
   of 35.7 ns otherwise ran through the `s_axis_tready` gate into the ingest
