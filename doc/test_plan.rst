@@ -475,6 +475,37 @@ Top-level tests
        agent tells the checkers of the sequencer and the output schedule of
        each pass flip, and they excuse the datapath's tags and constant
        halves until that evaluation ends, with assertions on throughout.
+   * - ``seu_single``
+     - default, small
+     - Single flops with no copy, upset one bit at a time at seeded random
+       cycles while the block is armed and runs the steady record with
+       levels that never trip, each outcome held against "Single upsets" in
+       the interface specification. A counter must read off by the flipped
+       bit and count on from there, and the swap count in ``ARM_STATUS``
+       likewise. A sticky status bit (fault cause, ``MODULE_FAULT``, FIFO
+       overflow, ``DMA_STATUS`` and ``IRQ_STATUS``) must read set with the
+       ``IRQ_RAW`` bit derived from it, and ``irq`` must rise in the next
+       cycle for an interrupt status bit only. The address or data of an APB
+       write is flipped in its access cycle and the model told of the write
+       as changed: a SCRATCH value or register changes, a protected write
+       disarms, and a changed ``PERSIST`` value fails the digest at the next
+       swap. The sequencer's latency counter, flipped before the first
+       decision, must move ``MAX_LATENCY`` by the flipped bit or leave it
+       clean, with no miss and no disarm, and the next evaluation must read
+       clean. A backstop stage flip may trip one cavity by the backstop,
+       with its record, count and permit drop within 48 cycles, and nothing
+       else. A flip of the walk's CRC accumulator must fail the arming swap
+       (``DISARM_CAUSE.SWAP``, ``ARM_STATUS`` bits 8 and 12 clear, a
+       ``CRC_RESULT`` other than ``DIGEST``). An ingest flip may raise one
+       stream fault, a framing fault with its gap, or one wrong window, and
+       nothing else: the evaluation, miss, drop, trip and schedule error
+       counts, ``s_axis_tready`` and the other cavities' scores must stay the
+       model's. Every other register is read against the model after each
+       flip, and the block must stay armed unless the specification names a
+       disarm. The APB request's valid and write flags and the beat-0 probe
+       data have no row in the specification, so for them only the permits
+       and the armed state are checked. The default build draws six ingest
+       flops, the small build flips every one.
    * - ``edges``
      - default
      - The edges of the disarm events that the stream, a planted error and
@@ -942,6 +973,36 @@ flip in a word that the schedule never reads is still counted.
 
 The pin flops ``pmt_cav`` and ``pmt_sum`` are not voted. Each drives its own
 output copy, and the external interlock votes the three copies.
+
+``seu_single`` reaches flops that have no task by depositing a flipped value
+from the upset driver, which reads them back for the timing of a flip.
+
+.. list-table:: Single flops
+   :header-rows: 1
+   :widths: 42 58
+
+   * - register
+     - contents
+   * - ``u_regs.u_cnt.rg_cnt_q``
+     - every counter, 32 bits each, in the order of their offsets
+   * - ``u_regs.u_cnt.rg_fault_cause_q``, ``rg_frame_q``, ``rg_fifo_ovf_q``,
+       ``rg_dma_sticky_q``, ``rg_irq_status_q``
+     - ``FAULT_CAUSE`` (3 bits per cavity), ``MODULE_FAULT.FRAME``,
+       ``TRIP_FIFO_STAT.OVF``, ``DMA_STATUS`` bits 3:1, ``IRQ_STATUS``
+   * - ``u_arm.swaps_q``
+     - ``ARM_STATUS`` bits 23:16
+   * - ``u_regs.rg_addr_q``, ``rg_wdata_q``, ``rg_vld_q``, ``rg_write_q``
+     - APB request
+   * - ``u_net.u_seq.sq_lat_q``
+     - latency of the running evaluation
+   * - ``u_backstop.bs_vld_b1``, ``bs_over_b1``, ``bs_cav_b1``
+     - backstop compare stage
+   * - ``u_net.u_wstore.u_walk.ws_crc_q``
+     - CRC accumulator of the digest walk
+   * - ``u_ingest`` flops ``ing_*_q`` and ``g_cav[c]`` flops
+     - framing, beat 0, window buffers, open and last triggered window, skew
+       timer and enables, and per cavity the sequence, timers and window
+       flags
 
 Cover points
 ------------

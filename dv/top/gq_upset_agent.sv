@@ -30,6 +30,16 @@
 
 `define GQ_UP_TOGGLE(target) target = ~target
 
+`define GQ_UP_ONE(target) \
+  if (bus.op == 0) `GQ_UP_FLIP(target, bus.bit0); \
+  bus.word = bus.op == 2 ? 512'($bits(target)) : 512'(target); \
+  bus.hits++
+
+`define GQ_UP_ONE_BIT(target) \
+  if (bus.op == 0) `GQ_UP_TOGGLE(target); \
+  bus.word = bus.op == 2 ? 512'(1) : 512'(target); \
+  bus.hits++
+
 // A class in a package cannot name the module hierarchy, so the classes post their requests
 // on the interface and this module makes the hierarchical references.
 module gq_upset_agent #(
@@ -450,9 +460,206 @@ module gq_upset_agent #(
       bus.hits++;
     end
   end
+
+  // SINGLE FLOPS
+  // Flops held once: unit 0 is a counter slot (index), 1 a sticky status register (index 0
+  // fault causes, 1 framing, 2 FIFO overflow, 3 DMA status, 4 interrupt status), 2 the swap
+  // count, 3 an APB request register (index 0 address, 1 write data, 2 valid, 3 write), 4 the
+  // sequencer's latency counter, 5 a backstop compare flop (index 0 valid, 1 over, 2 cavity),
+  // 6 the digest walk's CRC accumulator, and 7 and 8 the ingest state, shared (index 14 is
+  // the beat-0 probe data) and per cavity. Op 0 flips bit0, op 1 reads the flop and op 2 its
+  // width into word.
+  localparam int KIND_SINGLE = 9;
+
+  task automatic single_counter();
+    int position = 32 * bus.index + bus.bit0 % 32;
+    if (bus.op == 0) `GQ_UP_FLIP(tb_top.dut.u_regs.u_cnt.rg_cnt_q, position);
+    if (bus.op == 2) bus.word = 512'(32);
+    else bus.word = 512'(tb_top.dut.u_regs.u_cnt.rg_cnt_q[32*bus.index+:32]);
+    bus.hits++;
+  endtask
+
+  task automatic single_sticky();
+    case (bus.index)
+      0: begin
+        `GQ_UP_ONE(tb_top.dut.u_regs.u_cnt.rg_fault_cause_q);
+      end
+      1: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_regs.u_cnt.rg_frame_q);
+      end
+      2: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_regs.u_cnt.rg_fifo_ovf_q);
+      end
+      3: begin
+        `GQ_UP_ONE(tb_top.dut.u_regs.u_cnt.rg_dma_sticky_q);
+      end
+      4: begin
+        `GQ_UP_ONE(tb_top.dut.u_regs.u_cnt.rg_irq_status_q);
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic single_apb();
+    case (bus.index)
+      0: begin
+        `GQ_UP_ONE(tb_top.dut.u_regs.rg_addr_q);
+      end
+      1: begin
+        `GQ_UP_ONE(tb_top.dut.u_regs.rg_wdata_q);
+      end
+      2: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_regs.rg_vld_q);
+      end
+      3: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_regs.rg_write_q);
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic single_backstop();
+    case (bus.index)
+      0: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_vld_b1);
+      end
+      1: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_over_b1);
+      end
+      2: begin
+        `GQ_UP_ONE(tb_top.dut.u_backstop.bs_cav_b1);
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic single_ingest();
+    case (bus.index)
+      0: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_held_q);
+      end
+      1: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_held_win_q[bus.address%2]);
+      end
+      2: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_trg_q);
+      end
+      3: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_old_q);
+      end
+      4: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_state_q);
+      end
+      5: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_b0_seq_q);
+      end
+      6: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_b0_cav_q);
+      end
+      7: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_b0_bad_q);
+      end
+      8: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_open_q);
+      end
+      9: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_open_win_q);
+      end
+      10: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_trig_seen_q);
+      end
+      11: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_trig_win_q);
+      end
+      12: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_skew_q);
+      end
+      13: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_en_q);
+      end
+      14: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_b0_probe_q);
+      end
+      default: ;
+    endcase
+  endtask
+
+  always @(bus.requests) begin
+    if (bus.requests > 0 && bus.kind == KIND_SINGLE) begin
+      case (bus.unit)
+        0: single_counter();
+        1: single_sticky();
+        2: begin
+          `GQ_UP_ONE(tb_top.dut.u_arm.swaps_q);
+        end
+        3: single_apb();
+        4: begin
+          `GQ_UP_ONE(tb_top.dut.u_net.u_seq.sq_lat_q);
+        end
+        5: single_backstop();
+        6: begin
+          `GQ_UP_ONE(tb_top.dut.u_net.u_wstore.u_walk.ws_crc_q);
+        end
+        7: single_ingest();
+        default: ;
+      endcase
+    end
+  end
+
+  // The per-cavity ingest flops sit in generate blocks of the ingest, which a module
+  // specialized by N_LAYERS alone may not name (see the decision copies), so a module with
+  // the ingest's own parameter reaches them.
+  gq_upset_ingest #(.N_CAV(N_CAV)) u_ingest_hooks (.bus(bus));
 endmodule
+
+// The ingest hooks need a module of their own, for the reason given where it is placed.
+/* verilator lint_off DECLFILENAME */
+module gq_upset_ingest #(
+    parameter int N_CAV = 8
+) (
+    gq_upset_if bus
+);
+  localparam int KIND_SINGLE = 9;
+  localparam int SINGLE_INGEST_CAV = 8;
+
+  genvar c;
+  for (c = 0; c < N_CAV; c++) begin : g_cav
+    always @(bus.requests) begin
+      if (bus.requests > 0 && bus.kind == KIND_SINGLE && bus.unit == SINGLE_INGEST_CAV &&
+          bus.address == c) begin
+        case (bus.index)
+          0: begin
+            `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.g_cav[c].ing_sync_q);
+          end
+          1: begin
+            `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.g_cav[c].ing_have_q);
+          end
+          2: begin
+            `GQ_UP_ONE(tb_top.dut.u_ingest.g_cav[c].ing_next_q);
+          end
+          3: begin
+            `GQ_UP_ONE(tb_top.dut.u_ingest.g_cav[c].ing_idle_q);
+          end
+          4: begin
+            `GQ_UP_ONE(tb_top.dut.u_ingest.g_cav[c].ing_wait_q);
+          end
+          5: begin
+            `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.g_cav[c].ing_clean_q);
+          end
+          6: begin
+            `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.g_cav[c].ing_done_q);
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+endmodule
+/* verilator lint_on DECLFILENAME */
 
 `undef GQ_UP_MEM
 `undef GQ_UP_TMR
 `undef GQ_UP_FLIP
 `undef GQ_UP_TOGGLE
+`undef GQ_UP_ONE
+`undef GQ_UP_ONE_BIT

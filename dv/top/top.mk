@@ -40,6 +40,7 @@ TOP_TESTS += default:order_lag default:cav_en_release default:stall_skew default
   default:stall_misframe
 TOP_TESTS += default:deadline_lost_decision default:seu_tags
 TOP_TESTS += default:edges
+TOP_TESTS += default:seu_single small:seu_single
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
   dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
