@@ -208,6 +208,7 @@ were not read again.
 | deadline miss with `DEADLINE` below the schedule | one miss per evaluation, and `DEADLINE_MISS` and `DISARM_CAUSE` change at the edge ending latency `DEADLINE` + 1 | as specified, read at latencies 17 and 18 with `DEADLINE` 16 | `make test-default.deadline_miss` |
 | a decision withheld at the sequencer's output, once of the last cavity while armed and once of cavity 2 | exactly one miss for that evaluation and none in the seven after, no decision reaches the cavity | one miss each and none in the seven evaluations after. `SCORE` of the withheld cavity unchanged, and `DEADLINE_MISS`, `DISARM_CAUSE`, `SCHED_ERR` and the drained tick records equal to the model. The queue's two-copy control drops a waiting trigger, which raises one miss and none in the seven evaluations after. 155 evaluations, 1,240 scores, no mismatch | `make test-default.deadline_lost_decision` |
 | one upset of a tag, valid, first, last or take flop of a MAC pass, or of one copy of the feed's voted state | no decision lost, added or moved, and one schedule error per pass flip, counted once, with the specified disarm and refill restart | 24 flips (18 on pass flops of the array, requantizer and head, 6 on feed copies) gave 18 schedule errors, each counted in `SCHED_ERR` with `IRQ_STATUS.ECC_UNCORR` and `DISARM_CAUSE.ECC` and at most one refill restart, none from a feed copy. One decision per cavity per evaluation at the sequencer's output throughout, and scores equal to the model except those of cavities hit by a flip that can change data | `make test-default.seu_tags` |
+| one upset of a single flop (counter, sticky status, swap count, APB request, latency counter, backstop stage, walk accumulator, ingest) while armed | only the effect that "Single upsets" names | default: 41 flips, all as specified (2 backstop hits raised, 4 latency figures moved, 3 walk swaps failed the digest, 2 protected writes failed the digest), 465,155 cycles. Small: 57 flips including all 22 ingest flops, three of them outside the specification (see Known issues), 599,869 cycles | `make test-default.seu_single`, `make test-small.seu_single` |
 | stream fault of an armed block | refill restarts, a window completed before the fault is invalid, no arming before `RF` new valid evaluations | as specified over 263 evaluations with no score mismatch | `make test-default.fault_refill` |
 | closing beat 0 against the window buffer of its parity | waits while that buffer is held by another window | waited 951 cycles, past the end of the evaluation that held it | `make test-default.parity_stall` |
 | stale timers while a beat waits on `s_axis_tready` | idle and completion timers hold, the skew timer runs | unit test: ready, faults and triggers equal to the testbench's own stream reference in every cycle, over directed cases (a corrupt closing beat and a silent cavity released by the skew timer in a stall, idle limits reached as a stall starts, limit writes in and out of a stall, misframed closing beats) and a random stream of 2,000 sample instants (11 skew declarations in stall cycles, 60 stall cycles that held a timer back from its limit). Top level: no stale fault over 1,814 stall cycles, the longest 496, with counters, causes and `DISARM_CAUSE` equal to the model | `make test-overrun`, `make test-default.stale_stall` |
@@ -435,7 +436,16 @@ weakness found by a test, a probe or by reading.
   "Single upsets" in doc/interface.rst).
 - Counters, sticky status bits, the APB request registers, the sequencer's
   latency counter, the ingest state, the backstop compare stage and the
-  digest walk's accumulator are single flops. No test upsets them.
+  digest walk's accumulator are single flops. `seu_single` upsets them one
+  bit at a time while armed and holds each outcome against "Single upsets"
+  in doc/interface.rst. The default build draws 6 of the 22 ingest flops,
+  the small build flips all of them. The APB request's valid and write flags
+  and the beat-0 probe data have no row in "Single upsets", so for them only
+  the permits and the armed state are checked. Assertions are off for 8
+  cycles after a flip of the valid flag (it raises `pready` with `psel` low,
+  which `gq_apb_chk` forbids), from a latency flip until `MAX_LATENCY` is
+  cleared, and from an ingest flip until the block agrees with the model
+  again. The APB command and error flops were not upset.
 - A trigger dropped from the voted queue (two upset copies) raises its miss
   at once, but the rings then take the windows either side of it as
   consecutive while every refill count stays full, so the host can re-arm on
@@ -443,6 +453,20 @@ weakness found by a test, a probe or by reading.
   "Decisions, deadline monitor and order check" of doc/design_review.rst. By
   reading only, the ingest then releases each window buffer one evaluation
   late until reset.
+- `small.seu_single` fails (a known failure in `KNOWN_FAIL`), because three
+  single ingest flops do more than the ingest row of "Single upsets" allows
+  (one stream fault or one wrong window). An upset of `ing_held_q` stalls the
+  stream for good: `s_axis_tready` stays low, no evaluation follows, and no
+  fault, miss or disarm is raised, so an armed block keeps its permits up
+  while the network and the backstop see no data. This is the most serious
+  weakness known. An upset of `ing_open_q` triggers the last window again
+  (one evaluation too many, a refill restart and a failing
+  `a_one_trigger_per_window`), and one of `ing_have_q` changes the features
+  of a valid window. A probe of the default build, outside the suite, found
+  two more: an upset of `ing_trig_win_q` makes every cavity's next closing
+  sample an order fault and loses that window, and one of `ing_b0_cav_q`
+  moves a sample to another cavity, with a gap fault on one and an order
+  fault on the other.
 - The ingest's trigger flops (`ing_trig`, `ing_trig_slot`, `ing_trig_valid`)
   and its open-window state are single. One upset there can drop an
   evaluation, add one that repeats the last window, or run one on the other
@@ -452,8 +476,8 @@ weakness found by a test, a probe or by reading.
   of `gq_ingest`, `gq_seq` and `gq_refill` with two cavities, not kept,
   showed all three cases. The release strobe `hs_feat_release` of `gq_hist`
   is single too, and by reading a false release frees a waiting window
-  buffer early when the stream runs ahead of the network. Triplicating this
-  state is a change to the ingest that has not been made.
+  buffer early when the stream runs ahead of the network. Triplicating the
+  ingest's control state is a change that has not been made.
 - Each `gq_tmr_reg` has one voter, which feeds the repair of all three
   copies, and one `gq_vote` serves the three decision copies. A glitch on a
   voter output at the clock edge therefore loads every copy. This is outside
