@@ -228,18 +228,15 @@ CI, from one configuration and SDC in `syn/`.
 
 ### Synthesis
 
-The small build was synthesized at 3.0 ns on the RTL of commit 1aab576, which
-the RTL on main equals. The default build was last synthesized on the RTL of
-commit a2a0f6a, which differs from it in three ways: two unused sequencer
-inputs are gone (8b2ba2d), the weight register set is split into eight column
-modules and a constant module with the same logic (72d637b), and the arm
-monitor's disarm pulse is combinational, one flop fewer (ba1972e). The large
-build was last synthesized on the RTL of commit 3bc9706. Hold figures are
-with an ideal clock.
+The default and small builds were synthesized at 3.0 ns on the RTL of commit
+1aab576, which the RTL on main equals. The large build was last synthesized
+on the RTL of commit 3bc9706, before the weight register set was split into
+column modules and the arm monitor's disarm pulse became combinational. Hold
+figures are with an ideal clock.
 
 | build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing endpoints | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| default | a2a0f6a | 939,172 | 186,382 | 116,035 | 106 | +1,170 / +1,535 | +67 / +25 | none at WC or BC | 109 min, 5.4 GB | `make synth` |
+| default | 1aab576 | 931,683 | 186,373 | 116,034 | 106 | +1,178 / +1,535 | +67 / +25 | none at WC or BC | 63 min, 5.4 GB | `make synth` |
 | small | 1aab576 | 541,848 | 120,079 | 53,207 | 70 | +1,384 / +1,646 | +67 / +30 | none | 43 min, 3.2 GB | `make synth SYN_BUILD=small` |
 | large | 3bc9706 | 960,784 | 231,441 | 117,615 | 166 | +1,162 / +1,564 | +67 / +25 | none | | `make synth SYN_BUILD=large` |
 
@@ -363,11 +360,9 @@ weakness found by a test, a probe or by reading.
 - Release 1.0 is not claimed. `gq_wstore_bank` missed its layout in two
   attempts, both out of memory in detailed routing, `gq_hist` (small) has
   not been laid out, and the glue outside the laid-out units is in no
-  layout (see Layout). The default build's netlist is of the RTL of commit
-  a2a0f6a (see Synthesis). The small build's netlist and the gate-level
-  checks are of the landed RTL. Whole-block synthesis took 43 to 109
-  minutes per build here, because ABC runs once for every kept module
-  instance.
+  layout (see Layout). The default and small netlists and the gate-level
+  checks are of the landed RTL. Whole-block synthesis took 43 to 63 minutes
+  per build here, because ABC runs once for every kept module instance.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement. Its slew
   of 35.7 ns otherwise ran through the `s_axis_tready` gate into the ingest
@@ -381,7 +376,7 @@ weakness found by a test, a probe or by reading.
   buffers after clock tree synthesis in `gq_wstore_bank`). This is an
   artifact of unit-by-unit layout, not of the block.
 - The gate-level checks run on the small netlist only. Icarus needed 5.8 GB
-  for it, so the default netlist (939,172 cells) would need about 10 GB for
+  for it, so the default netlist (931,683 cells) would need about 10 GB for
   `make gl-reset GL_BUILD=default`, which this machine cannot spare beside
   other runs.
 - `make gl-smoke` verilates each large instance of `gq_top` alone into a
