@@ -166,6 +166,9 @@ import "DPI-C" function int gqm_image_rows();
 import "DPI-C" function string gqm_error();
 
 // S_AXIS_TREADY, AS GQM_TREADY RETURNS IT
+// Only the top-level ready monitor reads these, and unit testbenches include
+// this file too.
+/* verilator lint_off UNUSEDPARAM */
 localparam int GQM_READY_WAIT = 0;
 localparam int GQM_READY_TAKE = 1;
 localparam int GQM_READY_EITHER = 2;
@@ -178,3 +181,4 @@ localparam int GQM_BEAT_SAME_WINDOW = 4;
 localparam int GQM_BEAT_HELD = 5;
 localparam int GQM_BEAT_READING = 6;
 localparam int GQM_BEAT_OVERDUE = 7;
+/* verilator lint_on UNUSEDPARAM */
