@@ -329,7 +329,7 @@ Units of `PNR_UNITS` not laid out, with their attempts:
 | unit | attempts | outcome |
 |---|---|---|
 | `gq_wstore_bank` | 2 | Both stopped in detailed routing for memory, with no routed figure. The first ran the machine out of memory at a 9.3 GB peak beside other builds. The second was stopped at 10.4 GB, 60 % into the first routing pass with 2,054 violations, when the machine had 0.4 GB left |
-| `gq_hist` (small) | 0 | not reached |
+| `gq_hist` (small) | 1 | 37,246 instances and no macros at the small build. Stopped for time in the pin access of detailed routing, 52 minutes after it started, with placement, clock tree and global routing done. By the rate of `gq_sample_calc` it needs about two more hours |
 
 ### Gate-level checks
 
