@@ -116,9 +116,10 @@ idle. Each group writes `build/ci/<group>.log`. The logs are printed in that
 order when the last group ends, with a table of each group's result and
 seconds, and the run fails if any group fails.
 
-`.ci/run` of commit 271fa47 passed in 912 s on this eight-core machine with
-nothing else running: `make test coverage` 702 s, the checks 912 s (the `seq`
-proof and its cover tasks are the longest) and `make mutants` 780 s.
+`.ci/run` of commit 251543a passed in 1,268 s on this eight-core machine
+with nothing else running: `make test coverage` 922 s, the checks 1,264 s
+(the `seq` proof and its cover tasks are the longest) and `make mutants`
+1,031 s.
 
 | target | what it does |
 |---|---|
@@ -193,9 +194,9 @@ were not read again.
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | one upset copy of any voted register | no score, permit or record changes | default: 922 register upsets drawn from every voted register (among them the sequencer's six groups, and 38, 38, 36 and 38 on the walk's bank and done, the previous bank and the walk start), 544 decision-copy and 360 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state and raise one deadline miss. Large: 3,429 register, 2,022 decision-copy and 1,352 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 42 of 42 cover points reached (arm 11, vote 9, seq 11 and 11), `seq` through a second evaluation at step 245 | `make formal` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.5 %, branches 99.5 %, 40 of 40 cover points, from 75 runs (the unit tests and the default build) | `make coverage` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.5 %, branches 99.5 %, 40 of 40 cover points, from 79 runs (the unit tests and the default build) | `make coverage` |
 | mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived | `make mutants` |
-| CI command, eight cores | half an hour | 912 s | `.ci/run` |
+| CI command, eight cores | half an hour | 1,268 s | `.ci/run` |
 
 ### Specified cases
 
