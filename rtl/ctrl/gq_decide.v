@@ -29,7 +29,7 @@ module gq_decide (
   `include "gq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  `include "gq_cav.vh"
   localparam [GQ_PERSIST_W-1:0] CNT_MAX = {GQ_PERSIST_W{1'b1}};
 
   input wire clk;

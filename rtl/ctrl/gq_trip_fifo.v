@@ -26,7 +26,7 @@ module gq_trip_fifo (
   `include "gq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  `include "gq_cav.vh"
   localparam WORD_W = 32;
   localparam REC_W = 5 * WORD_W;
   localparam DEPTH = GQ_TRIP_FIFO_DEPTH;

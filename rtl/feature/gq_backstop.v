@@ -21,7 +21,7 @@ module gq_backstop (
   `include "gq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  `include "gq_cav.vh"
   localparam TH_W = 32;
 
   input wire clk;

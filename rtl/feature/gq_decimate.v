@@ -26,7 +26,7 @@ module gq_decimate (
   `include "gq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  `include "gq_cav.vh"
   localparam E_W = GQ_PWR_W - 1;
   localparam SUM_A_W = GQ_AMP_W + GQ_WIN_LOG2;
   localparam SUM_PHI_W = GQ_ANGLE_W + GQ_WIN_LOG2;

@@ -37,7 +37,7 @@ module gq_feature (
   `include "gq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  `include "gq_cav.vh"
   localparam NF = N_CAV * GQ_N_FEAT;
   localparam LANES = GQ_N_FEAT / 2;  // each window takes two passes
   localparam LANE_W = $clog2(LANES);

@@ -34,7 +34,7 @@ module gq_sample_calc (
   `include "gq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  `include "gq_cav.vh"
   localparam SQ_W = 2 * GQ_IQ_W;
   localparam E_W = GQ_PWR_W - 1;  // powers are clamped to 2^31 - 1
   localparam HALF_W = GQ_CAL_W / 2;

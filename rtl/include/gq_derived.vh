@@ -4,7 +4,7 @@
 // verilog_format: off
 
 localparam N_LANE       = GQ_MAC_N / N_CH;
-localparam CAV_W        = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+`include "gq_cav.vh"
 localparam CH_BYTES     = N_CH;
 localparam ACT_VEC_W    = N_CH * GQ_ACT_W;
 localparam LANE_VEC_W   = N_LANE * GQ_ACT_W;

@@ -36,7 +36,7 @@ module gq_ingest (
   `include "gq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  `include "gq_cav.vh"
 
   localparam POS_W = GQ_WIN_LOG2;
   localparam WIN_W = GQ_WIN_W;

@@ -21,7 +21,7 @@ module gq_deadline (
   `include "gq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  `include "gq_cav.vh"
 
   localparam TIMERS = 3;  // running evaluation and two queue entries
   localparam DM_W = TIMERS * (2 + N_CAV + GQ_OFS_W);

@@ -47,7 +47,7 @@ module gq_pm (
   `include "gq_secded.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CAV_W = (N_CAV > 1) ? $clog2(N_CAV) : 1;
+  `include "gq_cav.vh"
   localparam MISS_W = $clog2(N_CAV + 1);
   localparam K = GQ_WORD_W;
   localparam CODE_W = K + gq_secded_r(K);
