@@ -17,7 +17,7 @@ jobs_flag = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
-# its reason in the README known issues
+# its reason in doc/known_issues.rst
 KNOWN_FAIL := small:seu_single
 
 # TEST LISTS

@@ -1141,3 +1141,159 @@ Reset itself always disarms, so the reset cause is covered by
 ``c_reset_traffic`` rather than by a point of its own. ``make coverage``
 fails when any point is not hit (``dv/coverage/README.rst``), and the README's
 measured results give the figures of its last run.
+
+Specified cases
+---------------
+
+The table gives the cases for which the specification fixes an outcome, with
+what the tests measured. Every test named passed in the ``.ci/run`` of commit
+271fa47, the landed RTL. The figures were read from earlier runs of the same
+tests, before commit 2081727, and were not read again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 38 16
+
+   * - case
+     - expected
+     - measured
+     - make target
+   * - energy balance on steady cavities
+     - every 128-sample mean of Pd within 1/8 of the forward term
+     - largest 0.071 over 100 blocks, and the collapse lifts it to 19.8 times
+       the forward term
+     - ``make test-default.pd_residual``
+   * - trip records on clear and re-trip
+     - one record per trip edge, in order
+     - 208 cases in the unit test (8 cavities, offsets 0 to 12, two orders).
+       At the top level 8 cavities with policy, burst and backstop re-trips
+     - ``make test-ctrl``, ``make test-default.trip_retrip``
+   * - windows back to back at the full AXI rate
+     - no trigger lost, one deadline miss at latency ``DEADLINE`` + 1 for
+       every evaluation whose decisions are late
+     - unit test: 150 windows, 150 evaluations, 1,200 late decisions, 150
+       misses, and a trigger dropped from the queue raises its miss in the
+       next cycle. Top level: a burst of 12 windows, no window lost, 14
+       evaluations, 13 of them late and 13 misses
+     - ``make test-overrun``, ``make test-default.stream_overrun``
+   * - three windows at the full AXI rate after a pause of two windows, every
+       cavity enabled (``SKEW_LIMIT`` 2,000 for the pause)
+     - no fault, no lost trigger, scores equal to the model, the specified
+       deadline misses
+     - no fault, one evaluation per window, no score mismatch, 3 late
+       evaluations (latencies 1,075 and 1,571, and 995 for the first window
+       after the burst) and 3 misses, as the model gives
+     - ``make test-default.burst_catchup``
+   * - deadline miss with ``DEADLINE`` below the schedule
+     - one miss per evaluation, and ``DEADLINE_MISS`` and ``DISARM_CAUSE``
+       change at the edge ending latency ``DEADLINE`` + 1
+     - as specified, read at latencies 17 and 18 with ``DEADLINE`` 16
+     - ``make test-default.deadline_miss``
+   * - a decision withheld at the sequencer's output, once of the last cavity
+       while armed and once of cavity 2
+     - exactly one miss for that evaluation and none in the seven after, no
+       decision reaches the cavity
+     - one miss each and none in the seven evaluations after. ``SCORE`` of the
+       withheld cavity unchanged, and ``DEADLINE_MISS``, ``DISARM_CAUSE``,
+       ``SCHED_ERR`` and the drained tick records equal to the model. The
+       queue's two-copy control drops a waiting trigger, which raises one miss
+       and none in the seven evaluations after. 155 evaluations, 1,240 scores,
+       no mismatch
+     - ``make test-default.deadline_lost_decision``
+   * - one upset of a tag, valid, first, last or take flop of a MAC pass, or
+       of one copy of the feed's voted state
+     - no decision lost, added or moved, and one schedule error per pass flip,
+       counted once, with the specified disarm and refill restart
+     - 24 flips (18 on pass flops of the array, requantizer and head, 6 on
+       feed copies) gave 18 schedule errors, each counted in ``SCHED_ERR``
+       with ``IRQ_STATUS.ECC_UNCORR`` and ``DISARM_CAUSE.ECC`` and at most one
+       refill restart, none from a feed copy. One decision per cavity per
+       evaluation at the sequencer's output throughout, and scores equal to
+       the model except those of cavities hit by a flip that can change data
+     - ``make test-default.seu_tags``
+   * - one upset of a single flop (counter, sticky status, swap count, APB
+       request, latency counter, backstop stage, walk accumulator, ingest)
+       while armed
+     - only the effect that "Single upsets" names
+     - default: 41 flips, all as specified (2 backstop hits raised, 4 latency
+       figures moved, 3 walk swaps failed the digest, 2 protected writes
+       failed the digest), 465,155 cycles. Small: 57 flips including all 22
+       ingest flops, three of them outside the specification (see Known
+       issues), 599,869 cycles
+     - ``make test-default.seu_single``, ``make test-small.seu_single``
+   * - stream fault of an armed block
+     - refill restarts, a window completed before the fault is invalid, no
+       arming before ``RF`` new valid evaluations
+     - as specified over 263 evaluations with no score mismatch
+     - ``make test-default.fault_refill``
+   * - closing beat 0 against the window buffer of its parity
+     - waits while that buffer is held by another window
+     - waited 951 cycles, past the end of the evaluation that held it
+     - ``make test-default.parity_stall``
+   * - stale timers while a beat waits on ``s_axis_tready``
+     - idle and completion timers hold, the skew timer runs
+     - unit test: ready, faults and triggers equal to the testbench's own
+       stream reference in every cycle, over directed cases (a corrupt closing
+       beat and a silent cavity released by the skew timer in a stall, idle
+       limits reached as a stall starts, limit writes in and out of a stall,
+       misframed closing beats) and a random stream of 2,000 sample instants
+       (11 skew declarations in stall cycles, 60 stall cycles that held a
+       timer back from its limit). Top level: no stale fault over 1,814 stall
+       cycles, the longest 496, with counters, causes and ``DISARM_CAUSE``
+       equal to the model
+     - ``make test-overrun``, ``make test-default.stale_stall``
+   * - skew declarations in a stall and at its edges, and misframed closing
+       beats that wait
+     - declaration cycle, faults, causes, ``s_axis_tready`` and scores as
+       specified
+     - a declaration inside a stall, in the cycle a stall starts, in its last
+       cycle and in the cycle its beat is accepted, and a lone beat 0, a
+       cavity index past the build and a beat 1 without ``TLAST`` that wait.
+       Counters, causes, ``DISARM_CAUSE`` at the edge and scores equal to the
+       model, and the waits equal to the specification's rule
+     - ``make test-default.stall_skew``, ``make test-default.stall_edges``,
+       ``make test-default.stall_misframe``
+   * - a cavity whose source lags by two and then three windows while no
+       window is open
+     - that cavity takes the order fault, no other cavity faults
+     - 9 closing samples of cavity 7 behind the last triggered window:
+       ``FAULT_ORDER`` 9, ``FAULT_CAV[7]`` 9, order cause on cavity 7 only,
+       and evaluations, causes and scores equal to the model
+     - ``make test-default.order_lag``, ``make test-overrun`` (lags of 2, 3,
+       4,095 and 4,096 windows, the wrap at 8,192, an outage)
+   * - a ``CAV_EN`` write that disables the last cavity still expected
+     - reference cycle the cycle after the write completes, latency from it
+     - reference cycle and latency (``MAX_LATENCY``, tick records) equal to
+       the model
+     - ``make test-default.cav_en_release``
+   * - disarm event at the edge of an arming swap
+     - the bank changes, the flag stays clear, ``ARM_STATUS`` bit 12 reads 0
+     - as specified for an event one edge before, at and one edge after the
+       swap
+     - ``make test-default.swap_edge_event``, ``make test-ctrl``
+   * - trip records into a full FIFO
+     - a ``TRIP_POP`` in the trip cycle or the push cycle frees an entry, a
+       later one does not, and ``IRQ_STATUS.TRIP`` is set for every edge
+     - 5 cases. FIFO state, ``TRIP_COUNT``, ``IRQ_STATUS`` and all five words
+       of every popped record equal to the model
+     - ``make test-default.trip_fifo_full``
+   * - bank port at the APB edges
+     - ``BANK_CMD`` done at most 40 cycles after the init pass, every other
+       access in the cycle after setup
+     - first ``BANK_CMD`` after reset done 513 to 515 cycles after the first
+       cycle. Two runs of 220 transfers with no idle cycle (idle and beside an
+       evaluation) waited 4 cycles at most. Every word read back through a
+       read command and ``BANK_DATA`` equal to the model, and a ``BANK_DATA``
+       write right after a read command wins over the loaded word
+     - ``make test-default.regs_access``
+   * - network trip on a quench record with thresholds fixed per weight set
+     - one trip, of the quench cavity, inside its precursor
+     - default: evaluation 182 of 150 to 199, permit drop 523 cycles after the
+       reference. Small: 76 of 50 to 99, 117 cycles. c2_16_7: 307 of 280 to
+       329, 177 cycles
+     - ``make test-default.e2e_quench``, ``make test-small.e2e_quench``,
+       ``make test-c2_16_7.e2e_quench``
+   * - post-mortem drain, memory always ready
+     -
+     - 6,164 cycles for 6,160 beats
+     - ``make test-pm``

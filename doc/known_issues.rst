@@ -1,0 +1,342 @@
+Known issues
+============
+
+Each item is a failing check, a missed target, a feature not built yet or a
+weakness found by a test, a probe or by reading, with its reason. A test that
+is expected to fail is named in ``KNOWN_FAIL`` of the Makefile and is listed
+here.
+
+Sign-off
+--------
+
+- Release 1.0 is not claimed. ``gq_wstore_bank`` missed its layout in two
+  attempts, both out of memory in detailed routing. ``gq_hist`` (small) has
+  not been laid out, and the glue outside the laid-out units is in no layout
+  (see Layout in doc/signoff.rst). The default and small netlists and the
+  gate-level checks are of the landed RTL.
+- Whole-block synthesis took 43 to 63 minutes per build here, because ABC
+  runs once for every kept module instance.
+- At synthesis the reset net's load pins are given 320 ps, the libraries'
+  maximum transition, because the net is unbuffered until placement. Its slew
+  of 35.7 ns otherwise ran through the ``s_axis_tready`` gate into the ingest
+  data paths (-8,071 ps on 704 endpoints). The ready gate now takes a copy of
+  the synchronizer's last stage with a single load. The real reset tree is
+  timed only after layout.
+- A unit laid out alone takes its input delays from a virtual launching clock
+  with 22 ps of source latency, just below the smallest insertion delay
+  measured (22.8 ps at BC in ``gq_reset_sync``), while its own flops see 200
+  to 400 ps of clock tree. Most input-fed endpoints still need a hold fix
+  (3,492 buffers after clock tree synthesis in ``gq_wstore_bank``). This is
+  an artifact of unit-by-unit layout, not of the block.
+- The gate-level checks run on the small netlist only. Icarus needed 5.8 GB
+  for it, so the default netlist (931,683 cells) would need about 10 GB for
+  ``make gl-reset GL_BUILD=default``, which this machine cannot spare beside
+  other runs.
+- ``make gl-smoke`` verilates each large instance of ``gq_top`` alone into a
+  library with a wrapper, because the whole netlist in one Verilator run
+  needs about 25 kB per cell. The wrapper calls the library on every change of
+  its clock, reset or inputs. The upset flops sit outside the libraries, so
+  upsets reach only the top level's own voted flops.
+- ``make elab`` flattens the design, and Yosys then merges the voted copies.
+  Only the synthesis flow, which keeps the hierarchy, preserves them.
+
+Targets and test scope
+----------------------
+
+- The 800-cycle decision target is met at the specification's stream rate of
+  2 MS/s. A controller that keeps the stream ahead of the network is stalled
+  for most of an evaluation at every window. Its cavities do not fault stale,
+  but evaluations that wait behind others end late and raise deadline misses,
+  which disarm the block. A burst of 12 windows raised 13 misses in
+  ``default.stream_overrun``, and three windows caught up after a pause raised
+  3 in ``default.burst_catchup``, at latencies up to 1,571.
+- The float64 misses are given in "Measured results" of
+  ``dv/model/README.rst`` as the worst record of each weight set and where the
+  misses fall, not tick by tick.
+- The weight sets are trained on twelve records of one envelope model. Their
+  thresholds (``TRIP_HI``, ``TRIP_LO`` and ``PERSIST``, chosen per set by the
+  generator from its training scores) have been tried only on its records.
+- onnxruntime requantizes in float32, so an output within about 1e-5 of a
+  rounding tie can differ by 1 LSB.
+- The steady bound of ``pd_residual`` is checked on the model's Pd. The
+  block's Pd is tied to it through the backstop levels only, not sample by
+  sample.
+- No 32-bit counter can saturate in simulation, so saturation is tested in
+  the register unit test only.
+- ``make coverage`` counts the unit tests and the default build only. The
+  other nine builds run the same RTL with other parameters and carry no
+  counters. Unit tests that share a testbench under several parameter sets
+  are counted once per set.
+- The word-2 arm of the record assembly in ``gq_pm.v`` cannot be taken in
+  ``pm_small``, which leaves a hole of 3 branch points.
+- In ``cav_en_release`` the ``CAV_EN`` write itself disarms the block, so no
+  network trip can follow. The latency of the released evaluation is checked
+  through ``MAX_LATENCY`` and the tick records, not at the pins.
+
+Upsets and error counting
+-------------------------
+
+- The network datapath is built of single flops: the feature front end and
+  its window buffer, the activation buffers and tap registers, the MAC,
+  requantizer and head pipelines, and the weight register set. One upset
+  there can change a score, and a history ring then carries the error into
+  the cavity's scores for up to the receptive field. Persistence covers a
+  single corrupted score only in part.
+- An upset of a datapath control flop that the schedule checks see (an
+  accumulate enable, a first or last flag, a tag) disarms the block. An upset
+  of the head's take or first flag, however, gives one wrong score that is
+  taken while still armed, because the disarm follows the failing cycle (see
+  "Single upsets" in doc/interface.rst).
+- Counters, sticky status bits, the APB request registers, the sequencer's
+  latency counter, the ingest state, the backstop compare stage and the
+  digest walk's accumulator are single flops. ``seu_single`` upsets them one
+  bit at a time while armed and holds each outcome against "Single upsets" in
+  doc/interface.rst. The default build draws 6 of the 22 ingest flops, and
+  the small build flips all of them.
+- The APB request's valid and write flags and the beat-0 probe data have no
+  row in "Single upsets", so for them ``seu_single`` checks only the permits
+  and the armed state.
+- ``seu_single`` turns assertions off for 8 cycles after a flip of the APB
+  valid flag, because the flip raises ``pready`` with ``psel`` low, which
+  ``gq_apb_chk`` forbids. Assertions are also off from a latency flip until
+  ``MAX_LATENCY`` is cleared, and from an ingest flip until the block agrees
+  with the model again.
+- The APB command and error flops were not upset.
+- ``small.seu_single`` fails and is listed in ``KNOWN_FAIL``, because three
+  single ingest flops do more than the ingest row of "Single upsets" allows
+  (one stream fault or one wrong window). The three flops are the next three
+  items.
+- An upset of ``ing_held_q`` stalls the stream for good. ``s_axis_tready``
+  stays low, no evaluation follows, and no fault, miss or disarm is raised, so
+  an armed block keeps its permits up while the network and the backstop see
+  no data. This is the most serious weakness known.
+- An upset of ``ing_open_q`` triggers the last window again. The result is
+  one evaluation too many, a refill restart and a failing
+  ``a_one_trigger_per_window``.
+- An upset of ``ing_have_q`` changes the features of a valid window.
+- A probe of the default build, outside the suite, found two more ingest
+  flops outside "Single upsets". An upset of ``ing_trig_win_q`` makes every
+  cavity's next closing sample an order fault and loses that window. An upset
+  of ``ing_b0_cav_q`` moves a sample to another cavity, with a gap fault on
+  one and an order fault on the other.
+- The ingest's trigger flops (``ing_trig``, ``ing_trig_slot``,
+  ``ing_trig_valid``) and its open-window state are single. One upset there
+  can drop an evaluation, add one that repeats the last window, or run one on
+  the other window buffer. No deadline miss follows, the refill counts stay
+  full and the block stays armed, so the rings take a missing or repeated
+  window as consecutive (see "Single upsets" in doc/interface.rst). A
+  simulation probe of ``gq_ingest``, ``gq_seq`` and ``gq_refill`` with two
+  cavities, not kept, showed all three cases. Triplicating the ingest's
+  control state is a change that has not been made.
+- The release strobe ``hs_feat_release`` of ``gq_hist`` is single too. By
+  reading, a false release frees a waiting window buffer early when the
+  stream runs ahead of the network.
+- A trigger dropped from the voted queue (two upset copies) raises its miss
+  at once. The rings then take the windows either side of it as consecutive
+  while every refill count stays full, so the host can re-arm on a receptive
+  field with a missing window. The case is open in section "Decisions,
+  deadline monitor and order check" of doc/design_review.rst.
+- After such a dropped trigger the ingest releases each window buffer one
+  evaluation late until reset. This was found by reading only.
+- Each ``gq_tmr_reg`` has one voter, which feeds the repair of all three
+  copies, and one ``gq_vote`` serves the three decision copies. A glitch on a
+  voter output at the clock edge therefore loads every copy. This is outside
+  the single flipped bit of the requirements.
+- ``SCHED_ERR`` counts the first schedule error of an evaluation only, so two
+  upsets in one evaluation count once, as the specification states.
+- A word with a single-bit error is counted at every read until it is
+  rewritten, as the specification states, so ``ECC_CORR_*`` counts reads, not
+  upsets. ``ECC_CORR_WBANK`` read 63 for 60 planted errors in
+  ``default.seu_sram``.
+
+Stream and ingest
+-----------------
+
+- A ``NORM`` or ``CAL`` write restarts the refill of its cavity but does not
+  exclude evaluations triggered before it, as the specification does for
+  stream faults. With a second window queued, the first armed receptive field
+  can therefore hold one window normalized before the write. This was found
+  by reading.
+- A pause of two windows is longer than the completion limit at the reset
+  ``SKEW_LIMIT`` (1,332 + 192 cycles), so every cavity faults stale, as the
+  specification requires. ``burst_catchup`` therefore raises ``SKEW_LIMIT``
+  to 2,000 before its pause. Its three windows cause no stall, which
+  ``stale_stall`` and ``stream_overrun`` exercise instead.
+- A cavity whose source runs 4,096 to 8,191 windows off the others counts as
+  ahead by the modular window compare, so its closing sample opens a new
+  window. The healthy cavities take order faults for as long as that source
+  runs.
+- ``s_axis_tready`` depends combinationally on ``s_axis_tdata``, because the
+  stall rule compares the sequence number of a closing beat 0 with the held
+  window buffers. The path from a stream input to its ready is combinational.
+- The ingest's window-buffer sequence registers (``ing_held_win_q``) and the
+  sequence and cavity registers of beat 0 (``ing_b0_seq_q``,
+  ``ing_b0_cav_q``) have no reset. They are data registers, written before
+  they are read.
+
+Checkers and proofs
+-------------------
+
+- The proofs hold at the wrapper sizes only (2 cavities, and 16 channels and
+  4 layers for the sequencer). The decision bound of the default and large
+  builds is measured by the top-level tests, not proved.
+- The decision bound of ``gq_seq_fv_chk`` (``a_decision_bound``, 784 cycles
+  for triggers taken after ``INIT_DONE``, as proved) does not count the
+  cycles an evaluation waited for the sequencer. In the default build an
+  evaluation that waits behind another can legally exceed it (104 decisions
+  in ``default.stream_overrun``). The specification gives no figure from the
+  start of an evaluation to its decisions, so no bound that also counts the
+  waited cycles is asserted.
+- ``gq_vote_chk`` checks the voter at its ports. The ``vote`` proof's
+  comparison of the whole path with a fault-free copy is not one assertion in
+  simulation, and follows from ``gq_vote_chk`` and ``gq_decide_chk``
+  together.
+- ``gq_vote_chk`` takes its clock from the sibling instance ``u_decide0`` by
+  an upward name, because the voter has no clock.
+- ``default.seu_voted`` reaches a single copy lacking a held trip (the
+  masking case) in only 2 cycles, because its decision-copy upsets are drawn
+  at random times.
+- The ``seq`` proof takes single-copy upsets of the deadline timers, but
+  loses decisions and queue entries only as two upset copies of the decision
+  strobe or of an entry's valid bit would. Its ``prove`` task never loses
+  entry 0 alone while entry 1 waits.
+- After such a loss entry 1 waits for the next trigger and starts after it,
+  out of arrival order. It can then raise a miss that the loss caused, which
+  the Latency section of the specification rules out. With no later trigger
+  it never starts. ``make formal-seq-loss0``, outside CI, reaches a cover of
+  entry 1 still waiting 176 cycles after the loss with the sequencer idle.
+  This needs two upset copies, which the single-upset targets do not cover.
+- The ``seq`` proof's ``cover_loss`` task does not check the properties along
+  its traces, because sby's ``cover_assert`` option made it about three times
+  slower.
+- A trigger that meets the full queue is sent only by the ``deadline`` unit
+  test and taken only by the ``seq`` proof. The ``overrun`` scoreboard and the
+  ``a_trigger_kept`` assertion of ``gq_seq_chk`` assume the stall of the
+  Trigger section and fail on one.
+- The branch for a trigger that finds all three deadline timers busy is
+  reached only by an upset and stays uncovered, because a trigger that meets
+  the full queue takes the full-queue branch first.
+- The sequencer's saturating age and latency counters saturate only while no
+  trigger waits, and their value is then discarded, so no test can see the
+  saturation.
+- The sequencer's trigger ages and latency counters and the deadline timers
+  take their width from ``GQ_OFS_W``, the name of the trip record's cycle
+  offset width, rather than a width of their own.
+- The schedule checkers follow a withheld decision, a lost trigger and a pass
+  flip only when the testbench reports them. From a reported pass flip to the
+  end of that evaluation they excuse the datapath's tags and constant halves,
+  and only the check of the tag check itself stays on. A lost trigger is
+  modelled with one trigger waiting.
+- ``seu_voted`` still turns assertions off in its two-copy control at the
+  end.
+
+Reference model and testbench
+-----------------------------
+
+- The reference model gives ``s_axis_tready`` for every beat from the
+  specification's stall rule, and a monitor holds the pin against it in every
+  cycle of every top-level test. The specification bounds the read of a window
+  buffer at 64 cycles after the start of its evaluation, which the ports do
+  not show. The monitor therefore checks only that the read ends by latency
+  ``DEADLINE`` + 64 of the reading evaluation.
+- The ready monitor checks no read bound for an evaluation that raised a
+  deadline miss or that a miss read back later may belong to
+  (``stream_overrun``, ``burst_catchup``, ``disarm_causes``).
+- A buffer released late is seen only where a closing beat 0 of its parity
+  comes before that bound, which never happens at 2 MS/s.
+- Only ``stall_skew`` presents a beat that must wait before the holding
+  window triggers. The waiting beat of the stall tests always comes from a
+  disabled cavity or a misframed packet, never from an enabled cavity.
+- The ``overrun`` unit test checks the pin against its own stream reference,
+  which was written alongside the RTL and is not independent of it.
+- The stall tests take the trigger reference cycle from the drained tick
+  records and assume a fixed distance from it to the end of a plain
+  evaluation.
+- The top-level tests take the edge of an uncorrectable error as two cycles
+  before ``irq`` rises, because the specification does not place the failing
+  read. A block that delayed the registers and ``irq`` alike would therefore
+  pass. ``edges`` does this in its own code, and the other tests through the
+  environment's watch.
+- From the first planted double-bit error, the model's armed flag is compared
+  in every cycle with the block's, except in the last two cycles of a test.
+  The block has no port for the flag, so it is read through the upset agent's
+  hooks on its three copies.
+- In ``dbe_postmortem`` the block is never armed and no counter read falls
+  within two cycles of an error, so a report two cycles late would pass
+  there.
+- While a swap is pending (in ``dbe_bank``), ``irq`` is left to the swap and
+  the counter is read instead. An error is then placed at the latest edge the
+  reads allow, up to three cycles after the block's. The block is disarmed
+  then.
+- Two errors of one memory class before the clear of
+  ``IRQ_STATUS.ECC_UNCORR`` completes show as one rise of ``irq``, so the
+  second would not be reported and the next counter read would fail. None
+  occurred in the runs.
+- ``seu_tags`` and ``deadline_lost_decision`` report a schedule error in the
+  cycle in which they see ``irq``, and ``seu_tags`` only after reading the
+  refill counts. The model therefore changes ``SCHED_ERR``, ``IRQ_STATUS``
+  bit 3, ``DISARM_CAUSE.ECC`` and the armed flag three or more edges after
+  the block does.
+- ``expect_model`` in the control tests, and ``model_value`` and the swap
+  checks of ``swap_edge_event`` in the review tests, ask the model for a
+  register in the current cycle. This moves the model ahead of the
+  scoreboard, so an event reported afterwards for an earlier cycle would be
+  refused as a misuse.
+- The ``edges`` tests place the edge of a schedule error, like that of an
+  uncorrectable error, two cycles before ``irq`` rises, because the
+  specification does not place the failing cycle of an upset tag. A swap's
+  edge is placed from the distance of the swap before it.
+- A protected write cannot be read next to its edge, because the write holds
+  the APB port in the cycle before its edge and in the cycle of it.
+- The specification does not give the edge at which a ring error restarts
+  its owner's refill count. The model restarts it at the error and counts
+  each evaluation at its trigger. After an error between a trigger and the
+  end of that evaluation, ``REFILL`` of an enabled owner therefore reads one
+  lower in the model than in the block until the count is full.
+  ``edges_ecc`` plants ring errors in a disabled cavity's words for this
+  reason, or in the small build refills after each one.
+- The scoreboard checks the reads of a cycle before a swap of that cycle, so
+  a read in the first cycle after a swap's edge would see the state before
+  the swap. Only ``edges_swap`` reports a swap early enough for such reads.
+- A ring word of no cavity (word 1 of a layer-0 memory in a one-cavity build)
+  is read again by the scrubber before ``irq`` rises and counts twice, so its
+  edge is not tested.
+- The ``edges`` tests run on the default and small builds only.
+
+RTL, by reading
+---------------
+
+- ``STATUS.INIT_DONE`` is built from the history and weight-store init passes
+  only, not the post-mortem pass that the specification also counts. The
+  passes are all 512 cycles long, so no test can tell.
+- A bank-port write to the target bank granted in the cycle of a swap or the
+  cycle before takes effect without restarting the walk. ``CRC_RESULT`` and
+  ``ARM_STATUS`` bit 8 then describe contents that the bank no longer holds.
+  A bank-changing swap never arms, so the block stays safe.
+- Naming does not follow the house style everywhere. ``gq_decide``,
+  ``gq_permit``, ``gq_trip_fifo`` and ``gq_arm`` have state without the unit
+  prefix, and ``gq_backstop`` uses the stage suffix ``_b1``. The release
+  logic of ``gq_ingest`` and some sequencer registers use abbreviations.
+- Constants do not follow the house style everywhere. The schedule constants
+  ``P0``, ``PN`` and ``AGE_NEW`` are repeated in ``gq_seq``, ``gq_outsched``
+  and ``gq_deadline``, and a few widths are bare numbers (the sequencer's
+  ``C_PRE_WAIT`` and the top's trip-count width).
+- Two testbench tasks (``tb_preset`` in ``gq_regs_cnt``, ``tb_upset`` in
+  ``gq_tmr_copy``) and the ``arm_swap_done`` flop, read by the checkers only,
+  sit in the RTL.
+- ``ing_smp_cav`` in ``gq_ingest`` has no reset. It is qualified by its valid
+  bit.
+
+Tools
+-----
+
+- The include files in ``rtl/include`` turn the formatter off to keep their
+  tables aligned, and ``dv/top/gq_upset_agent.sv`` turns it off for one
+  hierarchical path that does not fit on a line.
+- The top-level builds run with Verilator's data-flow optimizer off
+  (``-fno-dfg``), because its one-hot tables for the SECDED syndromes made
+  g++ 12 take about 4 GB and over half a minute for each of two files of the
+  small build. Without the optimizer the trip FIFO's rank chain
+  (``rise_rank`` in ``gq_trip_fifo``) is reported as a combinational loop
+  (UNOPTFLAT), which ``dv/top/top.vlt`` waives for the simulation builds
+  only. ``make lint`` and the unit and mutant builds keep the optimizer.

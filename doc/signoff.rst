@@ -1,0 +1,476 @@
+Sign-off
+========
+
+Sign-off runs on ASAP7 with the stock OpenROAD flow (``FLOW_HOME``), outside
+CI, from one configuration and SDC in ``syn/``. The synthesis figures of each
+build are in the README under Measured results, and the open points are
+listed under Sign-off in doc/known_issues.rst.
+
+Voted copies in the netlist
+---------------------------
+
+The copy check of ``syn/sta.tcl`` (in ``make synth``) finds three flops for
+every voted bit. The default netlist has 239 ``gq_tmr_reg`` instances (6,000
+bits). Among them are the deadline timers (78 bits), the two trigger queue
+entries (34 bits each), the sequencer's and the output schedule's voted state
+(30 and 22 bits) and the history unit's window events and feed (21 and 23
+bits). The default netlist also has 96 decision and 12 permit bits, each in
+three copies, and each of its 27 permit pins is driven from its own copy. The
+small netlist has 71 instances (1,368 bits).
+
+Layout
+------
+
+Every build is far past 40,000 cells, so ``make pnr-all`` lays out the units
+of the default build one at a time from the same configuration and SDC.
+Units past 40,000 cells are laid out as their sub-units:
+
+- the feature front end as ``gq_sample_calc``, ``gq_decimate`` and
+  ``gq_featmap``
+- the weight store as ``gq_wstore_bank``
+- the MAC array as ``gq_mac_row``
+- the requantizer as ``gq_requant_lane``
+- the history unit as its rings and refill
+- the registers as ``gq_regs_cfg``, ``gq_regs_cnt`` and ``gq_regs_bank``
+- the post-mortem as ``gq_pm_mem``
+
+The weight register set is laid out as one of its eight columns
+(``gq_wregs_lane``) and its constant set (``gq_wregs_const``). These two, the
+whole history unit and the configuration registers are laid out at the small
+build.
+
+Every data input and output carries a maximum delay of 20 % and a minimum
+delay of 5 % of the clock period. Both are counted from a virtual launching
+clock with 22 ps of source latency.
+
+The glue outside the laid-out units is in no layout. It consists of
+``gq_net``, ``gq_wstore``, ``gq_pm``, ``gq_feature``, ``gq_requant``,
+``gq_regs`` and ``gq_wregs`` outside their sub-units, the slice counter of
+``gq_mac_array`` and the wiring of ``gq_top``.
+
+The table holds the 28 units of ``PNR_UNITS`` that are laid out, each with
+every net routed, no router DRC violation and no negative slack at WC or BC.
+The RTL column names the commit the layout ran on. The RTL of every one of
+these modules on main differs from it in comments at most, except where the
+row says otherwise. Every row was measured by the command in its last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 6 8 7 5 12 10 12 22
+
+   * - unit
+     - build
+     - cells
+     - macros
+     - area (um2)
+     - unrouted nets
+     - DRC
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - RTL
+     - command
+   * - ``gq_permit``
+     - default
+     - 99
+     - 0
+     - 10.7
+     - 0
+     - 0
+     - +2,210 / +2,307
+     - +113 / +142
+     - a2a0f6a
+     - ``make pnr PNR_UNIT=gq_permit``
+   * - ``gq_vote`` (utilization 15 % for 396 pins)
+     - default
+     - 495
+     - 0
+     - 41.9
+     - 0
+     - 0
+     - +1,680 / +1,733
+     - +391 / +357
+     - 8b2ba2d
+     - ``make pnr PNR_UNIT=gq_vote``
+   * - ``gq_timebase``
+     - default
+     - 590
+     - 0
+     - 67.2
+     - 0
+     - 0
+     - +2,056 / +2,237
+     - +93 / +45
+     - 8b2ba2d
+     - ``make pnr PNR_UNIT=gq_timebase``
+   * - ``gq_arm``
+     - default
+     - 1,357
+     - 0
+     - 154.0
+     - 0
+     - 0
+     - +1,371 / +1,594
+     - +53 / +42
+     - 99b782e
+     - ``make pnr PNR_UNIT=gq_arm``
+   * - ``gq_decide``
+     - default
+     - 1,588
+     - 0
+     - 167.1
+     - 0
+     - 0
+     - +1,692 / +2,064
+     - +80 / +123
+     - 0730579
+     - ``make pnr PNR_UNIT=gq_decide``
+   * - ``gq_outsched``
+     - default
+     - 666
+     - 0
+     - 78.7
+     - 0
+     - 0
+     - +1,577 / +1,686
+     - +82 / +37
+     - 0730579
+     - ``make pnr PNR_UNIT=gq_outsched``
+   * - ``gq_regs_bank``
+     - default
+     - 34
+     - 0
+     - 3.3
+     - 0
+     - 0
+     - +1,636 / +1,712
+     - +110 / +50
+     - 0730579
+     - ``make pnr PNR_UNIT=gq_regs_bank``
+   * - ``gq_regs_cnt``
+     - default
+     - 7,998
+     - 0
+     - 1,092.6
+     - 0
+     - 0
+     - +724 / +1,288
+     - +45 / +41
+     - 0730579
+     - ``make pnr PNR_UNIT=gq_regs_cnt``
+   * - ``gq_ingest``
+     - default
+     - 5,013
+     - 0
+     - 687.4
+     - 0
+     - 0
+     - +1,077 / +1,463
+     - +32 / +40
+     - a2a0f6a
+     - ``make pnr PNR_UNIT=gq_ingest``
+   * - ``gq_seq``
+     - default
+     - 5,130
+     - 0
+     - 624.6
+     - 0
+     - 0
+     - +1,553 / +1,676
+     - +27 / +42
+     - 8b2ba2d
+     - ``make pnr PNR_UNIT=gq_seq``
+   * - ``gq_head``
+     - default
+     - 13,725
+     - 0
+     - 1,661.7
+     - 0
+     - 0
+     - +1,030 / +1,782
+     - +33 / +22
+     - a2a0f6a
+     - ``make pnr PNR_UNIT=gq_head``
+   * - ``gq_hist_ring0``
+     - default
+     - 7,943
+     - 0
+     - 1,239.3
+     - 0
+     - 0
+     - +1,327 / +1,891
+     - +43 / +34
+     - 0730579
+     - ``make pnr PNR_UNIT=gq_hist_ring0``
+   * - ``gq_wregs_lane`` (on main its two always blocks take separate loop
+       variables)
+     - small
+     - 9,039
+     - 0
+     - 1,248.8
+     - 0
+     - 0
+     - +1,694 / +2,051
+     - +37 / +41
+     - 0730579
+     - ``make pnr PNR_UNIT=gq_wregs_lane PNR_BUILD=small``
+   * - ``gq_wregs_const``
+     - small
+     - 11,867
+     - 0
+     - 1,761.4
+     - 0
+     - 0
+     - +956 / +1,331
+     - +37 / +51
+     - 99b782e
+     - ``make pnr PNR_UNIT=gq_wregs_const PNR_BUILD=small``
+   * - ``gq_mac_row``
+     - default
+     - 5,010
+     - 0
+     - 612.4
+     - 0
+     - 0
+     - +1,537 / +2,003
+     - +109 / +54
+     - 99b782e
+     - ``make pnr PNR_UNIT=gq_mac_row``
+   * - ``gq_pm_mem``
+     - default
+     - 8,303
+     - 10
+     - 8,009.0
+     - 0
+     - 0
+     - +1,307 / +1,886
+     - +12 / +3
+     - 99b782e
+     - ``make pnr PNR_UNIT=gq_pm_mem``
+   * - ``gq_trip_fifo``
+     - default
+     - 14,960
+     - 0
+     - 2,046.2
+     - 0
+     - 0
+     - +929 / +1,395
+     - +27 / +50
+     - 0730579
+     - ``make pnr PNR_UNIT=gq_trip_fifo``
+   * - ``gq_sample_calc``
+     - default
+     - 43,699
+     - 0
+     - 6,130.9
+     - 0
+     - 0
+     - +517 / +1,692
+     - +52 / +23
+     - 1aab576
+     - ``make pnr PNR_UNIT=gq_sample_calc``
+   * - ``gq_regs_cfg``
+     - small
+     - 23,613
+     - 0
+     - 2,940.8
+     - 0
+     - 0
+     - +773 / +1,288
+     - +48 / +50
+     - 0730579
+     - ``make pnr PNR_UNIT=gq_regs_cfg PNR_BUILD=small``
+   * - ``gq_reset_sync``
+     - default
+     - 17
+     - 0
+     - 2.0
+     - 0
+     - 0
+     - +2,214 / +2,314
+     - +75 / +34
+     - before b287707
+     - ``make pnr PNR_UNIT=gq_reset_sync``
+   * - ``gq_backstop`` (utilization 15 % for 879 pins)
+     - default
+     - 2,505
+     - 0
+     - 222.2
+     - 0
+     - 0
+     - +1,348 / +1,937
+     - +106 / +56
+     - before b287707
+     - ``make pnr PNR_UNIT=gq_backstop``
+   * - ``gq_refill``
+     - default
+     - 1,651
+     - 0
+     - 183.0
+     - 0
+     - 0
+     - +1,947 / +2,191
+     - +46 / +97
+     - before b287707
+     - ``make pnr PNR_UNIT=gq_refill``
+   * - ``gq_crc_walk``
+     - default
+     - 6,946
+     - 0
+     - 1,095.7
+     - 0
+     - 0
+     - +2,038 / +2,220
+     - +62 / +38
+     - before b287707
+     - ``make pnr PNR_UNIT=gq_crc_walk``
+   * - ``gq_dma``
+     - default
+     - 10,816
+     - 0
+     - 1,517.5
+     - 0
+     - 0
+     - +1,722 / +2,115
+     - +29 / +46
+     - before b287707
+     - ``make pnr PNR_UNIT=gq_dma``
+   * - ``gq_requant_lane``
+     - default
+     - 8,173
+     - 0
+     - 1,006.5
+     - 0
+     - 0
+     - +935 / +1,708
+     - +61 / +33
+     - before b287707
+     - ``make pnr PNR_UNIT=gq_requant_lane``
+   * - ``gq_decimate``
+     - default
+     - 11,465
+     - 0
+     - 1,764.3
+     - 0
+     - 0
+     - +1,556 / +2,028
+     - +35 / +45
+     - before b287707
+     - ``make pnr PNR_UNIT=gq_decimate``
+   * - ``gq_featmap``
+     - default
+     - 4,612
+     - 0
+     - 594.6
+     - 0
+     - 0
+     - +1,290 / +1,880
+     - +38 / +34
+     - before b287707
+     - ``make pnr PNR_UNIT=gq_featmap``
+   * - ``gq_hist_ring`` (layer 5, 512 words per port)
+     - default
+     - 9,155
+     - 10
+     - 8,089.3
+     - 0
+     - 0
+     - +1,263 / +1,837
+     - +54 / +12
+     - before b287707
+     - ``make pnr PNR_UNIT=gq_hist_ring``
+
+Notes on the rows:
+
+- ``gq_hist_ring`` takes a hold margin of 20 ps in its post-CTS repair, which
+  placed 2,539 hold buffers and took 100 min.
+- ``gq_backstop`` and ``gq_vote`` are bound by their pins, so their cores are
+  sized at 15 % utilization. At 40 % the pins of ``gq_backstop`` could not be
+  placed.
+- ``gq_dma`` was laid out with the register map include from before it gained
+  the ``SCHED_ERR`` offset, which that unit does not read.
+- Detailed routing took 20 to 100 minutes for 5,000 to 15,000 cells on this
+  eight-core machine while five layouts, two syntheses and the tests shared
+  it. Peak memory was 1 to 6.4 GB per unit. ``gq_sample_calc`` (43,699
+  cells) took 174 minutes in all with three routing threads and a 14.1 GB
+  peak.
+- ``gq_trip_fifo`` and ``gq_regs_cfg`` resumed detailed routing from the
+  global route of a run on the same RTL and SDC that had been stopped for
+  time.
+- ``gq_regs_cfg`` at the default build has 113,364 cells, about 34 GB by the
+  observed memory rate, so ``PNR_UNITS`` takes its one-cavity small build
+  (7.6 GB peak).
+
+Two units of ``PNR_UNITS`` are not laid out. Their attempts were these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - unit
+     - attempts
+     - outcome
+   * - ``gq_wstore_bank``
+     - 2
+     - Both stopped in detailed routing for memory, with no routed figure. The
+       first ran the machine out of memory at a 9.3 GB peak beside other
+       builds. The second was stopped at 10.4 GB, 60 % into the first routing
+       pass with 2,054 violations, when the machine had 0.4 GB left
+   * - ``gq_hist`` (small)
+     - 1
+     - 37,246 instances and no macros at the small build. Stopped for time in
+       the pin access of detailed routing, 52 minutes after it started, with
+       placement, clock tree and global routing done. By the rate of
+       ``gq_sample_calc`` it needs about two more hours
+
+Gate-level checks
+-----------------
+
+The gate-level checks ran on the small build's netlist of commit 1aab576,
+whose RTL main equals, with the testbench of that commit. The ready monitor
+and the armed-flag comparison came later and have not run on a netlist. Both
+targets take an existing netlist as it is, so ``make synth SYN_BUILD=small``
+comes first after an RTL change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 45 15
+
+   * - check
+     - target
+     - measured
+     - make target
+   * - netlist from unknown state in Icarus
+     - every control output known after reset
+     - pass, 3,000 cycles after reset, 541,848 cells. 15 min, 5.8 GB peak
+     - ``make gl-reset``
+   * - netlist running the smoke test against the reference model
+     - pass
+     - 38,349 cycles, 25 of 25 scores equal to the model, 0 errors
+     - ``make gl-smoke``
+   * - single-copy upsets of voted flops in the netlist
+     - no output pin changes
+     - 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1).
+       Smoke passes and the trace of every output pin (10,736 changes) equals
+       the clean run. The two-copy control (25 upsets) changes the trace and
+       fails the smoke test with 12 errors
+     - ``make gl-smoke``
+   * - netlist running the armed end-to-end test against the reference model
+     - pass, and a single-copy upset of the armed flag leaves every pin as it
+       was
+     - ``e2e_quench`` over 144,803 cycles, armed at cycle 48,193, 105 of 105
+       scores equal to the model, permit drop 117 cycles after the model's
+       trip at cycle 106,549. Copy b of the armed flag flipped 100 cycles
+       after arming leaves the voted flag at 1, the test passes and the pin
+       trace (28,090 changes) equals the clean run. With copies b and c
+       flipped the flag clears and the permit stays up through the model's
+       trip, so the test fails with 16 errors
+     - ``make gl-e2e`` (also the last step of ``make gl-smoke``)
+   * - random initial state in the netlist block libraries
+     - each library takes ``+verilator+rand+reset`` and the seed
+     - a probe of the DMA library before reset read all zeros with
+       ``rand+reset+0``, all ones with ``+1``, and values that repeat for a
+       seed and change with it for ``+2``. Only seed 1 is run
+     - probe outside the suite, on the netlist of commit 3bc9706
+
+``make gl-smoke`` with ``gl-e2e`` took 85 min here, most of it the 35 block
+libraries, with a 1.7 GB peak.
