@@ -3,10 +3,10 @@ Design review
 
 The plan was reviewed before the RTL was written, by reviewers who had no
 part in it and were given only the requirements and the plan. They worked
-concrete cases through it and reported only faults that they could show. Every
-later change to the architecture was reviewed in the same way, from the
-requirements, the plan and the specification. Each finding was fixed or
-decided, and its rule was written into the specification.
+concrete cases through it, and every finding changed the plan. The later
+changes to the architecture were reviewed in the same way, from the
+requirements, the plan and the specification. Their findings were decided
+and their rules written into the specification, except row 35, which is open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names

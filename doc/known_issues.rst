@@ -104,16 +104,17 @@ Upsets and error counting
 - The APB command and error flops were not upset.
 - ``small.seu_single`` fails and is listed in ``KNOWN_FAIL``, because three
   single ingest flops do more than the ingest row of "Single upsets" allows
-  (one stream fault or one wrong window). The three flops are the next three
-  items.
-- An upset of ``ing_held_q`` stalls the stream for good. ``s_axis_tready``
-  stays low, no evaluation follows, and no fault, miss or disarm is raised, so
-  an armed block keeps its permits up while the network and the backstop see
-  no data. This is the most serious weakness known.
-- An upset of ``ing_open_q`` triggers the last window again. The result is
-  one evaluation too many, a refill restart and a failing
-  ``a_one_trigger_per_window``.
-- An upset of ``ing_have_q`` changes the features of a valid window.
+  (one stream fault or one wrong window). The three flops are these:
+
+  - An upset of ``ing_held_q`` stalls the stream for good. ``s_axis_tready``
+    stays low, no evaluation follows, and no fault, miss or disarm is raised,
+    so an armed block keeps its permits up while the network and the backstop
+    see no data. This is the most serious weakness known.
+  - An upset of ``ing_open_q`` triggers the last window again. The result is
+    one evaluation too many, a refill restart and a failing
+    ``a_one_trigger_per_window``.
+  - An upset of ``ing_have_q`` changes the features of a valid window.
+
 - A probe of the default build, outside the suite, found two more ingest
   flops outside "Single upsets". An upset of ``ing_trig_win_q`` makes every
   cavity's next closing sample an order fault and loses that window. An upset

@@ -1218,8 +1218,8 @@ tests, before commit 2081727, and were not read again.
      - default: 41 flips, all as specified (2 backstop hits raised, 4 latency
        figures moved, 3 walk swaps failed the digest, 2 protected writes
        failed the digest), 465,155 cycles. Small: 57 flips including all 22
-       ingest flops, three of them outside the specification (see Known
-       issues), 599,869 cycles
+       ingest flops, three of them outside the specification (see
+       doc/known_issues.rst), 599,869 cycles
      - ``make test-default.seu_single``, ``make test-small.seu_single``
    * - stream fault of an armed block
      - refill restarts, a window completed before the fault is invalid, no
