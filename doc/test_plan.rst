@@ -975,13 +975,13 @@ flip in a word that the schedule never reads is still counted.
    * - register
      - bits
      - contents
-   * - ``u_decide<k>.g_cav[c].cnt_r``
+   * - ``u_decide<k>.g_cav[c].dc_count_q``
      - 8
      - persistence count
-   * - ``u_decide<k>.g_cav[c].trip_r``
+   * - ``u_decide<k>.g_cav[c].dc_trip_q``
      - 1
      - trip latch
-   * - ``u_decide<k>.g_cav[c].cause_r``
+   * - ``u_decide<k>.g_cav[c].dc_cause_q``
      - 3
      - trip cause: ``NET``, ``BACKSTOP``, ``POLICY`` (bits 0 to 2)
    * - ``u_permit<k>.phase_r``

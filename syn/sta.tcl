@@ -158,9 +158,9 @@ if { $stage == "synth" && $::env(DESIGN_NAME) != "gq_top" } {
     {tmr {[./]u_trip_hi[./]$} "trip threshold"}
     {tmr {[./]u_persist[./]$} "persistence"}
     {tmr {[./]u_digest[./]$} "digest"}
-    {decide {^(dc_cnt|g_cav\[[0-9]+\][./]cnt_r)} "decision count"}
-    {decide {^(dc_trip|g_cav\[[0-9]+\][./]trip_r)} "trip latch"}
-    {decide {^(dc_cause|g_cav\[[0-9]+\][./]cause_r)} "trip cause"}
+    {decide {^(dc_cnt|g_cav\[[0-9]+\][./]dc_count_q)} "decision count"}
+    {decide {^(dc_trip|g_cav\[[0-9]+\][./]dc_trip_q)} "trip latch"}
+    {decide {^(dc_cause|g_cav\[[0-9]+\][./]dc_cause_q)} "trip cause"}
     {permit {^pmt_phase} "permit phase"}
     {permit {^pmt_cav} "permit flops"}
     {permit {^pmt_sum} "summary permit flop"}

@@ -36,14 +36,14 @@ module gq_decide_chk #(
   for (genvar c = 0; c < N_CAV; c++) begin : g_hook
     task automatic tb_upset(int unit, int bitpos);
       case (unit)
-        0: g_cav[c].cnt_r[bitpos%8] = ~g_cav[c].cnt_r[bitpos%8];
-        1: g_cav[c].trip_r = ~g_cav[c].trip_r;
-        default: g_cav[c].cause_r[bitpos%3] = ~g_cav[c].cause_r[bitpos%3];
+        0: g_cav[c].dc_count_q[bitpos%8] = ~g_cav[c].dc_count_q[bitpos%8];
+        1: g_cav[c].dc_trip_q = ~g_cav[c].dc_trip_q;
+        default: g_cav[c].dc_cause_q[bitpos%3] = ~g_cav[c].dc_cause_q[bitpos%3];
       endcase
     endtask
 
     function automatic logic [11:0] tb_state();
-      return {g_cav[c].cnt_r, g_cav[c].cause_r, g_cav[c].trip_r};
+      return {g_cav[c].dc_count_q, g_cav[c].dc_cause_q, g_cav[c].dc_trip_q};
     endfunction
   end
 

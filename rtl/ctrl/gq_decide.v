@@ -30,7 +30,7 @@ module gq_decide (
   /* verilator lint_on UNUSEDPARAM */
 
   `include "gq_cav.vh"
-  localparam [GQ_PERSIST_W-1:0] CNT_MAX = {GQ_PERSIST_W{1'b1}};
+  localparam [GQ_PERSIST_W-1:0] COUNT_MAX = {GQ_PERSIST_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -55,85 +55,87 @@ module gq_decide (
   output wire [N_CAV*GQ_TRIP_CAUSE_W-1:0] dc_cause;
 
   // SHARED TERMS
-  wire score_high;
-  wire score_low;
-  wire policy_drop;
-  wire [GQ_PERSIST_W-1:0] persist_min;
+  wire dc_score_high;
+  wire dc_score_low;
+  wire dc_policy_drop;
+  wire [GQ_PERSIST_W-1:0] dc_persist_min;
 
-  assign score_high = $signed(dec_score) >= $signed(cfg_trip_hi);
-  assign score_low = $signed(dec_score) < $signed(cfg_trip_lo);
-  assign policy_drop = !armed && cfg_policy;
-  assign persist_min = (cfg_persist == {GQ_PERSIST_W{1'b0}}) ? {{(GQ_PERSIST_W - 1) {1'b0}}, 1'b1} :
-      cfg_persist;
+  assign dc_score_high = $signed(dec_score) >= $signed(cfg_trip_hi);
+  assign dc_score_low = $signed(dec_score) < $signed(cfg_trip_lo);
+  assign dc_policy_drop = !armed && cfg_policy;
+  assign dc_persist_min = (cfg_persist == {GQ_PERSIST_W{1'b0}}) ?
+      {{(GQ_PERSIST_W - 1) {1'b0}}, 1'b1} : cfg_persist;
 
   // PER CAVITY
   genvar c;
   generate
     for (c = 0; c < N_CAV; c = c + 1) begin : g_cav
-      wire [GQ_PERSIST_W-1:0] cnt_q;
-      wire trip_q;
-      wire decision;
-      wire alarm;
-      wire net_set;
-      wire [GQ_TRIP_CAUSE_W-1:0] set_cause;
-      wire trip_set;
-      wire clear_ok;
-      reg [GQ_PERSIST_W-1:0] cnt_d;
-      reg trip_d;
-      reg [GQ_TRIP_CAUSE_W-1:0] cause_d;
-      (* keep *) reg [GQ_PERSIST_W-1:0] cnt_r;
-      (* keep *) reg trip_r;
-      (* keep *) reg [GQ_TRIP_CAUSE_W-1:0] cause_r;
+      wire [GQ_PERSIST_W-1:0] dc_voted_count;
+      wire dc_voted_trip;
+      wire dc_decision;
+      wire dc_alarm;
+      wire dc_net_set;
+      wire [GQ_TRIP_CAUSE_W-1:0] dc_set_cause;
+      wire dc_trip_set;
+      wire dc_clear_ok;
+      reg [GQ_PERSIST_W-1:0] dc_count_d;
+      reg dc_trip_d;
+      reg [GQ_TRIP_CAUSE_W-1:0] dc_cause_d;
+      (* keep *) reg [GQ_PERSIST_W-1:0] dc_count_q;
+      (* keep *) reg dc_trip_q;
+      (* keep *) reg [GQ_TRIP_CAUSE_W-1:0] dc_cause_q;
 
-      assign cnt_q    = vt_cnt[c*GQ_PERSIST_W+:GQ_PERSIST_W];
-      assign trip_q   = vt_trip[c];
-      assign decision = dec_vld && dec_cav == c && cfg_cav_en[c];
+      assign dc_voted_count = vt_cnt[c*GQ_PERSIST_W+:GQ_PERSIST_W];
+      assign dc_voted_trip  = vt_trip[c];
+      assign dc_decision    = dec_vld && dec_cav == c && cfg_cav_en[c];
 
       // persistence
       always @(*) begin
-        cnt_d = cnt_q;
-        if (!armed) cnt_d = {GQ_PERSIST_W{1'b0}};
-        else if (decision && score_high) cnt_d = (cnt_q == CNT_MAX) ? CNT_MAX : cnt_q + 1'b1;
-        else if (decision && score_low) cnt_d = {GQ_PERSIST_W{1'b0}};
+        dc_count_d = dc_voted_count;
+        if (!armed) dc_count_d = {GQ_PERSIST_W{1'b0}};
+        else if (dc_decision && dc_score_high)
+          dc_count_d = (dc_voted_count == COUNT_MAX) ? COUNT_MAX : dc_voted_count + 1'b1;
+        else if (dc_decision && dc_score_low) dc_count_d = {GQ_PERSIST_W{1'b0}};
       end
 
-      assign alarm = armed && cnt_d >= persist_min;
-      assign net_set = decision && alarm;
+      assign dc_alarm = armed && dc_count_d >= dc_persist_min;
+      assign dc_net_set = dc_decision && dc_alarm;
 
       // trip latch and cause
-      assign set_cause[GQ_TRIP_NET] = net_set;
-      assign set_cause[GQ_TRIP_BACKSTOP] = bs_hit[c];
-      assign set_cause[GQ_TRIP_POLICY] = policy_drop;
-      assign trip_set = cfg_cav_en[c] && (|set_cause);
-      assign clear_ok = clear_vld && clear_mask[c] && !alarm && !bs_level[c] && !policy_drop;
+      assign dc_set_cause[GQ_TRIP_NET] = dc_net_set;
+      assign dc_set_cause[GQ_TRIP_BACKSTOP] = bs_hit[c];
+      assign dc_set_cause[GQ_TRIP_POLICY] = dc_policy_drop;
+      assign dc_trip_set = cfg_cav_en[c] && (|dc_set_cause);
+      assign
+          dc_clear_ok = clear_vld && clear_mask[c] && !dc_alarm && !bs_level[c] && !dc_policy_drop;
 
       always @(*) begin
-        trip_d  = trip_q;
-        cause_d = vt_cause[c*GQ_TRIP_CAUSE_W+:GQ_TRIP_CAUSE_W];
-        if (trip_set && !trip_q) begin
-          trip_d  = 1'b1;
-          cause_d = set_cause;
-        end else if (!trip_set && clear_ok) begin
-          trip_d  = 1'b0;
-          cause_d = {GQ_TRIP_CAUSE_W{1'b0}};
+        dc_trip_d  = dc_voted_trip;
+        dc_cause_d = vt_cause[c*GQ_TRIP_CAUSE_W+:GQ_TRIP_CAUSE_W];
+        if (dc_trip_set && !dc_voted_trip) begin
+          dc_trip_d  = 1'b1;
+          dc_cause_d = dc_set_cause;
+        end else if (!dc_trip_set && dc_clear_ok) begin
+          dc_trip_d  = 1'b0;
+          dc_cause_d = {GQ_TRIP_CAUSE_W{1'b0}};
         end
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cnt_r   <= {GQ_PERSIST_W{1'b0}};
-          trip_r  <= 1'b1;
-          cause_r <= {GQ_TRIP_CAUSE_W{1'b0}};
+          dc_count_q <= {GQ_PERSIST_W{1'b0}};
+          dc_trip_q  <= 1'b1;
+          dc_cause_q <= {GQ_TRIP_CAUSE_W{1'b0}};
         end else begin
-          cnt_r   <= cnt_d;
-          trip_r  <= trip_d;
-          cause_r <= cause_d;
+          dc_count_q <= dc_count_d;
+          dc_trip_q  <= dc_trip_d;
+          dc_cause_q <= dc_cause_d;
         end
       end
 
-      assign dc_cnt[c*GQ_PERSIST_W+:GQ_PERSIST_W] = cnt_r;
-      assign dc_trip[c] = trip_r;
-      assign dc_cause[c*GQ_TRIP_CAUSE_W+:GQ_TRIP_CAUSE_W] = cause_r;
+      assign dc_cnt[c*GQ_PERSIST_W+:GQ_PERSIST_W] = dc_count_q;
+      assign dc_trip[c] = dc_trip_q;
+      assign dc_cause[c*GQ_TRIP_CAUSE_W+:GQ_TRIP_CAUSE_W] = dc_cause_q;
     end
   endgenerate
 

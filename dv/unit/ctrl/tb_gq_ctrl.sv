@@ -855,9 +855,9 @@ module tb_gq_ctrl;
   // UPSETS
   `define GQ_UPSET(copy, cav) \
   begin \
-    u_decide``copy.g_cav[cav].trip_r = ~u_decide``copy.g_cav[cav].trip_r; \
-    u_decide``copy.g_cav[cav].cnt_r = ~u_decide``copy.g_cav[cav].cnt_r; \
-    u_decide``copy.g_cav[cav].cause_r = ~u_decide``copy.g_cav[cav].cause_r; \
+    u_decide``copy.g_cav[cav].dc_trip_q = ~u_decide``copy.g_cav[cav].dc_trip_q; \
+    u_decide``copy.g_cav[cav].dc_count_q = ~u_decide``copy.g_cav[cav].dc_count_q; \
+    u_decide``copy.g_cav[cav].dc_cause_q = ~u_decide``copy.g_cav[cav].dc_cause_q; \
     u_permit``copy.phase_r = ~u_permit``copy.phase_r; \
     u_decide``copy.u_decide_chk.upset_active = 1'b1; \
     u_permit``copy.u_permit_chk.upset_active = 1'b1; \
