@@ -984,7 +984,7 @@ flip in a word that the schedule never reads is still counted.
    * - ``u_decide<k>.g_cav[c].dc_cause_q``
      - 3
      - trip cause: ``NET``, ``BACKSTOP``, ``POLICY`` (bits 0 to 2)
-   * - ``u_permit<k>.phase_r``
+   * - ``u_permit<k>.pmt_phase_q``
      - 3
      - permit phase counter
    * - ``u_permit<k>.pmt_cav``

@@ -435,9 +435,9 @@ module gq_upset_agent #(
         open_windows(bus.copies[2:0], 1'b1);
         case (bus.unit)
           0: begin
-            if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_permit0.phase_r, bus.bit0);
-            if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_permit1.phase_r, bus.bit0);
-            if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_permit2.phase_r, bus.bit0);
+            if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_permit0.pmt_phase_q, bus.bit0);
+            if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_permit1.pmt_phase_q, bus.bit0);
+            if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_permit2.pmt_phase_q, bus.bit0);
           end
           1: begin
             if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_permit0.pmt_cav, bus.index);
@@ -453,9 +453,9 @@ module gq_upset_agent #(
       end
       bus.word = {
         488'd0,
-        8'(tb_top.dut.u_permit2.phase_r),
-        8'(tb_top.dut.u_permit1.phase_r),
-        8'(tb_top.dut.u_permit0.phase_r)
+        8'(tb_top.dut.u_permit2.pmt_phase_q),
+        8'(tb_top.dut.u_permit1.pmt_phase_q),
+        8'(tb_top.dut.u_permit0.pmt_phase_q)
       };
       bus.hits++;
     end

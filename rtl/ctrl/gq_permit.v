@@ -31,28 +31,28 @@ module gq_permit (
   // NEXT PHASE
   // The permit flops load the level of the next phase, so a pin is high while
   // the voted counter is in the high half.
-  wire [GQ_PHASE_W-1:0] phase_d;
-  wire high_d;
-  wire [N_CAV-1:0] cav_ok;
+  wire [GQ_PHASE_W-1:0] pmt_phase_d;
+  wire pmt_high_d;
+  wire [N_CAV-1:0] pmt_cav_ok;
 
-  assign phase_d = vt_phase + PHASE_ONE;
-  assign high_d  = phase_d < PHASE_HALF;
-  assign cav_ok  = cfg_cav_en & ~vt_trip;
+  assign pmt_phase_d = vt_phase + PHASE_ONE;
+  assign pmt_high_d  = pmt_phase_d < PHASE_HALF;
+  assign pmt_cav_ok  = cfg_cav_en & ~vt_trip;
 
-  (* keep *) reg [GQ_PHASE_W-1:0] phase_r;
+  (* keep *) reg [GQ_PHASE_W-1:0] pmt_phase_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_r <= {GQ_PHASE_W{1'b0}};
-      pmt_cav <= {N_CAV{1'b0}};
-      pmt_sum <= 1'b0;
+      pmt_phase_q <= {GQ_PHASE_W{1'b0}};
+      pmt_cav     <= {N_CAV{1'b0}};
+      pmt_sum     <= 1'b0;
     end else begin
-      phase_r <= phase_d;
-      pmt_cav <= high_d ? cav_ok : {N_CAV{1'b0}};
-      pmt_sum <= high_d && (|cfg_cav_en) && !(|(cfg_cav_en & vt_trip));
+      pmt_phase_q <= pmt_phase_d;
+      pmt_cav     <= pmt_high_d ? pmt_cav_ok : {N_CAV{1'b0}};
+      pmt_sum     <= pmt_high_d && (|cfg_cav_en) && !(|(cfg_cav_en & vt_trip));
     end
   end
 
-  assign pmt_phase = phase_r;
+  assign pmt_phase = pmt_phase_q;
 
 endmodule

@@ -858,7 +858,7 @@ module tb_gq_ctrl;
     u_decide``copy.g_cav[cav].dc_trip_q = ~u_decide``copy.g_cav[cav].dc_trip_q; \
     u_decide``copy.g_cav[cav].dc_count_q = ~u_decide``copy.g_cav[cav].dc_count_q; \
     u_decide``copy.g_cav[cav].dc_cause_q = ~u_decide``copy.g_cav[cav].dc_cause_q; \
-    u_permit``copy.phase_r = ~u_permit``copy.phase_r; \
+    u_permit``copy.pmt_phase_q = ~u_permit``copy.pmt_phase_q; \
     u_decide``copy.u_decide_chk.upset_active = 1'b1; \
     u_permit``copy.u_permit_chk.upset_active = 1'b1; \
   end
