@@ -66,152 +66,153 @@ module gq_trip_fifo (
   // EDGE DETECT
   // The delayed copy resets to ones, so that the trip latches, which leave
   // reset set, push no record.
-  reg [N_CAV-1:0] trip_prev;
+  reg [N_CAV-1:0] tf_trip_d1;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) trip_prev <= {N_CAV{1'b1}};
-    else trip_prev <= vt_trip;
+    if (!rst_n) tf_trip_d1 <= {N_CAV{1'b1}};
+    else tf_trip_d1 <= vt_trip;
   end
 
-  assign tf_trip_rise = vt_trip & ~trip_prev;
+  assign tf_trip_rise = vt_trip & ~tf_trip_d1;
 
   // TRIP CYCLE FIELDS
   // Armed, digest and time are taken a cycle back, when the latch was set.
-  reg armed_prev;
-  reg [WORD_W-1:0] digest_prev;
-  reg [GQ_TS_W-1:0] stamp_prev;
-  reg [GQ_OFS_W-1:0] offset_prev;
+  reg tf_armed_d1;
+  reg [WORD_W-1:0] tf_digest_d1;
+  reg [GQ_TS_W-1:0] tf_stamp_d1;
+  reg [GQ_OFS_W-1:0] tf_offset_d1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_prev  <= 1'b0;
-      digest_prev <= {WORD_W{1'b0}};
-      stamp_prev  <= {GQ_TS_W{1'b0}};
-      offset_prev <= {GQ_OFS_W{1'b0}};
+      tf_armed_d1  <= 1'b0;
+      tf_digest_d1 <= {WORD_W{1'b0}};
+      tf_stamp_d1  <= {GQ_TS_W{1'b0}};
+      tf_offset_d1 <= {GQ_OFS_W{1'b0}};
     end else begin
-      armed_prev  <= armed;
-      digest_prev <= digest;
-      stamp_prev  <= tm_stamp;
-      offset_prev <= tm_offset;
+      tf_armed_d1  <= armed;
+      tf_digest_d1 <= digest;
+      tf_stamp_d1  <= tm_stamp;
+      tf_offset_d1 <= tm_offset;
     end
   end
 
   // RECORDS OF THIS CYCLE
   // Every edge gets its own record in the cycle it is seen, so a clear and
   // re-trip never merge two edges.
-  reg  [GQ_SCORE_W-1:0] last_score [0:N_CAV-1];
-  wire [     REC_W-1:0] rise_rec   [0:N_CAV-1];
-  wire [   COUNT_W-1:0] rise_rank  [0:N_CAV-1];
-  wire [   COUNT_W-1:0] rise_total;
+  reg  [GQ_SCORE_W-1:0] tf_last_score_q[0:N_CAV-1];
+  wire [     REC_W-1:0] tf_rise_record [0:N_CAV-1];
+  wire [   COUNT_W-1:0] tf_rise_rank   [0:N_CAV-1];
+  wire [   COUNT_W-1:0] tf_rise_total;
 
   genvar c;
   generate
     for (c = 0; c < N_CAV; c = c + 1) begin : g_cav
-      wire [REC_CAV_W-1:0] cav_field;
-      reg [REC_W-1:0] record;
+      wire [REC_CAV_W-1:0] tf_cav_field;
+      reg [REC_W-1:0] tf_record;
 
-      assign cav_field = c;
+      assign tf_cav_field = c;
 
       always @(*) begin
-        record = {REC_W{1'b0}};
-        record[REC_CAV_LSB+:REC_CAV_W] = cav_field;
-        record[REC_CAUSE_LSB+:GQ_TRIP_CAUSE_W] = vt_cause[c*GQ_TRIP_CAUSE_W+:GQ_TRIP_CAUSE_W];
-        record[REC_ARMED] = armed_prev;
-        record[REC_SCORE_LSB+:GQ_SCORE_W] = last_score[c];
-        record[REC1_LSB+:WORD_W] = digest_prev;
-        record[REC2_LSB+:GQ_TS_W] = stamp_prev;
-        record[REC4_LSB+:GQ_OFS_W] = offset_prev;
+        tf_record = {REC_W{1'b0}};
+        tf_record[REC_CAV_LSB+:REC_CAV_W] = tf_cav_field;
+        tf_record[REC_CAUSE_LSB+:GQ_TRIP_CAUSE_W] = vt_cause[c*GQ_TRIP_CAUSE_W+:GQ_TRIP_CAUSE_W];
+        tf_record[REC_ARMED] = tf_armed_d1;
+        tf_record[REC_SCORE_LSB+:GQ_SCORE_W] = tf_last_score_q[c];
+        tf_record[REC1_LSB+:WORD_W] = tf_digest_d1;
+        tf_record[REC2_LSB+:GQ_TS_W] = tf_stamp_d1;
+        tf_record[REC4_LSB+:GQ_OFS_W] = tf_offset_d1;
       end
 
-      assign rise_rec[c] = record;
+      assign tf_rise_record[c] = tf_record;
 
       // place among the edges of the cycle
       if (c == 0) begin : g_first
-        assign rise_rank[c] = {COUNT_W{1'b0}};
+        assign tf_rise_rank[c] = {COUNT_W{1'b0}};
       end else begin : g_next
-        assign rise_rank[c] = rise_rank[c-1] + {{(COUNT_W - 1) {1'b0}}, tf_trip_rise[c-1]};
+        assign tf_rise_rank[c] = tf_rise_rank[c-1] + {{(COUNT_W - 1) {1'b0}}, tf_trip_rise[c-1]};
       end
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) last_score[c] <= {GQ_SCORE_W{1'b0}};
-        else if (dec_vld && dec_cav == c) last_score[c] <= dec_score;
+        if (!rst_n) tf_last_score_q[c] <= {GQ_SCORE_W{1'b0}};
+        else if (dec_vld && dec_cav == c) tf_last_score_q[c] <= dec_score;
       end
 
-      assign tf_last_score[c*GQ_SCORE_W+:GQ_SCORE_W] = last_score[c];
+      assign tf_last_score[c*GQ_SCORE_W+:GQ_SCORE_W] = tf_last_score_q[c];
     end
   endgenerate
 
-  assign rise_total = rise_rank[N_CAV-1] + {{(COUNT_W - 1) {1'b0}}, tf_trip_rise[N_CAV-1]};
+  assign tf_rise_total = tf_rise_rank[N_CAV-1] + {{(COUNT_W - 1) {1'b0}}, tf_trip_rise[N_CAV-1]};
 
   // FIRST RECORD OF THE CYCLE
-  reg [REC_W-1:0] first_rec;
+  reg [REC_W-1:0] tf_first_record;
   integer k;
 
   always @(*) begin
-    first_rec = {REC_W{1'b0}};
+    tf_first_record = {REC_W{1'b0}};
     for (k = N_CAV - 1; k >= 0; k = k - 1) begin
-      if (tf_trip_rise[k]) first_rec = rise_rec[k];
+      if (tf_trip_rise[k]) tf_first_record = tf_rise_record[k];
     end
   end
 
   // ROOM
   // A pop in the push cycle frees its entry first. Edges beyond the free
   // entries are dropped, highest cavity first.
-  reg [REC_W-1:0] fifo_mem[0:DEPTH-1];
-  reg [PTR_W-1:0] wr_ptr;
-  reg [PTR_W-1:0] rd_ptr;
-  reg [COUNT_W-1:0] count_q;
-  wire pop_vld;
-  wire [COUNT_W-1:0] room;
-  wire [COUNT_W-1:0] push_total;
+  reg [REC_W-1:0] tf_mem[0:DEPTH-1];
+  reg [PTR_W-1:0] tf_write_ptr_q;
+  reg [PTR_W-1:0] tf_read_ptr_q;
+  reg [COUNT_W-1:0] tf_count_q;
+  wire tf_pop_vld;
+  wire [COUNT_W-1:0] tf_room;
+  wire [COUNT_W-1:0] tf_push_total;
 
-  assign pop_vld = pop && count_q != {COUNT_W{1'b0}};
-  assign room = COUNT_FULL - count_q + {{(COUNT_W - 1) {1'b0}}, pop_vld};
-  assign push_total = (rise_total > room) ? room : rise_total;
+  assign tf_pop_vld = pop && tf_count_q != {COUNT_W{1'b0}};
+  assign tf_room = COUNT_FULL - tf_count_q + {{(COUNT_W - 1) {1'b0}}, tf_pop_vld};
+  assign tf_push_total = (tf_rise_total > tf_room) ? tf_room : tf_rise_total;
 
   // ENTRY WRITES
   genvar e;
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
-      wire [PTR_W-1:0] slot_ofs;
-      wire [COUNT_W-1:0] slot_rank;
-      reg [REC_W-1:0] slot_rec;
-      reg slot_we;
+      wire [PTR_W-1:0] tf_slot_offset;
+      wire [COUNT_W-1:0] tf_slot_rank;
+      reg [REC_W-1:0] tf_slot_record;
+      reg tf_slot_we;
       integer m;
 
-      assign slot_ofs  = e[PTR_W-1:0] - wr_ptr;
-      assign slot_rank = {1'b0, slot_ofs};
+      assign tf_slot_offset = e[PTR_W-1:0] - tf_write_ptr_q;
+      assign tf_slot_rank   = {1'b0, tf_slot_offset};
 
       always @(*) begin
-        slot_rec = {REC_W{1'b0}};
-        slot_we  = slot_rank < push_total;
+        tf_slot_record = {REC_W{1'b0}};
+        tf_slot_we     = tf_slot_rank < tf_push_total;
         for (m = 0; m < N_CAV; m = m + 1) begin
-          if (tf_trip_rise[m] && rise_rank[m] == slot_rank) slot_rec = slot_rec | rise_rec[m];
+          if (tf_trip_rise[m] && tf_rise_rank[m] == tf_slot_rank)
+            tf_slot_record = tf_slot_record | tf_rise_record[m];
         end
       end
 
       always @(posedge clk) begin
-        if (slot_we) fifo_mem[e] <= slot_rec;
+        if (tf_slot_we) tf_mem[e] <= tf_slot_record;
       end
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr  <= {PTR_W{1'b0}};
-      rd_ptr  <= {PTR_W{1'b0}};
-      count_q <= {COUNT_W{1'b0}};
+      tf_write_ptr_q <= {PTR_W{1'b0}};
+      tf_read_ptr_q  <= {PTR_W{1'b0}};
+      tf_count_q     <= {COUNT_W{1'b0}};
     end else begin
-      wr_ptr  <= wr_ptr + push_total[PTR_W-1:0];
-      rd_ptr  <= rd_ptr + {{(PTR_W - 1) {1'b0}}, pop_vld};
-      count_q <= count_q + push_total - {{(COUNT_W - 1) {1'b0}}, pop_vld};
+      tf_write_ptr_q <= tf_write_ptr_q + tf_push_total[PTR_W-1:0];
+      tf_read_ptr_q  <= tf_read_ptr_q + {{(PTR_W - 1) {1'b0}}, tf_pop_vld};
+      tf_count_q     <= tf_count_q + tf_push_total - {{(COUNT_W - 1) {1'b0}}, tf_pop_vld};
     end
   end
 
   // OUTPUTS
-  assign tf_push_rec = first_rec;
-  assign tf_overflow = rise_total > room;
-  assign tf_count    = count_q;
-  assign tf_rec      = (count_q == {COUNT_W{1'b0}}) ? {REC_W{1'b0}} : fifo_mem[rd_ptr];
+  assign tf_push_rec = tf_first_record;
+  assign tf_overflow = tf_rise_total > tf_room;
+  assign tf_count    = tf_count_q;
+  assign tf_rec      = (tf_count_q == {COUNT_W{1'b0}}) ? {REC_W{1'b0}} : tf_mem[tf_read_ptr_q];
 
 endmodule
