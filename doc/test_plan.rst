@@ -1018,7 +1018,7 @@ from the upset driver, which reads them back for the timing of a flip.
      - APB request
    * - ``u_net.u_seq.sq_lat_q``
      - latency of the running evaluation
-   * - ``u_backstop.bs_vld_b1``, ``bs_over_b1``, ``bs_cav_b1``
+   * - ``u_backstop.bs_vld_s1``, ``bs_over_s1``, ``bs_cav_s1``
      - backstop compare stage
    * - ``u_net.u_wstore.u_walk.ws_crc_q``
      - CRC accumulator of the digest walk

@@ -521,13 +521,13 @@ module gq_upset_agent #(
   task automatic single_backstop();
     case (bus.index)
       0: begin
-        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_vld_b1);
+        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_vld_s1);
       end
       1: begin
-        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_over_b1);
+        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_over_s1);
       end
       2: begin
-        `GQ_UP_ONE(tb_top.dut.u_backstop.bs_cav_b1);
+        `GQ_UP_ONE(tb_top.dut.u_backstop.bs_cav_s1);
       end
       default: ;
     endcase

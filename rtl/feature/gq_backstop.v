@@ -41,59 +41,59 @@ module gq_backstop (
   genvar c;
 
   // THRESHOLD VIEWS
-  wire [TH_W-1:0] pd_view[0:N_CAV-1];
-  wire [TH_W-1:0] d_view [0:N_CAV-1];
-  wire [TH_W-1:0] pr_view[0:N_CAV-1];
+  wire [TH_W-1:0] bs_pd_view[0:N_CAV-1];
+  wire [TH_W-1:0] bs_d_view [0:N_CAV-1];
+  wire [TH_W-1:0] bs_pr_view[0:N_CAV-1];
 
   generate
     for (c = 0; c < N_CAV; c = c + 1) begin : g_view
-      assign pd_view[c] = cfg_bs_pd[c*TH_W+:TH_W];
-      assign d_view[c]  = cfg_bs_d[c*TH_W+:TH_W];
-      assign pr_view[c] = cfg_bs_pr[c*TH_W+:TH_W];
+      assign bs_pd_view[c] = cfg_bs_pd[c*TH_W+:TH_W];
+      assign bs_d_view[c]  = cfg_bs_d[c*TH_W+:TH_W];
+      assign bs_pr_view[c] = cfg_bs_pr[c*TH_W+:TH_W];
     end
   endgenerate
 
   // COMPARE
-  wire [TH_W-1:0] d_ext;
-  wire pd_over;
-  wire d_over;
-  wire pr_over;
-  reg bs_vld_b1;
-  reg bs_over_b1;
-  reg [CAV_W-1:0] bs_cav_b1;
+  wire [TH_W-1:0] bs_d_extended;
+  wire bs_pd_over;
+  wire bs_d_over;
+  wire bs_pr_over;
+  reg bs_vld_s1;
+  reg bs_over_s1;
+  reg [CAV_W-1:0] bs_cav_s1;
 
-  assign d_ext   = {{(TH_W - GQ_D_W) {smp_d[GQ_D_W-1]}}, smp_d};
-  assign pd_over = $signed(smp_pd) > $signed(pd_view[smp_cav]);
-  assign d_over  = $signed(d_ext) > $signed(d_view[smp_cav]);
-  assign pr_over = smp_pr > pr_view[smp_cav];
+  assign bs_d_extended = {{(TH_W - GQ_D_W) {smp_d[GQ_D_W-1]}}, smp_d};
+  assign bs_pd_over    = $signed(smp_pd) > $signed(bs_pd_view[smp_cav]);
+  assign bs_d_over     = $signed(bs_d_extended) > $signed(bs_d_view[smp_cav]);
+  assign bs_pr_over    = smp_pr > bs_pr_view[smp_cav];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bs_vld_b1  <= 1'b0;
-      bs_over_b1 <= 1'b0;
-      bs_cav_b1  <= {CAV_W{1'b0}};
+      bs_vld_s1  <= 1'b0;
+      bs_over_s1 <= 1'b0;
+      bs_cav_s1  <= {CAV_W{1'b0}};
     end else begin
-      bs_vld_b1  <= smp_vld;
-      bs_over_b1 <= pd_over || d_over || pr_over;
-      bs_cav_b1  <= smp_cav;
+      bs_vld_s1  <= smp_vld;
+      bs_over_s1 <= bs_pd_over || bs_d_over || bs_pr_over;
+      bs_cav_s1  <= smp_cav;
     end
   end
 
   // HIT AND LEVEL
   generate
     for (c = 0; c < N_CAV; c = c + 1) begin : g_cav
-      wire mine;
+      wire bs_cav_match;
 
-      assign mine = bs_vld_b1 && bs_cav_b1 == c;
+      assign bs_cav_match = bs_vld_s1 && bs_cav_s1 == c;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           bs_hit[c]   <= 1'b0;
           bs_level[c] <= 1'b0;
         end else begin
-          bs_hit[c] <= cfg_cav_en[c] && mine && bs_over_b1;
+          bs_hit[c] <= cfg_cav_en[c] && bs_cav_match && bs_over_s1;
           if (!cfg_cav_en[c]) bs_level[c] <= 1'b0;
-          else if (mine) bs_level[c] <= bs_over_b1;
+          else if (bs_cav_match) bs_level[c] <= bs_over_s1;
         end
       end
     end
