@@ -1012,7 +1012,7 @@ from the upset driver, which reads them back for the timing of a flip.
        ``rg_dma_sticky_q``, ``rg_irq_status_q``
      - ``FAULT_CAUSE`` (3 bits per cavity), ``MODULE_FAULT.FRAME``,
        ``TRIP_FIFO_STAT.OVF``, ``DMA_STATUS`` bits 3:1, ``IRQ_STATUS``
-   * - ``u_arm.swaps_q``
+   * - ``u_arm.arm_swaps_q``
      - ``ARM_STATUS`` bits 23:16
    * - ``u_regs.rg_addr_q``, ``rg_wdata_q``, ``rg_vld_q``, ``rg_write_q``
      - APB request
@@ -1044,10 +1044,10 @@ signal column names the ``gq_top`` signal that each one observes.
      - signal
    * - ``c_swap_bank0``
      - a swap takes effect with bank 0 active
-     - ``arm_swap_done``
+     - ``u_arm.arm_swap_done``
    * - ``c_swap_bank1``
      - a swap takes effect with bank 1 active
-     - ``arm_swap_done``
+     - ``u_arm.arm_swap_done``
    * - ``c_swap_arms``
      - a swap arms the block
      - ``arm_armed``

@@ -188,9 +188,6 @@ module gq_top #(
   wire [           GQ_CAUSE_W-1:0] arm_cause;
   wire [                     31:0] arm_status;
   wire [                     31:0] arm_crc_result;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                             arm_swap_done;  // read by the bound checkers only
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                             arm_swap_take;
   wire                             arm_disarm;
 
@@ -533,7 +530,6 @@ module gq_top #(
       .arm_cause      (arm_cause),
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
-      .arm_swap_done  (arm_swap_done),
       .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm)
   );

@@ -220,7 +220,7 @@ bind gq_top gq_cover_chk #(
     .arm_armed        (arm_armed),
     .arm_active_bank  (arm_active_bank),
     .arm_bank_change  (arm_bank_change),
-    .arm_swap_done    (arm_swap_done),
+    .arm_swap_done    (u_arm.arm_swap_done),
     .arm_disarm       (arm_disarm),
     .arm_status       (arm_status),
     .ev_uncorr        (net_ws_uncorr | net_hs_uncorr | pm_uncorr),

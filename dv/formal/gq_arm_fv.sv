@@ -68,10 +68,11 @@ module gq_arm_fv (
       .arm_cause      (arm_cause),
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
-      .arm_swap_done  (arm_swap_done),
       .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm)
   );
+
+  assign arm_swap_done = u_arm.arm_swap_done;
 
   // WALKER
   // A walk answers once, at any time after its start, with any digest. A new

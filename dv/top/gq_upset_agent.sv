@@ -590,7 +590,7 @@ module gq_upset_agent #(
         0: single_counter();
         1: single_sticky();
         2: begin
-          `GQ_UP_ONE(tb_top.dut.u_arm.swaps_q);
+          `GQ_UP_ONE(tb_top.dut.u_arm.arm_swaps_q);
         end
         3: single_apb();
         4: begin

@@ -25,7 +25,6 @@ module gq_arm (
     arm_cause,
     arm_status,
     arm_crc_result,
-    arm_swap_done,
     arm_swap_take,
     arm_disarm
 );
@@ -79,29 +78,28 @@ module gq_arm (
   output wire arm_wk_start;
   output wire arm_wk_bank;
   output wire [GQ_CAUSE_W-1:0] arm_cause;
-  output wire [STATUS_W-1:0] arm_status;
+  output reg [STATUS_W-1:0] arm_status;
   output wire [CRC_W-1:0] arm_crc_result;
-  output reg arm_swap_done;
   output wire arm_swap_take;  // the swap takes effect at the end of this cycle
   output wire arm_disarm;
 
   // VOTED STATE
-  wire armed_q;
-  wire active_bank_q;
-  wire [SC_W-1:0] ctl_q;
-  reg armed_d;
-  reg active_bank_d;
-  reg [SC_W-1:0] ctl_d;
+  wire arm_armed_q;
+  wire arm_active_bank_q;
+  wire [SC_W-1:0] arm_control_q;
+  reg arm_armed_d;
+  reg arm_active_bank_d;
+  reg [SC_W-1:0] arm_control_d;
 
-  wire pending_q;
-  wire target_q;
-  wire walking_q;
-  wire ready_q;
+  wire arm_pending_q;
+  wire arm_target_q;
+  wire arm_walking_q;
+  wire arm_ready_q;
 
-  assign pending_q = ctl_q[SC_PENDING];
-  assign target_q  = ctl_q[SC_TARGET];
-  assign walking_q = ctl_q[SC_WALKING];
-  assign ready_q   = ctl_q[SC_READY];
+  assign arm_pending_q = arm_control_q[SC_PENDING];
+  assign arm_target_q  = arm_control_q[SC_TARGET];
+  assign arm_walking_q = arm_control_q[SC_WALKING];
+  assign arm_ready_q   = arm_control_q[SC_READY];
 
   gq_tmr_reg #(
       .W  (1),
@@ -110,8 +108,8 @@ module gq_arm (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    (armed_d),
-      .q    (armed_q)
+      .d    (arm_armed_d),
+      .q    (arm_armed_q)
   );
 
   gq_tmr_reg #(
@@ -121,8 +119,8 @@ module gq_arm (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    (active_bank_d),
-      .q    (active_bank_q)
+      .d    (arm_active_bank_d),
+      .q    (arm_active_bank_q)
   );
 
   gq_tmr_reg #(
@@ -132,14 +130,14 @@ module gq_arm (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    (ctl_d),
-      .q    (ctl_q)
+      .d    (arm_control_d),
+      .q    (arm_control_q)
   );
 
   // Bank change and walk start come from voted state, so one upset can neither
   // drop nor raise them.
-  wire prev_bank_q;
-  wire restart;
+  wire arm_previous_bank_q;
+  wire arm_restart;
 
   gq_tmr_reg #(
       .W  (1),
@@ -148,8 +146,8 @@ module gq_arm (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    (active_bank_q),
-      .q    (prev_bank_q)
+      .d    (arm_active_bank_q),
+      .q    (arm_previous_bank_q)
   );
 
   gq_tmr_reg #(
@@ -159,98 +157,98 @@ module gq_arm (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    (restart),
+      .d    (arm_restart),
       .q    (arm_wk_start)
   );
 
-  assign arm_bank_change = active_bank_q != prev_bank_q;
+  assign arm_bank_change = arm_active_bank_q != arm_previous_bank_q;
 
   // SWAP CHECKS
-  wire swap_take;
-  wire digest_match;
-  wire refill_done;
-  wire any_enabled;
-  wire no_cause;
-  wire same_bank;
-  wire arm_result;
-  wire disarm_event;
+  wire arm_digest_match;
+  wire arm_refill_done;
+  wire arm_any_enabled;
+  wire arm_no_cause;
+  wire arm_same_bank;
+  wire arm_checks_pass;
+  wire arm_disarm_event;
 
-  assign swap_take = pending_q && ready_q && boundary;
-  assign arm_swap_take = swap_take;
-  assign digest_match = arm_crc_result == digest;
-  assign refill_done = &(refill_full | ~cfg_cav_en);
-  assign any_enabled = |cfg_cav_en;
-  assign no_cause = arm_cause == {GQ_CAUSE_W{1'b0}};
-  assign same_bank = target_q == active_bank_q;
-  assign arm_result = digest_match && same_bank && any_enabled && refill_done && no_cause;
-  assign disarm_event = prot_wr || ev_uncorr || ev_deadline || ev_stream;
+  assign arm_swap_take = arm_pending_q && arm_ready_q && boundary;
+  assign arm_digest_match = arm_crc_result == digest;
+  assign arm_refill_done = &(refill_full | ~cfg_cav_en);
+  assign arm_any_enabled = |cfg_cav_en;
+  assign arm_no_cause = arm_cause == {GQ_CAUSE_W{1'b0}};
+  assign arm_same_bank = arm_target_q == arm_active_bank_q;
+  assign arm_checks_pass = arm_digest_match && arm_same_bank && arm_any_enabled &&
+      arm_refill_done && arm_no_cause;
+  assign arm_disarm_event = prot_wr || ev_uncorr || ev_deadline || ev_stream;
 
   // WALK RESTART
   // Drop a done in the cycle of arm_wk_start, because it still belongs to the
   // abandoned walk.
-  wire target_wr;
-  wire done_take;
-  wire new_target;
+  wire arm_target_write;
+  wire arm_done_take;
+  wire arm_new_target;
 
-  assign target_wr = bank_wr && bank_wr_bank == target_q;
-  assign restart = swap_req || (pending_q && !swap_take && (prot_wr || target_wr));
-  assign done_take = wk_done && walking_q && !restart && !arm_wk_start;
-  assign new_target = swap_req ? swap_bank : target_q;
+  assign arm_target_write = bank_wr && bank_wr_bank == arm_target_q;
+  assign
+      arm_restart = swap_req || (arm_pending_q && !arm_swap_take && (prot_wr || arm_target_write));
+  assign arm_done_take = wk_done && arm_walking_q && !arm_restart && !arm_wk_start;
+  assign arm_new_target = swap_req ? swap_bank : arm_target_q;
 
   // NEXT STATE
   always @(*) begin
-    ctl_d = ctl_q;
-    armed_d = armed_q && !disarm_event;
-    active_bank_d = active_bank_q;
+    arm_control_d = arm_control_q;
+    arm_armed_d = arm_armed_q && !arm_disarm_event;
+    arm_active_bank_d = arm_active_bank_q;
 
-    if (swap_take) begin
-      ctl_d[SC_PENDING] = 1'b0;
-      ctl_d[SC_WALKING] = 1'b0;
-      ctl_d[SC_READY] = 1'b0;
-      armed_d = arm_result && !disarm_event;
-      active_bank_d = target_q;
-    end else if (done_take) begin
-      ctl_d[SC_WALKING] = 1'b0;
-      ctl_d[SC_READY]   = 1'b1;
+    if (arm_swap_take) begin
+      arm_control_d[SC_PENDING] = 1'b0;
+      arm_control_d[SC_WALKING] = 1'b0;
+      arm_control_d[SC_READY] = 1'b0;
+      arm_armed_d = arm_checks_pass && !arm_disarm_event;
+      arm_active_bank_d = arm_target_q;
+    end else if (arm_done_take) begin
+      arm_control_d[SC_WALKING] = 1'b0;
+      arm_control_d[SC_READY]   = 1'b1;
     end
 
-    if (restart) begin
-      ctl_d[SC_PENDING] = 1'b1;
-      ctl_d[SC_TARGET]  = new_target;
-      ctl_d[SC_WALKING] = 1'b1;
-      ctl_d[SC_READY]   = 1'b0;
+    if (arm_restart) begin
+      arm_control_d[SC_PENDING] = 1'b1;
+      arm_control_d[SC_TARGET]  = arm_new_target;
+      arm_control_d[SC_WALKING] = 1'b1;
+      arm_control_d[SC_READY]   = 1'b0;
     end
   end
 
   // CAUSES
-  reg [GQ_CAUSE_W-1:0] cause_set;
+  reg [GQ_CAUSE_W-1:0] arm_cause_set;
 
   always @(*) begin
-    cause_set = {GQ_CAUSE_W{1'b0}};
-    cause_set[GQ_CAUSE_PROT] = prot_wr;
-    cause_set[GQ_CAUSE_ECC] = ev_uncorr;
-    cause_set[GQ_CAUSE_DEADLINE] = ev_deadline;
-    cause_set[GQ_CAUSE_STREAM] = ev_stream;
-    cause_set[GQ_CAUSE_SWAP] = swap_take && !digest_match;
+    arm_cause_set = {GQ_CAUSE_W{1'b0}};
+    arm_cause_set[GQ_CAUSE_PROT] = prot_wr;
+    arm_cause_set[GQ_CAUSE_ECC] = ev_uncorr;
+    arm_cause_set[GQ_CAUSE_DEADLINE] = ev_deadline;
+    arm_cause_set[GQ_CAUSE_STREAM] = ev_stream;
+    arm_cause_set[GQ_CAUSE_SWAP] = arm_swap_take && !arm_digest_match;
   end
 
   // VOTED CAUSES, DIGEST AND OUTCOME
   // These are voted like the armed flag, because one flip could let a swap arm.
   localparam [GQ_CAUSE_W-1:0] CAUSE_RST = {{(GQ_CAUSE_W - 1) {1'b0}}, 1'b1} << GQ_CAUSE_RESET;
 
-  wire [GQ_CAUSE_W-1:0] cause_d;
-  reg  [      OC_W-1:0] outcome_d;
-  wire [      OC_W-1:0] outcome_q;
+  wire [GQ_CAUSE_W-1:0] arm_cause_d;
+  reg  [      OC_W-1:0] arm_outcome_d;
+  wire [      OC_W-1:0] arm_outcome_q;
 
-  assign cause_d = (arm_cause & ~cause_clr) | cause_set;
+  assign arm_cause_d = (arm_cause & ~cause_clr) | arm_cause_set;
 
   always @(*) begin
-    outcome_d            = {OC_W{1'b0}};
-    outcome_d[OC_DIGEST] = digest_match;
-    outcome_d[OC_REFILL] = refill_done;
-    outcome_d[OC_CAUSE]  = no_cause;
-    outcome_d[OC_SAME]   = same_bank;
-    outcome_d[OC_ARMED]  = arm_result && !disarm_event;
+    arm_outcome_d            = {OC_W{1'b0}};
+    arm_outcome_d[OC_DIGEST] = arm_digest_match;
+    arm_outcome_d[OC_REFILL] = arm_refill_done;
+    arm_outcome_d[OC_CAUSE]  = arm_no_cause;
+    arm_outcome_d[OC_SAME]   = arm_same_bank;
+    arm_outcome_d[OC_ARMED]  = arm_checks_pass && !arm_disarm_event;
   end
 
   gq_tmr_reg #(
@@ -260,7 +258,7 @@ module gq_arm (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    (cause_d),
+      .d    (arm_cause_d),
       .q    (arm_cause)
   );
 
@@ -270,7 +268,7 @@ module gq_arm (
   ) u_crc_result (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (done_take),
+      .we   (arm_done_take),
       .d    (wk_crc),
       .q    (arm_crc_result)
   );
@@ -281,48 +279,48 @@ module gq_arm (
   ) u_outcome (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (swap_take),
-      .d    (outcome_d),
-      .q    (outcome_q)
+      .we   (arm_swap_take),
+      .d    (arm_outcome_d),
+      .q    (arm_outcome_q)
   );
 
   // STATUS AND PULSES
-  reg [SWAPS_W-1:0] swaps_q;
+  reg [SWAPS_W-1:0] arm_swaps_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg arm_swap_done;  // read by the bound checkers only
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      swaps_q       <= {SWAPS_W{1'b0}};
+      arm_swaps_q   <= {SWAPS_W{1'b0}};
       arm_swap_done <= 1'b0;
     end else begin
-      if (swap_take) swaps_q <= swaps_q + 1'b1;
-      arm_swap_done <= swap_take;
+      if (arm_swap_take) arm_swaps_q <= arm_swaps_q + 1'b1;
+      arm_swap_done <= arm_swap_take;
     end
   end
 
   // The falling flag raises IRQ_STATUS.DISARM at its own edge, so the pulse
   // is taken from the voted flag and its next value rather than registered.
-  assign arm_disarm = armed_q && !armed_d;
+  assign arm_disarm = arm_armed_q && !arm_armed_d;
 
   // ARM_STATUS
-  reg [STATUS_W-1:0] status;
-
   always @(*) begin
-    status = {STATUS_W{1'b0}};
-    status[GQ_ARM_ARMED] = armed_q;
-    status[GQ_ARM_BANK] = active_bank_q;
-    status[GQ_ARM_PENDING] = pending_q;
-    status[GQ_ARM_WALKING] = walking_q;
-    status[GQ_ARM_READY] = ready_q;
-    status[GQ_ARM_TARGET] = pending_q && target_q;
-    status[GQ_ARM_LAST_ARMED:GQ_ARM_LAST_DIGEST] = outcome_q;
-    status[GQ_ARM_SWAPS_LSB+:SWAPS_W] = swaps_q;
+    arm_status = {STATUS_W{1'b0}};
+    arm_status[GQ_ARM_ARMED] = arm_armed_q;
+    arm_status[GQ_ARM_BANK] = arm_active_bank_q;
+    arm_status[GQ_ARM_PENDING] = arm_pending_q;
+    arm_status[GQ_ARM_WALKING] = arm_walking_q;
+    arm_status[GQ_ARM_READY] = arm_ready_q;
+    arm_status[GQ_ARM_TARGET] = arm_pending_q && arm_target_q;
+    arm_status[GQ_ARM_LAST_ARMED:GQ_ARM_LAST_DIGEST] = arm_outcome_q;
+    arm_status[GQ_ARM_SWAPS_LSB+:SWAPS_W] = arm_swaps_q;
   end
 
   // The walk samples its bank at arm_wk_start, when the voted target already
   // holds the new value.
-  assign arm_wk_bank     = target_q;
-  assign arm_status      = status;
-  assign arm_armed       = armed_q;
-  assign arm_active_bank = active_bank_q;
+  assign arm_wk_bank     = arm_target_q;
+  assign arm_armed       = arm_armed_q;
+  assign arm_active_bank = arm_active_bank_q;
 
 endmodule

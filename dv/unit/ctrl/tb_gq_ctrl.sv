@@ -145,10 +145,12 @@ module tb_gq_ctrl;
       .arm_cause      (arm_cause),
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
-      .arm_swap_done  (arm_swap_done),
       .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm)
   );
+
+  // The done pulse has no port, so it is read from inside the arm monitor.
+  assign arm_swap_done = u_arm.arm_swap_done;
 
   gq_decide #(
       .N_CAV(N_CAV)
