@@ -213,10 +213,10 @@ module gq_top #(
   wire [              GQ_TS_W-1:0] tm_stamp;
   wire [             GQ_OFS_W-1:0] tm_offset;
   wire [                N_CAV-1:0] tf_trip_rise;
-  wire [                      4:0] tf_count;
+  wire [      GQ_TRIP_COUNT_W-1:0] tf_count;
   wire                             tf_overflow;
-  wire [                 5*32-1:0] tf_rec;
-  wire [                 5*32-1:0] tf_push_rec;
+  wire [        GQ_TRIP_REC_W-1:0] tf_rec;
+  wire [        GQ_TRIP_REC_W-1:0] tf_push_rec;
   wire [     N_CAV*GQ_SCORE_W-1:0] tf_last_score;
 
   // POST-MORTEM

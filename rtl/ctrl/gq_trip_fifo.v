@@ -28,10 +28,10 @@ module gq_trip_fifo (
 
   `include "gq_cav.vh"
   localparam WORD_W = 32;
-  localparam REC_W = 5 * WORD_W;
+  localparam REC_W = GQ_TRIP_REC_W;
   localparam DEPTH = GQ_TRIP_FIFO_DEPTH;
   localparam PTR_W = $clog2(GQ_TRIP_FIFO_DEPTH);
-  localparam COUNT_W = PTR_W + 1;
+  localparam COUNT_W = GQ_TRIP_COUNT_W;
   localparam [COUNT_W-1:0] COUNT_FULL = GQ_TRIP_FIFO_DEPTH;
 
   // record fields

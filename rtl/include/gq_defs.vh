@@ -93,6 +93,8 @@ localparam GQ_PHASE_W      = 3;
 localparam GQ_CLEAR_KEY    = 32'hC1EA_5AFE;
 localparam GQ_CLEAR_WINDOW = 64;
 localparam GQ_TRIP_FIFO_DEPTH = 16;
+localparam GQ_TRIP_COUNT_W = $clog2(GQ_TRIP_FIFO_DEPTH + 1);
+localparam GQ_TRIP_REC_W   = 5 * 32;        // five register words
 
 // DISARM CAUSES (DISARM_CAUSE bits)
 localparam GQ_CAUSE_W      = 6;
