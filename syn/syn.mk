@@ -236,4 +236,30 @@ gl-e2e: $(GL_DIR)/Vtb_top
 	  || { echo "FAIL gl-e2e: two armed copies did not keep the permit up through the network trip"; fail=1; }; \
 	[ $$fail -eq 0 ] && echo "PASS gl-e2e: one armed copy upset in cycle $$upset, pin trace of $$(wc -l < e2e_clean.trace) changes unchanged; two copies hold the permit up through the trip of cycle $$trip"
 
-.PHONY: synth pnr pnr-all gl-reset gl-smoke gl-e2e syn-check-flow
+# RENAME EQUIVALENCE
+# A module changed by renames only since its layout is proved equal to the
+# laid-out RTL with eqy rather than laid out again. An entry gives the module,
+# its file and the commit of its layout row. The gold side is that commit's
+# file and include folder, and both sides take the parameters of the default
+# build. eqy stops with an error on a partition it cannot prove.
+EQY_RENAME := gq_decide:rtl/ctrl/gq_decide.v:0730579 gq_permit:rtl/ctrl/gq_permit.v:a2a0f6a \
+  gq_trip_fifo:rtl/ctrl/gq_trip_fifo.v:0730579 gq_backstop:rtl/feature/gq_backstop.v:7d3830c
+EQY_JOBS ?= 2
+eqy_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(EQY_RENAME))))
+
+eqy-rename: $(foreach entry,$(EQY_RENAME),eqy-rename-$(firstword $(subst :, ,$(entry))))
+
+eqy-rename-%: syn/eqy/%.eqy rtl/build_default.f FORCE
+	@[ -n "$(call eqy_field,$*,3)" ] || { echo "FAIL eqy-rename-$*: no entry in EQY_RENAME" >&2; exit 1; }
+	@rm -rf build/eqy/$*
+	@mkdir -p build/eqy/$*/gold/include
+	grep '^-G' rtl/build_default.f > build/eqy/$*/default.f
+	git show $(call eqy_field,$*,3):$(call eqy_field,$*,2) > build/eqy/$*/gold/$*.v
+	git archive $(call eqy_field,$*,3) rtl/include | tar -x --strip-components=2 -C build/eqy/$*/gold/include
+	eqy -f -j $(EQY_JOBS) -d build/eqy/$*/work syn/eqy/$*.eqy > build/eqy/$*/eqy.log 2>&1 \
+	  && grep -q 'DONE (PASS' build/eqy/$*/eqy.log \
+	  || { grep -E 'Could not prove|ERROR' build/eqy/$*/eqy.log | head -n 5; echo "FAIL eqy-rename-$*"; exit 1; }
+	@echo "PASS eqy-rename-$*: $(call eqy_field,$*,2) at $(call eqy_field,$*,3) equals this tree," \
+	  "$$(grep -c 'Successfully proved equivalence of partition' build/eqy/$*/eqy.log) partitions"
+
+.PHONY: synth pnr pnr-all gl-reset gl-smoke gl-e2e syn-check-flow eqy-rename
