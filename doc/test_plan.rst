@@ -975,16 +975,16 @@ flip in a word that the schedule never reads is still counted.
    * - register
      - bits
      - contents
-   * - ``u_decide<k>.g_cav[c].cnt_r``
+   * - ``u_decide<k>.g_cav[c].dc_count_q``
      - 8
      - persistence count
-   * - ``u_decide<k>.g_cav[c].trip_r``
+   * - ``u_decide<k>.g_cav[c].dc_trip_q``
      - 1
      - trip latch
-   * - ``u_decide<k>.g_cav[c].cause_r``
+   * - ``u_decide<k>.g_cav[c].dc_cause_q``
      - 3
      - trip cause: ``NET``, ``BACKSTOP``, ``POLICY`` (bits 0 to 2)
-   * - ``u_permit<k>.phase_r``
+   * - ``u_permit<k>.pmt_phase_q``
      - 3
      - permit phase counter
    * - ``u_permit<k>.pmt_cav``
@@ -1012,13 +1012,13 @@ from the upset driver, which reads them back for the timing of a flip.
        ``rg_dma_sticky_q``, ``rg_irq_status_q``
      - ``FAULT_CAUSE`` (3 bits per cavity), ``MODULE_FAULT.FRAME``,
        ``TRIP_FIFO_STAT.OVF``, ``DMA_STATUS`` bits 3:1, ``IRQ_STATUS``
-   * - ``u_arm.swaps_q``
+   * - ``u_arm.arm_swaps_q``
      - ``ARM_STATUS`` bits 23:16
    * - ``u_regs.rg_addr_q``, ``rg_wdata_q``, ``rg_vld_q``, ``rg_write_q``
      - APB request
    * - ``u_net.u_seq.sq_lat_q``
      - latency of the running evaluation
-   * - ``u_backstop.bs_vld_b1``, ``bs_over_b1``, ``bs_cav_b1``
+   * - ``u_backstop.bs_vld_s1``, ``bs_over_s1``, ``bs_cav_s1``
      - backstop compare stage
    * - ``u_net.u_wstore.u_walk.ws_crc_q``
      - CRC accumulator of the digest walk
@@ -1044,10 +1044,10 @@ signal column names the ``gq_top`` signal that each one observes.
      - signal
    * - ``c_swap_bank0``
      - a swap takes effect with bank 0 active
-     - ``arm_swap_done``
+     - ``u_arm.arm_swap_done``
    * - ``c_swap_bank1``
      - a swap takes effect with bank 1 active
-     - ``arm_swap_done``
+     - ``u_arm.arm_swap_done``
    * - ``c_swap_arms``
      - a swap arms the block
      - ``arm_armed``

@@ -188,9 +188,6 @@ module gq_top #(
   wire [           GQ_CAUSE_W-1:0] arm_cause;
   wire [                     31:0] arm_status;
   wire [                     31:0] arm_crc_result;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                             arm_swap_done;  // read by the bound checkers only
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                             arm_swap_take;
   wire                             arm_disarm;
 
@@ -216,10 +213,10 @@ module gq_top #(
   wire [              GQ_TS_W-1:0] tm_stamp;
   wire [             GQ_OFS_W-1:0] tm_offset;
   wire [                N_CAV-1:0] tf_trip_rise;
-  wire [                      4:0] tf_count;
+  wire [      GQ_TRIP_COUNT_W-1:0] tf_count;
   wire                             tf_overflow;
-  wire [                 5*32-1:0] tf_rec;
-  wire [                 5*32-1:0] tf_push_rec;
+  wire [        GQ_TRIP_REC_W-1:0] tf_rec;
+  wire [        GQ_TRIP_REC_W-1:0] tf_push_rec;
   wire [     N_CAV*GQ_SCORE_W-1:0] tf_last_score;
 
   // POST-MORTEM
@@ -533,7 +530,6 @@ module gq_top #(
       .arm_cause      (arm_cause),
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
-      .arm_swap_done  (arm_swap_done),
       .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm)
   );

@@ -435,9 +435,9 @@ module gq_upset_agent #(
         open_windows(bus.copies[2:0], 1'b1);
         case (bus.unit)
           0: begin
-            if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_permit0.phase_r, bus.bit0);
-            if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_permit1.phase_r, bus.bit0);
-            if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_permit2.phase_r, bus.bit0);
+            if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_permit0.pmt_phase_q, bus.bit0);
+            if (bus.copies[1]) `GQ_UP_FLIP(tb_top.dut.u_permit1.pmt_phase_q, bus.bit0);
+            if (bus.copies[2]) `GQ_UP_FLIP(tb_top.dut.u_permit2.pmt_phase_q, bus.bit0);
           end
           1: begin
             if (bus.copies[0]) `GQ_UP_FLIP(tb_top.dut.u_permit0.pmt_cav, bus.index);
@@ -453,9 +453,9 @@ module gq_upset_agent #(
       end
       bus.word = {
         488'd0,
-        8'(tb_top.dut.u_permit2.phase_r),
-        8'(tb_top.dut.u_permit1.phase_r),
-        8'(tb_top.dut.u_permit0.phase_r)
+        8'(tb_top.dut.u_permit2.pmt_phase_q),
+        8'(tb_top.dut.u_permit1.pmt_phase_q),
+        8'(tb_top.dut.u_permit0.pmt_phase_q)
       };
       bus.hits++;
     end
@@ -521,13 +521,13 @@ module gq_upset_agent #(
   task automatic single_backstop();
     case (bus.index)
       0: begin
-        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_vld_b1);
+        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_vld_s1);
       end
       1: begin
-        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_over_b1);
+        `GQ_UP_ONE_BIT(tb_top.dut.u_backstop.bs_over_s1);
       end
       2: begin
-        `GQ_UP_ONE(tb_top.dut.u_backstop.bs_cav_b1);
+        `GQ_UP_ONE(tb_top.dut.u_backstop.bs_cav_s1);
       end
       default: ;
     endcase
@@ -590,7 +590,7 @@ module gq_upset_agent #(
         0: single_counter();
         1: single_sticky();
         2: begin
-          `GQ_UP_ONE(tb_top.dut.u_arm.swaps_q);
+          `GQ_UP_ONE(tb_top.dut.u_arm.arm_swaps_q);
         end
         3: single_apb();
         4: begin

@@ -145,10 +145,12 @@ module tb_gq_ctrl;
       .arm_cause      (arm_cause),
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
-      .arm_swap_done  (arm_swap_done),
       .arm_swap_take  (arm_swap_take),
       .arm_disarm     (arm_disarm)
   );
+
+  // The done pulse has no port, so it is read from inside the arm monitor.
+  assign arm_swap_done = u_arm.arm_swap_done;
 
   gq_decide #(
       .N_CAV(N_CAV)
@@ -855,10 +857,10 @@ module tb_gq_ctrl;
   // UPSETS
   `define GQ_UPSET(copy, cav) \
   begin \
-    u_decide``copy.g_cav[cav].trip_r = ~u_decide``copy.g_cav[cav].trip_r; \
-    u_decide``copy.g_cav[cav].cnt_r = ~u_decide``copy.g_cav[cav].cnt_r; \
-    u_decide``copy.g_cav[cav].cause_r = ~u_decide``copy.g_cav[cav].cause_r; \
-    u_permit``copy.phase_r = ~u_permit``copy.phase_r; \
+    u_decide``copy.g_cav[cav].dc_trip_q = ~u_decide``copy.g_cav[cav].dc_trip_q; \
+    u_decide``copy.g_cav[cav].dc_count_q = ~u_decide``copy.g_cav[cav].dc_count_q; \
+    u_decide``copy.g_cav[cav].dc_cause_q = ~u_decide``copy.g_cav[cav].dc_cause_q; \
+    u_permit``copy.pmt_phase_q = ~u_permit``copy.pmt_phase_q; \
     u_decide``copy.u_decide_chk.upset_active = 1'b1; \
     u_permit``copy.u_permit_chk.upset_active = 1'b1; \
   end
