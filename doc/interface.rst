@@ -148,13 +148,14 @@ in that cycle is accepted at the next edge. Register reads return reset
 values.
 
 After reset every SRAM is written once with zero data and valid check bits
-(the init pass, at most 1,024 cycles). ``STATUS.INIT_DONE`` reads 1 once every
-pass has finished. During the pass the stream is accepted and windows are
-tracked. A bank port command waits, with ``pready`` low, until the pass of that
-bank has finished. A trigger that arrives during the pass is held and the
-evaluation starts when the pass ends. The history rings and post-mortem
-memories read as zero until written, so the first evaluations after reset see
-zero history.
+(the init pass, at most 1,024 cycles). ``STATUS.INIT_DONE`` reads 1 once the
+passes of the history rings, the weight banks and the post-mortem memories
+have all finished, and it stays 1 until the next reset. During the pass the
+stream is accepted and windows are tracked. A bank port command waits, with
+``pready`` low, until the pass of that bank has finished. A trigger that
+arrives during the pass is held and the evaluation starts when the pass ends.
+The history rings and post-mortem memories read as zero until written, so the
+first evaluations after reset see zero history.
 
 The block has one reset domain. There is no partial reset.
 
@@ -196,13 +197,13 @@ next correctly framed sample with ``seq[2:0] = 0``, which opens a window.
 Every later sample must carry the previous sample's number plus one.
 
 A window is complete when its cavity accepted all eight samples in order while
-synchronized. It is valid when, in addition, no write to that cavity's
-normalization or calibration registers and no write to ``CAV_EN`` that enables
-it happened between the acceptance of its sample 0 and the trigger, and the
-cavity had no gap, order or stale fault from the acceptance of its sample 0 up
-to and including the trigger reference cycle (see Trigger). Features of a
-window that is not valid are replaced by zero in the evaluation, and the
-evaluation does not count toward the cavity's refill.
+synchronized. It is valid when, in addition, no write to ``CAV_EN`` that
+enables the cavity happened between the acceptance of its sample 0 and the
+trigger, and the cavity had no gap, order or stale fault and no completed
+write to its normalization or calibration registers from the acceptance of its
+sample 0 up to and including the trigger reference cycle (see Trigger and
+Refill). Features of a window that is not valid are replaced by zero in the
+evaluation, and the evaluation does not count toward the cavity's refill.
 
 Checks
 ~~~~~~
@@ -537,6 +538,35 @@ schedule boundary. A boundary follows every evaluation and one follows the
 init pass. Evaluations never mix banks, because the layer loads of an
 evaluation start after the boundary.
 
+A bank port write to the target bank is ordered before the swap, so that the
+digest a swap records always describes the bank it makes active. The swap does
+not take effect at the edge that ends any cycle of the access phase of a
+``BANK_CMD`` write (bit 0 set, bit 1 clear) whose ``BANK_ADDR`` bank is the
+target, from the first cycle of the access phase up to and including the cycle
+in which the write completes. The write completes and restarts the walk, and
+the swap takes effect at the first boundary after the new walk has finished.
+A bank port command whose access phase starts after the swap has taken effect
+finds the bank active and is refused (see Bank port).
+
+For example, take a pending swap to the inactive bank whose walk has
+finished, and whose boundary would let it take effect at the edge that ends
+cycle ``s``. A write to that bank:
+
+* completing in cycle ``s - 2`` or ``s - 1`` restarts the walk at the edge that
+  completes it, so ``ARM_STATUS`` bit 4 is 0 in cycle ``s`` and the swap does
+  not take effect then,
+* with cycle ``s`` in its access phase holds the swap and restarts the walk at
+  the edge that completes it,
+* whose access phase starts in cycle ``s + 1`` is refused, because the bank is
+  active from that cycle on. It leaves the bank unchanged, sets
+  ``BANK_STATUS.REFUSED`` and is a protected write.
+
+Except in the last case the swap takes effect later, and ``CRC_RESULT`` and
+``ARM_STATUS`` bit 8 of that swap describe the bank with the write. In the
+last case the swap took effect at the edge that ends ``s`` with the digest of
+the bank as it stands, and the refused write sets ``DISARM_CAUSE.PROT`` and
+restarts no walk unless another swap is pending.
+
 When the swap takes effect:
 
 * the active bank becomes the target,
@@ -570,20 +600,35 @@ cycle, and again at the end of the evaluation in progress, so that evaluation
 leaves the count at 0. A check that expects no output in the failing cycle
 names no cavity.
 
-A gap, order or stale fault of a cavity restarts its count at the edge that
-sets its ``FAULT_CAUSE`` bit. The windows that the cavity completed before the
-fault are from before the discontinuity, so none of them may count:
+A gap, order or stale fault of a cavity and a write to its ``NORM`` or ``CAL``
+registers both break the cavity's history. We call the cycle of the break:
 
-* a window that the cavity completed before the fault, but whose trigger
-  reference cycle is the fault's cycle or later, is not valid (see Windows),
-* every evaluation whose trigger reference cycle came before the fault's cycle
-  and that ends at or after the edge that sets ``FAULT_CAUSE`` leaves the
-  cavity's count at 0 at its end instead of increasing it. Its features are
-  used as they are, valid or not.
+* for a gap or order fault, the cycle in which the sample that revealed it was
+  accepted,
+* for a stale fault, the cycle of the declaration,
+* for a write, the cycle in which the write completes.
 
-The fault's cycle is the cycle in which the sample that revealed a gap or
-order fault was accepted, or the cycle of the stale declaration. The end of an
-evaluation is the edge at which ``EVAL_COUNT`` increments.
+The count restarts at the edge of the break, which is the edge that sets the
+``FAULT_CAUSE`` bit for a fault (the edge that ends the cycle after the
+break) and the edge that completes the write for a write (the edge that ends
+the cycle of the break). The windows that the cavity completed before the
+break are from before the discontinuity, so none of them may count:
+
+* a window that the cavity completed before the break, but whose trigger
+  reference cycle is the cycle of the break or later, is not valid (see
+  Windows),
+* every evaluation whose trigger reference cycle came before the cycle of the
+  break and that ends at or after the edge of the break leaves the cavity's
+  count at 0 at its end instead of increasing it. Its features are used as
+  they are, valid or not.
+
+The end of an evaluation is the edge at which ``EVAL_COUNT`` increments. For
+example, with a ``NORM_OFF`` write of cavity 2 completing in cycle ``n``, an
+evaluation whose trigger reference cycle is ``n - 1`` and a second one already
+queued both leave ``REFILL[2]`` at 0 when they end, however valid their
+windows were, and a window whose trigger reference cycle is ``n`` is not
+valid. The first window that can count again is one whose sample 0 was
+accepted after cycle ``n``.
 
 Disarm causes
 ~~~~~~~~~~~~~
@@ -1197,7 +1242,11 @@ command, at most 40 cycles after the init pass. A command to the active bank,
 or with both or neither bits set, completes with ``pslverr``, sets
 ``BANK_STATUS.REFUSED`` and has no other effect. A
 refused write to the active bank is a protected write. A write to the
-inactive bank stores the word with fresh check bits.
+inactive bank stores the word with fresh check bits. The bank of a command is
+compared with the active bank as it stands in the second cycle of the access
+phase. A swap can change the active bank during the access phase of a read or
+of a write to the other bank, but never during that of a write to its target
+(see Swap).
 
 Post-mortem and DMA
 ~~~~~~~~~~~~~~~~~~~
@@ -1262,7 +1311,7 @@ Calibration
 
 All are RW and protected. A write to a ``NORM`` register of cavity ``c``, or
 to its ``CAL_KF``, ``CAL_KR``, ``CAL_KU`` or ``PHI_REF``, also restarts its
-refill. The backstop levels ``BS_*`` do not.
+refill (see Refill). The backstop levels ``BS_*`` do not.
 
 =============================  ==========  ======================================
 offset                         reset       fields
@@ -1300,6 +1349,12 @@ any disarm event and swap taking effect at one edge         bank changes, flag s
 ``SWAP`` write in the cycle a swap takes effect             the old request takes effect, the new one is pending
 bank port write and scrub write-back of the same word       the host data win, the write-back is dropped
 bank port write to the target bank while a swap is pending  the walk restarts
+bank port write to the target bank at the swap's boundary   the swap waits for a boundary after the restarted
+                                                            walk, the write is stored
+swap at the end of a bank command's first access cycle      the command sees the new active bank
+``NORM`` or ``CAL`` write in a trigger reference cycle      the window of that cavity is not valid
+``NORM`` or ``CAL`` write and evaluation end of its cavity  the count restarts, and every evaluation triggered
+                                                            before the write leaves it at 0 when it ends
 trip record push and ``TRIP_POP``                           both happen, the pop frees its entry first
 trip record push and ``TRIP_POP`` of an empty FIFO          the pop removes nothing, every pushed record is kept
 stream fault and evaluation end of the same cavity          the count restarts
