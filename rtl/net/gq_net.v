@@ -181,11 +181,13 @@ module gq_net (
   wire                        hs_init_done;
 
   // REFILL RESTARTS
-  // An evaluation triggered before its cavity faulted also restarts the refill
-  // when it ends.
+  // A NORM or CAL write marks the evaluations already triggered in the same way
+  // as a stream fault, so one that ends after the write restarts the refill.
+  wire [           N_CAV-1:0] rf_break;
   wire [           N_CAV-1:0] rf_restart;
 
-  assign rf_restart = cfg_touch | flt_cav | ({N_CAV{sq_end}} & sq_skip) | os_restart;
+  assign rf_break   = flt_cav | cfg_touch;
+  assign rf_restart = rf_break | ({N_CAV{sq_end}} & sq_skip) | os_restart;
 
   // WEIGHT STORE
   gq_wstore #(
@@ -394,7 +396,7 @@ module gq_net (
       .trig            (trig),
       .trig_slot       (trig_slot),
       .trig_valid      (trig_valid),
-      .flt_cav         (flt_cav),
+      .flt_cav         (rf_break),
       .hs_init_done    (hs_init_done),
       .ws_init_done    (ws_init_done),
       .sq_init_done    (net_init_done),

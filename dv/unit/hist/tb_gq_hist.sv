@@ -34,6 +34,8 @@ module tb_gq_hist #(
   localparam int E_DEADLINE = 11;
   localparam int E_LAST_INVALID = 12;
   localparam int E_TOUCH_AT_END = 13;
+  localparam int E_TOUCH_QUEUED = 4;  // touched while it waits behind the evaluation before it
+  localparam int TOUCH_CAV = N_CAV > 2 ? 2 : 0;
   localparam int E_IDLE = 14;
   localparam int E_SINGLE_B = (1 << N_LAYERS) + 2;
   localparam int E_DOUBLE_LOW = (1 << N_LAYERS) + 4;
@@ -124,6 +126,13 @@ module tb_gq_hist #(
   logic                      net_hs_uncorr;
   logic                      net_init_done;
 
+  // REFILL RESTARTS
+  // Wired as in the engine, with cfg_touch standing for the NORM and CAL
+  // writes and no stream faults.
+  logic [         N_CAV-1:0] rf_restart;
+
+  assign rf_restart = cfg_touch | ({N_CAV{sq_end}} & sq_skip);
+
   // DESIGN UNDER TEST
   gq_hist #(
       .N_CAV   (N_CAV),
@@ -156,7 +165,7 @@ module tb_gq_hist #(
       .hs_mac_tag     (hs_mac_tag),
       .hs_mac_act     (hs_mac_act),
       .cfg_cav_en     (cfg_cav_en),
-      .cfg_touch      (cfg_touch),
+      .cfg_touch      (rf_restart),
       .bank_change    (bank_change),
       .hs_refill_cnt  (net_refill_cnt),
       .hs_refill_full (net_refill_full),
@@ -175,7 +184,7 @@ module tb_gq_hist #(
       .trig            (trig),
       .trig_slot       (trig_slot),
       .trig_valid      (trig_valid),
-      .flt_cav         ('0),
+      .flt_cav         (cfg_touch),
       .hs_init_done    (hs_init_done),
       .ws_init_done    (ws_init_done),
       .sq_init_done    (net_init_done),
@@ -672,29 +681,51 @@ module tb_gq_hist #(
   // REFILL MODEL
   // Counts follow the refill rules. A cavity with a planted double-bit error
   // is left out of the comparison until the evaluation that reads the word
-  // has ended, because the scrubber may find the word first.
+  // has ended, because the scrubber may find the word first. The trigger
+  // pulse comes in the cycle after the trigger reference cycle, so an
+  // evaluation whose pulse came in or before the cycle of a touch was
+  // triggered before it and must not count when it ends after it.
   int refill_model[N_CAV];
   logic [N_CAV-1:0] refill_skip;
   logic [N_CAV-1:0] en_q;
   int saturated;
+  int eval_trig[N_EVAL];  // cycle of the trigger pulse
+  int touch_at[N_CAV];  // latest touch
+  int broken_valid;  // valid windows left at 0 by a touch before their end
+  int broken_queued;  // the same, for the evaluation queued at the touch
+  int broken_running;  // and for the one before it
+  bit running_at_touch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < N_CAV; c++) refill_model[c] <= 0;
-      en_q      <= '0;
-      saturated <= 0;
+      for (int c = 0; c < N_CAV; c++) touch_at[c] <= -1;
+      en_q           <= '0;
+      saturated      <= 0;
+      broken_valid   <= 0;
+      broken_queued  <= 0;
+      broken_running <= 0;
     end else begin
       en_q <= cfg_cav_en;
       for (int c = 0; c < N_CAV; c++) begin
         automatic int count = refill_model[c];
         automatic int seen = int'(net_refill_cnt[c*REFILL_W+:REFILL_W]);
+        automatic bit broken = 0;
         if (!refill_skip[c]) begin
           if (seen != count) $fatal(1, "refill of cavity %0d is %0d, expected %0d", c, seen, count);
           if (net_refill_full[c] !== (count == RF_TICKS))
             $fatal(1, "refill full flag of cavity %0d wrong", c);
         end
-        if (net_eval_done)
-          count = mask_of[eval_index][c] ? (count == RF_TICKS ? count : count + 1) : 0;
+        if (net_eval_done) begin
+          broken = touch_at[c] >= eval_trig[eval_index];
+          count  = mask_of[eval_index][c] && !broken ? (count == RF_TICKS ? count : count + 1) : 0;
+          if (broken && mask_of[eval_index][c] && !cfg_touch[c]) begin
+            broken_valid <= broken_valid + 1;
+            if (eval_index == E_TOUCH_QUEUED) broken_queued <= broken_queued + 1;
+            if (eval_index == E_TOUCH_QUEUED - 1) broken_running <= broken_running + 1;
+          end
+        end
+        if (cfg_touch[c]) touch_at[c] <= cycle;
         if (cfg_touch[c] || (cfg_cav_en[c] && !en_q[c]) || bank_change) count = 0;
         if (net_eval_done && refill_skip[c]) count = mask_of[eval_index][c] ? 1 : 0;
         if (count == RF_TICKS && refill_model[c] != RF_TICKS) saturated <= saturated + 1;
@@ -713,6 +744,7 @@ module tb_gq_hist #(
       feat_of[e][c] = {$urandom, $urandom};
       valid         = ($urandom % 100) < 85;
       mask[c]       = c == N_CAV - 1 ? e != E_LAST_INVALID : valid;
+      if (c == TOUCH_CAV && (e == E_TOUCH_QUEUED - 1 || e == E_TOUCH_QUEUED)) mask[c] = 1'b1;
     end
     mask_of[e] = mask;
     fork
@@ -724,9 +756,10 @@ module tb_gq_hist #(
       end
     join_none
     repeat (GQ_TRIG_DELAY) @(negedge clk);
-    trig       = 1'b1;
-    trig_slot  = 1'(e % 2);
-    trig_valid = mask;
+    eval_trig[e] = cycle;
+    trig         = 1'b1;
+    trig_slot    = 1'(e % 2);
+    trig_valid   = mask;
     @(negedge clk);
     trig = 1'b0;
   endtask
@@ -1093,6 +1126,14 @@ module tb_gq_hist #(
       // which the figures must again follow the schedule.
       if (e == E_IDLE) repeat (IDLE_CYCLES) @(negedge clk);
       trigger(e);
+
+      // A touch with this evaluation queued, and in the default build the
+      // previous one still running
+      if (e == E_TOUCH_QUEUED) begin
+        if (eval_index != e - 1) $fatal(1, "evaluation %0d started before the touch", e);
+        running_at_touch = evals_done == e - 1;
+        pulse_touch(TOUCH_CAV);
+      end
     end
 
     wait (evals_done == N_EVAL);
@@ -1106,6 +1147,14 @@ module tb_gq_hist #(
     if (wb_cancels == 0) $fatal(1, "no scrub write-back was cancelled by a ring write");
     if (l0_cancels == 0) $fatal(1, "no layer-0 write-back was cancelled by a ring write");
     if (saturated == 0) $fatal(1, "no refill count reached %0d", RF_TICKS);
+    if (broken_queued != 1 || broken_running != int'(running_at_touch))
+      $fatal(
+          1,
+          "touch with evaluation %0d queued left %0d and %0d valid windows at 0",
+          E_TOUCH_QUEUED,
+          broken_running,
+          broken_queued
+      );
     $display("evaluations %0d, passes %0d, corrections %0d, uncorrectable %0d, misses %0d", N_EVAL,
              pass_count, corr_events, uncorr_events, misses);
     $display("write-backs cancelled by ring writes in layer 1: %0d, in layer 0: %0d", wb_cancels,
