@@ -237,6 +237,7 @@ module gq_top #(
   wire                             pm_uncorr;
   wire [      $clog2(N_CAV+1)-1:0] pm_missed;
   wire                             pm_freeze_event;
+  wire                             pm_init_done;
   wire                             dma_busy;
   wire                             dma_done_event;
   wire                             dma_err_event;
@@ -316,6 +317,7 @@ module gq_top #(
       .rg_dma_addr    (rg_dma_addr),
       .rg_dma_start   (rg_dma_start),
       .init_done      (net_init_done),
+      .pm_init_done   (pm_init_done),
       .armed          (arm_armed),
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
@@ -759,7 +761,8 @@ module gq_top #(
       .pm_corr        (pm_corr),
       .pm_uncorr      (pm_uncorr),
       .pm_missed      (pm_missed),
-      .pm_freeze_event(pm_freeze_event)
+      .pm_freeze_event(pm_freeze_event),
+      .pm_init_done   (pm_init_done)
   );
 
   // POST-MORTEM DRAIN

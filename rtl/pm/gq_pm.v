@@ -36,7 +36,8 @@ module gq_pm (
     pm_corr,
     pm_uncorr,
     pm_missed,
-    pm_freeze_event
+    pm_freeze_event,
+    pm_init_done
 );
 
   parameter N_CAV = 8;
@@ -121,6 +122,7 @@ module gq_pm (
   output wire pm_uncorr;
   output wire [MISS_W-1:0] pm_missed;
   output wire pm_freeze_event;
+  output wire pm_init_done;
 
   // LATEST SCORES AND FEATURES
   // A decision or feature set in the cycle of eval_done is forwarded into
@@ -351,7 +353,6 @@ module gq_pm (
   reg  [  RDQ_PTR_W-1:0] pm_rdq_wr_q;
   reg  [  RDQ_PTR_W-1:0] pm_rdq_rd_q;
   reg  [  RDQ_CNT_W-1:0] pm_rdq_cnt_q;
-  wire                   pm_init_done;
   wire                   pm_rdq_go;
   wire [     ADDR_W-1:0] pm_rdq_addr;
   wire [ WORD_SEL_W-1:0] pm_rdq_word;

@@ -60,6 +60,7 @@ module gq_regs (
     rg_dma_addr,
     rg_dma_start,
     init_done,
+    pm_init_done,
     armed,
     arm_status,
     arm_crc_result,
@@ -222,6 +223,7 @@ module gq_regs (
   output wire [GQ_DMA_ADDR_W-1:0] rg_dma_addr;
   output wire rg_dma_start;
   input wire init_done;
+  input wire pm_init_done;
   input wire armed;
   input wire [DW-1:0] arm_status;
   input wire [DW-1:0] arm_crc_result;
@@ -573,7 +575,7 @@ module gq_regs (
         rg_sts_rd_data[BUILD_VERSION_LSB+:8] = GQ_VERSION;
       end
       GQ_R_STATUS: begin
-        rg_sts_rd_data[GQ_STATUS_INIT_DONE] = init_done;
+        rg_sts_rd_data[GQ_STATUS_INIT_DONE] = init_done && pm_init_done;
         rg_sts_rd_data[GQ_STATUS_ARMED] = armed;
         rg_sts_rd_data[STATUS_PM_FROZEN] = pm_status[GQ_PM_ST_FROZEN];
         rg_sts_rd_data[STATUS_DMA_BUSY] = dma_status[GQ_DMA_ST_BUSY];

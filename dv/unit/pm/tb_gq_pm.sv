@@ -79,6 +79,7 @@ module tb_gq_pm #(
   logic         pm_uncorr;
   logic [  3:0] pm_missed;
   logic         pm_freeze_event;
+  logic         pm_init_done;
   logic         dma_busy;
   logic [ 31:0] dma_status;
   logic         dma_done_event;
@@ -140,7 +141,8 @@ module tb_gq_pm #(
       .pm_corr        (pm_corr),
       .pm_uncorr      (pm_uncorr),
       .pm_missed      (pm_missed),
-      .pm_freeze_event(pm_freeze_event)
+      .pm_freeze_event(pm_freeze_event),
+      .pm_init_done   (pm_init_done)
   );
 
   gq_dma u_dma (
@@ -210,6 +212,34 @@ module tb_gq_pm #(
       if (pm_corr) seen_corr <= seen_corr + 1;
       if (pm_uncorr) seen_uncorr <= seen_uncorr + 1;
     end
+  end
+
+  // INIT PASS
+  // The pass writes each of the SLOTS slots once through a single port, so it
+  // cannot end sooner, and it must end within the 1,024 cycles allowed.
+  localparam int INIT_BOUND = 1024;
+  int since_reset;
+  bit init_seen;
+  int init_passes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+      init_seen   <= 0;
+    end else begin
+      since_reset <= since_reset + 1;
+      if (pm_init_done && since_reset < SLOTS)
+        $fatal(1, "init done %0d cycles after reset, before every slot was written", since_reset);
+      if (!pm_init_done && since_reset >= INIT_BOUND)
+        $fatal(1, "init pass still running %0d cycles after reset", since_reset);
+      if (init_seen && !pm_init_done) $fatal(1, "init done fell without a reset");
+      if (pm_init_done && !init_seen) init_passes <= init_passes + 1;
+      init_seen <= pm_init_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && pm_init_done !== 1'b0) $fatal(1, "init done is %b in reset", pm_init_done);
   end
 
   function automatic logic [255:0] build_word(int word);
@@ -656,6 +686,7 @@ module tb_gq_pm #(
 
     void'($urandom(32'h5047_0001));
     cycle = 0;
+    init_passes = 0;
     {dec_vld, feat_vld, eval_done, trip_rise, cfg_capture, cfg_unfreeze, start} = '0;
     {dec_cav, dec_score, feat_cav, feat_data, eval_valid, eval_latency} = '0;
     {armed, active_bank, vt_trip, bs_level, tm_stamp, tm_offset, trip_rec} = '0;
@@ -881,6 +912,7 @@ module tb_gq_pm #(
     if (errored) $fatal(1, "error event with no error response");
     check_image(64'h0000_0009_0000_0000, BURSTS, "drain after reset");
 
+    if (init_passes != 2) $fatal(1, "%0d init passes ended, expected 2", init_passes);
     $display("%0d evaluations, %0d missed captures, %0d freezes, %0d corrected, %0d uncorrectable",
              evals, seen_missed, seen_freezes, seen_corr, seen_uncorr);
     $display("PASS %s", TEST_NAME);

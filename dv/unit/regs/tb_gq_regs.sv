@@ -109,6 +109,7 @@ module tb_gq_regs;
   logic [               63:0] rg_dma_addr;
   logic                       rg_dma_start;
   logic                       init_done;
+  logic                       pm_init_done;
   logic                       armed;
   logic [               31:0] arm_status;
   logic [               31:0] arm_crc_result;
@@ -212,6 +213,7 @@ module tb_gq_regs;
       .rg_dma_addr    (rg_dma_addr),
       .rg_dma_start   (rg_dma_start),
       .init_done      (init_done),
+      .pm_init_done   (pm_init_done),
       .armed          (armed),
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
@@ -469,7 +471,7 @@ module tb_gq_regs;
     case (addr)
       A_ID: v = 32'h4751_4453;
       A_BUILD: v = 32'(N_CAV) | 32'(N_CH) << 8 | 32'(N_LAYERS) << 16 | 32'h1 << 24;
-      A_STATUS: v = {28'b0, dma_status[0], pm_status[0], armed, init_done};
+      A_STATUS: v = {28'b0, dma_status[0], pm_status[0], armed, init_done && pm_init_done};
       A_ARM_STATUS: v = arm_status;
       A_CRC: v = arm_crc_result;
       A_DISARM: v = 32'(arm_cause);
@@ -929,6 +931,7 @@ module tb_gq_regs;
 
   task automatic random_status();
     init_done = 1'($urandom());
+    pm_init_done = 1'($urandom());
     armed = 1'($urandom());
     arm_status = $urandom();
     arm_crc_result = $urandom();
@@ -948,6 +951,7 @@ module tb_gq_regs;
   // values the block shows right after reset
   task automatic reset_status();
     init_done = 1'b0;
+    pm_init_done = 1'b0;
     armed = 1'b0;
     arm_status = '0;
     arm_crc_result = '0;
@@ -1184,6 +1188,17 @@ module tb_gq_regs;
     end
   endtask
 
+  // STATUS.INIT_DONE needs the post-mortem pass as well as the others
+  task automatic test_init_done();
+    for (int n = 0; n < 4; n++) begin
+      init_done = 1'(n);
+      pm_init_done = 1'(n >> 1);
+      @(negedge clk);
+      rd(A_STATUS, value);
+      if (value[0] !== (n == 3)) $fatal(1, "INIT_DONE %b with passes %b", value[0], 2'(n));
+    end
+  endtask
+
   task automatic test_traffic(int transfers);
     int pool[$];
     for (int a = 0; a < 4096; a += 4) if (kind_of(a) != K_UNUSED) pool.push_back(a);
@@ -1321,6 +1336,7 @@ module tb_gq_regs;
     test_counters();
     test_races();
     test_irq();
+    test_init_done();
     random_status();
     test_traffic(6000);
     test_reset_mid_transfer();
