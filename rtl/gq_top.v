@@ -105,6 +105,7 @@ module gq_top #(
   wire [       GQ_WORD_W-1:0] rg_bank_wdata;
   wire                        rg_bank_wr;
   wire                        rg_bank_wr_bank;
+  wire                        rg_bank_wr_busy;
   wire [                31:0] rg_wk_reg_data;
   wire                        rg_pm_capture;
   wire                        rg_pm_unfreeze;
@@ -306,6 +307,7 @@ module gq_top #(
       .rg_bank_wdata  (rg_bank_wdata),
       .rg_bank_wr     (rg_bank_wr),
       .rg_bank_wr_bank(rg_bank_wr_bank),
+      .rg_bank_wr_busy(rg_bank_wr_busy),
       .bank_ack       (net_bank_ack),
       .bank_err       (net_bank_err),
       .bank_rdata     (net_bank_rdata),
@@ -517,6 +519,7 @@ module gq_top #(
       .prot_wr        (rg_prot_wr),
       .bank_wr        (rg_bank_wr),
       .bank_wr_bank   (rg_bank_wr_bank),
+      .bank_wr_busy   (rg_bank_wr_busy),
       .digest         (rg_digest),
       .cause_clr      (rg_cause_clr),
       .cfg_cav_en     (rg_cav_en),

@@ -6,6 +6,7 @@ module gq_arm_chk (
     input logic        prot_wr,
     input logic        bank_wr,
     input logic        bank_wr_bank,
+    input logic        bank_wr_busy,
     input logic [31:0] digest,
     input logic [ 5:0] cause_clr,
     input logic        wk_done,
@@ -121,6 +122,27 @@ module gq_arm_chk (
       cause_clr & ~event_bits
   ) & 6'b01_1111) == 6'd0);
 
+  // DIGEST AND BANK CONTENTS
+  // A swap must not take a walk that a write to its bank has overtaken, and a
+  // write must never land in the bank that the network reads.
+  logic target_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) target_written <= 1'b0;
+    else if (bank_wr && bank_wr_bank == target) target_written <= 1'b1;
+    else if (arm_wk_start) target_written <= 1'b0;
+  end
+
+  a_digest_covers_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   arm_swap_take |-> !target_written && !(bank_wr && bank_wr_bank == target));
+
+  a_write_completes_in_command :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_wr |-> bank_wr_busy);
+
+  a_write_to_inactive_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_wr |-> bank_wr_bank != arm_active_bank);
+
   a_swap_cause_at_swap :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(arm_cause[5]) |-> arm_swap_done);
 
@@ -134,6 +156,7 @@ bind gq_arm gq_arm_chk u_arm_chk (
     .prot_wr        (prot_wr),
     .bank_wr        (bank_wr),
     .bank_wr_bank   (bank_wr_bank),
+    .bank_wr_busy   (bank_wr_busy),
     .digest         (digest),
     .cause_clr      (cause_clr),
     .wk_done        (wk_done),

@@ -5,6 +5,7 @@ module gq_arm_fv (
     input logic        prot_wr,
     input logic        bank_wr,
     input logic        bank_wr_bank,
+    input logic        bank_wr_busy,
     input logic [31:0] digest,
     input logic [ 5:0] cause_clr,
     input logic [ 1:0] cav_en,
@@ -50,6 +51,7 @@ module gq_arm_fv (
       .prot_wr        (prot_wr),
       .bank_wr        (bank_wr),
       .bank_wr_bank   (bank_wr_bank),
+      .bank_wr_busy   (bank_wr_busy),
       .digest         (digest),
       .cause_clr      (cause_clr),
       .cfg_cav_en     (cav_en),
@@ -100,6 +102,11 @@ module gq_arm_fv (
     if (started) assume (digest == digest_prev || prot_prev);
   end
 
+  // A bank write completes in the last cycle of its command.
+  always_comb begin
+    assume (!bank_wr || bank_wr_busy);
+  end
+
   // TRACKING
   // walk_ok: the latest walk of the current request finished with a digest
   // equal to DIGEST and nothing restarted it since.
@@ -132,6 +139,15 @@ module gq_arm_fv (
     end
   end
 
+  // target_written: the target bank took a write after the latest walk start.
+  logic target_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) target_written <= 1'b0;
+    else if (bank_wr && bank_wr_bank == target) target_written <= 1'b1;
+    else if (arm_wk_start) target_written <= 1'b0;
+  end
+
   // A swap taken in the previous cycle may arm only from a clean walk and with
   // no protected write in its own cycle, and nothing but a swap may arm.
   assign clean_now = arm_swap_done ? walk_ok_prev && !prot_prev : clean;
@@ -158,6 +174,9 @@ module gq_arm_fv (
       assert (!(ready && arm_crc_result == digest) || walk_ok);
       assert (!walk_live || walking && !arm_wk_start);
       assert (!(walking && !arm_wk_start) || walk_live);
+      assert (!arm_swap_take || !target_written && !(bank_wr && bank_wr_bank == target));
+      assert (!(ready && target_written));
+      assert (!(pending && target_written) || arm_wk_start);
     end
   end
 
@@ -184,6 +203,7 @@ module gq_arm_fv (
       cover (arm_swap_done && armed_prev && !arm_armed && !prot_prev);
       cover (arm_swap_done && !arm_armed && arm_status[8]);
       cover (arm_bank_change);
+      cover (pending && ready && boundary && bank_wr_busy && bank_wr_bank == target);
     end
   end
 

@@ -7,6 +7,7 @@ module gq_arm (
     prot_wr,
     bank_wr,
     bank_wr_bank,
+    bank_wr_busy,
     digest,
     cause_clr,
     cfg_cav_en,
@@ -63,6 +64,7 @@ module gq_arm (
   input wire prot_wr;
   input wire bank_wr;
   input wire bank_wr_bank;
+  input wire bank_wr_busy;
   input wire [CRC_W-1:0] digest;
   input wire [GQ_CAUSE_W-1:0] cause_clr;
   input wire [N_CAV-1:0] cfg_cav_en;
@@ -166,6 +168,7 @@ module gq_arm (
   assign arm_bank_change = active_bank_q != prev_bank_q;
 
   // SWAP CHECKS
+  wire target_busy;
   wire swap_take;
   wire digest_match;
   wire refill_done;
@@ -175,7 +178,10 @@ module gq_arm (
   wire arm_result;
   wire disarm_event;
 
-  assign swap_take = pending_q && ready_q && boundary;
+  // A bank port write to the target holds the swap until it has completed and
+  // restarted the walk, so the digest never misses a write.
+  assign target_busy = bank_wr_busy && bank_wr_bank == target_q;
+  assign swap_take = pending_q && ready_q && boundary && !target_busy;
   assign arm_swap_take = swap_take;
   assign digest_match = arm_crc_result == digest;
   assign refill_done = &(refill_full | ~cfg_cav_en);

@@ -49,6 +49,7 @@ module gq_regs (
     rg_bank_wdata,
     rg_bank_wr,
     rg_bank_wr_bank,
+    rg_bank_wr_busy,
     bank_ack,
     bank_err,
     bank_rdata,
@@ -212,6 +213,7 @@ module gq_regs (
   output wire [GQ_WORD_W-1:0] rg_bank_wdata;
   output wire rg_bank_wr;
   output wire rg_bank_wr_bank;
+  output wire rg_bank_wr_busy;
   input wire bank_ack;
   input wire bank_err;
   input wire [GQ_WORD_W-1:0] bank_rdata;
@@ -491,6 +493,7 @@ module gq_regs (
       .rg_bank_load   (rg_bank_load),
       .rg_bank_wr     (rg_bank_wr),
       .rg_bank_wr_bank(rg_bank_wr_bank),
+      .rg_bank_wr_busy(rg_bank_wr_busy),
       .rg_bank_prot   (rg_bank_prot),
       .rg_bank_status (rg_bank_status)
   );

@@ -15,6 +15,7 @@ module gq_regs_bank (
     rg_bank_load,
     rg_bank_wr,
     rg_bank_wr_bank,
+    rg_bank_wr_busy,
     rg_bank_prot,
     rg_bank_status
 );
@@ -34,6 +35,7 @@ module gq_regs_bank (
   output wire rg_bank_load;
   output wire rg_bank_wr;
   output wire rg_bank_wr_bank;
+  output wire rg_bank_wr_busy;  // a write command is in its access phase
   output wire rg_bank_prot;
   output reg rg_bank_status;
 
@@ -57,6 +59,7 @@ module gq_regs_bank (
   assign rg_bank_load    = rg_bank_done && !bank_err && !rg_bank_we;
   assign rg_bank_wr      = rg_bank_done && !bank_err && rg_bank_we;
   assign rg_bank_wr_bank = rg_bank_sel;
+  assign rg_bank_wr_busy = rg_cmd_vld && rg_cmd_we;
   assign rg_bank_prot    = rg_bank_refused && rg_bank_we;
 
   // STATUS

@@ -51,6 +51,7 @@ module tb_gq_ctrl;
   logic               prot_wr;
   logic               bank_wr;
   logic               bank_wr_bank;
+  logic               bank_wr_busy;
   logic [       31:0] digest;
   logic [        5:0] cause_clr;
   logic [  N_CAV-1:0] cav_en;
@@ -127,6 +128,7 @@ module tb_gq_ctrl;
       .prot_wr        (prot_wr),
       .bank_wr        (bank_wr),
       .bank_wr_bank   (bank_wr_bank),
+      .bank_wr_busy   (bank_wr_busy),
       .digest         (digest),
       .cause_clr      (cause_clr),
       .cfg_cav_en     (cav_en),
@@ -405,7 +407,7 @@ module tb_gq_ctrl;
     bit [159:0] rec;
 
     // arming
-    take = r_pending && r_ready && boundary;
+    take = r_pending && r_ready && boundary && !(bank_wr_busy && bank_wr_bank == r_target);
     match = r_crc == digest;
     refill_ok = 1;
     for (int c = 0; c < N_CAV; c++) if (cav_en[c] && !refill_full[c]) refill_ok = 0;
@@ -711,11 +713,24 @@ module tb_gq_ctrl;
   bit        walk_corrupt;
   bit        walk_auto = 1;
 
+  // BANK PORT
+  // A write command keeps its bank for the whole access phase and completes
+  // in its last cycle.
+  int        command_left;
+
+  task automatic start_write(bit bank, int length);
+    bank_wr_bank = bank;
+    bank_wr_busy = 1;
+    command_left = length - 1;
+    bank_wr = length == 1;
+  endtask
+
   // CYCLE CONTROL
   task automatic idle_inputs();
     swap_req = 0;
     prot_wr = 0;
     bank_wr = 0;
+    bank_wr_busy = 0;
     cause_clr = 0;
     boundary = 0;
     wk_done = 0;
@@ -738,6 +753,11 @@ module tb_gq_ctrl;
     #3;
     idle_inputs();
     tm_time = tm_time + 1;
+    if (command_left > 0) begin
+      bank_wr_busy = 1;
+      command_left--;
+      bank_wr = command_left == 0;
+    end
     if (start) begin
       walk_busy = 1;
       walk_bank = arm_wk_bank;
@@ -761,6 +781,7 @@ module tb_gq_ctrl;
     rst_n = 0;
     idle_inputs();
     walk_busy = 0;
+    command_left = 0;
     repeat (3) @(posedge clk);
     #3 rst_n = 1;
   endtask
@@ -1036,8 +1057,7 @@ module tb_gq_ctrl;
     expect_bit(arm_wk_start, 1, "walk restart on protected write");
     expect_bit(arm_status[3], 1, "walk running after restart");
     cycles(1);
-    bank_wr = 1;
-    bank_wr_bank = !r_bank;
+    start_write(!r_bank, 1);
     tick_cycle();
     expect_bit(arm_wk_start, 1, "walk restart on a write to the target bank");
 
@@ -1047,8 +1067,7 @@ module tb_gq_ctrl;
     tick_cycle();
     expect_bit(arm_wk_start, 1, "walk restart on SWAP");
     cause_clr = '1;
-    bank_wr = 1;
-    bank_wr_bank = !r_bank;
+    start_write(!r_bank, 1);
     tick_cycle();
     expect_bit(arm_wk_start, 0, "walk restart on a write to the other bank");
     wait_walk();
@@ -1172,6 +1191,75 @@ module tb_gq_ctrl;
         tick_cycle();
         swap_to(old_bank);
       end
+    end
+  endtask
+
+  // A write of the target bank with its access phase starting at every
+  // offset from a boundary that could take the swap. The write changes the
+  // bank's digest, and DIGEST holds the new one. Commands take three cycles,
+  // as the shortest bank port write does. A command that starts after the
+  // swap finds the bank active and is refused, which is a protected write.
+  task automatic test_write_at_swap();
+    localparam int LEAD = 6;  // cycles from the finished walk to the boundary
+    localparam int LENGTH = 3;
+    for (int start = -LENGTH - 1; start <= 1; start++) begin
+      bit target;
+      bit refused;
+      bit [31:0] old_crc;
+      bit [31:0] new_crc;
+      int taken_at;
+      int guard;
+      target = !r_bank;
+      refused = start > 0;
+      old_crc = 32'hC0DE_0000 + start;
+      new_crc = old_crc ^ 32'h0F0F_1234;
+      bank_crc[target] = old_crc;
+      write_digest(new_crc);
+      cause_clr = '1;
+      tick_cycle();
+      swap_req  = 1;
+      swap_bank = target;
+      tick_cycle();
+      wait_walk();
+      taken_at = -1;
+      for (int k = -LEAD; k <= LENGTH + 2; k++) begin
+        bit lands;
+        if (k == start && !refused) start_write(target, LENGTH);
+        if (k == start + LENGTH - 1 && refused) prot_wr = 1;
+        if (k == 0) boundary = 1;
+        lands = bank_wr && bank_wr_bank == target;
+        tick_cycle();
+        if (lands) bank_crc[target] = new_crc;
+        if (arm_swap_done) taken_at = k;
+      end
+      if (refused ? taken_at != 0 : taken_at >= 0)
+        $fatal(
+            1,
+            "cycle %0d: write starting at %0d from the boundary, swap taken at %0d",
+            cycle,
+            start,
+            taken_at
+        );
+      guard = 0;
+      while (taken_at < 0) begin
+        wait_walk();
+        boundary = 1;
+        tick_cycle();
+        if (arm_swap_done) taken_at = LENGTH + 3;
+        guard++;
+        if (guard > 4) $fatal(1, "cycle %0d: swap never taken new_crc the write", cycle);
+      end
+      expect_bit(arm_active_bank, target, "bank new_crc the swap");
+      if (arm_crc_result !== bank_crc[target])
+        $fatal(
+            1,
+            "write starting at %0d from the boundary: CRC_RESULT %h, bank digest %h",
+            start,
+            arm_crc_result,
+            bank_crc[target]
+        );
+      expect_bit(arm_status[8], !refused, "ARM_STATUS digest match with the write");
+      tick_cycle();
     end
   endtask
 
@@ -1675,10 +1763,8 @@ module tb_gq_ctrl;
       if ($urandom_range(0, 1999) < 1) ev_stream = 1;
       if ($urandom_range(0, 1999) < 1) ev_uncorr = 1;
       if ($urandom_range(0, 1999) < 1) ev_deadline = 1;
-      if ($urandom_range(0, 999) < 3) begin
-        bank_wr = 1;
-        bank_wr_bank = $urandom;
-      end
+      if ($urandom_range(0, 999) < 3 && command_left == 0 && !bank_wr_busy)
+        start_write(!r_bank, $urandom_range(1, 8));
       if ($urandom_range(0, 999) < 1) begin
         policy  = !policy;
         prot_wr = 1;
@@ -1722,6 +1808,7 @@ module tb_gq_ctrl;
     test_swap_outcomes();
     test_causes();
     test_event_at_swap();
+    test_write_at_swap();
     test_pulse_upsets();
     test_decisions();
     test_upsets();

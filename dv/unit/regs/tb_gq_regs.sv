@@ -98,6 +98,7 @@ module tb_gq_regs;
   logic [              255:0] rg_bank_wdata;
   logic                       rg_bank_wr;
   logic                       rg_bank_wr_bank;
+  logic                       rg_bank_wr_busy;
   logic                       bank_ack;
   logic                       bank_err;
   logic [              255:0] bank_rdata;
@@ -202,6 +203,7 @@ module tb_gq_regs;
       .rg_bank_wdata  (rg_bank_wdata),
       .rg_bank_wr     (rg_bank_wr),
       .rg_bank_wr_bank(rg_bank_wr_bank),
+      .rg_bank_wr_busy(rg_bank_wr_busy),
       .bank_ack       (bank_ack),
       .bank_err       (bank_err),
       .bank_rdata     (bank_rdata),
@@ -424,10 +426,15 @@ module tb_gq_regs;
   logic   [255:0] bank_mem                                                          [int];
   int             bank_reqs;
 
+  // BANK WRITE BUSY
+  bit             ref_setup_seen;
+  int             busy_cycles;
+
   function automatic void ref_reset();
     logic [31:0] mask, rst;
     bit prot;
     int touch;
+    ref_setup_seen = 0;
     ref_cfg.delete();
     ref_cnt.delete();
     for (int a = 0; a < 4096; a += 4) begin
@@ -519,7 +526,7 @@ module tb_gq_regs;
 
   task automatic ref_cycle();
     bit done, wr_ok, exp_prot, exp_swap, exp_pop, exp_lat, exp_unfreeze, exp_start, exp_clear;
-    bit exp_bank_wr, is_cmd;
+    bit exp_bank_wr, is_cmd, exp_busy;
     logic [N_CAV-1:0] exp_touch, exp_mask;
     logic [5:0] exp_cause;
     logic [31:0] mask, rst;
@@ -613,6 +620,16 @@ module tb_gq_regs;
         );
       if (rg_bank_wr !== exp_bank_wr || (exp_bank_wr && rg_bank_wr_bank !== rg_bank_sel))
         $fatal(1, "cycle %0d: bank_wr %b, expected %b", cyc, rg_bank_wr, exp_bank_wr);
+
+      // A write command is busy in every cycle of its access phase, which holds a swap.
+      exp_busy = ref_setup_seen && psel && penable && pwrite && kind_of(addr) == K_CMD &&
+          !ref_error(1'b1, addr, pstrb, data) && data[0];
+      if (rg_bank_wr_busy !== exp_busy ||
+          (exp_busy && rg_bank_wr_bank !== ref_cfg[A_BANK_ADDR][16]))
+        $fatal(1, "cycle %0d: bank write busy %b, expected %b", cyc, rg_bank_wr_busy, exp_busy);
+      if (exp_busy) busy_cycles++;
+      if (done) ref_setup_seen = 0;
+      else if (psel && !penable) ref_setup_seen = 1;
       if (irq !== irq_expect) $fatal(1, "cycle %0d: irq %b, expected %b", cyc, irq, irq_expect);
       if (wk_expect_vld && rg_wk_reg_data !== wk_expect)
         $fatal(1, "cycle %0d: walk data %h, expected %h", cyc, rg_wk_reg_data, wk_expect);
@@ -1342,6 +1359,7 @@ module tb_gq_regs;
     test_reset_mid_transfer();
     test_traffic(1000);
 
+    if (busy_cycles == 0) $fatal(1, "no bank write command was seen busy");
     $display("PASS %s", TEST_NAME);
     $finish;
   end
