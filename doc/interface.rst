@@ -147,15 +147,19 @@ completes accesses with no wait state, so a beat or an APB access presented
 in that cycle is accepted at the next edge. Register reads return reset
 values.
 
-After reset every SRAM is written once with zero data and valid check bits
-(the init pass, at most 1,024 cycles). ``STATUS.INIT_DONE`` reads 1 once the
-passes of the history rings, the weight banks and the post-mortem memories
-have all finished, and it stays 1 until the next reset. During the pass the
-stream is accepted and windows are tracked. A bank port command waits, with
-``pready`` low, until the pass of that bank has finished. A trigger that
-arrives during the pass is held and the evaluation starts when the pass ends.
-The history rings and post-mortem memories read as zero until written, so the
-first evaluations after reset see zero history.
+After reset every SRAM is written once with zero data and valid check bits,
+one word per cycle from the first cycle after reset (the init pass). The pass
+of a weight bank or of a post-mortem memory takes 512 cycles, and that of the
+history rings takes as many cycles as the largest ring memory has words,
+``min(N_CAV * 2^N_LAYERS, 1024)``. Counting the first cycle after reset as
+cycle 1, ``STATUS.INIT_DONE`` reads 1 from cycle ``P + 2``, where ``P`` is the
+longest of these passes (cycle 514 in the default build, 1,026 in the large
+build), and it stays 1 until the next reset. During the pass the stream is
+accepted and windows are tracked. A bank port command waits, with ``pready``
+low, until the pass of the banks has finished. A trigger that arrives before
+``STATUS.INIT_DONE`` reads 1 is held, and its evaluation starts after that
+cycle. The history rings and post-mortem memories read as zero until written,
+so the first evaluations after reset see zero history.
 
 The block has one reset domain. There is no partial reset.
 
@@ -446,6 +450,16 @@ where ``r - OFF`` and the product are exact. A result that ``sat`` clamps is a
 saturation and increments ``SAT_CAV[c]``. The eight features of a cavity form
 a 64-bit vector with feature ``j`` in bits ``8j+7:8j``.
 
+A write to a cavity's ``NORM`` or ``CAL`` registers (``PHI_REF`` included)
+that completes from the acceptance of a window's sample 0 up to and including
+the 33rd cycle after the acceptance of its closing sample replaces all eight
+features of that window by zero, and the window adds nothing to
+``SAT_CAV[c]``. Every other window is computed from register values that do
+not change over that span, and uses them. The window keeps the valid bit that
+its trigger reference cycle gave it (see Windows), so the tick record can show
+a valid window with zero features. Its evaluation counts toward no refill (see
+Refill).
+
 Network
 -------
 
@@ -531,22 +545,25 @@ Swap
 A write to ``SWAP`` requests a swap to the bank in bit 0, which may be the
 active bank. The request starts a walk that computes the digest over the
 target bank and the calibration registers in port cycles the network leaves
-free. The walk is restarted from the beginning by a new ``SWAP`` write (which
-also replaces the target), by any protected write, and by a bank port write to
-the target bank. When the walk has finished, the swap takes effect at the next
-schedule boundary. A boundary follows every evaluation and one follows the
-init pass. Evaluations never mix banks, because the layer loads of an
-evaluation start after the boundary.
+free. The walk reads no word of the bank before the init pass of the bank has
+finished, so a walk requested during the pass digests the bank as the pass
+leaves it. The walk is restarted from the beginning by a new ``SWAP`` write
+(which also replaces the target), by any protected write, and by a bank port
+write to the target bank. When the walk has finished, the swap takes effect at
+the next schedule boundary. A boundary follows every evaluation and one
+follows the init pass. Evaluations never mix banks, because the layer loads of
+an evaluation start after the boundary.
 
 A bank port write to the target bank is ordered before the swap, so that the
 digest a swap records always describes the bank it makes active. The swap does
 not take effect at the edge that ends any cycle of the access phase of a
-``BANK_CMD`` write (bit 0 set, bit 1 clear) whose ``BANK_ADDR`` bank is the
-target, from the first cycle of the access phase up to and including the cycle
-in which the write completes. The write completes and restarts the walk, and
-the swap takes effect at the first boundary after the new walk has finished.
-A bank port command whose access phase starts after the swap has taken effect
-finds the bank active and is refused (see Bank port).
+``BANK_CMD`` write command (``pstrb`` 0xF, bit 0 set, bit 1 clear) whose
+``BANK_ADDR`` bank is the target, from the first cycle of the access phase up
+to and including the cycle in which the write completes. The write completes
+and restarts the walk, and the swap takes effect at the first boundary after
+the new walk has finished. A bank port command whose access phase starts after
+the swap has taken effect finds the bank active and is refused (see Bank
+port).
 
 For example, take a pending swap to the inactive bank whose walk has
 finished, and whose boundary would let it take effect at the edge that ends
@@ -1164,14 +1181,16 @@ trip by up to ``PERSIST`` evaluations.
 Registers
 ---------
 
-Access types are RO (read only, writes ignored), RW, WO (reads 0), W1C
-(write one to clear) and WC (any write clears). A write takes effect at the
-edge that completes it. A read returns the register as it stands in the
-completing cycle, so an event in that same cycle is not yet visible. Every access completes in the cycle after the setup
-phase except ``BANK_CMD``. A write with ``pstrb`` other than 0xF and every
-access to an unused offset (including registers of cavities ``N_CAV`` and
-above) completes with ``pslverr`` and no effect, and reads 0. Counters are 32
-bits and saturate. ``P`` marks a protected register.
+Access types are RO (read only, writes ignored), RW, WO (reads 0), W1C (write
+one to clear) and WC (any write clears). A write takes effect at the edge that
+completes it. A read returns the register as it stands in the completing
+cycle, so an event in that same cycle is not yet visible. Every access
+completes in the cycle after the setup phase except a ``BANK_CMD`` command,
+which is a ``BANK_CMD`` write with ``pstrb`` 0xF and exactly one of bits 0 and
+1 set. A write with ``pstrb`` other than 0xF and every access to an unused
+offset (including registers of cavities ``N_CAV`` and above) completes with
+``pslverr`` and no effect, and reads 0. Counters are 32 bits and saturate.
+``P`` marks a protected register.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
