@@ -414,6 +414,7 @@ module gq_top #(
       .cfg_cal_kr  (rg_cal_kr),
       .cfg_cal_ku  (rg_cal_ku),
       .cfg_phi_ref (rg_phi_ref),
+      .cfg_touch   (rg_touch),
       .rd_en       (net_feat_rd),
       .rd_slot     (net_feat_slot),
       .rd_cav      (net_feat_cav),

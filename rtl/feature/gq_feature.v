@@ -17,6 +17,7 @@ module gq_feature (
     cfg_cal_kr,
     cfg_cal_ku,
     cfg_phi_ref,
+    cfg_touch,
     rd_en,
     rd_slot,
     rd_cav,
@@ -67,6 +68,7 @@ module gq_feature (
   input wire [N_CAV*GQ_CAL_W-1:0] cfg_cal_kr;
   input wire [N_CAV*GQ_CAL_W-1:0] cfg_cal_ku;
   input wire [N_CAV*GQ_ANGLE_W-1:0] cfg_phi_ref;
+  input wire [N_CAV-1:0] cfg_touch;  // NORM or CAL write completing
   input wire rd_en;
   input wire rd_slot;
   input wire [CAV_W-1:0] rd_cav;
@@ -238,14 +240,47 @@ module gq_feature (
     end
   end
 
+  // WRITES DURING A WINDOW
+  // A NORM or CAL write from a window's sample 0 to its buffer write would mix
+  // old and new values, so that window is written as zeros and reports no
+  // saturation. The flag of a slot is safe until the write, because the next
+  // closing sample of that slot waits for the buffer to be released.
+  reg [N_CAV-1:0] fe_touch_q;  // write completed in the previous cycle
+  reg [N_CAV-1:0] fe_open_dirty_q;  // write since sample 0 of the window in progress
+  reg [N_CAV-1:0] fe_dirty_q[0:SLOTS-1];  // write since sample 0 of the window being mapped
+  integer dirty_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_touch_q      <= {N_CAV{1'b0}};
+      fe_open_dirty_q <= {N_CAV{1'b0}};
+      for (dirty_slot = 0; dirty_slot < SLOTS; dirty_slot = dirty_slot + 1) begin
+        fe_dirty_q[dirty_slot] <= {N_CAV{1'b0}};
+      end
+    end else begin
+      fe_touch_q      <= cfg_touch;
+      fe_open_dirty_q <= fe_open_dirty_q | cfg_touch;
+      if (smp_vld && smp_first)
+        fe_open_dirty_q[smp_cav] <= cfg_touch[smp_cav] || fe_touch_q[smp_cav];
+      for (dirty_slot = 0; dirty_slot < SLOTS; dirty_slot = dirty_slot + 1) begin
+        fe_dirty_q[dirty_slot] <= fe_dirty_q[dirty_slot] | cfg_touch;
+      end
+      if (smp_vld && smp_last)
+        fe_dirty_q[smp_seq[GQ_WIN_LOG2]][smp_cav] <= fe_open_dirty_q[smp_cav] || cfg_touch[smp_cav];
+    end
+  end
+
   // ASSEMBLY
   reg [LANES*GQ_ACT_W-1:0] fe_low_q;
   reg [LANES-1:0] fe_low_sat_q;
   wire write;
+  wire write_dirty;
   wire [ENTRY_W-1:0] write_entry;
   wire [SAT_W-1:0] sat_total;
 
   assign write = fe_go_q[MAP_LAT+1];
+  assign write_dirty = fe_dirty_q[fe_slot_q[MAP_LAT+1]][fe_cav_q[MAP_LAT+1]] ||
+      cfg_touch[fe_cav_q[MAP_LAT+1]];
   assign write_entry = fe_slot_q[MAP_LAT+1] ?
       N_CAV[ENTRY_W-1:0] + {{(ENTRY_W - CAV_W) {1'b0}}, fe_cav_q[MAP_LAT+1]} :
       {{(ENTRY_W - CAV_W) {1'b0}}, fe_cav_q[MAP_LAT+1]};
@@ -278,7 +313,7 @@ module gq_feature (
       {{(ENTRY_W - CAV_W) {1'b0}}, rd_cav} : {{(ENTRY_W - CAV_W) {1'b0}}, rd_cav};
 
   always @(posedge clk) begin
-    if (write) fe_buf_q[write_entry] <= {lane_q, fe_low_q};
+    if (write) fe_buf_q[write_entry] <= write_dirty ? {GQ_FEAT_W{1'b0}} : {lane_q, fe_low_q};
     if (rd_en) fe_rd_feat <= fe_buf_q[read_entry];
   end
 
@@ -292,7 +327,7 @@ module gq_feature (
       fe_sat_vld <= write;
       if (write) begin
         fe_sat_cav <= fe_cav_q[MAP_LAT+1];
-        fe_sat_cnt <= sat_total;
+        fe_sat_cnt <= write_dirty ? {SAT_W{1'b0}} : sat_total;
       end
     end
   end

@@ -136,6 +136,7 @@ module tb_gq_front;
       .cfg_cal_kr  (cal_kr),
       .cfg_cal_ku  (cal_ku),
       .cfg_phi_ref (phi_ref),
+      .cfg_touch   (norm_touch),
       .rd_en       (rd_en),
       .rd_slot     (rd_slot),
       .rd_cav      (rd_cav),
@@ -393,6 +394,8 @@ module tb_gq_front;
   typedef struct {
     int cav;
     int cnt;
+    longint open;
+    longint close;
   } sat_t;
   sat_t exp_sat[$];
 
@@ -403,6 +406,8 @@ module tb_gq_front;
     int complete;
     longint at;
     logic [63:0] feat[N_CAV];
+    longint open[N_CAV];
+    longint close[N_CAV];
   } trig_t;
   trig_t trig_q[$];
 
@@ -499,8 +504,12 @@ module tb_gq_front;
       sats += sat;
     end
     tb_feat[win&1][c] = feat;
+    tb_span_open[win&1][c] = tb_first_at[c];
+    tb_span_close[win&1][c] = close_at[c];
     s.cav = c;
     s.cnt = sats;
+    s.open = tb_first_at[c];
+    s.close = close_at[c];
     exp_sat.push_back(s);
   endfunction
 
@@ -576,6 +585,11 @@ module tb_gq_front;
 
     if (inwin) begin
       if (pos == 0) tb_clean[c] = !touch[c];
+      if (pos == 0) tb_first_at[c] = at;
+      if (pos == 7 && c == touch_cav && touch_on_close) begin
+        touch_due = at + touch_offset;
+        touch_due_cav = c;
+      end
       for (int k = 0; k < 8; k++) tb_vals[c][pos][k] = vals[k];
       if (pos == 7) begin
         close_at[c] = at;
@@ -615,6 +629,39 @@ module tb_gq_front;
       default: if (last) state = 0;
     endcase
   endfunction
+
+  // NORM AND CAL WRITES
+  // A write to a cavity's NORM or CAL registers that completes from the
+  // acceptance of a window's sample 0 up to and including FEAT_WRITE cycles
+  // after that of its closing sample zeroes the window and its saturations.
+  localparam int FEAT_WRITE = 33;
+  logic [N_CAV-1:0] norm_touch;
+  longint touch_at[N_CAV][$];
+  longint tb_first_at[N_CAV];
+  longint tb_span_open[2][N_CAV];
+  longint tb_span_close[2][N_CAV];
+  int zeroed_windows;
+  int touch_cav;  // cavity of the planned touch, -1 for none
+  int touch_sample0;  // 0 with beat 0 of sample 0, 1 with its beat 1, -1 neither
+  bit touch_on_close;  // touch_offset cycles after the closing sample
+  int touch_offset;
+  int touch_due_cav;
+  longint touch_due;
+
+  function automatic bit touched(int c, longint open, longint close);
+    foreach (touch_at[c][k])
+    if (touch_at[c][k] >= open && touch_at[c][k] <= close + FEAT_WRITE) return 1;
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    norm_touch = '0;
+    if (touch_due == cycle) norm_touch[touch_due_cav] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < N_CAV; c++) if (rst_n && norm_touch[c]) touch_at[c].push_back(cycle);
+  end
 
   // MONITOR
   // Runs at every edge on the values of the cycle that the edge ends.
@@ -729,6 +776,8 @@ module tb_gq_front;
           valid[c] = tb_done[c];
           complete[c] = tb_complete[c];
           t.feat[c] = tb_feat[tb_open_win&1][c];
+          t.open[c] = tb_span_open[tb_open_win&1][c];
+          t.close[c] = tb_span_close[tb_open_win&1][c];
         end
         if (ing_trig_slot !== tb_open_win[0] || ing_trig_valid !== valid)
           $fatal(
@@ -852,6 +901,13 @@ module tb_gq_front;
         if (lat > feat_lat_max) feat_lat_max = lat;
         if (lat > GQ_FE_LATENCY)
           $fatal(1, "features written %0d cycles after the closing beat", lat);
+        if (lat != FEAT_WRITE)
+          $fatal(
+              1,
+              "features written %0d cycles after the closing beat, the specification gives %0d",
+              lat,
+              FEAT_WRITE
+          );
       end
 
       // saturation reports
@@ -859,6 +915,7 @@ module tb_gq_front;
         sat_t s;
         if (exp_sat.size() == 0) $fatal(1, "cycle %0d: unexpected saturation report", cycle);
         s = exp_sat.pop_front();
+        if (touched(s.cav, s.open, s.close)) s.cnt = 0;
         if (int'(fe_sat_cav) != s.cav || int'(fe_sat_cnt) != s.cnt)
           $fatal(
               1,
@@ -899,6 +956,10 @@ module tb_gq_front;
           @(posedge clk);
           #1;
           rd_en = 0;
+          if (t.complete[c] && touched(c, t.open[c], t.close[c])) begin
+            t.feat[c] = '0;
+            zeroed_windows++;
+          end
           if (t.complete[c] && fe_rd_feat !== t.feat[c])
             $fatal(
                 1,
@@ -966,6 +1027,10 @@ module tb_gq_front;
         pq = 16'($urandom);
       end
     endcase
+    if (c == touch_cav && (seq & 7) == 0 && touch_sample0 >= 0) begin
+      touch_due = cycle + touch_sample0;
+      touch_due_cav = c;
+    end
     send_beat({seq[15:0], c[7:0], 8'h00, pi, pq}, 1'b0);
     send_beat(make_beat1(), 1'b1);
     idle(gap_after);
@@ -1083,6 +1148,13 @@ module tb_gq_front;
     skew_limit = GQ_SKEW_RST;
     touch = '0;
     hold_release = 0;
+    touch_cav = -1;
+    touch_sample0 = -1;
+    touch_on_close = 0;
+    touch_offset = 0;
+    touch_due = -1;
+    touch_due_cav = 0;
+    zeroed_windows = 0;
     cr_in_vld = 0;
     cr_in_i = '0;
     cr_in_q = '0;
@@ -1262,6 +1334,36 @@ module tb_gq_front;
     for (int n = 0; n < 24; n++) period(seq + n, 6);
     seq += 24;
     drain(200);
+
+    // NORM and CAL writes one cycle before sample 0, at it, and 1, 33 and 34
+    // cycles after the closing sample, each on its own window
+    begin
+      automatic int from_close[5] = '{0, 0, 1, 1, 1};
+      automatic int offsets[5] = '{0, 1, 1, FEAT_WRITE, FEAT_WRITE + 1};
+      int zeroed_before;
+      zeroed_before = zeroed_windows;
+      while ((seq & 7) != 0) begin
+        period(seq, 6);
+        seq++;
+      end
+      for (int k = 0; k < 5; k++) begin
+        touch_cav = k % N_CAV;
+        touch_sample0 = from_close[k] ? -1 : offsets[k];
+        touch_on_close = from_close[k] == 1;
+        touch_offset = offsets[k];
+        for (int n = 0; n < 8; n++) period(seq + n, 6);
+        seq += 8;
+      end
+      touch_cav = -1;
+      touch_sample0 = -1;
+      touch_on_close = 0;
+      for (int n = 0; n < 8; n++) period(seq + n, 6);
+      seq += 8;
+      drain(200);
+      if (zeroed_windows - zeroed_before != 3)
+        $fatal(1, "%0d windows zeroed by the writes, expected 3", zeroed_windows - zeroed_before);
+      $display("NORM and CAL writes zeroed %0d windows", zeroed_windows - zeroed_before);
+    end
 
     if (exp_sat.size() != 0) $fatal(1, "%0d saturation reports missing", exp_sat.size());
     if (trig_q.size() != 0) $fatal(1, "%0d triggers not read", trig_q.size());
