@@ -1104,8 +1104,9 @@ trip by up to ``PERSIST`` evaluations.
      - what one upset can change
      - cover
    * - feature front end: CORDIC, per-sample values, window accumulators,
-       INT8 mappers, window buffer
-     - the features of one window of one cavity. They are stored in the
+       INT8 mappers, flags of ``NORM`` and ``CAL`` writes, window buffer
+     - the features of one window of one cavity (a flag upset zeroes them
+       or keeps them). They are stored in the
        layer-0 ring, so the cavity's scores can change for up to ``RF``
        evaluations
      - not covered, persistence in part
