@@ -105,6 +105,7 @@ module gq_top #(
   wire [       GQ_WORD_W-1:0] rg_bank_wdata;
   wire                        rg_bank_wr;
   wire                        rg_bank_wr_bank;
+  wire                        rg_bank_wr_busy;
   wire [                31:0] rg_wk_reg_data;
   wire                        rg_pm_capture;
   wire                        rg_pm_unfreeze;
@@ -234,6 +235,7 @@ module gq_top #(
   wire                             pm_uncorr;
   wire [      $clog2(N_CAV+1)-1:0] pm_missed;
   wire                             pm_freeze_event;
+  wire                             pm_init_done;
   wire                             dma_busy;
   wire                             dma_done_event;
   wire                             dma_err_event;
@@ -302,6 +304,7 @@ module gq_top #(
       .rg_bank_wdata  (rg_bank_wdata),
       .rg_bank_wr     (rg_bank_wr),
       .rg_bank_wr_bank(rg_bank_wr_bank),
+      .rg_bank_wr_busy(rg_bank_wr_busy),
       .bank_ack       (net_bank_ack),
       .bank_err       (net_bank_err),
       .bank_rdata     (net_bank_rdata),
@@ -313,6 +316,7 @@ module gq_top #(
       .rg_dma_addr    (rg_dma_addr),
       .rg_dma_start   (rg_dma_start),
       .init_done      (net_init_done),
+      .pm_init_done   (pm_init_done),
       .armed          (arm_armed),
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
@@ -407,6 +411,7 @@ module gq_top #(
       .cfg_cal_kr  (rg_cal_kr),
       .cfg_cal_ku  (rg_cal_ku),
       .cfg_phi_ref (rg_phi_ref),
+      .cfg_touch   (rg_touch),
       .rd_en       (net_feat_rd),
       .rd_slot     (net_feat_slot),
       .rd_cav      (net_feat_cav),
@@ -512,6 +517,7 @@ module gq_top #(
       .prot_wr        (rg_prot_wr),
       .bank_wr        (rg_bank_wr),
       .bank_wr_bank   (rg_bank_wr_bank),
+      .bank_wr_busy   (rg_bank_wr_busy),
       .digest         (rg_digest),
       .cause_clr      (rg_cause_clr),
       .cfg_cav_en     (rg_cav_en),
@@ -755,7 +761,8 @@ module gq_top #(
       .pm_corr        (pm_corr),
       .pm_uncorr      (pm_uncorr),
       .pm_missed      (pm_missed),
-      .pm_freeze_event(pm_freeze_event)
+      .pm_freeze_event(pm_freeze_event),
+      .pm_init_done   (pm_init_done)
   );
 
   // POST-MORTEM DRAIN

@@ -6,6 +6,7 @@ module gq_arm_chk (
     input logic        prot_wr,
     input logic        bank_wr,
     input logic        bank_wr_bank,
+    input logic        bank_wr_busy,
     input logic [31:0] digest,
     input logic [ 5:0] cause_clr,
     input logic        wk_done,
@@ -20,7 +21,6 @@ module gq_arm_chk (
     input logic        arm_wk_bank,
     input logic [ 5:0] arm_cause,
     input logic        arm_last_armed,
-    input logic        arm_swap_done,
     input logic        arm_swap_take,
     input logic        arm_disarm
 );
@@ -36,17 +36,19 @@ module gq_arm_chk (
   logic clean;
   logic clean_now;
   logic restart_event;
+  logic arm_swap_done;  // the swap took effect at the last edge
 
   assign restart_event = swap_req || prot_wr || (bank_wr && bank_wr_bank == target);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target       <= 1'b0;
-      walk_live    <= 1'b0;
-      walk_ok      <= 1'b0;
-      walk_ok_prev <= 1'b0;
-      prot_prev    <= 1'b0;
-      clean        <= 1'b0;
+      target        <= 1'b0;
+      walk_live     <= 1'b0;
+      walk_ok       <= 1'b0;
+      walk_ok_prev  <= 1'b0;
+      prot_prev     <= 1'b0;
+      clean         <= 1'b0;
+      arm_swap_done <= 1'b0;
     end else begin
       if (swap_req) target <= swap_bank;
       if (restart_event) walk_live <= 1'b0;
@@ -54,9 +56,10 @@ module gq_arm_chk (
       else if (wk_done) walk_live <= 1'b0;
       if (restart_event) walk_ok <= 1'b0;
       else if (walk_live && wk_done && !arm_wk_start) walk_ok <= wk_crc == digest;
-      walk_ok_prev <= walk_ok;
-      prot_prev    <= prot_wr;
-      clean        <= clean_now && !prot_wr;
+      walk_ok_prev  <= walk_ok;
+      prot_prev     <= prot_wr;
+      clean         <= clean_now && !prot_wr;
+      arm_swap_done <= arm_swap_take;
     end
   end
 
@@ -77,9 +80,6 @@ module gq_arm_chk (
   a_event_at_swap :
   assert property (@(posedge clk) disable iff (!rst_n) prot_wr || ev_uncorr || ev_deadline ||
                    ev_stream |=> !(arm_swap_done && arm_last_armed));
-
-  a_swap_take_leads_done :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_swap_done == $past(arm_swap_take));
 
   // The pulse comes in the cycle whose closing edge clears the flag.
   a_disarm_pulse :
@@ -121,6 +121,27 @@ module gq_arm_chk (
       cause_clr & ~event_bits
   ) & 6'b01_1111) == 6'd0);
 
+  // DIGEST AND BANK CONTENTS
+  // A swap must not take a walk that a write to its bank has overtaken, and a
+  // write must never land in the bank that the network reads.
+  logic target_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) target_written <= 1'b0;
+    else if (bank_wr && bank_wr_bank == target) target_written <= 1'b1;
+    else if (arm_wk_start) target_written <= 1'b0;
+  end
+
+  a_digest_covers_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   arm_swap_take |-> !target_written && !(bank_wr && bank_wr_bank == target));
+
+  a_write_completes_in_command :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_wr |-> bank_wr_busy);
+
+  a_write_to_inactive_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_wr |-> bank_wr_bank != arm_active_bank);
+
   a_swap_cause_at_swap :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(arm_cause[5]) |-> arm_swap_done);
 
@@ -134,6 +155,7 @@ bind gq_arm gq_arm_chk u_arm_chk (
     .prot_wr        (prot_wr),
     .bank_wr        (bank_wr),
     .bank_wr_bank   (bank_wr_bank),
+    .bank_wr_busy   (bank_wr_busy),
     .digest         (digest),
     .cause_clr      (cause_clr),
     .wk_done        (wk_done),
@@ -148,7 +170,6 @@ bind gq_arm gq_arm_chk u_arm_chk (
     .arm_wk_bank    (arm_wk_bank),
     .arm_cause      (arm_cause),
     .arm_last_armed (arm_status[GQ_ARM_LAST_ARMED]),
-    .arm_swap_done  (arm_swap_done),
     .arm_swap_take  (arm_swap_take),
     .arm_disarm     (arm_disarm)
 );

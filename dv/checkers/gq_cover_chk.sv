@@ -14,7 +14,7 @@ module gq_cover_chk #(
     input logic               arm_armed,
     input logic               arm_active_bank,
     input logic               arm_bank_change,
-    input logic               arm_swap_done,
+    input logic               arm_swap_take,
     input logic               arm_disarm,
     input logic [       31:0] arm_status,
     input logic               ev_uncorr,
@@ -74,6 +74,13 @@ module gq_cover_chk #(
   end
 
   // SWAPS
+  logic arm_swap_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arm_swap_done <= 1'b0;
+    else arm_swap_done <= arm_swap_take;
+  end
+
   c_swap_bank0 :
   cover property (@(posedge clk) disable iff (!rst_n) arm_swap_done && !arm_active_bank);
 
@@ -220,7 +227,7 @@ bind gq_top gq_cover_chk #(
     .arm_armed        (arm_armed),
     .arm_active_bank  (arm_active_bank),
     .arm_bank_change  (arm_bank_change),
-    .arm_swap_done    (u_arm.arm_swap_done),
+    .arm_swap_take    (arm_swap_take),
     .arm_disarm       (arm_disarm),
     .arm_status       (arm_status),
     .ev_uncorr        (net_ws_uncorr | net_hs_uncorr | pm_uncorr),

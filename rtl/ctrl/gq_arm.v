@@ -7,6 +7,7 @@ module gq_arm (
     prot_wr,
     bank_wr,
     bank_wr_bank,
+    bank_wr_busy,
     digest,
     cause_clr,
     cfg_cav_en,
@@ -62,6 +63,7 @@ module gq_arm (
   input wire prot_wr;
   input wire bank_wr;
   input wire bank_wr_bank;
+  input wire bank_wr_busy;
   input wire [CRC_W-1:0] digest;
   input wire [GQ_CAUSE_W-1:0] cause_clr;
   input wire [N_CAV-1:0] cfg_cav_en;
@@ -164,6 +166,7 @@ module gq_arm (
   assign arm_bank_change = arm_active_bank_q != arm_previous_bank_q;
 
   // SWAP CHECKS
+  wire arm_target_busy;
   wire arm_digest_match;
   wire arm_refill_done;
   wire arm_any_enabled;
@@ -172,7 +175,10 @@ module gq_arm (
   wire arm_checks_pass;
   wire arm_disarm_event;
 
-  assign arm_swap_take = arm_pending_q && arm_ready_q && boundary;
+  // A bank port write to the target holds the swap until it has completed and
+  // restarted the walk, so the digest never misses a write.
+  assign arm_target_busy = bank_wr_busy && bank_wr_bank == arm_target_q;
+  assign arm_swap_take = arm_pending_q && arm_ready_q && boundary && !arm_target_busy;
   assign arm_digest_match = arm_crc_result == digest;
   assign arm_refill_done = &(refill_full | ~cfg_cav_en);
   assign arm_any_enabled = |cfg_cav_en;
@@ -286,18 +292,10 @@ module gq_arm (
 
   // STATUS AND PULSES
   reg [SWAPS_W-1:0] arm_swaps_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg arm_swap_done;  // read by the bound checkers only
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arm_swaps_q   <= {SWAPS_W{1'b0}};
-      arm_swap_done <= 1'b0;
-    end else begin
-      if (arm_swap_take) arm_swaps_q <= arm_swaps_q + 1'b1;
-      arm_swap_done <= arm_swap_take;
-    end
+    if (!rst_n) arm_swaps_q <= {SWAPS_W{1'b0}};
+    else if (arm_swap_take) arm_swaps_q <= arm_swaps_q + 1'b1;
   end
 
   // The falling flag raises IRQ_STATUS.DISARM at its own edge, so the pulse

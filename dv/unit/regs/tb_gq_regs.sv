@@ -98,6 +98,7 @@ module tb_gq_regs;
   logic [              255:0] rg_bank_wdata;
   logic                       rg_bank_wr;
   logic                       rg_bank_wr_bank;
+  logic                       rg_bank_wr_busy;
   logic                       bank_ack;
   logic                       bank_err;
   logic [              255:0] bank_rdata;
@@ -109,6 +110,7 @@ module tb_gq_regs;
   logic [               63:0] rg_dma_addr;
   logic                       rg_dma_start;
   logic                       init_done;
+  logic                       pm_init_done;
   logic                       armed;
   logic [               31:0] arm_status;
   logic [               31:0] arm_crc_result;
@@ -201,6 +203,7 @@ module tb_gq_regs;
       .rg_bank_wdata  (rg_bank_wdata),
       .rg_bank_wr     (rg_bank_wr),
       .rg_bank_wr_bank(rg_bank_wr_bank),
+      .rg_bank_wr_busy(rg_bank_wr_busy),
       .bank_ack       (bank_ack),
       .bank_err       (bank_err),
       .bank_rdata     (bank_rdata),
@@ -212,6 +215,7 @@ module tb_gq_regs;
       .rg_dma_addr    (rg_dma_addr),
       .rg_dma_start   (rg_dma_start),
       .init_done      (init_done),
+      .pm_init_done   (pm_init_done),
       .armed          (armed),
       .arm_status     (arm_status),
       .arm_crc_result (arm_crc_result),
@@ -422,10 +426,15 @@ module tb_gq_regs;
   logic   [255:0] bank_mem                                                          [int];
   int             bank_reqs;
 
+  // BANK WRITE BUSY
+  bit             ref_setup_seen;
+  int             busy_cycles;
+
   function automatic void ref_reset();
     logic [31:0] mask, rst;
     bit prot;
     int touch;
+    ref_setup_seen = 0;
     ref_cfg.delete();
     ref_cnt.delete();
     for (int a = 0; a < 4096; a += 4) begin
@@ -469,7 +478,7 @@ module tb_gq_regs;
     case (addr)
       A_ID: v = 32'h4751_4453;
       A_BUILD: v = 32'(N_CAV) | 32'(N_CH) << 8 | 32'(N_LAYERS) << 16 | 32'h1 << 24;
-      A_STATUS: v = {28'b0, dma_status[0], pm_status[0], armed, init_done};
+      A_STATUS: v = {28'b0, dma_status[0], pm_status[0], armed, init_done && pm_init_done};
       A_ARM_STATUS: v = arm_status;
       A_CRC: v = arm_crc_result;
       A_DISARM: v = 32'(arm_cause);
@@ -517,7 +526,7 @@ module tb_gq_regs;
 
   task automatic ref_cycle();
     bit done, wr_ok, exp_prot, exp_swap, exp_pop, exp_lat, exp_unfreeze, exp_start, exp_clear;
-    bit exp_bank_wr, is_cmd;
+    bit exp_bank_wr, is_cmd, exp_busy;
     logic [N_CAV-1:0] exp_touch, exp_mask;
     logic [5:0] exp_cause;
     logic [31:0] mask, rst;
@@ -611,6 +620,16 @@ module tb_gq_regs;
         );
       if (rg_bank_wr !== exp_bank_wr || (exp_bank_wr && rg_bank_wr_bank !== rg_bank_sel))
         $fatal(1, "cycle %0d: bank_wr %b, expected %b", cyc, rg_bank_wr, exp_bank_wr);
+
+      // A write command is busy in every cycle of its access phase, which holds a swap.
+      exp_busy = ref_setup_seen && psel && penable && pwrite && kind_of(addr) == K_CMD &&
+          !ref_error(1'b1, addr, pstrb, data) && data[0];
+      if (rg_bank_wr_busy !== exp_busy ||
+          (exp_busy && rg_bank_wr_bank !== ref_cfg[A_BANK_ADDR][16]))
+        $fatal(1, "cycle %0d: bank write busy %b, expected %b", cyc, rg_bank_wr_busy, exp_busy);
+      if (exp_busy) busy_cycles++;
+      if (done) ref_setup_seen = 0;
+      else if (psel && !penable) ref_setup_seen = 1;
       if (irq !== irq_expect) $fatal(1, "cycle %0d: irq %b, expected %b", cyc, irq, irq_expect);
       if (wk_expect_vld && rg_wk_reg_data !== wk_expect)
         $fatal(1, "cycle %0d: walk data %h, expected %h", cyc, rg_wk_reg_data, wk_expect);
@@ -929,6 +948,7 @@ module tb_gq_regs;
 
   task automatic random_status();
     init_done = 1'($urandom());
+    pm_init_done = 1'($urandom());
     armed = 1'($urandom());
     arm_status = $urandom();
     arm_crc_result = $urandom();
@@ -948,6 +968,7 @@ module tb_gq_regs;
   // values the block shows right after reset
   task automatic reset_status();
     init_done = 1'b0;
+    pm_init_done = 1'b0;
     armed = 1'b0;
     arm_status = '0;
     arm_crc_result = '0;
@@ -1184,6 +1205,17 @@ module tb_gq_regs;
     end
   endtask
 
+  // STATUS.INIT_DONE needs the post-mortem pass as well as the others
+  task automatic test_init_done();
+    for (int n = 0; n < 4; n++) begin
+      init_done = 1'(n);
+      pm_init_done = 1'(n >> 1);
+      @(negedge clk);
+      rd(A_STATUS, value);
+      if (value[0] !== (n == 3)) $fatal(1, "INIT_DONE %b with passes %b", value[0], 2'(n));
+    end
+  endtask
+
   task automatic test_traffic(int transfers);
     int pool[$];
     for (int a = 0; a < 4096; a += 4) if (kind_of(a) != K_UNUSED) pool.push_back(a);
@@ -1321,11 +1353,13 @@ module tb_gq_regs;
     test_counters();
     test_races();
     test_irq();
+    test_init_done();
     random_status();
     test_traffic(6000);
     test_reset_mid_transfer();
     test_traffic(1000);
 
+    if (busy_cycles == 0) $fatal(1, "no bank write command was seen busy");
     $display("PASS %s", TEST_NAME);
     $finish;
   end
