@@ -326,6 +326,39 @@ than about ``2E - DEADLINE`` cycles after the previous one gets a deadline
 miss. The miss disarms the block (cause ``DEADLINE``) and restarts no refill
 count.
 
+An evaluation reads its window buffer one cavity at a time, in cavity order,
+``P0`` cycles apart, where ``P0`` is the window period of layer 0 (the larger
+of ``ceil(24 / N_LANE)`` and ``N_CH / 8``, 4 in the default build). It takes
+the features of cavity 0 two cycles after it starts and releases the buffer
+in the cycle after it takes those of the last cavity. An evaluation that
+does not wait behind another starts at latency 39, so it takes the features
+of cavity ``c`` at latency ``41 + c * P0``. The start of an evaluation that
+waited is not shown at the ports.
+
+When the window buffers are recovered at the stall bound, we call the cycle
+of that stale declaration the recovery cycle ``R``. No evaluation may read a
+recovered buffer, so every evaluation whose trigger reference cycle is ``R``
+or earlier, and which takes the features of its last cavity after ``R``, is
+flushed:
+
+* it uses zero features for every cavity whose features it takes after
+  ``R``, and keeps those it took up to ``R``,
+* its valid windows (the tick record's field and the refill) become none,
+  so it counts toward no refill,
+* it releases no window buffer,
+* it still runs, and its decisions, deadline timing and latency figures are
+  those of any other evaluation.
+
+A flushed evaluation that is still waiting when ``R`` ends therefore uses
+zero features for every cavity. Because a flushed evaluation never releases,
+every release after ``R`` belongs to a window that opened after the
+recovery, and releases keep their one-to-one order with the triggers. A
+release in the cycle after ``R`` can only come from an evaluation that took
+its last features in ``R``, and it frees nothing, because both buffers are
+already free. Every enabled cavity takes its stale fault in ``R``, so the
+evaluations triggered before ``R`` leave its refill count at 0 in any case
+(see Refill).
+
 Feature arithmetic
 ------------------
 
@@ -955,16 +988,19 @@ once and repaired at the next edge:
 * every cavity's refill count and the enable edge that restarts it,
 * the clear-key window,
 * the configuration registers, the decision state and the permit phase,
-* the sequencer's trigger queue (valid bit, slot, cavity mask, skip marks and
-  age of both entries), its schedule (state, preload step and timer, layer,
-  layer cycle, step and window cavity), the slot, mask and skip marks of the
-  running evaluation, its init, done and boundary flags, and its three
-  deadline timers (valid, attached, decided cavities and age),
+* the sequencer's trigger queue (valid bit, slot, cavity mask, skip marks,
+  flush mark and age of both entries), its schedule (state, preload step and
+  timer, layer, layer cycle, step and window cavity), the slot, mask, skip
+  marks and flush mark of the running evaluation, its init, done and boundary
+  flags, and its three deadline timers (valid, attached, decided cavities and
+  age),
 * the decision strobe and cavity, and the output schedule (countdown, layer,
   step and cavity of the expected requantizer output),
 * the window events of the history rings (strobe, layer and cavity for three
-  cycles after a window) and the control of the MAC feed (busy, layer-0 flag,
-  slice, tag, and the valid, first, last and tag it hands to the array).
+  cycles after a window), the evaluation count that selects the ring slots,
+  the release of the window buffer, and the control of the MAC feed (busy,
+  layer-0 flag, slice, tag, and the valid, first, last and tag it hands to
+  the array).
 
 The permit pin flops are one per output copy and are voted by the external
 interlock. The CRC accumulator, state and result of the walk are single
@@ -981,6 +1017,10 @@ repeat, stall or misdirect a window, and it cannot drop a trigger or a
 deadline timer. Its latency counter only feeds ``MAX_LATENCY`` and the
 latency of the tick record, and its deadline miss flop is an event like the
 others in the table, so both are single.
+
+The features that the history unit hands to the post-mortem buffer, with
+their strobe and cavity, go only into the tick record and are single. An
+upset there changes the features of one cavity in one tick record.
 
 Decisions and layer outputs follow the voted schedule, not the tags that
 travel with a MAC pass. The decision of cavity ``c`` comes at a fixed cycle of
