@@ -455,6 +455,7 @@ module gq_top #(
       .trig_slot        (ing_trig_slot),
       .trig_valid       (ing_trig_valid),
       .flt_cav          (ing_flt_cav),
+      .net_trig_recover (1'b0),
       .net_feat_rd      (net_feat_rd),
       .net_feat_slot    (net_feat_slot),
       .net_feat_cav     (net_feat_cav),

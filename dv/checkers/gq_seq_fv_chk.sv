@@ -10,6 +10,8 @@ module gq_seq_fv_chk #(
     input logic             trig,
     input logic             trig_slot,
     input logic [N_CAV-1:0] trig_valid,
+    input logic             recover,
+    input logic             flush,
     input logic             sq_win,
     input logic [      3:0] sq_win_layer,
     input logic [   CW-1:0] sq_win_cav,
@@ -85,6 +87,7 @@ module gq_seq_fv_chk #(
   logic [N_CAV-1:0] wait_mask  [QUEUE];
   logic [QUEUE-1:0] wait_late;
   logic [QUEUE-1:0] wait_miss;
+  logic [QUEUE-1:0] wait_flush;
   logic [QUEUE-1:0] wait_due;
   logic [QUEUE-1:0] wait_lost;
   logic             queue_full;
@@ -111,13 +114,15 @@ module gq_seq_fv_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_vld  <= '0;
-      wait_age  <= '{default: 0};
-      wait_slot <= '0;
-      wait_mask <= '{default: '0};
-      wait_late <= '0;
-      wait_miss <= '0;
+      wait_vld   <= '0;
+      wait_age   <= '{default: 0};
+      wait_slot  <= '0;
+      wait_mask  <= '{default: '0};
+      wait_late  <= '0;
+      wait_miss  <= '0;
+      wait_flush <= '0;
     end else begin
+      automatic logic [QUEUE-1:0] flsh = wait_flush;
       automatic logic [QUEUE-1:0] vld = wait_vld;
       automatic int age[QUEUE] = wait_age;
       automatic logic [QUEUE-1:0] slot = wait_slot;
@@ -138,6 +143,7 @@ module gq_seq_fv_chk #(
             mask[j] = mask[j+1];
             late[j] = late[j+1];
             miss[j] = miss[j+1];
+            flsh[j] = flsh[j+1];
           end
           vld[QUEUE-1] = 1'b0;
         end
@@ -151,14 +157,25 @@ module gq_seq_fv_chk #(
         mask[fill] = trig_valid;
         late[fill] = init_done;
         miss[fill] = 1'b0;
+        flsh[fill] = 1'b0;
       end
 
-      wait_vld  <= vld;
-      wait_age  <= age;
-      wait_slot <= slot;
-      wait_mask <= mask;
-      wait_late <= late;
-      wait_miss <= miss;
+      // A recovery flushes every waiting trigger, the one taken in its cycle
+      // included.
+      if (recover) begin
+        for (int k = 0; k < QUEUE; k++) begin
+          mask[k] = '0;
+          flsh[k] = vld[k];
+        end
+      end
+
+      wait_vld   <= vld;
+      wait_age   <= age;
+      wait_slot  <= slot;
+      wait_mask  <= mask;
+      wait_late  <= late;
+      wait_miss  <= miss;
+      wait_flush <= flsh;
     end
   end
 
@@ -174,6 +191,51 @@ module gq_seq_fv_chk #(
   a_start_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> wait_vld[0] &&
                    sq_slot == wait_slot[0] && sq_valid == wait_mask[0]);
+
+  // FLUSH OF THE RUNNING EVALUATION
+  // The evaluation takes the features of cavity c P0 cycles apart from the
+  // cycle after its first window. A recovery up to the take of the last
+  // cavity flushes it, and a recovery in the cycle before the first window
+  // flushes the trigger that is about to start.
+  localparam int P0 = SLICES_L0 > RQ_GROUPS ? SLICES_L0 : RQ_GROUPS;
+  localparam int READ_END = (N_CAV - 1) * P0 + 1;
+
+  logic             run_flush;
+  logic [N_CAV-1:0] run_mask;
+  int               run_cycle;
+  logic             reading;
+  logic             flush_expect;
+
+  assign reading = eval_start || (run_cycle > 0 && run_cycle <= READ_END);
+  assign flush_expect = (eval_start ? wait_flush[0] : run_flush) || (recover && reading);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_flush <= 1'b0;
+      run_mask  <= '0;
+      run_cycle <= 0;
+    end else begin
+      if (eval_start) begin
+        run_cycle <= 1;
+        run_mask  <= recover ? '0 : wait_mask[0];
+      end else begin
+        if (run_cycle > 0 && run_cycle <= READ_END) run_cycle <= run_cycle + 1;
+        if (recover && reading) run_mask <= '0;
+      end
+      run_flush <= flush_expect;
+    end
+  end
+
+  a_flush_when_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) reading |-> flush == flush_expect);
+
+  a_mask_of_running :
+  assert property (
+      @(posedge clk) disable iff (!rst_n) run_cycle > 0 && !eval_start |-> sq_valid == run_mask);
+
+  a_flushed_mask_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) run_cycle > 0 && run_flush &&
+                   !eval_start |-> sq_valid == '0);
 
   a_features_ready :
   assert property (@(posedge clk) disable iff (!rst_n) eval_start &&
@@ -377,6 +439,8 @@ bind gq_seq gq_seq_fv_chk #(
     .trig         (trig),
     .trig_slot    (trig_slot),
     .trig_valid   (trig_valid),
+    .recover      (trig_recover),
+    .flush        (sq_flush),
     .sq_win       (sq_win),
     .sq_win_layer (sq_win_layer),
     .sq_win_cav   (sq_win_cav),

@@ -4,6 +4,7 @@ module gq_seq_fv (
     input logic          trig_slot,
     input logic [   1:0] trig_valid,
     input logic [   1:0] flt_cav,
+    input logic          trig_recover,
     input logic          hs_init_done,
     input logic          ws_init_done,
     input logic [  15:0] cfg_deadline,
@@ -92,6 +93,7 @@ module gq_seq_fv (
       .trig_slot       (trig_slot),
       .trig_valid      (trig_valid),
       .flt_cav         (flt_cav),
+      .trig_recover    (trig_recover),
       .hs_init_done    (hs_init_done),
       .ws_init_done    (ws_init_done),
       .sq_init_done    (sq_init_done),
@@ -102,6 +104,7 @@ module gq_seq_fv (
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
       .sq_skip         (),
+      .sq_flush        (),
       .ws_ld_busy      (ws_ld_busy),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),
@@ -126,7 +129,7 @@ module gq_seq_fv (
   // is high, both show the strobe or the valid bit of entry k cleared, which
   // outvotes copy c for that cycle, as an upset of two copies would.
   localparam int DEC_W = 1 + CAV_W;
-  localparam int TQ_W = 2 + 2 * N_CAV + GQ_OFS_W;
+  localparam int TQ_W = 3 + 2 * N_CAV + GQ_OFS_W;
 
   logic [DEC_W-1:0] dec_copy;
   logic [ TQ_W-1:0] tq0_copy;
@@ -472,6 +475,11 @@ module gq_seq_fv (
         mask[fill] = trig_valid;
         late[fill] = sq_init_done;
         miss[fill] = 1'b0;
+      end
+
+      // a recovery empties the mask of every waiting trigger
+      if (trig_recover) begin
+        for (int k = 0; k < 3; k++) mask[k] = '0;
       end
 
       wait_vld  <= vld;

@@ -466,6 +466,7 @@ class gq_tests_upset extends gq_tests_ctrl;
   bit swap_running;
   int voted_upsets[3];
   int sequencer_upsets;
+  int release_upsets;
   int walk_upsets[4];  // walk bank, walk done, previous bank, walk start
   int walk_upsets_in_swap[4];
   string walk_names[4] = '{"walk bank", "walk done", "previous bank", "walk start"};
@@ -484,6 +485,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       // while an arming swap runs, because a uniform draw over all units can leave one of them
       // without an upset during a swap.
       if (swap_running || $urandom_range(7, 0) == 0) number = up.vif.tmr_walk + walk_turn++ % 4;
+      else if ($urandom_range(15, 0) == 0) number = up.vif.tmr_release;
       walk_unit = number - up.vif.tmr_walk;
 
       @(negedge vif.clk);
@@ -493,6 +495,7 @@ class gq_tests_upset extends gq_tests_ctrl;
       if (copies[255:0] == 0) voted_missed++;
       voted_upsets[0]++;
       if (number >= up.vif.tmr_sequencer) sequencer_upsets++;
+      if (number == up.vif.tmr_release) release_upsets++;
       if (walk_unit >= 0 && walk_unit < 4) begin
         walk_upsets[walk_unit]++;
         if (swap_running) walk_upsets_in_swap[walk_unit]++;
@@ -574,10 +577,11 @@ class gq_tests_upset extends gq_tests_ctrl;
     voted_running = 0;
     env.wait_cycles(250);
     gq_log::info($sformatf(
-                 "single-copy upsets: %0d voted registers (%0d in the sequencer), %0d decision copies, %0d permit copies"
+                 "single-copy upsets: %0d voted registers (%0d in the sequencer, %0d of the buffer release), %0d decision copies, %0d permit copies"
                      ,
                  voted_upsets[0],
                  sequencer_upsets,
+                 release_upsets,
                  voted_upsets[1],
                  voted_upsets[2]
                  ));
@@ -601,6 +605,7 @@ class gq_tests_upset extends gq_tests_ctrl;
         gq_log::error($sformatf("no upset of the %s during an arming swap", walk_names[k]));
     if (voted_missed != 0)
       gq_log::error($sformatf("%0d voted register upsets left every copy equal", voted_missed));
+    if (release_upsets == 0) gq_log::error("no upset of the window-buffer release");
     env.finish();
     expect_armed(1, "armed before the control");
     voted_control(c);

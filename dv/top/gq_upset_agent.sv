@@ -70,7 +70,7 @@ module gq_upset_agent #(
   localparam int TMR_WALK_BASE = TMR_BASE_EXTRA + TMR_EXTRA;
   localparam int TMR_WALK = 4;
   localparam int TMR_SEQ_BASE = TMR_WALK_BASE + TMR_WALK;
-  localparam int TMR_SEQ = 10;
+  localparam int TMR_SEQ = 12;
 
   // WEIGHT BANKS
   initial begin
@@ -258,6 +258,7 @@ module gq_upset_agent #(
   initial begin
     bus.tmr_sequencer = TMR_SEQ_BASE;
     bus.tmr_deadline  = TMR_SEQ_BASE + 5;
+    bus.tmr_release   = TMR_SEQ_BASE + 11;
   end
 
   // QUEUE HEAD
@@ -305,6 +306,8 @@ module gq_upset_agent #(
   `GQ_UP_TMR(TMR_SEQ_BASE + 7, tb_top.dut.u_net.u_outsched.u_sched)
   `GQ_UP_TMR(TMR_SEQ_BASE + 8, tb_top.dut.u_net.u_hist.u_events)
   `GQ_UP_TMR(TMR_SEQ_BASE + 9, tb_top.dut.u_net.u_hist.u_feed)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 10, tb_top.dut.u_net.u_hist.u_count)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 11, tb_top.dut.u_net.u_hist.u_release)
 
   // DECISION COPIES
   // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops are

@@ -31,6 +31,7 @@ interface gq_upset_if;
   int             tmr_walk;  // first of the walk and bank-change units
   int             tmr_sequencer;  // first of the sequencer's units, the last ones
   int             tmr_deadline;  // unit of the sequencer's deadline timers
+  int             tmr_release;  // unit of the window-buffer release
   bit             decide_hooks;  // decision copies can be upset
   int             withheld_count;  // decision strobes suppressed so far
   longint         withheld_cycle;  // cycle of the latest one

@@ -8,6 +8,7 @@ module gq_hist (
     sq_slot,
     sq_valid,
     sq_end,
+    sq_flush,
     hs_feat_rd,
     hs_feat_slot,
     hs_feat_cav,
@@ -70,11 +71,12 @@ module gq_hist (
   input wire sq_slot;
   input wire [N_CAV-1:0] sq_valid;
   input wire sq_end;
+  input wire sq_flush;
   output wire hs_feat_rd;
   output wire hs_feat_slot;
   output wire [CAV_W-1:0] hs_feat_cav;
   input wire [GQ_FEAT_W-1:0] feat_data;
-  output reg hs_feat_release;
+  output wire hs_feat_release;
   output reg hs_feat_vld;
   output reg [CAV_W-1:0] hs_feat_use_cav;
   output reg [GQ_FEAT_W-1:0] hs_feat_use;
@@ -97,12 +99,20 @@ module gq_hist (
   output wire hs_init_done;
 
   // EVALUATION COUNT
-  reg [N_LAYERS-1:0] hs_t_q;  // t mod 2^N_LAYERS covers the deepest ring
+  // Voted, because a flipped count would shift the ring slots of every later
+  // evaluation, which then sees its history out of order.
+  wire [N_LAYERS-1:0] hs_t_q;  // t mod 2^N_LAYERS covers the deepest ring
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hs_t_q <= {N_LAYERS{1'b0}};
-    else if (sq_end) hs_t_q <= hs_t_q + 1'b1;
-  end
+  gq_tmr_reg #(
+      .W  (N_LAYERS),
+      .RST({N_LAYERS{1'b0}})
+  ) u_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (sq_end),
+      .d    (hs_t_q + 1'b1),
+      .q    (hs_t_q)
+  );
 
   // WINDOW EVENTS
   // The delayed events are voted like the schedule, because they pick the
@@ -168,19 +178,32 @@ module gq_hist (
 
   wire [GQ_FEAT_W-1:0] hs_x0;
 
-  assign hs_x0 = sq_valid[hs_ev1_cav_q] ? feat_data : {GQ_FEAT_W{1'b0}};
+  assign hs_x0 = sq_valid[hs_ev1_cav_q] && !sq_flush ? feat_data : {GQ_FEAT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hs_feat_vld     <= 1'b0;
-      hs_feat_release <= 1'b0;
       hs_feat_use_cav <= {CAV_W{1'b0}};
     end else begin
-      hs_feat_vld     <= hs_ev1_l0;
-      hs_feat_release <= hs_ev1_l0 && hs_ev1_cav_q == LAST_CAV;
+      hs_feat_vld <= hs_ev1_l0;
       if (hs_ev1_l0) hs_feat_use_cav <= hs_ev1_cav_q;
     end
   end
+
+  // BUFFER RELEASE
+  // Voted, because a false release frees a waiting window buffer early and a
+  // lost one stalls the stream. A flushed evaluation releases nothing, since
+  // its buffer may already hold a window that opened after the recovery.
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b0)
+  ) u_release (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (hs_ev1_l0 && hs_ev1_cav_q == LAST_CAV && !sq_flush),
+      .q    (hs_feat_release)
+  );
 
   always @(posedge clk) begin
     if (hs_ev1_l0) hs_feat_use <= hs_x0;

@@ -6,6 +6,7 @@ module gq_net (
     trig_slot,
     trig_valid,
     flt_cav,
+    net_trig_recover,
     net_feat_rd,
     net_feat_slot,
     net_feat_cav,
@@ -75,6 +76,7 @@ module gq_net (
   input wire trig_slot;
   input wire [N_CAV-1:0] trig_valid;
   input wire [N_CAV-1:0] flt_cav;
+  input wire net_trig_recover;
   output wire net_feat_rd;
   output wire net_feat_slot;
   output wire [CAV_W-1:0] net_feat_cav;
@@ -178,6 +180,7 @@ module gq_net (
   wire [           N_CAV-1:0] sq_valid;
   wire                        sq_end;
   wire [           N_CAV-1:0] sq_skip;
+  wire                        sq_flush;
   wire                        hs_init_done;
 
   // REFILL RESTARTS
@@ -356,6 +359,7 @@ module gq_net (
       .sq_slot        (sq_slot),
       .sq_valid       (sq_valid),
       .sq_end         (sq_end),
+      .sq_flush       (sq_flush),
       .hs_feat_rd     (net_feat_rd),
       .hs_feat_slot   (net_feat_slot),
       .hs_feat_cav    (net_feat_cav),
@@ -395,6 +399,7 @@ module gq_net (
       .trig_slot       (trig_slot),
       .trig_valid      (trig_valid),
       .flt_cav         (flt_cav),
+      .trig_recover    (net_trig_recover),
       .hs_init_done    (hs_init_done),
       .ws_init_done    (ws_init_done),
       .sq_init_done    (net_init_done),
@@ -405,6 +410,7 @@ module gq_net (
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
       .sq_skip         (sq_skip),
+      .sq_flush        (sq_flush),
       .ws_ld_busy      (ws_ld_busy),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),

@@ -6,6 +6,7 @@ module gq_seq (
     trig_slot,
     trig_valid,
     flt_cav,
+    trig_recover,
     hs_init_done,
     ws_init_done,
     sq_init_done,
@@ -16,6 +17,7 @@ module gq_seq (
     sq_valid,
     sq_end,
     sq_skip,
+    sq_flush,
     ws_ld_busy,
     sq_ld_start,
     sq_ld_layer,
@@ -81,6 +83,7 @@ module gq_seq (
   localparam BOUND_REL = DEC_REL + 1;
   localparam FLIP_REL = GQ_HS_MAC_DELAY - 1;
   localparam LOAD_REL = GQ_HS_MAC_DELAY + LD_OFS;
+  localparam READ_REL = (N_CAV - 1) * P0 + 1;  // features of the last cavity taken
   localparam P0_END = P0 - 1;
   localparam PN_END = PN - 1;
 
@@ -90,6 +93,7 @@ module gq_seq (
   localparam [CYC_W-1:0] C_BOUND = BOUND_REL[CYC_W-1:0];
   localparam [CYC_W-1:0] C_FLIP = FLIP_REL[CYC_W-1:0];
   localparam [CYC_W-1:0] C_LOAD = LOAD_REL[CYC_W-1:0];
+  localparam [CYC_W-1:0] C_READ_END = READ_REL[CYC_W-1:0];
   localparam [STEP_W-1:0] C_P0_END = P0_END[STEP_W-1:0];
   localparam [STEP_W-1:0] C_PN_END = PN_END[STEP_W-1:0];
 
@@ -129,6 +133,7 @@ module gq_seq (
   input wire trig_slot;
   input wire [N_CAV-1:0] trig_valid;
   input wire [N_CAV-1:0] flt_cav;
+  input wire trig_recover;
   input wire hs_init_done;
   input wire ws_init_done;
   output wire sq_init_done;
@@ -139,6 +144,7 @@ module gq_seq (
   output wire [N_CAV-1:0] sq_valid;
   output wire sq_end;
   output wire [N_CAV-1:0] sq_skip;
+  output wire sq_flush;
   input wire ws_ld_busy;
   output wire sq_ld_start;
   output wire [GQ_LAYER_W-1:0] sq_ld_layer;
@@ -160,9 +166,9 @@ module gq_seq (
   // Everything that decides the cavity of a window or decision, or whether it
   // is issued, is voted. The latency counters only time and report, so they
   // stay single.
-  localparam TQ_W = 2 + 2 * N_CAV + GQ_OFS_W;
+  localparam TQ_W = 3 + 2 * N_CAV + GQ_OFS_W;
   localparam SCHED_W = 5 + PRE_W + GQ_LAYER_W + CYC_W + STEP_W + WCAV_W;
-  localparam EVAL_W = 1 + 2 * N_CAV;
+  localparam EVAL_W = 2 + 2 * N_CAV;
 
   // TRIGGER QUEUE
   // Two entries cover every case that the two window buffers allow. Entry 0 is
@@ -175,6 +181,8 @@ module gq_seq (
   wire [   N_CAV-1:0] sq_tq1_mask_q;
   wire [   N_CAV-1:0] sq_tq0_skip_q;
   wire [   N_CAV-1:0] sq_tq1_skip_q;
+  wire                sq_tq0_flush_q;
+  wire                sq_tq1_flush_q;
   wire [GQ_OFS_W-1:0] sq_tq0_age_q;
   wire [GQ_OFS_W-1:0] sq_tq1_age_q;
   reg                 sq_tq0_d;
@@ -185,6 +193,8 @@ module gq_seq (
   reg  [   N_CAV-1:0] sq_tq1_mask_d;
   reg  [   N_CAV-1:0] sq_tq0_skip_d;
   reg  [   N_CAV-1:0] sq_tq1_skip_d;
+  reg                 sq_tq0_flush_d;
+  reg                 sq_tq1_flush_d;
   reg  [GQ_OFS_W-1:0] sq_tq0_age_d;
   reg  [GQ_OFS_W-1:0] sq_tq1_age_d;
   wire [         1:0] sq_state_q;
@@ -197,34 +207,48 @@ module gq_seq (
   assign sq_start   = sq_state_q == ST_IDLE && sq_tq0_q && sq_tq0_age_q >= C_AGE_START;
 
   always @(*) begin
-    sq_tq0_d      = sq_tq0_q;
-    sq_tq1_d      = sq_tq1_q;
-    sq_tq0_slot_d = sq_tq0_slot_q;
-    sq_tq1_slot_d = sq_tq1_slot_q;
-    sq_tq0_mask_d = sq_tq0_mask_q;
-    sq_tq1_mask_d = sq_tq1_mask_q;
-    sq_tq0_age_d  = sq_tq0_age;
-    sq_tq1_age_d  = sq_tq1_age;
+    sq_tq0_d       = sq_tq0_q;
+    sq_tq1_d       = sq_tq1_q;
+    sq_tq0_slot_d  = sq_tq0_slot_q;
+    sq_tq1_slot_d  = sq_tq1_slot_q;
+    sq_tq0_mask_d  = sq_tq0_mask_q;
+    sq_tq1_mask_d  = sq_tq1_mask_q;
+    sq_tq0_age_d   = sq_tq0_age;
+    sq_tq1_age_d   = sq_tq1_age;
+    sq_tq0_flush_d = sq_tq0_flush_q;
+    sq_tq1_flush_d = sq_tq1_flush_q;
 
     if (sq_start) begin
-      sq_tq0_d      = sq_tq1_q || trig;
-      sq_tq0_slot_d = sq_tq1_q ? sq_tq1_slot_q : trig_slot;
-      sq_tq0_mask_d = sq_tq1_q ? sq_tq1_mask_q : trig_valid;
-      sq_tq0_age_d  = sq_tq1_q ? sq_tq1_age : C_AGE_NEW;
-      sq_tq1_d      = sq_tq1_q && trig;
-      sq_tq1_slot_d = trig_slot;
-      sq_tq1_mask_d = trig_valid;
-      sq_tq1_age_d  = C_AGE_NEW;
+      sq_tq0_d       = sq_tq1_q || trig;
+      sq_tq0_slot_d  = sq_tq1_q ? sq_tq1_slot_q : trig_slot;
+      sq_tq0_mask_d  = sq_tq1_q ? sq_tq1_mask_q : trig_valid;
+      sq_tq0_age_d   = sq_tq1_q ? sq_tq1_age : C_AGE_NEW;
+      sq_tq0_flush_d = sq_tq1_q && sq_tq1_flush_q;
+      sq_tq1_d       = sq_tq1_q && trig;
+      sq_tq1_slot_d  = trig_slot;
+      sq_tq1_mask_d  = trig_valid;
+      sq_tq1_age_d   = C_AGE_NEW;
+      sq_tq1_flush_d = 1'b0;
     end else if (trig && !sq_tq0_q) begin
-      sq_tq0_d      = 1'b1;
-      sq_tq0_slot_d = trig_slot;
-      sq_tq0_mask_d = trig_valid;
-      sq_tq0_age_d  = C_AGE_NEW;
+      sq_tq0_d       = 1'b1;
+      sq_tq0_slot_d  = trig_slot;
+      sq_tq0_mask_d  = trig_valid;
+      sq_tq0_age_d   = C_AGE_NEW;
+      sq_tq0_flush_d = 1'b0;
     end else if (trig && !sq_tq1_q) begin
-      sq_tq1_d      = 1'b1;
-      sq_tq1_slot_d = trig_slot;
-      sq_tq1_mask_d = trig_valid;
-      sq_tq1_age_d  = C_AGE_NEW;
+      sq_tq1_d       = 1'b1;
+      sq_tq1_slot_d  = trig_slot;
+      sq_tq1_mask_d  = trig_valid;
+      sq_tq1_age_d   = C_AGE_NEW;
+      sq_tq1_flush_d = 1'b0;
+    end
+
+    // recovered window buffers
+    if (trig_recover) begin
+      sq_tq0_mask_d  = {N_CAV{1'b0}};
+      sq_tq1_mask_d  = {N_CAV{1'b0}};
+      sq_tq0_flush_d = sq_tq0_d;
+      sq_tq1_flush_d = sq_tq1_d;
     end
   end
 
@@ -253,8 +277,8 @@ module gq_seq (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    ({sq_tq0_d, sq_tq0_slot_d, sq_tq0_mask_d, sq_tq0_skip_d, sq_tq0_age_d}),
-      .q    ({sq_tq0_q, sq_tq0_slot_q, sq_tq0_mask_q, sq_tq0_skip_q, sq_tq0_age_q})
+      .d    ({sq_tq0_d, sq_tq0_slot_d, sq_tq0_mask_d, sq_tq0_skip_d, sq_tq0_flush_d, sq_tq0_age_d}),
+      .q    ({sq_tq0_q, sq_tq0_slot_q, sq_tq0_mask_q, sq_tq0_skip_q, sq_tq0_flush_q, sq_tq0_age_q})
   );
 
   gq_tmr_reg #(
@@ -264,8 +288,8 @@ module gq_seq (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    ({sq_tq1_d, sq_tq1_slot_d, sq_tq1_mask_d, sq_tq1_skip_d, sq_tq1_age_d}),
-      .q    ({sq_tq1_q, sq_tq1_slot_q, sq_tq1_mask_q, sq_tq1_skip_q, sq_tq1_age_q})
+      .d    ({sq_tq1_d, sq_tq1_slot_d, sq_tq1_mask_d, sq_tq1_skip_d, sq_tq1_flush_d, sq_tq1_age_d}),
+      .q    ({sq_tq1_q, sq_tq1_slot_q, sq_tq1_mask_q, sq_tq1_skip_q, sq_tq1_flush_q, sq_tq1_age_q})
   );
 
   // STATE
@@ -400,13 +424,22 @@ module gq_seq (
   assign sq_wt_flip   = sq_pre_flip || (sq_run && !sq_layer0 && sq_lcyc_q == C_FLIP);
 
   // EVALUATION
+  // A recovery flushes the running evaluation only while it has features
+  // left to take, because a finished read has already released its buffer.
   wire             sq_slot_q;
   wire [N_CAV-1:0] sq_valid_q;
+  wire             sq_flush_q;
   wire             sq_slot_d;
   wire [N_CAV-1:0] sq_valid_d;
+  wire             sq_flush_d;
+  wire             sq_reading;
+  wire             sq_flush_now;
 
-  assign sq_slot_d  = sq_start ? sq_tq0_slot_q : sq_slot_q;
-  assign sq_valid_d = sq_start ? sq_tq0_mask_q : sq_valid_q;
+  assign sq_reading = sq_start || (sq_run && sq_layer0 && sq_lcyc_q <= C_READ_END);
+  assign sq_flush_now = trig_recover && sq_reading;
+  assign sq_slot_d = sq_start ? sq_tq0_slot_q : sq_slot_q;
+  assign sq_valid_d = sq_flush_now ? {N_CAV{1'b0}} : sq_start ? sq_tq0_mask_q : sq_valid_q;
+  assign sq_flush_d = sq_flush_now || (sq_start ? sq_tq0_flush_q : sq_flush_q);
 
   gq_tmr_reg #(
       .W  (EVAL_W),
@@ -415,8 +448,8 @@ module gq_seq (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    ({sq_slot_d, sq_valid_d, sq_skip_d}),
-      .q    ({sq_slot_q, sq_valid_q, sq_skip_q})
+      .d    ({sq_slot_d, sq_valid_d, sq_skip_d, sq_flush_d}),
+      .q    ({sq_slot_q, sq_valid_q, sq_skip_q, sq_flush_q})
   );
 
   // Init, done and boundary are voted like the schedule, because they gate the
@@ -436,6 +469,7 @@ module gq_seq (
   assign sq_valid      = sq_valid_q;
   assign sq_end        = sq_eval_done;
   assign sq_skip       = sq_skip_q;
+  assign sq_flush      = sq_flush_q || sq_flush_now;
   assign sq_eval_valid = sq_valid_q;
 
   // DECISIONS

@@ -51,6 +51,7 @@ module tb_gq_deadline;
   logic [     N_CAV-1:0] sq_valid;
   logic                  sq_end;
   logic [     N_CAV-1:0] sq_skip;
+  logic                  sq_flush;
   logic                  sq_ld_start;
   logic [GQ_LAYER_W-1:0] sq_ld_layer;
   logic                  sq_wt_flip;
@@ -75,6 +76,7 @@ module tb_gq_deadline;
       .trig_slot       (trig_slot),
       .trig_valid      ({N_CAV{1'b1}}),
       .flt_cav         ({N_CAV{1'b0}}),
+      .trig_recover    (1'b0),
       .hs_init_done    (init_done),
       .ws_init_done    (init_done),
       .sq_init_done    (sq_init_done),
@@ -85,6 +87,7 @@ module tb_gq_deadline;
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
       .sq_skip         (sq_skip),
+      .sq_flush        (sq_flush),
       .ws_ld_busy      (1'b0),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),

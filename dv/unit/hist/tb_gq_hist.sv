@@ -16,7 +16,8 @@ module tb_gq_hist #(
   localparam int CODE_W = ACT_VEC_W + gq_secded_r(ACT_VEC_W);
   localparam int TAG_W = GQ_LAYER_W + CAV_W;
   localparam int K = ACT_VEC_W;
-  localparam int N_EVAL = RF_TICKS + (1 << N_LAYERS) + 8;
+  localparam int FLUSH_EVALS = 12;  // recovery cases at the end of the run
+  localparam int N_EVAL = RF_TICKS + (1 << N_LAYERS) + 8 + FLUSH_EVALS;
   localparam int IDLE_CYCLES = 70000;  // past the range of the 16-bit latency counters
   localparam int WATCHDOG_CYCLES = N_EVAL * 2500 + IDLE_CYCLES + 20000;
   localparam int WS_INIT_CYCLES = 700;
@@ -43,6 +44,14 @@ module tb_gq_hist #(
   localparam int E_L0_SCRUB_DOUBLE = 17;
   localparam int E_RACE = 20;  // first of RACE_EVALS with scrub races
   localparam int RACE_EVALS = 40;
+  localparam int E_FLUSH = N_EVAL - FLUSH_EVALS;
+
+  // Window period of layer 0 and the latency at which an evaluation that
+  // did not wait takes the features of cavity 0, both from the specification.
+  localparam
+      int P0_SPEC = (24 + N_LANE - 1) / N_LANE > N_CH / 8 ? (24 + N_LANE - 1) / N_LANE : N_CH / 8;
+  localparam int TAKE_LATENCY = 41;
+  localparam int START_LATENCY = 39;
 
   logic clk;
   /* verilator lint_off SYNCASYNCNET */  // checkers sample the reset in disable iff
@@ -65,6 +74,7 @@ module tb_gq_hist #(
   logic                      trig;
   logic                      trig_slot;
   logic [         N_CAV-1:0] trig_valid;
+  logic                      trig_recover;
   logic                      net_feat_rd;
   logic                      net_feat_slot;
   logic [         CAV_W-1:0] net_feat_cav;
@@ -109,6 +119,7 @@ module tb_gq_hist #(
   logic [         N_CAV-1:0] sq_valid;
   logic                      sq_end;
   logic [         N_CAV-1:0] sq_skip;
+  logic                      sq_flush;
   logic                      net_dec_vld;
   logic [         CAV_W-1:0] net_dec_cav;
   logic [    GQ_SCORE_W-1:0] net_dec_score;
@@ -138,6 +149,7 @@ module tb_gq_hist #(
       .sq_slot        (sq_slot),
       .sq_valid       (sq_valid),
       .sq_end         (sq_end),
+      .sq_flush       (sq_flush),
       .hs_feat_rd     (net_feat_rd),
       .hs_feat_slot   (net_feat_slot),
       .hs_feat_cav    (net_feat_cav),
@@ -176,6 +188,7 @@ module tb_gq_hist #(
       .trig_slot       (trig_slot),
       .trig_valid      (trig_valid),
       .flt_cav         ('0),
+      .trig_recover    (trig_recover),
       .hs_init_done    (hs_init_done),
       .ws_init_done    (ws_init_done),
       .sq_init_done    (net_init_done),
@@ -186,6 +199,7 @@ module tb_gq_hist #(
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
       .sq_skip         (sq_skip),
+      .sq_flush        (sq_flush),
       .ws_ld_busy      (ws_ld_busy),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),
@@ -249,6 +263,17 @@ module tb_gq_hist #(
   logic [K-1:0] xref[N_LAYERS][N_CAV][N_EVAL];
   logic [GQ_FEAT_W-1:0] feat_of[N_EVAL][N_CAV];
   logic [N_CAV-1:0] mask_of[N_EVAL];
+  logic flushed[N_EVAL];
+  int flush_from[N_EVAL];  // first cavity read as zero by a flush
+  int trig_count;  // triggers issued so far
+  localparam int FLUSH_FULL = 5;  // cases 1, 2, 7, 9 and 10
+  localparam int FLUSH_PART = 2;  // cases 3 and 4
+
+  function automatic int flush_count();
+    int count = 0;
+    for (int e = 0; e < N_EVAL; e++) count += int'(flushed[e]);
+    return count;
+  endfunction
   int eval_index;  // evaluation in progress, -1 before the first
 
   // Expected corruption of one tap by a planted double-bit error.
@@ -261,6 +286,7 @@ module tb_gq_hist #(
     int u;
     u = eval - tap * (1 << layer);
     if (u < 0) return '0;
+    if (layer == 0 && cav >= flush_from[u]) return '0;
     return xref[layer][cav][u];
   endfunction
 
@@ -635,11 +661,13 @@ module tb_gq_hist #(
       end
 
       if (net_feat_vld) begin
-        if (net_feat_use !== xref[0][net_feat_use_cav][eval_index][GQ_FEAT_W-1:0])
+        if (net_feat_use !== tap_value(0, int'(net_feat_use_cav), eval_index, 0) [GQ_FEAT_W-1:0])
           $fatal(1, "features used for cavity %0d differ from the window", net_feat_use_cav);
         feat_uses <= feat_uses + 1;
       end
       if (net_feat_release) begin
+        if (flushed[eval_index])
+          $fatal(1, "flushed evaluation %0d released its buffer", eval_index);
         if (feat_uses + int'(net_feat_vld) != (eval_index + 1) * N_CAV)
           $fatal(1, "slot released before every feature was read");
         releases <= releases + 1;
@@ -704,7 +732,7 @@ module tb_gq_hist #(
   end
 
   // STIMULUS
-  task automatic trigger(int e);
+  task automatic trigger(int e, bit with_recover = 1'b0);
     logic [N_CAV-1:0] mask;
     bit valid;
     @(negedge clk);
@@ -727,8 +755,113 @@ module tb_gq_hist #(
     trig       = 1'b1;
     trig_slot  = 1'(e % 2);
     trig_valid = mask;
+    trig_count = trig_count + 1;
+    if (with_recover) recover(N_CAV);
     @(negedge clk);
-    trig = 1'b0;
+    trig         = 1'b0;
+    trig_recover = 1'b0;
+  endtask
+
+  // RECOVERY
+  // Raises the recovery pulse in the coming cycle and flushes the reference:
+  // every triggered evaluation that has not started loses all its features,
+  // and the running one loses those of cavity first_cav and up.
+  task automatic recover(int first_cav);
+    trig_recover = 1'b1;
+    if (eval_index >= 0 && first_cav < N_CAV) begin
+      flush_from[eval_index] = first_cav;
+      mask_of[eval_index] = '0;
+      flushed[eval_index] = 1'b1;
+    end
+    for (int e = eval_index + 1; e < trig_count; e++) begin
+      mask_of[e] = '0;
+      flushed[e] = 1'b1;
+    end
+  endtask
+
+  task automatic pulse_recover(int first_cav);
+    recover(first_cav);
+    @(negedge clk);
+    trig_recover = 1'b0;
+  endtask
+
+  // The negedge inside the cycle in which the evaluation takes the features
+  // of a cavity, checked against the specified latency when it did not wait.
+  task automatic wait_take(int e, int cav);
+    wait_l0_window(cav);
+    @(negedge clk);
+    if (cycle - eval_ref[e] != TAKE_LATENCY + cav * P0_SPEC)
+      $fatal(
+          1,
+          "evaluation %0d took cavity %0d at latency %0d, expected %0d",
+          e,
+          cav,
+          cycle - eval_ref[e],
+          TAKE_LATENCY + cav * P0_SPEC
+      );
+  endtask
+
+  // Recovery cases, each evaluation triggered with the engine idle unless
+  // noted. The pulse comes:
+  //   0  with no evaluation in the engine,
+  //   1  in the cycle of the trigger pulse,
+  //   2  in the cycle in which the evaluation starts,
+  //   3  as the evaluation takes the features of the middle cavity,
+  //   4  as it takes those of the last cavity,
+  //   5  in the cycle after that, which flushes nothing,
+  //   6  while evaluation 7 waits behind it,
+  //   8  while evaluations 9 and 10 wait behind it,
+  //   11 not at all, so the engine must run normally after the flushes.
+  task automatic flush_cases();
+    int e;
+    for (int i = 0; i < FLUSH_EVALS; i++) begin
+      e = E_FLUSH + i;
+      if (i == 7 || i == 9) begin
+        // past the reads of the running evaluation, and too young to start
+        @(posedge clk iff (sq_win && sq_win_layer == 0 && sq_win_cav == 0));
+        repeat (40) @(negedge clk);
+        trigger(e);
+        repeat (10) @(negedge clk);
+        if (i == 7) pulse_recover(N_CAV);
+      end else if (i == 10) begin
+        trigger(e);
+        repeat (10) @(negedge clk);
+        pulse_recover(N_CAV);
+      end else begin
+        wait_boundary(e);
+        repeat (PRE_MARGIN) @(negedge clk);
+        if (i == 0) begin
+          pulse_recover(N_CAV);
+          repeat (20) @(negedge clk);
+        end
+        if (i == 2 || i == 3 || i == 4 || i == 5) begin
+          fork
+            begin
+              automatic int eval = e;
+              automatic int index = i;
+              if (index == 2) begin
+                do @(negedge clk); while (!u_seq.sq_start);
+                if (cycle - eval_ref[eval] != START_LATENCY)
+                  $fatal(1, "evaluation %0d started at latency %0d", eval, cycle - eval_ref[eval]);
+                pulse_recover(N_CAV);
+              end else if (index == 3) begin
+                wait_take(eval, N_CAV / 2);
+                pulse_recover(N_CAV / 2);
+              end else begin
+                wait_take(eval, N_CAV - 1);
+                if (index == 4) begin
+                  pulse_recover(N_CAV - 1);
+                end else begin
+                  @(negedge clk);
+                  pulse_recover(N_CAV);
+                end
+              end
+            end
+          join_none
+        end
+        trigger(e, i == 1);
+      end
+    end
   endtask
 
   task automatic pulse_touch(int cav);
@@ -1025,10 +1158,16 @@ module tb_gq_hist #(
   endtask
 
   initial begin
-    rst_n         = 1'b0;
-    trig          = 1'b0;
-    trig_slot     = 1'b0;
-    trig_valid    = '0;
+    rst_n        = 1'b0;
+    trig         = 1'b0;
+    trig_slot    = 1'b0;
+    trig_valid   = '0;
+    trig_recover = 1'b0;
+    trig_count   = 0;
+    for (int e = 0; e < N_EVAL; e++) begin
+      flushed[e]    = 1'b0;
+      flush_from[e] = N_CAV;
+    end
     cfg_cav_en    = '1;
     cfg_touch     = '0;
     cfg_deadline  = GQ_DEADLINE_RST;
@@ -1052,7 +1191,7 @@ module tb_gq_hist #(
     repeat (200) @(negedge clk);
     trigger(1);
 
-    for (int e = 2; e < N_EVAL; e++) begin
+    for (int e = 2; e < E_FLUSH; e++) begin
       if (e % 9 == 4) begin
         // Held trigger, issued while the previous evaluation runs.
         @(posedge clk iff (sq_win && sq_win_layer == 0 && sq_win_cav == 0));
@@ -1094,6 +1233,7 @@ module tb_gq_hist #(
       if (e == E_IDLE) repeat (IDLE_CYCLES) @(negedge clk);
       trigger(e);
     end
+    flush_cases();
 
     wait (evals_done == N_EVAL);
     repeat (50) @(negedge clk);
@@ -1101,13 +1241,20 @@ module tb_gq_hist #(
     if (net_init_done !== 1'b1) $fatal(1, "init done never rose");
     if (decisions != N_EVAL * N_CAV)
       $fatal(1, "%0d decisions, expected %0d", decisions, N_EVAL * N_CAV);
-    if (releases != N_EVAL) $fatal(1, "%0d slot releases, expected %0d", releases, N_EVAL);
+    if (releases != N_EVAL - flush_count())
+      $fatal(1, "%0d slot releases, expected %0d", releases, N_EVAL - flush_count());
+    if (flush_count() != FLUSH_FULL + FLUSH_PART)
+      $fatal(
+          1, "%0d evaluations flushed, the cases plan %0d", flush_count(), FLUSH_FULL + FLUSH_PART
+      );
     if (misses == 0) $fatal(1, "no deadline miss was raised");
     if (wb_cancels == 0) $fatal(1, "no scrub write-back was cancelled by a ring write");
     if (l0_cancels == 0) $fatal(1, "no layer-0 write-back was cancelled by a ring write");
     if (saturated == 0) $fatal(1, "no refill count reached %0d", RF_TICKS);
     $display("evaluations %0d, passes %0d, corrections %0d, uncorrectable %0d, misses %0d", N_EVAL,
              pass_count, corr_events, uncorr_events, misses);
+    $display("recovery pulses flushed %0d evaluations whole and %0d after their first take",
+             FLUSH_FULL, FLUSH_PART);
     $display("write-backs cancelled by ring writes in layer 1: %0d, in layer 0: %0d", wb_cancels,
              l0_cancels);
     $display(
