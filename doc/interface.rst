@@ -144,7 +144,7 @@ reset. While the block is in reset:
 
 In the first cycle after reset ``s_axis_tready`` is 1 and the APB slave
 completes accesses with no wait state, so a beat or an APB access presented
-in that cycle is accepted at the next edge. Register reads return reset
+in that cycle is transferred at the next edge. Register reads return reset
 values.
 
 After reset every SRAM is written once with zero data and valid check bits
@@ -180,8 +180,31 @@ beat  bits   field
 
 ``TLAST`` is 0 on beat 0 and 1 on beat 1. Reserved bits are ignored. Samples
 taken at the same instant carry the same 16-bit sequence number for every
-cavity, and the number wraps from 65535 to 0. A sample counts as accepted in
-the cycle of the edge that accepts its beat 1.
+cavity, and the number wraps from 65535 to 0.
+
+Input slice
+~~~~~~~~~~~
+
+Beats enter through a two-entry register slice, which hands them on to the
+stream checks in arrival order and unchanged. ``s_axis_tready`` is driven from
+flops and has no combinational path from any ``s_axis_*`` input. The slice is
+empty in the first cycle after reset and is emptied by reset, so a beat held in
+it when reset asserts is lost.
+
+Let ``n`` be the number of beats the slice holds in a cycle. In every cycle out
+of reset, ``s_axis_tready`` is 1 exactly when ``n`` is 0 or 1. The number in
+the next cycle is ``n + a - t``, where ``a`` is 1 when a beat is transferred at
+the port in the cycle (``s_axis_tvalid`` and ``s_axis_tready`` both 1) and
+``t`` is 1 when the beat at the slice output is taken. The beat at the slice
+output is the oldest beat held. It is taken in every cycle in which ``n`` is
+at least 1, unless it waits under the stall rule (see Trigger) or the cycle is
+the bound cycle of a stall (see Stall bound).
+
+Everywhere else in this document, a beat is accepted in the cycle in which it
+is taken from the slice, and the stream checks, timers, stall cycles and
+trigger reference cycles count from that cycle. A sample counts as accepted in
+the cycle in which its beat 1 is taken. A beat transferred at the port in
+cycle ``k`` that does not wait is therefore accepted in cycle ``k + 1``.
 
 Windows
 ~~~~~~~
@@ -279,24 +302,27 @@ in effect. Latency figures count from the reference cycle, in which the
 latency is 0. The trigger is also issued when no cavity
 completed the window validly, and all cavities then evaluate zero features.
 
-``s_axis_tready`` is 1 whenever the block is out of reset, with one
-exception. The block keeps two window buffers, one for windows with an even
-number and one for odd numbers. A window's buffer is held from the acceptance
-of the closing sample that makes it the open window until the network has read
-the window's features, which happens within 64 cycles of the start of its
-evaluation. A beat taken as beat 0 (see Checks) whose sequence number has
-``seq[2:0] = 7`` waits, with ``s_axis_tready`` 0, while the buffer of its
-window number's parity is held by a different window. This applies to every
-such beat, whatever its ``TLAST``, cavity index, enable and synchronization,
-and whatever the window numbers of the held windows, so a beat 0 with
-``TLAST`` set can wait and raises its framing fault when it is accepted. A
-beat taken as beat 1 never waits, and neither does a beat dropped after a
-beat 1 without ``TLAST``. For example, with windows 10 and 11 held, the
-closing beat 0 of window 14 waits until window 10 is released. A controller
-that keeps to the 2 MS/s rate never sees this.
+The beat at the slice output is taken in every cycle, with one exception.
+The block keeps two window buffers, one for windows with an even number and
+one for odd numbers. A window's buffer is held from the acceptance of the
+closing sample that makes it the open window until the network has read the
+window's features, which happens within 64 cycles of the start of its
+evaluation. A beat at the slice output that would be taken as beat 0 (see
+Checks) and whose sequence number has ``seq[2:0] = 7`` waits in the slice
+while the buffer of its window number's parity is held by a different window.
+The rule looks only at that beat and at the buffers as they stand at the start
+of the cycle. It applies to every such beat, whatever its ``TLAST``, cavity
+index, enable and synchronization, and whatever the window numbers of the
+held windows, so a beat 0 with ``TLAST`` set can wait and raises its framing
+fault when it is accepted. A beat taken as beat 1 never waits, and neither
+does a beat dropped after a beat 1 without ``TLAST``. For example, with
+windows 10 and 11 held, the closing beat 0 of window 14 waits until window 10
+is released. While a beat waits the slice fills, and ``s_axis_tready`` falls
+once it holds two beats. A controller that keeps to the 2 MS/s rate never
+sees this.
 
-We call a cycle in which a beat waits (``s_axis_tvalid`` 1 and
-``s_axis_tready`` 0) a stall cycle. The idle and completion timers do not
+We call a cycle in which the slice holds a beat and the beat at its output
+waits a stall cycle. The idle and completion timers do not
 advance in a stall cycle and hold their value, while the skew timer advances
 in every cycle. A timer counts the cycles after its start event (the
 acceptance of the sample named in the Stale check) in which it advances. The
@@ -311,7 +337,7 @@ completes, so a timer that is already at or above its new limit declares in
 that cycle, or in its first later advancing cycle.
 
 Because the skew timer runs through a stall, the open window always
-triggers and every stall ends. A well-formed stream loses nothing to this,
+triggers and every stall of a legal stream ends. A well-formed stream loses nothing to this,
 because between the first and the last closing sample of a window it carries
 only closing samples of that window, and those never wait. The stall bounds
 the waiting triggers to two, so no trigger is lost however fast the stream
@@ -325,6 +351,48 @@ evaluation that starts at its own reference cycle, a window that closes less
 than about ``2E - DEADLINE`` cycles after the previous one gets a deadline
 miss. The miss disarms the block (cause ``DEADLINE``) and restarts no refill
 count.
+
+Stall bound
+~~~~~~~~~~~
+
+The longest stall of a legal stream is about 2,650 cycles: a window whose
+trigger is held over the init pass (up to 1,024 cycles), two evaluations
+ahead of the waiting beat at the large build's latency of up to about 780
+cycles each, and the 64-cycle read of the window buffer. A stall that lasts
+much longer means that a buffer will not be released, for example after a
+lost release, and it would stop the stream for good. The block therefore
+bounds it at ``GQ_STALL_LIMIT`` = 4,096 cycles, the next power of two above
+the legal stall.
+
+We number the consecutive cycles after reset in which ``s_axis_tready`` is 0,
+from 1 in the first cycle of a run. The number restarts at 1 after a cycle
+with ``s_axis_tready`` 1 and after the bound cycle. The bound cycle is the
+cycle numbered 4,096. In it:
+
+* the beat at the slice output waits whatever the stall rule says, so no beat
+  is accepted,
+* every enabled cavity is declared stale, synchronized or waiting, and takes
+  one stale fault with all of its effects (the ``FAULT_CAUSE[c]`` stale bit,
+  ``FAULT_STALE``, ``FAULT_CAV[c]``, ``IRQ_STATUS.STREAM``, a disarm of cause
+  ``STREAM`` and a restart of its refill count, see Refill),
+* no window triggers, even when the open window loses its last expected
+  cavity.
+
+An idle, completion or skew declaration of a cavity in the bound cycle is the
+same fault and counts once. With no cavity enabled there is no fault and no
+disarm. At the edge that ends the bound cycle the window buffers recover. Both
+buffers are free, no window is open or waits for its read, and the last
+triggered window is forgotten. A buffer release in the bound cycle has no
+further effect. Every evaluation that has not finished reading its window
+buffer by that edge, running or waiting, reads zero features for every
+cavity. It still decides and is timed as usual, and it counts toward no
+refill.
+
+In the cycle after the bound cycle the waiting beat meets free buffers and is
+taken, so ``s_axis_tready`` is 0 in that cycle (numbered 1 of a new run) and 1
+in the next. The cavities synchronize again on the stream's next opening
+samples, the refill counts start from 0, and the block can be armed again
+once every enabled cavity has refilled, as after any stale fault.
 
 Feature arithmetic
 ------------------
@@ -965,6 +1033,13 @@ once and repaired at the next edge:
 * the window events of the history rings (strobe, layer and cavity for three
   cycles after a window) and the control of the MAC feed (busy, layer-0 flag,
   slice, tag, and the valid, first, last and tag it hands to the array).
+* the ingest's framing state and bad-cavity flag, the valid bits of the input
+  slice, the stall count, the held, triggered and oldest state of the window
+  buffers and the window number each holds, the open window, its number and
+  skew timer, the last triggered window and its flag, the enable history,
+  every cavity's synchronized and first-sample flags, expected sequence
+  number, idle and completion timers and clean and done flags, and the trigger outputs
+  (trigger, slot, cavity mask and recovery pulse).
 
 The permit pin flops are one per output copy and are voted by the external
 interlock. The CRC accumulator, state and result of the walk are single
@@ -973,6 +1048,14 @@ flops. A flip there changes the walk's result, which then differs from
 already fails the digest and the flip turns that wrong result into exactly
 ``DIGEST``. The walk's start request and the bank-change restart come from
 voted state, so one flip can neither drop nor raise them.
+
+One upset in the ingest therefore cannot stall the stream, and cannot drop,
+add or repeat an evaluation or move it to the other window buffer. The data
+that travel with a beat or a sample stay single: the payload of the input
+slice, the registers that keep beat 0 (sequence number, cavity index and
+probe I/Q) until its beat 1, and the sample outputs to the feature front end
+and the backstop. A stall that still does not end, for example after a
+release lost to two upset copies, ends at the stall bound (see Trigger).
 
 The sequencer's window, load and flip strobes, the window's layer and cavity
 and the load layer are decoded from the voted schedule in the same cycle and
@@ -1086,19 +1169,22 @@ trip by up to ``PERSIST`` evaluations.
    * - sequencer latency counter
      - the latency of one evaluation in ``MAX_LATENCY`` and the tick record
      - reporting only, no effect on scores, permits or arming
-   * - ingest: framing, sequence and window tracking, stream timers
-     - a stream fault raised or lost, or one window marked valid or invalid
-       wrongly
-     - a raised fault disarms, which is fail-safe. A lost fault or a wrong
-       window is not covered
-   * - ingest trigger: the open-window state, the trigger pulse, its slot and
-       its cavity mask
-     - one evaluation dropped, added as a repeat of the last window, or run
-       on the other window buffer. The rings then take a missing or repeated
-       window as consecutive, and no deadline miss follows
-     - not covered. The refill counts stay full, so the block stays armed
+   * - ingest beat data: payload and ``TLAST`` of the input slice, and the
+       sequence number, cavity index and probe I/Q kept from beat 0
+     - one beat or one sample. The beat raises a framing fault, the sample
+       raises a gap or order fault on its own or another cavity, or it goes
+       with wrong data or to the wrong cavity to the backstop and into one
+       window's features
+     - a raised fault disarms, which is fail-safe. Wrong data are not
+       covered, as for the feature front end
+   * - ingest sample outputs: valid, cavity, sequence number, data,
+       discontinuity, in-window, first and last flags
+     - one sample of one cavity added, lost or changed at the backstop and
+       in one window's features
+     - not covered, persistence in part for the features
    * - event pulses on their way to the arm monitor and the counters
-       (uncorrectable ECC, schedule error, deadline miss, stream fault)
+       (uncorrectable ECC, schedule error, deadline miss, stream fault,
+       dropped sample)
      - one event raised or lost
      - a raised event disarms. A lost event needs the upset in the cycle of
        the event, so it takes two faults
@@ -1314,4 +1400,9 @@ DMA start while a drain runs                                ignored
 ring write and scrub write-back of the same word            the ring data win
 post-mortem record write and scrub write-back               the record wins
 two stream faults of different cavities                     both count
+stall bound and a stale declaration of the same cavity      one stale fault
+stall bound and a release of a window buffer                the buffers recover, the release has no further
+                                                            effect
+stall bound and the last expected cavity's declaration      no trigger, the open window is dropped
+stall bound and a beat that need not wait                   the beat waits and is taken in the next cycle
 ==========================================================  ====================================================
