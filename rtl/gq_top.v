@@ -124,6 +124,7 @@ module gq_top #(
   wire                        ing_trig;
   wire                        ing_trig_slot;
   wire [           N_CAV-1:0] ing_trig_valid;
+  wire                        ing_recover;
   wire [           N_CAV-1:0] ing_flt_gap;
   wire [           N_CAV-1:0] ing_flt_order;
   wire [           N_CAV-1:0] ing_flt_stale;
@@ -382,6 +383,7 @@ module gq_top #(
       .ing_trig       (ing_trig),
       .ing_trig_slot  (ing_trig_slot),
       .ing_trig_valid (ing_trig_valid),
+      .ing_recover    (ing_recover),
       .ing_flt_gap    (ing_flt_gap),
       .ing_flt_order  (ing_flt_order),
       .ing_flt_stale  (ing_flt_stale),

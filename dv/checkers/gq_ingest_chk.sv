@@ -1,11 +1,19 @@
 module gq_ingest_chk #(
-    parameter int N_CAV = 8
+    parameter int N_CAV = 8,
+    parameter int STALL_LIMIT = 4096
 ) (
     input logic             clk,
     input logic             rst_n,
     input logic             s_axis_tvalid,
     input logic             s_axis_tready,
-    input logic [     15:0] bus_seq,
+    input logic [     63:0] s_axis_tdata,
+    input logic             s_axis_tlast,
+    input logic [     63:0] head_data,
+    input logic             head_last,
+    input logic             beat_taken,
+    input logic             stall,
+    input logic             stall_bound,
+    input logic [     15:0] head_seq,
     input logic             in_beat0,
     input logic [      1:0] held,
     input logic             open,
@@ -15,20 +23,21 @@ module gq_ingest_chk #(
     input logic             feat_release,
     input logic             ing_smp_vld,
     input logic             ing_trig,
+    input logic             ing_recover,
     input logic [     12:0] trig_win,
     input logic [N_CAV-1:0] ing_flt_gap,
     input logic [N_CAV-1:0] ing_flt_order,
     input logic [N_CAV-1:0] ing_flt_stale
 );
 
-  // READY
-  logic [ 2:0] bus_pos;
-  logic [12:0] bus_win;
+  // STALL RULE
+  logic [ 2:0] head_pos;
+  logic [12:0] head_win;
   logic [12:0] slot_win;
 
-  assign bus_pos  = bus_seq[2:0];
-  assign bus_win  = bus_seq[15:3];
-  assign slot_win = bus_win[0] ? held_win1 : held_win0;
+  assign head_pos = head_seq[2:0];
+  assign head_win = head_seq[15:3];
+  assign slot_win = head_win[0] ? held_win1 : held_win0;
 
   // A reset that starts low from random initial state gives the simulator no
   // falling edge, so the check starts at the second clock edge.
@@ -44,15 +53,82 @@ module gq_ingest_chk #(
     if (!rst_n && settled) a_ready_in_reset : assert (!s_axis_tready);
   end
 
-  a_ready_drops_two_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready |-> s_axis_tvalid &&
-                   in_beat0 && bus_pos == 3'd7 && held[bus_win[0]] && slot_win != bus_win);
+  a_wait_two_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) stall && !stall_bound |-> in_beat0 &&
+                   head_pos == 3'd7 && held[head_win[0]] && slot_win != head_win);
+
+  // INPUT SLICE
+  // The slice is followed from the port alone: every transferred beat comes
+  // out unchanged and in order, and ready is low exactly while two are held.
+  logic [64:0] slice_beats[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_beats.delete();
+    end else begin
+      if (beat_taken) begin
+        a_taken_beat_held : assert (slice_beats.size() > 0);
+        if (slice_beats.size() > 0) begin
+          a_taken_beat_in_order : assert (slice_beats[0] == {head_last, head_data});
+          void'(slice_beats.pop_front());
+        end
+      end
+      if (s_axis_tvalid && s_axis_tready) slice_beats.push_back({s_axis_tlast, s_axis_tdata});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_ready_from_count : assert (s_axis_tready == (slice_beats.size() < 2));
+      a_taken_when_free : assert (beat_taken == (slice_beats.size() > 0 && !stall));
+    end
+  end
+
+  // STALL BOUND
+  // Cycles of ready low are counted from the port. The recovery pulse follows
+  // the last of STALL_LIMIT such cycles by one cycle, with every enabled
+  // cavity stale, no trigger and both buffers free.
+  int               low_run;
+  logic             bound_q;
+  logic [N_CAV-1:0] enabled_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_run <= 0;
+      bound_q <= 1'b0;
+    end else begin
+      bound_q <= !s_axis_tready && low_run == STALL_LIMIT - 1;
+      low_run <= (!s_axis_tready && low_run < STALL_LIMIT - 1) ? low_run + 1 : 0;
+    end
+  end
+
+  always @(posedge clk) enabled_q <= cfg_cav_en;
+
+  a_recover_at_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_recover == bound_q);
+
+  a_bound_cycle_from_port :
+  assert property (@(posedge clk) disable iff (!rst_n) stall_bound ==
+                   (!s_axis_tready && low_run == STALL_LIMIT - 1));
+
+  a_recover_stales_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_recover |-> ing_flt_stale == enabled_q);
+
+  a_recover_without_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_recover |-> !ing_trig);
+
+  a_recover_frees_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_recover |-> held == 2'b00 && !open);
+
+  a_ready_after_recover :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_recover |=> s_axis_tready);
 
   // Windows held while triggered and not yet read, counted from the ports.
   int outstanding;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) outstanding <= 0;
+    else if (ing_recover) outstanding <= 0;
     else outstanding <= outstanding + int'(ing_trig) - int'(feat_release && outstanding > 0);
   end
 
@@ -63,8 +139,8 @@ module gq_ingest_chk #(
   // closing beat of the other window of its parity too. A window that has
   // just triggered is counted one cycle after its trigger pulse.
   a_stall_needs_held_window :
-  assert property (
-      @(posedge clk) disable iff (!rst_n) !s_axis_tready |-> outstanding > 0 || open || ing_trig);
+  assert property (@(posedge clk) disable iff (!rst_n) stall &&
+                   !stall_bound |-> outstanding > 0 || open || ing_trig);
 
   // STALE TIMERS
   // The per-cavity timers sit in generate blocks of the bound module, so they
@@ -75,7 +151,7 @@ module gq_ingest_chk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) stalled_q <= 1'b0;
-    else stalled_q <= s_axis_tvalid && !s_axis_tready;
+    else stalled_q <= stall;
   end
 
   for (genvar c = 0; c < N_CAV; c++) begin : g_timer
@@ -93,7 +169,7 @@ module gq_ingest_chk #(
         property (@(posedge clk) disable iff (!rst_n) stalled_q |-> {idle, completion} == timers_q);
 
     a_stall_declares_by_skew_only :
-    assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready &&
+    assert property (@(posedge clk) disable iff (!rst_n) stall && !stall_bound &&
                      gq_ingest.stale_fire[c] |-> gq_ingest.skew_fire);
   end
 
@@ -164,13 +240,21 @@ module gq_ingest_chk #(
 endmodule
 
 bind gq_ingest gq_ingest_chk #(
-    .N_CAV(N_CAV)
+    .N_CAV      (N_CAV),
+    .STALL_LIMIT(GQ_STALL_LIMIT)
 ) u_ingest_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
-    .bus_seq      (s_axis_tdata[GQ_B0_SEQ_LSB+:GQ_SEQ_W]),
+    .s_axis_tdata (s_axis_tdata),
+    .s_axis_tlast (s_axis_tlast),
+    .head_data    (ing_head_data_q),
+    .head_last    (ing_head_last_q),
+    .beat_taken   (beat_taken),
+    .stall        (stall),
+    .stall_bound  (stall_bound),
+    .head_seq     (head_seq),
     .in_beat0     (in_beat0),
     .held         (ing_held_q),
     .open         (ing_open_q),
@@ -180,6 +264,7 @@ bind gq_ingest gq_ingest_chk #(
     .feat_release (feat_release),
     .ing_smp_vld  (ing_smp_vld),
     .ing_trig     (ing_trig),
+    .ing_recover  (ing_recover),
     .trig_win     (ing_trig_win_q),
     .ing_flt_gap  (ing_flt_gap),
     .ing_flt_order(ing_flt_order),

@@ -23,6 +23,7 @@ module gq_ingest (
     ing_trig,
     ing_trig_slot,
     ing_trig_valid,
+    ing_recover,
     ing_flt_gap,
     ing_flt_order,
     ing_flt_stale,
@@ -74,9 +75,10 @@ module gq_ingest (
   output reg ing_smp_inwin;
   output reg ing_smp_first;
   output reg ing_smp_last;
-  output reg ing_trig;
-  output reg ing_trig_slot;
-  output reg [N_CAV-1:0] ing_trig_valid;
+  output wire ing_trig;
+  output wire ing_trig_slot;
+  output wire [N_CAV-1:0] ing_trig_valid;
+  output wire ing_recover;  // buffers recovered at the stall bound
   output reg [N_CAV-1:0] ing_flt_gap;
   output reg [N_CAV-1:0] ing_flt_order;
   output reg [N_CAV-1:0] ing_flt_stale;
@@ -85,89 +87,161 @@ module gq_ingest (
 
   genvar c;
 
-  // BUS FIELDS
-  wire [GQ_SEQ_W-1:0] bus_seq;
-  wire [GQ_CAV_FIELD_W-1:0] bus_cav;
-  wire [POS_W-1:0] bus_pos;
-  wire [WIN_W-1:0] bus_win;
-  wire bus_slot;
+  // VOTED STATE WIDTHS
+  localparam SLICE_W = 2 + GQ_STALL_W;
+  localparam FRAME_W = 3;
+  localparam BUFFER_W = 5 + 2 * WIN_W;
+  localparam WINDOW_W = 2 + 2 * WIN_W + GQ_LIMIT_W + N_CAV;
+  localparam CAVITY_W = 4 + GQ_SEQ_W + GQ_LIMIT_W + WAIT_W;
+  localparam TRIGGER_W = 3 + N_CAV;
+  localparam STALL_LAST_COUNT = GQ_STALL_LIMIT - 1;
+  localparam [GQ_STALL_W-1:0] STALL_LAST = STALL_LAST_COUNT[GQ_STALL_W-1:0];
 
-  assign bus_seq  = s_axis_tdata[GQ_B0_SEQ_LSB+:GQ_SEQ_W];
-  assign bus_cav  = s_axis_tdata[GQ_B0_CAV_LSB+:GQ_CAV_FIELD_W];
-  assign bus_pos  = bus_seq[POS_W-1:0];
-  assign bus_win  = bus_seq[GQ_SEQ_W-1:POS_W];
-  assign bus_slot = bus_win[0];
+  // INPUT SLICE
+  wire ing_head_valid_q;
+  wire ing_skid_valid_q;
+  wire [GQ_STALL_W-1:0] ing_stall_count_q;
+  reg [GQ_AXIS_W-1:0] ing_head_data_q;
+  reg ing_head_last_q;
+  reg [GQ_AXIS_W-1:0] ing_skid_data_q;
+  reg ing_skid_last_q;
+  wire port_take;
+  wire head_load;
+  wire skid_load;
+  wire stall_bound;
+  wire stall;
+  wire beat_taken;
+  wire ing_head_valid_d;
+  wire ing_skid_valid_d;
+  wire [GQ_STALL_W-1:0] ing_stall_count_d;
+
+  // Ready is the skid entry's empty flag, gated by the reset copy that
+  // releases together with the block reset, so the port is ready in the first
+  // cycle after reset and no stream input reaches it.
+  assign s_axis_tready = rst_port_n && !ing_skid_valid_q;
+  assign port_take = s_axis_tvalid && s_axis_tready;
+
+  // The bound is reached in the last of GQ_STALL_LIMIT cycles with ready low.
+  assign stall_bound = ing_skid_valid_q && ing_stall_count_q == STALL_LAST;
+  assign ing_stall_count_d = (ing_skid_valid_q && !stall_bound) ?
+      ing_stall_count_q + 1'b1 : {GQ_STALL_W{1'b0}};
+
+  assign beat_taken = ing_head_valid_q && !stall;
+  assign head_load = !ing_head_valid_q || beat_taken;
+  assign skid_load = port_take && !head_load;
+  assign ing_head_valid_d = ing_skid_valid_q || port_take || !head_load;
+  assign ing_skid_valid_d = ing_skid_valid_q ? !beat_taken : skid_load;
+
+  always @(posedge clk) begin
+    if (head_load) begin
+      ing_head_data_q <= ing_skid_valid_q ? ing_skid_data_q : s_axis_tdata;
+      ing_head_last_q <= ing_skid_valid_q ? ing_skid_last_q : s_axis_tlast;
+    end
+    if (skid_load) begin
+      ing_skid_data_q <= s_axis_tdata;
+      ing_skid_last_q <= s_axis_tlast;
+    end
+  end
+
+  gq_tmr_reg #(
+      .W  (SLICE_W),
+      .RST({SLICE_W{1'b0}})
+  ) u_slice (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({ing_head_valid_d, ing_skid_valid_d, ing_stall_count_d}),
+      .q    ({ing_head_valid_q, ing_skid_valid_q, ing_stall_count_q})
+  );
+
+  // BEAT FIELDS
+  wire [GQ_SEQ_W-1:0] head_seq;
+  wire [GQ_CAV_FIELD_W-1:0] head_cav;
+  wire [POS_W-1:0] head_pos;
+  wire [WIN_W-1:0] head_win;
+  wire head_slot;
+
+  assign head_seq  = ing_head_data_q[GQ_B0_SEQ_LSB+:GQ_SEQ_W];
+  assign head_cav  = ing_head_data_q[GQ_B0_CAV_LSB+:GQ_CAV_FIELD_W];
+  assign head_pos  = head_seq[POS_W-1:0];
+  assign head_win  = head_seq[GQ_SEQ_W-1:POS_W];
+  assign head_slot = head_win[0];
 
   // WINDOW BUFFERS
-  reg [1:0] ing_held_q;  // buffer slot holds a window
-  reg [WIN_W-1:0] ing_held_win_q[0:1];
-  reg [1:0] ing_trg_q;  // held window has triggered
-  reg ing_old_q;  // slot of the oldest triggered window
+  wire [1:0] ing_held_q;  // buffer slot holds a window
+  wire [WIN_W-1:0] ing_held_win_q[0:1];
+  wire [1:0] ing_triggered_q;  // held window has triggered
+  wire ing_oldest_q;  // slot of the oldest triggered window
 
-  // HANDSHAKE
-  reg [1:0] ing_state_q;
+  // FRAMING STATE
+  wire [1:0] ing_state_q;
+  wire ing_b0_bad_q;
+  reg [1:0] ing_state_d;
+  reg ing_b0_bad_d;
   wire in_beat0;
   wire in_beat1;
-  wire stall;
-  wire beat_acc;
 
   assign in_beat0 = ing_state_q == ST_BEAT0;
   assign in_beat1 = ing_state_q == ST_BEAT1;
 
   // A closing beat 0 waits while its slot holds another window, and the idle
-  // and completion timers hold meanwhile.
-  assign stall = in_beat0 && s_axis_tvalid && bus_pos == POS_CLOSE && ing_held_q[bus_slot] &&
-      ing_held_win_q[bus_slot] != bus_win;
-
-  // Ready takes the synchronized reset directly to be ready in the first cycle
-  // after reset. The port copy has one load to keep the block reset slew off
-  // the stream inputs.
-  assign s_axis_tready = rst_port_n && !stall;
-  assign beat_acc = s_axis_tvalid && s_axis_tready;
+  // and completion timers hold meanwhile. In the bound cycle the beat waits
+  // too, so the recovery meets no sample.
+  assign stall = (ing_head_valid_q && in_beat0 && head_pos == POS_CLOSE && ing_held_q[head_slot] &&
+                  ing_held_win_q[head_slot] != head_win) || stall_bound;
 
   // FRAMING
   reg [GQ_SEQ_W-1:0] ing_b0_seq_q;
   reg [CAV_W-1:0] ing_b0_cav_q;
   reg [2*GQ_IQ_W-1:0] ing_b0_probe_q;
-  reg ing_b0_bad_q;
   wire b0_take;
   wire b0_bad_cav;
   wire b1_take;
   wire smp_take;
   wire frame_fault;
 
-  assign b0_take = beat_acc && in_beat0 && !s_axis_tlast;
-  assign b0_bad_cav = bus_cav >= CAV_LIMIT;
-  assign b1_take = beat_acc && in_beat1 && s_axis_tlast;
+  assign b0_take = beat_taken && in_beat0 && !ing_head_last_q;
+  assign b0_bad_cav = head_cav >= CAV_LIMIT;
+  assign b1_take = beat_taken && in_beat1 && ing_head_last_q;
   assign smp_take = b1_take && !ing_b0_bad_q;
-  assign frame_fault = (beat_acc && in_beat0 && s_axis_tlast) || (b0_take && b0_bad_cav) ||
-      (beat_acc && in_beat1 && !s_axis_tlast);
+  assign frame_fault = (beat_taken && in_beat0 && ing_head_last_q) || (b0_take && b0_bad_cav) ||
+      (beat_taken && in_beat1 && !ing_head_last_q);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_state_q  <= ST_BEAT0;
-      ing_b0_bad_q <= 1'b0;
-    end else if (beat_acc) begin
+  always @(*) begin
+    ing_state_d  = ing_state_q;
+    ing_b0_bad_d = ing_b0_bad_q;
+    if (beat_taken) begin
       case (ing_state_q)
         ST_BEAT0: begin
-          if (!s_axis_tlast) ing_state_q <= ST_BEAT1;
-          ing_b0_bad_q <= b0_bad_cav;
+          if (!ing_head_last_q) ing_state_d = ST_BEAT1;
+          ing_b0_bad_d = b0_bad_cav;
         end
         ST_BEAT1: begin
-          ing_state_q <= s_axis_tlast ? ST_BEAT0 : ST_SKIP;
+          ing_state_d = ing_head_last_q ? ST_BEAT0 : ST_SKIP;
         end
         default: begin
-          if (s_axis_tlast) ing_state_q <= ST_BEAT0;
+          if (ing_head_last_q) ing_state_d = ST_BEAT0;
         end
       endcase
     end
   end
 
+  gq_tmr_reg #(
+      .W  (FRAME_W),
+      .RST({ST_BEAT0, 1'b0})
+  ) u_frame (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({ing_state_d, ing_b0_bad_d}),
+      .q    ({ing_state_q, ing_b0_bad_q})
+  );
+
   always @(posedge clk) begin
     if (b0_take) begin
-      ing_b0_seq_q   <= bus_seq;
-      ing_b0_cav_q   <= bus_cav[CAV_W-1:0];
-      ing_b0_probe_q <= s_axis_tdata[GQ_B0_PQ_LSB+:2*GQ_IQ_W];
+      ing_b0_seq_q   <= head_seq;
+      ing_b0_cav_q   <= head_cav[CAV_W-1:0];
+      ing_b0_probe_q <= ing_head_data_q[GQ_B0_PQ_LSB+:2*GQ_IQ_W];
     end
   end
 
@@ -177,10 +251,10 @@ module gq_ingest (
   wire [N_CAV-1:0] have_vec;
 
   // SAMPLE CHECKS
-  reg ing_open_q;
-  reg [WIN_W-1:0] ing_open_win_q;
-  reg ing_trig_seen_q;
-  reg [WIN_W-1:0] ing_trig_win_q;
+  wire ing_open_q;
+  wire [WIN_W-1:0] ing_open_win_q;
+  wire ing_trig_seen_q;
+  wire [WIN_W-1:0] ing_trig_win_q;
   wire [CAV_W-1:0] cav;
   wire cav_en;
   wire commit;
@@ -233,12 +307,12 @@ module gq_ingest (
   assign opening = commit && last && !ing_open_q;
 
   // OPEN WINDOW AND SKEW TIMER
-  reg [GQ_LIMIT_W-1:0] ing_skew_q;
+  wire [GQ_LIMIT_W-1:0] ing_skew_q;
+  wire [N_CAV-1:0] ing_en_q;
   wire skew_fire;
   wire open_pre;
   wire [WIN_W-1:0] open_win_pre;
   wire [N_CAV-1:0] touch_now;
-  reg [N_CAV-1:0] ing_en_q;
 
   assign skew_fire = ing_open_q && ing_skew_q >= cfg_skew_limit;
   assign open_pre = ing_open_q || opening;
@@ -254,18 +328,25 @@ module gq_ingest (
 
   generate
     for (c = 0; c < N_CAV; c = c + 1) begin : g_cav
-      reg ing_sync_q;
-      reg ing_have_q;
-      reg [GQ_SEQ_W-1:0] ing_next_q;  // expected sequence number
-      reg [GQ_LIMIT_W-1:0] ing_idle_q;  // cycles since the latest sample
-      reg [WAIT_W-1:0] ing_wait_q;  // cycles since completion or synchronization, less a tick
-      reg ing_clean_q;  // window in progress untouched since its sample 0
-      reg ing_done_q;  // open window completed and untouched
+      wire ing_sync_q;
+      wire ing_have_q;
+      wire [GQ_SEQ_W-1:0] ing_next_q;  // expected sequence number
+      wire [GQ_LIMIT_W-1:0] ing_idle_q;  // cycles since the latest sample
+      wire [WAIT_W-1:0] ing_wait_q;  // cycles since completion or synchronization, less a tick
+      wire ing_clean_q;  // window in progress untouched since its sample 0
+      wire ing_done_q;  // open window completed and untouched
+      wire ing_sync_d;
+      wire ing_have_d;
+      wire [GQ_SEQ_W-1:0] ing_next_d;
+      wire [GQ_LIMIT_W-1:0] ing_idle_d;
+      wire [WAIT_W-1:0] ing_wait_d;
+      wire ing_clean_d;
+      wire ing_done_d;
       wire in_window;
       wire expected;
       wire idle_due;
       wire wait_due;
-      wire sync_after;
+      wire stale_timer;
       wire [WIN_W-1:0] next_win_after;
       wire wait_restart;
 
@@ -285,126 +366,132 @@ module gq_ingest (
       // A sample in the limit cycle keeps the cavity alive and defers a skew
       // fault by a cycle. The skew timer runs through a stall, because only it
       // can release a closing beat waiting behind the open window.
-      assign stale_fire[c] = cfg_cav_en[c] && ing_sync_q && !this_cav[c] &&
+      assign stale_timer = ing_sync_q && !this_cav[c] &&
           ((!stall && (idle_due || wait_due)) || (skew_fire && expected));
+      assign stale_fire[c] = cfg_cav_en[c] && (stale_timer || stall_bound);
 
-      assign sync_after = cfg_cav_en[c] && !stale_fire[c] && (this_cav[c] ? inwin : ing_sync_q);
+      assign ing_sync_d = cfg_cav_en[c] && !stale_fire[c] && (this_cav[c] ? inwin : ing_sync_q);
       assign
           next_win_after = this_cav[c] ? seq_next[GQ_SEQ_W-1:POS_W] : ing_next_q[GQ_SEQ_W-1:POS_W];
-      assign expect_after[c] = open_pre && sync_after && next_win_after == open_win_pre;
+      assign expect_after[c] = open_pre && ing_sync_d && next_win_after == open_win_pre;
 
       // A fault invalidates a window that is complete but not yet triggered.
       assign done_next[c] = (this_cav[c] && last) ? ing_clean_q && !touch_now[c] :
           ing_done_q && !touch_now[c] && !stale_fire[c] && !(this_cav[c] && fault);
       assign wait_restart = this_cav[c] && (last || (inwin && !ing_sync_q));
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ing_sync_q  <= 1'b0;
-          ing_have_q  <= 1'b0;
-          ing_next_q  <= {GQ_SEQ_W{1'b0}};
-          ing_idle_q  <= {GQ_LIMIT_W{1'b0}};
-          ing_wait_q  <= WAIT_START;
-          ing_clean_q <= 1'b0;
-          ing_done_q  <= 1'b0;
-        end else begin
-          ing_sync_q <= sync_after;
+      assign ing_have_d = cfg_cav_en[c] && (this_cav[c] || ing_have_q);
+      assign ing_next_d = this_cav[c] ? seq_next : ing_next_q;
+      assign ing_idle_d = this_cav[c] ? {{(GQ_LIMIT_W - 1) {1'b0}}, 1'b1} :
+          (!stall && ~&ing_idle_q) ? ing_idle_q + 1'b1 : ing_idle_q;
+      assign ing_wait_d = wait_restart ?
+          WAIT_START : (!stall && ing_wait_q != WAIT_TOP) ? ing_wait_q + 1'b1 : ing_wait_q;
+      assign ing_clean_d = (this_cav[c] && first) ? !touch_now[c] : ing_clean_q && !touch_now[c];
+      assign ing_done_d = done_next[c] && !trig_now;
 
-          if (!cfg_cav_en[c]) ing_have_q <= 1'b0;
-          else if (this_cav[c]) ing_have_q <= 1'b1;
-
-          if (this_cav[c]) ing_next_q <= seq_next;
-
-          if (this_cav[c]) ing_idle_q <= {{(GQ_LIMIT_W - 1) {1'b0}}, 1'b1};
-          else if (!stall && ~&ing_idle_q) ing_idle_q <= ing_idle_q + 1'b1;
-
-          if (wait_restart) ing_wait_q <= WAIT_START;
-          else if (!stall && ing_wait_q != WAIT_TOP) ing_wait_q <= ing_wait_q + 1'b1;
-
-          if (this_cav[c] && first) ing_clean_q <= !touch_now[c];
-          else if (touch_now[c]) ing_clean_q <= 1'b0;
-
-          ing_done_q <= done_next[c] && !trig_now;
-        end
-      end
+      gq_tmr_reg #(
+          .W  (CAVITY_W),
+          .RST({2'b00, {GQ_SEQ_W{1'b0}}, {GQ_LIMIT_W{1'b0}}, WAIT_START, 2'b00})
+      ) u_cavity (
+          .clk(clk),
+          .rst_n(rst_n),
+          .we(1'b1),
+          .d({ing_sync_d, ing_have_d, ing_next_d, ing_idle_d, ing_wait_d, ing_clean_d, ing_done_d}),
+          .q({ing_sync_q, ing_have_q, ing_next_q, ing_idle_q, ing_wait_q, ing_clean_q, ing_done_q})
+      );
     end
   endgenerate
 
-  assign trig_now = open_pre && expect_after == {N_CAV{1'b0}};
+  // The bound drops the open window without a trigger, because its buffer is
+  // recovered at the same edge and no evaluation may read it.
+  assign trig_now = open_pre && expect_after == {N_CAV{1'b0}} && !stall_bound;
 
   // TRIGGER AND OPEN WINDOW
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_open_q      <= 1'b0;
-      ing_open_win_q  <= {WIN_W{1'b0}};
-      ing_skew_q      <= {GQ_LIMIT_W{1'b0}};
-      ing_trig_seen_q <= 1'b0;
-      ing_trig_win_q  <= {WIN_W{1'b0}};
-      ing_en_q        <= {N_CAV{1'b0}};
-      ing_trig        <= 1'b0;
-      ing_trig_slot   <= 1'b0;
-      ing_trig_valid  <= {N_CAV{1'b0}};
-    end else begin
-      ing_open_q <= open_pre && !trig_now;
-      if (opening) ing_open_win_q <= win;
+  wire ing_open_d;
+  wire [WIN_W-1:0] ing_open_win_d;
+  wire [GQ_LIMIT_W-1:0] ing_skew_d;
+  wire ing_trig_seen_d;
+  wire [WIN_W-1:0] ing_trig_win_d;
 
-      if (opening) ing_skew_q <= {{(GQ_LIMIT_W - 1) {1'b0}}, 1'b1};
-      else if (ing_open_q && ~&ing_skew_q) ing_skew_q <= ing_skew_q + 1'b1;
+  assign ing_open_d = open_pre && !trig_now && !stall_bound;
+  assign ing_open_win_d = opening ? win : ing_open_win_q;
+  assign ing_skew_d = opening ? {{(GQ_LIMIT_W - 1) {1'b0}}, 1'b1} : (ing_open_q && ~&ing_skew_q) ?
+      ing_skew_q + 1'b1 : ing_skew_q;
 
-      // Forget the last triggered window while no enabled cavity is
-      // synchronized, so that a resumed stream is not compared with a stale
-      // window number.
-      if (trig_now) begin
-        ing_trig_seen_q <= 1'b1;
-        ing_trig_win_q  <= open_win_pre;
-      end else if ((sync_vec & cfg_cav_en) == {N_CAV{1'b0}}) begin
-        ing_trig_seen_q <= 1'b0;
-      end
+  // Forget the last triggered window while no enabled cavity is
+  // synchronized, so that a resumed stream is not compared with a stale
+  // window number.
+  assign ing_trig_seen_d = trig_now ||
+      (ing_trig_seen_q && (sync_vec & cfg_cav_en) != {N_CAV{1'b0}} && !stall_bound);
+  assign ing_trig_win_d = trig_now ? open_win_pre : ing_trig_win_q;
 
-      ing_en_q <= cfg_cav_en;
-      ing_trig <= trig_now;
-      if (trig_now) begin
-        ing_trig_slot  <= open_win_pre[0];
-        ing_trig_valid <= done_next;
-      end
-    end
-  end
+  gq_tmr_reg #(
+      .W  (WINDOW_W),
+      .RST({WINDOW_W{1'b0}})
+  ) u_window (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({ing_open_d, ing_open_win_d, ing_skew_d, ing_trig_seen_d, ing_trig_win_d, cfg_cav_en}),
+      .q    ({ing_open_q, ing_open_win_q, ing_skew_q, ing_trig_seen_q, ing_trig_win_q, ing_en_q})
+  );
+
+  // TRIGGER OUTPUTS
+  wire ing_trig_slot_d;
+  wire [N_CAV-1:0] ing_trig_valid_d;
+
+  assign ing_trig_slot_d  = trig_now ? open_win_pre[0] : ing_trig_slot;
+  assign ing_trig_valid_d = trig_now ? done_next : ing_trig_valid;
+
+  gq_tmr_reg #(
+      .W  (TRIGGER_W),
+      .RST({TRIGGER_W{1'b0}})
+  ) u_trigger (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({trig_now, ing_trig_slot_d, ing_trig_valid_d, stall_bound}),
+      .q    ({ing_trig, ing_trig_slot, ing_trig_valid, ing_recover})
+  );
 
   // BUFFER HOLD AND RELEASE
-  wire rel_ok;
-  wire [1:0] rel_hot;
-  wire [1:0] trg_rel;
-  wire old_rel;
-  wire [1:0] slot_hot;
-  wire [1:0] open_hot;
+  wire release_taken;
+  wire [1:0] release_mask;
+  wire [1:0] triggered_kept;
+  wire oldest_kept;
+  wire [1:0] slot_mask;
+  wire [1:0] open_mask;
+  wire [1:0] ing_held_d;
+  wire [1:0] ing_triggered_d;
+  wire ing_oldest_d;
+  wire [WIN_W-1:0] ing_held_win_d[0:1];
 
-  assign rel_ok   = feat_release && ing_trg_q[ing_old_q];
-  assign rel_hot  = rel_ok ? (2'b01 << ing_old_q) : 2'b00;
-  assign trg_rel  = ing_trg_q & ~rel_hot;
-  assign old_rel  = rel_ok ? !ing_old_q : ing_old_q;
-  assign slot_hot = 2'b01 << open_win_pre[0];
-  assign open_hot = opening ? (2'b01 << win[0]) : 2'b00;
+  assign release_taken = feat_release && ing_triggered_q[ing_oldest_q];
+  assign release_mask = release_taken ? (2'b01 << ing_oldest_q) : 2'b00;
+  assign triggered_kept = ing_triggered_q & ~release_mask;
+  assign oldest_kept = release_taken ? !ing_oldest_q : ing_oldest_q;
+  assign slot_mask = 2'b01 << open_win_pre[0];
+  assign open_mask = opening ? (2'b01 << win[0]) : 2'b00;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_held_q <= 2'b00;
-      ing_trg_q  <= 2'b00;
-      ing_old_q  <= 1'b0;
-    end else begin
-      ing_held_q <= (ing_held_q & ~rel_hot) | open_hot;
-      if (trig_now) begin
-        ing_trg_q <= trg_rel | slot_hot;
-        ing_old_q <= (trg_rel == 2'b00) ? open_win_pre[0] : old_rel;
-      end else begin
-        ing_trg_q <= trg_rel;
-        ing_old_q <= old_rel;
-      end
-    end
-  end
+  // The bound frees both buffers and forgets their order.
+  assign ing_held_d = stall_bound ? 2'b00 : (ing_held_q & ~release_mask) | open_mask;
+  assign ing_triggered_d = stall_bound ? 2'b00 :
+      trig_now ? triggered_kept | slot_mask : triggered_kept;
+  assign ing_oldest_d = !stall_bound &&
+      (trig_now && triggered_kept == 2'b00 ? open_win_pre[0] : oldest_kept);
+  assign ing_held_win_d[0] = (opening && !win[0]) ? win : ing_held_win_q[0];
+  assign ing_held_win_d[1] = (opening && win[0]) ? win : ing_held_win_q[1];
 
-  always @(posedge clk) begin
-    if (opening) ing_held_win_q[win[0]] <= win;
-  end
+  gq_tmr_reg #(
+      .W  (BUFFER_W),
+      .RST({BUFFER_W{1'b0}})
+  ) u_buffers (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({ing_held_d, ing_triggered_d, ing_oldest_d, ing_held_win_d[1], ing_held_win_d[0]}),
+      .q    ({ing_held_q, ing_triggered_q, ing_oldest_q, ing_held_win_q[1], ing_held_win_q[0]})
+  );
 
   // SAMPLE AND FAULT OUTPUTS
   always @(posedge clk or negedge rst_n) begin
@@ -439,10 +526,10 @@ module gq_ingest (
       ing_smp_seq <= seq;
       ing_smp_data[GQ_SMP_PI_LSB+:GQ_IQ_W] <= ing_b0_probe_q[GQ_B0_PI_LSB-GQ_B0_PQ_LSB+:GQ_IQ_W];
       ing_smp_data[GQ_SMP_PQ_LSB+:GQ_IQ_W] <= ing_b0_probe_q[0+:GQ_IQ_W];
-      ing_smp_data[GQ_SMP_FI_LSB+:GQ_IQ_W] <= s_axis_tdata[GQ_B1_FI_LSB+:GQ_IQ_W];
-      ing_smp_data[GQ_SMP_FQ_LSB+:GQ_IQ_W] <= s_axis_tdata[GQ_B1_FQ_LSB+:GQ_IQ_W];
-      ing_smp_data[GQ_SMP_RI_LSB+:GQ_IQ_W] <= s_axis_tdata[GQ_B1_RI_LSB+:GQ_IQ_W];
-      ing_smp_data[GQ_SMP_RQ_LSB+:GQ_IQ_W] <= s_axis_tdata[GQ_B1_RQ_LSB+:GQ_IQ_W];
+      ing_smp_data[GQ_SMP_FI_LSB+:GQ_IQ_W] <= ing_head_data_q[GQ_B1_FI_LSB+:GQ_IQ_W];
+      ing_smp_data[GQ_SMP_FQ_LSB+:GQ_IQ_W] <= ing_head_data_q[GQ_B1_FQ_LSB+:GQ_IQ_W];
+      ing_smp_data[GQ_SMP_RI_LSB+:GQ_IQ_W] <= ing_head_data_q[GQ_B1_RI_LSB+:GQ_IQ_W];
+      ing_smp_data[GQ_SMP_RQ_LSB+:GQ_IQ_W] <= ing_head_data_q[GQ_B1_RQ_LSB+:GQ_IQ_W];
     end
   end
 

@@ -65,6 +65,7 @@ module tb_gq_front;
   logic ing_trig;
   logic ing_trig_slot;
   logic [N_CAV-1:0] ing_trig_valid;
+  logic ing_recover;
   logic [N_CAV-1:0] ing_flt_gap;
   logic [N_CAV-1:0] ing_flt_order;
   logic [N_CAV-1:0] ing_flt_stale;
@@ -109,6 +110,7 @@ module tb_gq_front;
       .ing_trig       (ing_trig),
       .ing_trig_slot  (ing_trig_slot),
       .ing_trig_valid (ing_trig_valid),
+      .ing_recover    (ing_recover),
       .ing_flt_gap    (ing_flt_gap),
       .ing_flt_order  (ing_flt_order),
       .ing_flt_stale  (ing_flt_stale),
@@ -433,6 +435,14 @@ module tb_gq_front;
   logic [15:0] tb_skew_q;
   logic [15:0] tb_skew_qq;  // the window limit is registered once more
 
+  // INPUT SLICE AND WINDOW BUFFERS
+  // Beats are accepted when they leave the two-entry slice, which a closing
+  // beat 0 leaves only while no other window holds the buffer of its parity.
+  logic [64:0] tb_slice[$];
+  bit tb_held[2];
+  int tb_held_win[2];
+  int tb_triggered[$];
+
   logic [N_CAV-1:0] exp_gap;
   logic [N_CAV-1:0] exp_order;
   bit exp_frame;
@@ -587,6 +597,8 @@ module tb_gq_front;
           tb_open = 1'b1;
           tb_open_win = win;
           tb_open_at = at;
+          tb_held[win&1] = 1'b1;
+          tb_held_win[win&1] = win;
         end
       end
     end
@@ -641,6 +653,9 @@ module tb_gq_front;
       tb_stale_q = stale_limit;
       tb_skew_q = skew_limit;
       tb_skew_qq = GQ_SKEW_RST;
+      tb_slice.delete();
+      tb_held = '{0, 0};
+      tb_triggered.delete();
     end else begin
       // faults revealed by the samples of the previous edge
       if (ing_flt_gap !== exp_gap || ing_flt_order !== exp_order || ing_flt_frame !== exp_frame ||
@@ -746,6 +761,7 @@ module tb_gq_front;
         t.complete = int'(complete);
         t.at = cycle;
         trig_q.push_back(t);
+        tb_triggered.push_back(tb_open_win & 1);
         triggers++;
         tb_open = 0;
         tb_trig_seen = 1;
@@ -872,8 +888,28 @@ module tb_gq_front;
       end
 
       // beats accepted at this edge
+      if (s_axis_tready !== (tb_slice.size() < 2))
+        $fatal(
+            1,
+            "cycle %0d: s_axis_tready %b with %0d beats in the slice",
+            cycle,
+            s_axis_tready,
+            tb_slice.size()
+        );
       if (!s_axis_tready) tready_low++;
-      if (s_axis_tvalid && s_axis_tready) take_beat(s_axis_tdata, s_axis_tlast, cycle);
+      if (tb_slice.size() > 0) begin
+        int head_seq;
+        bit head_waits;
+        head_seq = int'(tb_slice[0][63:48]);
+        head_waits = state == 0 && (head_seq & 7) == 7 && tb_held[(head_seq>>3)&1] &&
+            tb_held_win[(head_seq>>3)&1] != (head_seq >> 3);
+        if (!head_waits) begin
+          take_beat(tb_slice[0][63:0], tb_slice[0][64], cycle);
+          void'(tb_slice.pop_front());
+        end
+      end
+      if (s_axis_tvalid && s_axis_tready) tb_slice.push_back({s_axis_tlast, s_axis_tdata});
+      if (feat_release && tb_triggered.size() > 0) tb_held[tb_triggered.pop_front()] = 1'b0;
     end
   end
 

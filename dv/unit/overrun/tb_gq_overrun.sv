@@ -16,6 +16,7 @@ module tb_gq_overrun;
   localparam int TICK = 1332;
   localparam int SAMPLE_GAP = TICK / 8;
   localparam int REFILL_W = N_LAYERS + 1;
+  localparam int STALL_LIMIT = 4096;  // cycles of ready low that end a stall
 
   // CLOCK, RESET AND WATCHDOG
   logic   clk;
@@ -53,6 +54,7 @@ module tb_gq_overrun;
   logic                      ing_trig;
   logic                      ing_trig_slot;
   logic [         N_CAV-1:0] ing_trig_valid;
+  logic                      ing_recover;
   logic [         N_CAV-1:0] ing_flt_gap;
   logic [         N_CAV-1:0] ing_flt_order;
   logic [         N_CAV-1:0] ing_flt_stale;
@@ -113,6 +115,7 @@ module tb_gq_overrun;
       .ing_trig       (ing_trig),
       .ing_trig_slot  (ing_trig_slot),
       .ing_trig_valid (ing_trig_valid),
+      .ing_recover    (ing_recover),
       .ing_flt_gap    (ing_flt_gap),
       .ing_flt_order  (ing_flt_order),
       .ing_flt_stale  (ing_flt_stale),
@@ -200,9 +203,25 @@ module tb_gq_overrun;
     end
   end
 
+  // A case can lose releases of the network and inject its own.
+  int     releases_to_drop;
+  longint release_inject   [$];
+  bit     release_injected;
+
   always @(negedge clk) begin
     feat_release = release_at.size() > 0 && release_at[0] == cycle;
-    if (feat_release) void'(release_at.pop_front());
+    if (feat_release) begin
+      void'(release_at.pop_front());
+      if (releases_to_drop > 0) begin
+        releases_to_drop--;
+        feat_release = 0;
+      end
+    end
+    release_injected = release_inject.size() > 0 && release_inject[0] == cycle;
+    if (release_injected) begin
+      void'(release_inject.pop_front());
+      feat_release = 1;
+    end
     hd_vld = decide_at.size() > 0 && decide_at[0] == cycle;
     hd_cav = hd_vld ? decide_cav[0] : 0;
     if (hd_vld) begin
@@ -220,14 +239,19 @@ module tb_gq_overrun;
     int          tag;         // nonzero for a beat that a case watches
   } beat_t;
 
-  beat_t  beats        [$];
+  beat_t beats[$];
   longint stall_cycles;
-  longint closes_sent  [$];  // acceptance cycles of window-closing beats, kept by the scoreboard
+  longint closes_sent[$];  // acceptance cycles of window-closing beats, kept by the scoreboard
+
+  bit port_closes;  // what the testbench knows of the beat at the port
+  int port_tag;
 
   always @(negedge clk) begin
     s_axis_tvalid = rst_n && beats.size() > 0 && beats[0].not_before <= cycle;
     s_axis_tdata  = beats.size() > 0 ? beats[0].data : '0;
     s_axis_tlast  = beats.size() > 0 ? beats[0].last : 1'b0;
+    port_closes   = beats.size() > 0 && beats[0].closes;
+    port_tag      = beats.size() > 0 ? beats[0].tag : 0;
   end
 
   // Queues every sample of windows first to first + count - 1 for the
@@ -309,10 +333,11 @@ module tb_gq_overrun;
   endtask
 
   // STREAM REFERENCE
-  // Framing, sequence checks, window buffers, stall and stale timers, stepped
-  // once per cycle from the rules of the specification. What the block
-  // registers in one cycle is compared in the next. The timers hold the
-  // number of advancing cycles since their start event.
+  // Input slice, stall bound, framing, sequence checks, window buffers, stall
+  // and stale timers, stepped once per cycle from the rules of the
+  // specification. What the block registers in one cycle is compared in the
+  // next. The timers hold the number of advancing cycles since their start
+  // event.
   typedef struct {
     bit        sync;
     bit [15:0] next;
@@ -344,6 +369,14 @@ module tb_gq_overrun;
   bit want_trig;
   bit want_slot;
   bit ref_stall;  // the cycle just stepped was a stall cycle
+  beat_t ref_slice[$];  // beats in the input slice, the output first
+  int ref_low_run;  // consecutive cycles of ready low, restarted by the bound
+  int ref_low_max;
+  longint ref_low_start;  // first cycle of the latest run of ready low
+  longint ref_bound_cycles[$];
+  int ref_bound_faults;
+  int ref_skew_at_bound;  // skew declarations that fell in a bound cycle
+  bit want_recover;
 
   // Events counted over the whole run, and per case where a case clears them
   int ref_idle_faults;
@@ -386,6 +419,9 @@ module tb_gq_overrun;
     want_trig = 0;
     want_slot = 0;
     ref_stall = 0;
+    ref_slice.delete();
+    ref_low_run  = 0;
+    want_recover = 0;
   endtask
 
   task automatic ref_compare();
@@ -406,6 +442,8 @@ module tb_gq_overrun;
       );
     if (ing_trig !== want_trig)
       $fatal(1, "cycle %0d: trigger %b, expected %b", cycle, ing_trig, want_trig);
+    if (ing_recover !== want_recover)
+      $fatal(1, "cycle %0d: recovery %b, expected %b", cycle, ing_recover, want_recover);
     if (want_trig && (ing_trig_slot !== want_slot || ing_trig_valid !== want_valid))
       $fatal(
           1,
@@ -419,50 +457,89 @@ module tb_gq_overrun;
   endtask
 
   task automatic ref_step();
-    logic [     15:0] bus_seq;
-    int               bus_cav;
-    logic [     12:0] bus_win;
-    bit               stall;
-    bit               commit;
-    int               cav;
-    logic [     15:0] seq;
-    logic [     15:0] seq_next;
-    logic [     15:0] ahead;
-    bit               was_sync;
-    bit               gap;
-    bit               order;
-    bit               fault;
-    bit               inwin;
-    bit               first;
-    bit               last;
-    bit               opening;
-    bit               open_pre;
-    logic [     12:0] open_win_pre;
-    bit               trig;
-    bit               any_sync;
-    logic [N_CAV-1:0] sync_after;
-    logic [N_CAV-1:0] expect_after;
-    logic [N_CAV-1:0] done_next;
-    logic [N_CAV-1:0] touch;
+    beat_t             head;
+    bit                head_valid;
+    bit                low;
+    bit                bound;
+    bit                take;
+    logic  [     15:0] bus_seq;
+    int                bus_cav;
+    logic  [     12:0] bus_win;
+    bit                stall;
+    bit                commit;
+    int                cav;
+    logic  [     15:0] seq;
+    logic  [     15:0] seq_next;
+    logic  [     15:0] ahead;
+    bit                was_sync;
+    bit                gap;
+    bit                order;
+    bit                fault;
+    bit                inwin;
+    bit                first;
+    bit                last;
+    bit                opening;
+    bit                open_pre;
+    logic  [     12:0] open_win_pre;
+    bit                trig;
+    bit                any_sync;
+    logic  [N_CAV-1:0] sync_after;
+    logic  [N_CAV-1:0] expect_after;
+    logic  [N_CAV-1:0] done_next;
+    logic  [N_CAV-1:0] touch;
 
     ref_compare();
 
+    // Input slice and stall bound
+    if (s_axis_tready !== (ref_slice.size() < 2))
+      $fatal(
+          1,
+          "cycle %0d: s_axis_tready %b with %0d beats in the slice",
+          cycle,
+          s_axis_tready,
+          ref_slice.size()
+      );
+    head_valid = ref_slice.size() > 0;
+    head = head_valid ? ref_slice[0] : '{default: 0};
+    low = ref_slice.size() == 2;
+    ref_low_run = low ? ref_low_run + 1 : 0;
+    if (ref_low_run == 1) ref_low_start = cycle;
+    if (ref_low_run > ref_low_max) ref_low_max = ref_low_run;
+    bound = ref_low_run == STALL_LIMIT;
+    if (bound) begin
+      ref_low_run = 0;
+      ref_bound_cycles.push_back(cycle);
+    end
+
     // Stall and framing
-    bus_seq = s_axis_tdata[63:48];
-    bus_cav = int'(s_axis_tdata[47:40]);
+    bus_seq = head.data[63:48];
+    bus_cav = int'(head.data[47:40]);
     bus_win = bus_seq[15:3];
-    stall = s_axis_tvalid && ref_frame_state == 0 && bus_seq[2:0] == 3'd7 && ref_held[bus_win[0]] &&
-        ref_held_win[bus_win[0]] != bus_win;
-    if (s_axis_tready !== !stall)
-      $fatal(1, "cycle %0d: s_axis_tready %b, expected %b", cycle, s_axis_tready, !stall);
+    stall = head_valid && (bound || (ref_frame_state == 0 && bus_seq[2:0] == 3'd7 &&
+                                     ref_held[bus_win[0]] && ref_held_win[bus_win[0]] != bus_win));
     ref_stall = stall;
+    take = head_valid && !stall;
+
+    if (head_valid && head.tag != 0) begin
+      if (!tag_seen.exists(head.tag)) begin
+        tag_seen[head.tag]   = cycle;
+        tag_waited[head.tag] = 0;
+      end
+      if (take) tag_accepted[head.tag] = cycle;
+      else tag_waited[head.tag]++;
+    end
+    if (take && head.closes) begin
+      closes_sent.push_back(cycle);
+      open_refs.push_back(cycle);
+      open_late.push_back(0);
+    end
 
     want_frame = 0;
     commit = 0;
-    if (s_axis_tvalid && !stall) begin
+    if (take) begin
       case (ref_frame_state)
         0:
-        if (s_axis_tlast) begin
+        if (head.last) begin
           want_frame = 1;
         end else begin
           ref_b0_seq = bus_seq;
@@ -472,14 +549,14 @@ module tb_gq_overrun;
           ref_frame_state = 1;
         end
         1:
-        if (s_axis_tlast) begin
+        if (head.last) begin
           ref_frame_state = 0;
           commit = !ref_b0_bad && cav_en[ref_b0_cav];
         end else begin
           want_frame = 1;
           ref_frame_state = 2;
         end
-        default: if (s_axis_tlast) ref_frame_state = 0;
+        default: if (head.last) ref_frame_state = 0;
       endcase
     end
     cav = ref_b0_cav;
@@ -499,18 +576,22 @@ module tb_gq_overrun;
       idle_due = ref_cav[c].next[2:0] != 3'd0 && ref_cav[c].idle >= int'(stale_limit);
       completion_due = ref_cav[c].completion >= TICK + int'(skew_limit);
       skew_due = ref_open && ref_cav[c].next[15:3] == ref_open_win && ref_skew >= int'(skew_limit);
-      want_stale[c] = cav_en[c] && ref_cav[c].sync && !(commit && cav == c) &&
-          ((!stall && (idle_due || completion_due)) || skew_due);
+      want_stale[c] = cav_en[c] &&
+          (bound || (ref_cav[c].sync && !(commit && cav == c) &&
+                     ((!stall && (idle_due || completion_due)) || skew_due)));
       if (stall && cav_en[c] && ref_cav[c].sync &&
           ((ref_cav[c].next[2:0] != 3'd0 && ref_cav[c].idle + 1 >= int'(stale_limit)) ||
            ref_cav[c].completion + 1 >= TICK + int'(skew_limit)))
         ref_held_at_limit++;
-      if (want_stale[c]) begin
+      if (want_stale[c] && bound) begin
+        ref_bound_faults++;
+        if (skew_due && ref_cav[c].sync) ref_skew_at_bound++;
+      end else if (want_stale[c]) begin
         if (skew_due) ref_skew_faults++;
         else if (idle_due) ref_idle_faults++;
         else ref_completion_faults++;
         if (skew_due && stall) ref_skew_in_stall++;
-        if (beats.size() > 0) begin
+        if (beats.size() > 0 || ref_slice.size() > 0) begin
           ref_stream_stale++;
           ref_stream_stale_mask[c] = 1;
         end
@@ -565,7 +646,7 @@ module tb_gq_overrun;
       if (this_cav && last) done_next[c] = ref_cav[c].clean && !touch[c];
       else done_next[c] = ref_cav[c].done && !touch[c] && !want_stale[c] && !(this_cav && fault);
     end
-    trig = open_pre && expect_after == '0;
+    trig = open_pre && expect_after == '0 && !bound;
 
     // State updates
     any_sync = 0;
@@ -597,11 +678,29 @@ module tb_gq_overrun;
     end else if (!any_sync) begin
       ref_trig_seen = 0;
     end
-    ref_open = open_pre && !trig;
+    if (bound) begin
+      ref_held = '{0, 0};
+      ref_triggered.delete();
+      ref_trig_seen = 0;
+    end
+    ref_open = open_pre && !trig && !bound;
     ref_en_prev = cav_en;
     want_trig = trig;
     want_slot = open_win_pre[0];
     want_valid = done_next;
+    want_recover = bound;
+
+    // Slice contents for the next cycle
+    if (take) void'(ref_slice.pop_front());
+    if (s_axis_tvalid && s_axis_tready) begin
+      beat_t b;
+      b.data = s_axis_tdata;
+      b.last = s_axis_tlast;
+      b.not_before = 0;
+      b.closes = port_closes;
+      b.tag = port_tag;
+      ref_slice.push_back(b);
+    end
   endtask
 
   always @(posedge clk) begin
@@ -738,20 +837,19 @@ module tb_gq_overrun;
     beats.push_back(b0);
     beats.push_back(b1);
     send_windows(14, 2, 8'h01, 0);
-    stalled = 0;
+    foreach (beats[i])
+      if (beats[i].data[63:48] == 16'(14 * 8 + 7) && !beats[i].last) beats[i].tag = 1;
+    clear_case();
     released = -1;
-    accepted = -1;
     guard = 0;
     while (beats.size() > 0 || starts != triggers || guard < 3000) begin
       @(posedge clk);
       if (feat_release && released < 0) released = cycle;
-      if (s_axis_tvalid && beats[0].data[63:48] == 16'(14 * 8 + 7) && !beats[0].last) begin
-        if (!s_axis_tready) stalled = 1;
-        else accepted = cycle;
-      end
       guard++;
       if (guard > 100000) $fatal(1, "parity stall: stream never drained");
     end
+    stalled  = tag_waited.exists(1) && tag_waited[1] > 0;
+    accepted = tag_accepted.exists(1) ? tag_accepted[1] : -1;
     if (!stalled || accepted <= released)
       $fatal(
           1,
@@ -837,11 +935,6 @@ module tb_gq_overrun;
       miss_due = 0;
     end else begin
       if (s_axis_tvalid && s_axis_tready) begin
-        if (beats[0].closes) begin
-          closes_sent.push_back(cycle);
-          open_refs.push_back(cycle);
-          open_late.push_back(0);
-        end
         void'(beats.pop_front());
       end else if (s_axis_tvalid) begin
         stall_cycles++;
@@ -881,7 +974,7 @@ module tb_gq_overrun;
         end
       end
 
-      if (feat_release && cycle - start_cycle > RELEASE_BOUND)
+      if (feat_release && !release_injected && cycle - start_cycle > RELEASE_BOUND)
         $fatal(1, "cycle %0d: release %0d cycles after the start", cycle, cycle - start_cycle);
 
       if (hd_vld && check_latency) begin
@@ -911,26 +1004,25 @@ module tb_gq_overrun;
   end
 
   // WATCHED BEATS
-  // First cycle presented, cycles waited and cycle accepted, by tag
-  longint tag_seen    [int];
-  longint tag_waited  [int];
-  longint tag_accepted[int];
-  longint stale_cycles[$];  // cycles of stale declarations seen at the outputs
-  longint frame_cycles[$];  // cycles of framing faults
+  // First cycle at the slice output, cycles waited there and cycle accepted,
+  // by tag, as the reference steps them.
+  longint             tag_seen      [int];
+  longint             tag_waited    [int];
+  longint             tag_accepted  [int];
+  longint             stale_cycles  [$];  // cycles of stale declarations seen at the outputs
+  logic   [N_CAV-1:0] stale_masks   [$];
+  longint             frame_cycles  [$];  // cycles of framing faults
+  longint             recover_cycles[$];  // cycles of recovery pulses
+  longint             ready_low     [$];  // cycles of ready low at the port
 
   always @(posedge clk) begin
-    if (rst_n && s_axis_tvalid && beats.size() > 0 && beats[0].tag != 0) begin
-      int tag;
-      tag = beats[0].tag;
-      if (!tag_seen.exists(tag)) begin
-        tag_seen[tag]   = cycle;
-        tag_waited[tag] = 0;
-      end
-      if (s_axis_tready) tag_accepted[tag] = cycle;
-      else tag_waited[tag]++;
+    if (rst_n && ing_flt_stale != '0) begin
+      stale_cycles.push_back(cycle - 1);
+      stale_masks.push_back(ing_flt_stale);
     end
-    if (rst_n && ing_flt_stale != '0) stale_cycles.push_back(cycle - 1);
     if (rst_n && ing_flt_frame) frame_cycles.push_back(cycle - 1);
+    if (rst_n && ing_recover) recover_cycles.push_back(cycle);
+    if (rst_n && !s_axis_tready) ready_low.push_back(cycle);
   end
 
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -961,7 +1053,15 @@ module tb_gq_overrun;
     tag_waited.delete();
     tag_accepted.delete();
     stale_cycles.delete();
+    stale_masks.delete();
     frame_cycles.delete();
+    recover_cycles.delete();
+    ready_low.delete();
+    ref_low_start = -1;
+    ref_low_max   = 0;
+    ref_bound_cycles.delete();
+    ref_bound_faults = 0;
+    ref_skew_at_bound = 0;
     ref_stream_stale = 0;
     ref_stream_stale_mask = '0;
     ref_order_faults = 0;
@@ -1080,8 +1180,8 @@ module tb_gq_overrun;
     add_sample(0, 16'(12 * 8 + 7), NEVER, 3);
     wait_tag(2, "idle at stall");
     t6 = tag_accepted[2];
-    release_tag(3, t6 + GAP);
-    release_tag(4, t6 + GAP);
+    release_tag(3, t6 + GAP - 1);
+    release_tag(4, t6 + GAP - 1);
     stale_limit = 16'(GAP - limit_less);
     wait_tag(3, "idle at stall");
     repeat (4) @(negedge clk);
@@ -1388,8 +1488,8 @@ module tb_gq_overrun;
     end
     wait_tag(2, name);
     opened = tag_accepted[2];
-    release_tag(3, opened + 1299);
-    release_tag(4, opened + 1299);
+    release_tag(3, opened + 1298);
+    release_tag(4, opened + 1298);
     wait_drained(200000);
     if (tag_accepted[4] != opened + 1300)
       $fatal(
@@ -1416,6 +1516,126 @@ module tb_gq_overrun;
       $fatal(1, "%s: %0d triggers and %0d evaluations, expected 2", name, triggers, starts);
     expect_list({name, ", trigger masks"}, trig_masks, want_mask);
     $display("%s: order fault and stale declaration in cycle %0d", name, opened + 1300);
+  endtask
+
+  // STALL BOUND
+  // Cavities 0 and 1 at full rate, with the releases of windows 10 and 11 lost,
+  // so the closing beat 0 of window 12 waits for good. Two releases are
+  // injected at offset and offset + 1 from the first cycle of ready low, or
+  // none when offset is negative. Ready is low in cycles S to R + 1 for a
+  // release in cycle R, so an offset of 4093 ends the stall one cycle short of
+  // the bound, and 4094, 4095 and none reach it. With skew set, cavity 1
+  // leaves window 11 open and SKEW_LIMIT is written so that its declaration
+  // falls in the bound cycle.
+  task automatic run_stall_bound(int offset, bit skew);
+    string name;
+    longint low_start;
+    longint bound_cycle;
+    longint opened;
+    int want_triggers;
+    bit reached;
+    name = skew ? "stall bound with a skew declaration in its cycle" :
+        offset < 0 ? "stall bound without a release" :
+        $sformatf("stall bound with the release %0d cycles into the stall", offset);
+    do_reset();
+    clear_case();
+    cav_en = 8'h03;
+    stale_limit = 16'hFFFF;
+    skew_limit = 16'hFFFF;
+    trig_masks.delete();
+    releases_to_drop = skew ? 1 : 2;
+    for (int seq = 10 * 8; seq < 15 * 8; seq++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (skew && c == 1 && seq >= 11 * 8 + 7 && seq < 13 * 8) continue;
+        add_sample(c, 16'(seq), 0, (c == 0 && seq == 11 * 8 + 7) ? 1 : 0);
+      end
+    end
+    while (ref_low_start < 0) @(negedge clk);
+    low_start   = ref_low_start;
+    bound_cycle = low_start + STALL_LIMIT - 1;
+    if (offset >= 0) begin
+      release_inject.push_back(low_start + offset);
+      release_inject.push_back(low_start + offset + 1);
+    end
+    if (skew) begin
+      opened = tag_accepted[2];
+      skew_limit = 16'(bound_cycle - opened);
+    end
+    wait_drained(200000);
+
+    reached = offset < 0 || offset >= STALL_LIMIT - 2;
+    if (reached) begin
+      if (ref_bound_cycles.size() != 1 || ref_bound_cycles[0] != bound_cycle)
+        $fatal(
+            1,
+            "%s: %0d bound cycles, the first %0d, expected one in cycle %0d",
+            name,
+            ref_bound_cycles.size(),
+            ref_bound_cycles.size() > 0 ? ref_bound_cycles[0] : -1,
+            bound_cycle
+        );
+      if (stale_cycles.size() != 1 || stale_cycles[0] != bound_cycle || stale_masks[0] != 8'h03)
+        $fatal(
+            1,
+            "%s: %0d stale declarations, the first in cycle %0d, expected one of mask 03 in cycle %0d"
+                ,
+            name,
+            stale_cycles.size(),
+            stale_cycles.size() > 0 ? stale_cycles[0] : -1,
+            bound_cycle
+        );
+      if (recover_cycles.size() != 1 || recover_cycles[0] != bound_cycle + 1)
+        $fatal(
+            1,
+            "%s: %0d recovery pulses, the first in cycle %0d, expected one in cycle %0d",
+            name,
+            recover_cycles.size(),
+            recover_cycles.size() > 0 ? recover_cycles[0] : -1,
+            bound_cycle + 1
+        );
+      if (ready_low.size() != STALL_LIMIT + 1 || ready_low[0] != low_start ||
+          ready_low[STALL_LIMIT] != bound_cycle + 1)
+        $fatal(
+            1,
+            "%s: ready low in %0d cycles from %0d, expected %0d from %0d to %0d",
+            name,
+            ready_low.size(),
+            ready_low.size() > 0 ? ready_low[0] : -1,
+            STALL_LIMIT + 1,
+            low_start,
+            bound_cycle + 1
+        );
+      if (skew && ref_skew_at_bound != 1)
+        $fatal(
+            1, "%s: %0d skew declarations in the bound cycle, expected 1", name, ref_skew_at_bound
+        );
+    end else begin
+      if (ref_bound_cycles.size() != 0 || stale_cycles.size() != 0 || recover_cycles.size() != 0)
+        $fatal(
+            1,
+            "%s: %0d bound cycles, %0d stale declarations and %0d recovery pulses, expected none",
+            name,
+            ref_bound_cycles.size(),
+            stale_cycles.size(),
+            recover_cycles.size()
+        );
+      if (ref_low_max != offset + 2)
+        $fatal(1, "%s: ready low for %0d cycles, expected %0d", name, ref_low_max, offset + 2);
+    end
+    // The bound drops window 12, and the cavities synchronize again on window 13.
+    want_triggers = !reached ? 5 : skew ? 3 : 4;
+    if (triggers != want_triggers || starts != want_triggers)
+      $fatal(
+          1,
+          "%s: %0d triggers and %0d evaluations, expected %0d",
+          name,
+          triggers,
+          starts,
+          want_triggers
+      );
+    skew_limit = 16'hFFFF;
+    $display("%s: ready low for %0d cycles, %0d bound cycles, %0d triggers", name, ref_low_max,
+             ref_bound_cycles.size(), triggers);
   endtask
 
   // Random stream of four enabled cavities with bursts, pauses, silent
@@ -1507,8 +1727,10 @@ module tb_gq_overrun;
     open_late.delete();
     slot_q.delete();
     triggers = 0;
-    starts   = 0;
+    starts = 0;
     max_seen = 0;
+    releases_to_drop = 0;
+    release_inject.delete();
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
@@ -1639,6 +1861,11 @@ module tb_gq_overrun;
     run_lag_limit(4096);
     run_lag_after_outage();
     run_close_at_release();
+    run_stall_bound(STALL_LIMIT - 3, 0);
+    run_stall_bound(STALL_LIMIT - 2, 0);
+    run_stall_bound(STALL_LIMIT - 1, 0);
+    run_stall_bound(-1, 0);
+    run_stall_bound(-1, 1);
     run_random_stream(2000);
     $display("PASS overrun");
     $finish;
