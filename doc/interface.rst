@@ -317,14 +317,14 @@ held windows, so a beat 0 with ``TLAST`` set can wait and raises its framing
 fault when it is accepted. A beat taken as beat 1 never waits, and neither
 does a beat dropped after a beat 1 without ``TLAST``. For example, with
 windows 10 and 11 held, the closing beat 0 of window 14 waits until window 10
-is released. While a beat waits the slice fills, and ``s_axis_tready`` falls
-once it holds two beats. A controller that keeps to the 2 MS/s rate never
-sees this.
+is released. A buffer is free from the cycle after the cycle of its release,
+so a beat waiting for it is taken in that cycle. While a beat waits the slice
+fills, and ``s_axis_tready`` falls once it holds two beats. A controller that
+keeps to the 2 MS/s rate never sees this.
 
 We call a cycle in which the slice holds a beat and the beat at its output
-waits a stall cycle. The idle and completion timers do not
-advance in a stall cycle and hold their value, while the skew timer advances
-in every cycle. A timer counts the cycles after its start event (the
+waits a stall cycle. The idle and completion timers do not advance in a stall
+cycle and hold their value, while the skew timer advances in every cycle. A timer counts the cycles after its start event (the
 acceptance of the sample named in the Stale check) in which it advances. The
 cavity is declared stale in the first of these cycles in which the count is
 at or above the limit in effect and the cavity accepts no sample. A limit of
@@ -337,9 +337,9 @@ completes, so a timer that is already at or above its new limit declares in
 that cycle, or in its first later advancing cycle.
 
 Because the skew timer runs through a stall, the open window always
-triggers and every stall of a legal stream ends. A well-formed stream loses nothing to this,
-because between the first and the last closing sample of a window it carries
-only closing samples of that window, and those never wait. The stall bounds
+triggers and every stall of a legal stream ends. A well-formed stream loses
+nothing to this, because between the first and the last closing sample of a
+window it carries only closing samples of that window, and those never wait. The stall bounds
 the waiting triggers to two, so no trigger is lost however fast the stream
 runs. An evaluation that waits behind earlier evaluations is still timed from
 its own trigger reference cycle (see Latency).
@@ -351,6 +351,15 @@ evaluation that starts at its own reference cycle, a window that closes less
 than about ``2E - DEADLINE`` cycles after the previous one gets a deadline
 miss. The miss disarms the block (cause ``DEADLINE``) and restarts no refill
 count.
+
+An evaluation reads its window buffer one cavity at a time, in cavity order,
+``P0`` cycles apart, where ``P0`` is the window period of layer 0 (the larger
+of ``ceil(24 / N_LANE)`` and ``N_CH / 8``, 4 in the default build). It takes
+the features of cavity 0 two cycles after it starts and releases the buffer
+in the cycle after it takes those of the last cavity. An evaluation that
+does not wait behind another starts at latency 39, so it takes the features
+of cavity ``c`` at latency ``41 + c * P0``. The start of an evaluation that
+waited is not shown at the ports.
 
 Stall bound
 ~~~~~~~~~~~
@@ -383,10 +392,30 @@ same fault and counts once. With no cavity enabled there is no fault and no
 disarm. At the edge that ends the bound cycle the window buffers recover. Both
 buffers are free, no window is open or waits for its read, and the last
 triggered window is forgotten. A buffer release in the bound cycle has no
-further effect. Every evaluation that has not finished reading its window
-buffer by that edge, running or waiting, reads zero features for every
-cavity. It still decides and is timed as usual, and it counts toward no
-refill.
+further effect.
+
+We call the bound cycle the recovery cycle ``R``. No evaluation may read a
+recovered buffer, so every evaluation whose trigger reference cycle is ``R``
+or earlier, and which takes the features of its last cavity after ``R``, is
+flushed:
+
+* it uses zero features for every cavity whose features it takes after
+  ``R``, and keeps those it took up to ``R``,
+* its valid windows (the tick record's field and the refill) become none,
+  so it counts toward no refill,
+* it releases no window buffer,
+* it still runs, and its decisions, deadline timing and latency figures are
+  those of any other evaluation.
+
+A flushed evaluation that is still waiting when ``R`` ends therefore uses
+zero features for every cavity. Because a flushed evaluation never releases,
+every release after ``R`` belongs to a window that opened after the
+recovery, and releases keep their one-to-one order with the triggers. A
+release in the cycle after ``R`` can only come from an evaluation that took
+its last features in ``R``, and it frees nothing, because both buffers are
+already free. Every enabled cavity takes its stale fault in ``R``, so the
+evaluations triggered before ``R`` leave its refill count at 0 in any case
+(see Refill).
 
 In the cycle after the bound cycle the waiting beat meets free buffers and is
 taken, so ``s_axis_tready`` is 0 in that cycle (numbered 1 of a new run) and 1
@@ -1023,23 +1052,26 @@ once and repaired at the next edge:
 * every cavity's refill count and the enable edge that restarts it,
 * the clear-key window,
 * the configuration registers, the decision state and the permit phase,
-* the sequencer's trigger queue (valid bit, slot, cavity mask, skip marks and
-  age of both entries), its schedule (state, preload step and timer, layer,
-  layer cycle, step and window cavity), the slot, mask and skip marks of the
-  running evaluation, its init, done and boundary flags, and its three
-  deadline timers (valid, attached, decided cavities and age),
+* the sequencer's trigger queue (valid bit, slot, cavity mask, skip marks,
+  flush mark and age of both entries), its schedule (state, preload step and
+  timer, layer, layer cycle, step and window cavity), the slot, mask, skip
+  marks and flush mark of the running evaluation, its init, done and boundary
+  flags, and its three deadline timers (valid, attached, decided cavities and
+  age),
 * the decision strobe and cavity, and the output schedule (countdown, layer,
   step and cavity of the expected requantizer output),
 * the window events of the history rings (strobe, layer and cavity for three
-  cycles after a window) and the control of the MAC feed (busy, layer-0 flag,
-  slice, tag, and the valid, first, last and tag it hands to the array).
+  cycles after a window), the evaluation count that selects the ring slots,
+  the release of the window buffer, and the control of the MAC feed (busy,
+  layer-0 flag, slice, tag, and the valid, first, last and tag it hands to
+  the array).
 * the ingest's framing state and bad-cavity flag, the valid bits of the input
   slice, the stall count, the held, triggered and oldest state of the window
   buffers and the window number each holds, the open window, its number and
   skew timer, the last triggered window and its flag, the enable history,
   every cavity's synchronized and first-sample flags, expected sequence
-  number, idle and completion timers and clean and done flags, and the trigger outputs
-  (trigger, slot, cavity mask and recovery pulse).
+  number, idle and completion timers and clean and done flags, and the
+  trigger outputs (trigger, slot, cavity mask and recovery pulse).
 
 The permit pin flops are one per output copy and are voted by the external
 interlock. The CRC accumulator, state and result of the walk are single
@@ -1064,6 +1096,10 @@ repeat, stall or misdirect a window, and it cannot drop a trigger or a
 deadline timer. Its latency counter only feeds ``MAX_LATENCY`` and the
 latency of the tick record, and its deadline miss flop is an event like the
 others in the table, so both are single.
+
+The features that the history unit hands to the post-mortem buffer, with
+their strobe and cavity, go only into the tick record and are single. An
+upset there changes the features of one cavity in one tick record.
 
 Decisions and layer outputs follow the voted schedule, not the tags that
 travel with a MAC pass. The decision of cavity ``c`` comes at a fixed cycle of
