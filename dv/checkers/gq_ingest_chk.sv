@@ -249,7 +249,7 @@ bind gq_ingest gq_ingest_chk #(
     .s_axis_tready(s_axis_tready),
     .s_axis_tdata (s_axis_tdata),
     .s_axis_tlast (s_axis_tlast),
-    .head_data    (ing_head_data_q),
+    .head_data    (head_data),
     .head_last    (ing_head_last_q),
     .beat_taken   (beat_taken),
     .stall        (stall),

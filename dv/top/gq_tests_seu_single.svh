@@ -9,7 +9,6 @@ class gq_tests_seu_single extends gq_tests_edges;
   localparam int UNIT_BACKSTOP = 5;
   localparam int UNIT_WALK = 6;
   localparam int UNIT_INGEST = 7;
-  localparam int UNIT_INGEST_CAV = 8;
 
   localparam int BLOCK_COUNTERS = 16;  // 0x180 to 0x1BC
   localparam int APB_ADDRESS = 0;
@@ -23,7 +22,6 @@ class gq_tests_seu_single extends gq_tests_edges;
   localparam int STICKY_IRQ = 4;
   localparam int BACKSTOP_OVER = 1;
   localparam int INGEST_SHARED = 14;
-  localparam int INGEST_PER_CAV = 7;
 
   // FLIPS OF EACH KIND
   localparam int COUNTER_FLIPS = 6;
@@ -42,29 +40,20 @@ class gq_tests_seu_single extends gq_tests_edges;
   bit gap_seen[string];  // flops upset for which the specification gives no effect
 
   string ingest_names[INGEST_SHARED] = '{
-      "ing_held_q",
-      "ing_held_win_q",
-      "ing_trg_q",
-      "ing_old_q",
-      "ing_state_q",
+      "ing_head_word_q",
+      "ing_skid_word_q",
       "ing_b0_seq_q",
-      "ing_b0_cav_q",
-      "ing_b0_bad_q",
-      "ing_open_q",
-      "ing_open_win_q",
-      "ing_trig_seen_q",
-      "ing_trig_win_q",
-      "ing_skew_q",
-      "ing_en_q"
-  };
-  string ingest_cav_names[INGEST_PER_CAV] = '{
-      "ing_sync_q",
-      "ing_have_q",
-      "ing_next_q",
-      "ing_idle_q",
-      "ing_wait_q",
-      "ing_clean_q",
-      "ing_done_q"
+      "ing_smp_seq",
+      "ing_smp_data",
+      "ing_smp_disc",
+      "ing_smp_inwin",
+      "ing_smp_first",
+      "ing_smp_last",
+      "ing_flt_gap",
+      "ing_flt_order",
+      "ing_flt_stale",
+      "ing_flt_frame",
+      "ing_drop"
   };
 
   function new(gq_env env);
@@ -964,22 +953,27 @@ class gq_tests_seu_single extends gq_tests_edges;
   endtask
 
   // INGEST
-  // One flip can raise or lose a stream fault, or mark one window of one cavity valid or
-  // invalid wrongly. The stream is clean, so the outcome must be one of these: nothing, one
-  // gap, order or stale fault of one cavity with its counts, cause bit and STREAM disarm, a
-  // framing fault with the gap that the dropped packet's cavity then shows, or one cavity
-  // whose refill restarts with no fault and no disarm. Scores may differ only for the cavity
-  // named. Where that cavity is the only one enabled, its window may not trigger at all. The counts of evaluations, misses, drops, schedule errors and trips, and
-  // s_axis_tready, must stay as the model has them. The beat-0 probe data have no row of
-  // their own, so for them only the permits and the armed state are checked.
+  // The ingest's control state is voted, and what is left single is data and event pulses:
+  // the beats in the input slice (less their cavity field and TLAST), the beat-0 sequence
+  // number and probe data, the sample outputs to the feature front end and the backstop (less
+  // their strobe and cavity), and the fault and drop pulses. One flip can raise or lose a
+  // stream fault or a dropped-sample count, or change one sample, so one window of one
+  // cavity. The stream is clean, so the outcome must be one of these: nothing, one gap, order
+  // or stale fault of one cavity with its counts, cause bit and STREAM disarm, a framing fault
+  // with the gap that the dropped packet's cavity then shows, one cavity whose refill restarts
+  // with no fault and no disarm, one cavity whose scores differ with no fault, or one count
+  // of DROPPED. Where that cavity is the only one enabled, its window may not trigger at all.
+  // The counts of evaluations, misses, schedule errors and trips must stay as the model has
+  // them. A changed beat may wait under the stall rule, which must end. The beat-0 probe data
+  // have no row of their own, so for them only the permits and the armed state are checked.
   //
-  // The ingest checker asserts the fault-free window tracking, which an upset of that state
-  // breaks by design, so assertions are off from the flip until the block agrees with the
-  // model again. That takes every refill full and a receptive field of new evaluations,
-  // after which counts, causes and interrupt status are cleared and the block is armed
-  // again. A stream still stalled at the end is recovered by a reset.
-  localparam int INGEST_ALL = INGEST_SHARED + 1 + INGEST_PER_CAV;
+  // Assertions are off from the flip until the block agrees with the model again. That takes
+  // every refill full and a receptive field of new evaluations, after which counts, causes
+  // and interrupt status are cleared and the block is armed again. A stream still stalled at
+  // the end is recovered by a reset.
+  localparam int INGEST_ALL = INGEST_SHARED + 1;
   localparam int OBSERVED_EVALS = 3;
+  localparam int EXTRA_DROPPED = 1 << 2;  // the DROPPED bit of the counts compared
 
   int ingest_registers[$];
   int ingest_order[$];
@@ -1007,23 +1001,21 @@ class gq_tests_seu_single extends gq_tests_edges;
     end
   endtask
 
-  // Picks 0 to 13 are shared flops, 14 the beat-0 probe data and 15 to 21 per-cavity flops.
+  // Picks 0 to 13 are the flops named above and 14 the beat-0 probe data.
   task ingest_flip(int pick);
-    int cav = $urandom_range(n_cav - 1, 0);
-    int unit = pick <= INGEST_SHARED ? UNIT_INGEST : UNIT_INGEST_CAV;
-    int index = pick <= INGEST_SHARED ? pick : pick - INGEST_SHARED - 1;
+    int cav = 0;
+    int unit = UNIT_INGEST;
+    int index = pick;
     bit probe = pick == INGEST_SHARED;
     int width, bitpos, first_eval, mismatch;
     string name, what;
     longint flipped_at;
 
     if (probe) name = "ing_b0_probe_q";
-    else if (unit == UNIT_INGEST) name = ingest_names[index];
-    else name = ingest_cav_names[index];
+    else name = ingest_names[index];
     width_of(unit, index, width);
     bitpos = $urandom_range(width - 1, 0);
-    what = unit == UNIT_INGEST_CAV ? $sformatf("%s of cavity %0d bit %0d", name, cav, bitpos) :
-        $sformatf("%s bit %0d", name, bitpos);
+    what = $sformatf("%s bit %0d", name, bitpos);
     flips["ingest"]++;
     if (probe) gap_seen[name] = 1;
 
@@ -1175,7 +1167,15 @@ class gq_tests_seu_single extends gq_tests_edges;
     if (probe) begin
       outcome = "beat-0 probe flip";
       good = armed == 1;
-    end else if ((extra & ~lost_window) != 0 || stall != 0) begin
+    end else if ((extra & ~lost_window & ~EXTRA_DROPPED) != 0 || stalled_now) begin
+      outcome = "ingest flip, outside the specification";
+      good = 0;
+    end else if (extra == EXTRA_DROPPED) begin
+      read_pair(gq_regs::DROPPED, value, model, mask);
+      outcome = "ingest flip, one dropped sample counted";
+      good = quiet && value - model == 1 && faults + frames == 0 && faulted == 0 &&
+          restarted == 0 && mismatch == 0;
+    end else if (extra != 0) begin
       outcome = "ingest flip, outside the specification";
       good = 0;
     end else if (faults + frames == 0 && faulted == 0 && restarted == 0 && mismatch == 0) begin
@@ -1186,6 +1186,10 @@ class gq_tests_seu_single extends gq_tests_edges;
       good = quiet;
     end else if (faults + frames == 0 && lost_window != 0 && restarted == 0) begin
       outcome = "ingest flip, the window of the only cavity lost";
+      good = quiet;
+    end else if (faults + frames == 0 && faulted == 0 && restarted == 0 &&
+                 $countones(mismatch) == 1) begin
+      outcome = "ingest flip, one cavity's window changed";
       good = quiet;
     end else if (frames == 0 && faults == 1 && faulted_count == 1 && (restarted & ~faulted) == 0 &&
                  (mismatch & ~faulted) == 0) begin

@@ -466,6 +466,7 @@ class gq_tests_upset extends gq_tests_ctrl;
   bit swap_running;
   int voted_upsets[3];
   int sequencer_upsets;
+  int ingest_upsets;
   int walk_upsets[4];  // walk bank, walk done, previous bank, walk start
   int walk_upsets_in_swap[4];
   string walk_names[4] = '{"walk bank", "walk done", "previous bank", "walk start"};
@@ -492,7 +493,8 @@ class gq_tests_upset extends gq_tests_ctrl;
       up.peek(gq_upset::KIND_TMR, number, 0, 0, copies);
       if (copies[255:0] == 0) voted_missed++;
       voted_upsets[0]++;
-      if (number >= up.vif.tmr_sequencer) sequencer_upsets++;
+      if (number >= up.vif.tmr_ingest) ingest_upsets++;
+      else if (number >= up.vif.tmr_sequencer) sequencer_upsets++;
       if (walk_unit >= 0 && walk_unit < 4) begin
         walk_upsets[walk_unit]++;
         if (swap_running) walk_upsets_in_swap[walk_unit]++;
@@ -574,10 +576,11 @@ class gq_tests_upset extends gq_tests_ctrl;
     voted_running = 0;
     env.wait_cycles(250);
     gq_log::info($sformatf(
-                 "single-copy upsets: %0d voted registers (%0d in the sequencer), %0d decision copies, %0d permit copies"
+                 "single-copy upsets: %0d voted registers (%0d in the sequencer, %0d in the ingest), %0d decision copies, %0d permit copies"
                      ,
                  voted_upsets[0],
                  sequencer_upsets,
+                 ingest_upsets,
                  voted_upsets[1],
                  voted_upsets[2]
                  ));
@@ -596,6 +599,7 @@ class gq_tests_upset extends gq_tests_ctrl;
                  walk_upsets_in_swap[2],
                  walk_upsets_in_swap[3]
                  ));
+    if (ingest_upsets == 0) gq_log::error("no upset of a voted ingest register");
     foreach (walk_upsets[k])
       if (walk_upsets_in_swap[k] == 0)
         gq_log::error($sformatf("no upset of the %s during an arming swap", walk_names[k]));
@@ -658,6 +662,8 @@ class gq_tests_upset extends gq_tests_ctrl;
     up.peek(gq_upset::KIND_TMR, 0, 0, 0, copies);
     if (copies[255:0] != 0) gq_log::error("armed flag copies disagree after the control");
 
+    trigger_control();
+
     // The stream was stopped at the end of the test and every evaluation has ended, so no timer
     // runs and no trigger comes. A late bit is set only with a miss, so while DEADLINE_MISS reads
     // 0 every late bit is clear, and a timer made valid now is late within DEADLINE cycles. The
@@ -678,6 +684,37 @@ class gq_tests_upset extends gq_tests_ctrl;
       gq_log::info(
           $sformatf(
           "control: two copies of a deadline timer's valid bit raise %0d miss", value - misses));
+  endtask
+
+  // Two copies of the ingest's trigger pulse add one evaluation of the last window's slot and
+  // mask, with the stream stopped. It runs like any other, so it ends once and on time.
+  task trigger_control();
+    int unit = up.vif.tmr_ingest + 5;
+    int evals, misses, value;
+    env.apb.read_value(gq_regs::EVAL_COUNT, evals);
+    env.apb.read_value(gq_regs::DEADLINE_MISS, misses);
+    env.wait_cycles(2 * env.sb.deadline);
+    env.apb.read_value(gq_regs::EVAL_COUNT, value);
+    if (value != evals)
+      gq_log::error($sformatf("EVAL_COUNT moved from %0d to %0d with the stream stopped", evals,
+                              value));
+    @(negedge vif.clk);
+    up.upset(gq_upset::KIND_TMR, unit, 0, up.vif.tmr_width[unit] - 1, 3'b011);
+    env.wait_cycles(2 * env.sb.deadline);
+    env.apb.read_value(gq_regs::EVAL_COUNT, value);
+    if (value != evals + 1)
+      gq_log::error($sformatf(
+                    "two upset copies of the ingest's trigger pulse: EVAL_COUNT %0d, expected %0d",
+                    value,
+                    evals + 1
+                    ));
+    else gq_log::info("control: two copies of the ingest's trigger pulse add one evaluation");
+    env.apb.read_value(gq_regs::DEADLINE_MISS, value);
+    if (value != misses)
+      gq_log::error($sformatf(
+                    "the evaluation added by the trigger control raised %0d deadline misses",
+                    value - misses
+                    ));
   endtask
 
   // Two copies of the previous bank make the active bank look changed for one cycle, so every

@@ -71,6 +71,8 @@ module gq_upset_agent #(
   localparam int TMR_WALK = 4;
   localparam int TMR_SEQ_BASE = TMR_WALK_BASE + TMR_WALK;
   localparam int TMR_SEQ = 10;
+  localparam int TMR_INGEST_BASE = TMR_SEQ_BASE + TMR_SEQ;
+  localparam int TMR_INGEST = 7;  // shared ingest units, then one per cavity
 
   // WEIGHT BANKS
   initial begin
@@ -163,7 +165,7 @@ module gq_upset_agent #(
 `endif
 
   // VOTED REGISTERS
-  initial bus.tmr_count = TMR_SEQ_BASE + TMR_SEQ;
+  initial bus.tmr_count = TMR_INGEST_BASE + TMR_INGEST + N_CAV;
 
   `GQ_UP_TMR(0, tb_top.dut.u_arm.u_armed)
   `GQ_UP_TMR(1, tb_top.dut.u_arm.u_active_bank)
@@ -305,6 +307,18 @@ module gq_upset_agent #(
   `GQ_UP_TMR(TMR_SEQ_BASE + 7, tb_top.dut.u_net.u_outsched.u_sched)
   `GQ_UP_TMR(TMR_SEQ_BASE + 8, tb_top.dut.u_net.u_hist.u_events)
   `GQ_UP_TMR(TMR_SEQ_BASE + 9, tb_top.dut.u_net.u_hist.u_feed)
+
+  // INGEST
+  // Unit 5 is the trigger output, whose top bit is the trigger pulse.
+  initial bus.tmr_ingest = TMR_INGEST_BASE;
+
+  `GQ_UP_TMR(TMR_INGEST_BASE, tb_top.dut.u_ingest.u_slice)
+  `GQ_UP_TMR(TMR_INGEST_BASE + 1, tb_top.dut.u_ingest.u_tags)
+  `GQ_UP_TMR(TMR_INGEST_BASE + 2, tb_top.dut.u_ingest.u_frame)
+  `GQ_UP_TMR(TMR_INGEST_BASE + 3, tb_top.dut.u_ingest.u_buffers)
+  `GQ_UP_TMR(TMR_INGEST_BASE + 4, tb_top.dut.u_ingest.u_window)
+  `GQ_UP_TMR(TMR_INGEST_BASE + 5, tb_top.dut.u_ingest.u_trigger)
+  `GQ_UP_TMR(TMR_INGEST_BASE + 6, tb_top.dut.u_ingest.u_sample)
 
   // DECISION COPIES
   // Unit 0 is the persistence count, 1 the trip latch and 2 the trip cause. The flops are
@@ -466,9 +480,9 @@ module gq_upset_agent #(
   // fault causes, 1 framing, 2 FIFO overflow, 3 DMA status, 4 interrupt status), 2 the swap
   // count, 3 an APB request register (index 0 address, 1 write data, 2 valid, 3 write), 4 the
   // sequencer's latency counter, 5 a backstop compare flop (index 0 valid, 1 over, 2 cavity),
-  // 6 the digest walk's CRC accumulator, and 7 and 8 the ingest state, shared (index 14 is
-  // the beat-0 probe data) and per cavity. Op 0 flips bit0, op 1 reads the flop and op 2 its
-  // width into word.
+  // 6 the digest walk's CRC accumulator, and 7 the ingest's beat and sample data and event
+  // pulses (index 14 is the beat-0 probe data). Op 0 flips bit0, op 1 reads the flop and op 2
+  // its width into word.
   localparam int KIND_SINGLE = 9;
 
   task automatic single_counter();
@@ -536,46 +550,46 @@ module gq_upset_agent #(
   task automatic single_ingest();
     case (bus.index)
       0: begin
-        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_held_q);
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_head_word_q);
       end
       1: begin
-        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_held_win_q[bus.address%2]);
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_skid_word_q);
       end
       2: begin
-        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_trg_q);
-      end
-      3: begin
-        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_old_q);
-      end
-      4: begin
-        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_state_q);
-      end
-      5: begin
         `GQ_UP_ONE(tb_top.dut.u_ingest.ing_b0_seq_q);
       end
+      3: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_smp_seq);
+      end
+      4: begin
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_smp_data);
+      end
+      5: begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_smp_disc);
+      end
       6: begin
-        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_b0_cav_q);
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_smp_inwin);
       end
       7: begin
-        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_b0_bad_q);
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_smp_first);
       end
       8: begin
-        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_open_q);
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_smp_last);
       end
       9: begin
-        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_open_win_q);
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_flt_gap);
       end
       10: begin
-        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_trig_seen_q);
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_flt_order);
       end
       11: begin
-        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_trig_win_q);
+        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_flt_stale);
       end
       12: begin
-        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_skew_q);
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_flt_frame);
       end
       13: begin
-        `GQ_UP_ONE(tb_top.dut.u_ingest.ing_en_q);
+        `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.ing_drop);
       end
       14: begin
         `GQ_UP_ONE(tb_top.dut.u_ingest.ing_b0_probe_q);
@@ -606,53 +620,30 @@ module gq_upset_agent #(
     end
   end
 
-  // The per-cavity ingest flops sit in generate blocks of the ingest, which a module
+  // The per-cavity ingest registers sit in generate blocks of the ingest, which a module
   // specialized by N_LAYERS alone may not name (see the decision copies), so a module with
   // the ingest's own parameter reaches them.
-  gq_upset_ingest #(.N_CAV(N_CAV)) u_ingest_hooks (.bus(bus));
+  gq_upset_ingest #(
+      .N_CAV(N_CAV),
+      .BASE (TMR_INGEST_BASE + TMR_INGEST)
+  ) u_ingest_hooks (
+      .bus(bus)
+  );
 endmodule
 
 // The ingest hooks need a module of their own, for the reason given where it is placed.
 /* verilator lint_off DECLFILENAME */
 module gq_upset_ingest #(
-    parameter int N_CAV = 8
+    parameter int N_CAV = 8,
+    parameter int BASE  = 0
 ) (
     gq_upset_if bus
 );
-  localparam int KIND_SINGLE = 9;
-  localparam int SINGLE_INGEST_CAV = 8;
+  localparam int KIND_TMR = 3;
 
   genvar c;
   for (c = 0; c < N_CAV; c++) begin : g_cav
-    always @(bus.requests) begin
-      if (bus.requests > 0 && bus.kind == KIND_SINGLE && bus.unit == SINGLE_INGEST_CAV &&
-          bus.address == c) begin
-        case (bus.index)
-          0: begin
-            `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.g_cav[c].ing_sync_q);
-          end
-          1: begin
-            `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.g_cav[c].ing_have_q);
-          end
-          2: begin
-            `GQ_UP_ONE(tb_top.dut.u_ingest.g_cav[c].ing_next_q);
-          end
-          3: begin
-            `GQ_UP_ONE(tb_top.dut.u_ingest.g_cav[c].ing_idle_q);
-          end
-          4: begin
-            `GQ_UP_ONE(tb_top.dut.u_ingest.g_cav[c].ing_wait_q);
-          end
-          5: begin
-            `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.g_cav[c].ing_clean_q);
-          end
-          6: begin
-            `GQ_UP_ONE_BIT(tb_top.dut.u_ingest.g_cav[c].ing_done_q);
-          end
-          default: ;
-        endcase
-      end
-    end
+    `GQ_UP_TMR(BASE + c, tb_top.dut.u_ingest.g_cav[c].u_cavity)
   end
 endmodule
 /* verilator lint_on DECLFILENAME */

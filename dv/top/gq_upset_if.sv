@@ -27,9 +27,10 @@ interface gq_upset_if;
   int             hist_depth                                                         [  8] [2];
   int             hist_base                                                          [  8] [2];
   int             tmr_count;
-  int             tmr_width                                                          [256];
+  int             tmr_width                                                          [320];
   int             tmr_walk;  // first of the walk and bank-change units
-  int             tmr_sequencer;  // first of the sequencer's units, the last ones
+  int             tmr_sequencer;  // first of the sequencer's units
+  int             tmr_ingest;  // first of the ingest's units, the last ones
   int             tmr_deadline;  // unit of the sequencer's deadline timers
   bit             decide_hooks;  // decision copies can be upset
   int             withheld_count;  // decision strobes suppressed so far

@@ -67,8 +67,8 @@ module gq_ingest (
   input wire [GQ_LIMIT_W-1:0] cfg_skew_limit;
   input wire [N_CAV-1:0] cfg_touch;
   input wire feat_release;
-  output reg ing_smp_vld;
-  output reg [CAV_W-1:0] ing_smp_cav;
+  output wire ing_smp_vld;
+  output wire [CAV_W-1:0] ing_smp_cav;
   output reg [GQ_SEQ_W-1:0] ing_smp_seq;
   output reg [GQ_SMP_W-1:0] ing_smp_data;
   output reg ing_smp_disc;
@@ -89,7 +89,9 @@ module gq_ingest (
 
   // VOTED STATE WIDTHS
   localparam SLICE_W = 2 + GQ_STALL_W;
-  localparam FRAME_W = 3;
+  localparam TAG_W = 2 * (1 + GQ_CAV_FIELD_W);
+  localparam FRAME_W = 3 + CAV_W;
+  localparam SAMPLE_W = 1 + CAV_W;
   localparam BUFFER_W = 5 + 2 * WIN_W;
   localparam WINDOW_W = 2 + 2 * WIN_W + GQ_LIMIT_W + N_CAV;
   localparam CAVITY_W = 4 + GQ_SEQ_W + GQ_LIMIT_W + WAIT_W;
@@ -101,10 +103,22 @@ module gq_ingest (
   wire ing_head_valid_q;
   wire ing_skid_valid_q;
   wire [GQ_STALL_W-1:0] ing_stall_count_q;
-  reg [GQ_AXIS_W-1:0] ing_head_data_q;
-  reg ing_head_last_q;
-  reg [GQ_AXIS_W-1:0] ing_skid_data_q;
-  reg ing_skid_last_q;
+  localparam CAV_HI = GQ_B0_CAV_LSB + GQ_CAV_FIELD_W;
+  localparam WORD_W = GQ_AXIS_W - GQ_CAV_FIELD_W;
+
+  reg [WORD_W-1:0] ing_head_word_q;  // beat without its cavity field
+  reg [WORD_W-1:0] ing_skid_word_q;
+  wire ing_head_last_q;
+  wire [GQ_CAV_FIELD_W-1:0] ing_head_cav_q;
+  wire ing_skid_last_q;
+  wire [GQ_CAV_FIELD_W-1:0] ing_skid_cav_q;
+  wire ing_head_last_d;
+  wire [GQ_CAV_FIELD_W-1:0] ing_head_cav_d;
+  wire ing_skid_last_d;
+  wire [GQ_CAV_FIELD_W-1:0] ing_skid_cav_d;
+  wire [WORD_W-1:0] port_word;
+  wire [GQ_CAV_FIELD_W-1:0] port_cav;
+  wire [GQ_AXIS_W-1:0] head_data;
   wire port_take;
   wire head_load;
   wire skid_load;
@@ -132,16 +146,36 @@ module gq_ingest (
   assign ing_head_valid_d = ing_skid_valid_q || port_take || !head_load;
   assign ing_skid_valid_d = ing_skid_valid_q ? !beat_taken : skid_load;
 
+  // The cavity field and TLAST steer a beat to its cavity and its framing, so
+  // they are voted with the valid bits. The rest of the beat is data.
+  assign port_word = {s_axis_tdata[GQ_AXIS_W-1:CAV_HI], s_axis_tdata[GQ_B0_CAV_LSB-1:0]};
+  assign port_cav = s_axis_tdata[GQ_B0_CAV_LSB+:GQ_CAV_FIELD_W];
+  assign head_data = {
+    ing_head_word_q[WORD_W-1:GQ_B0_CAV_LSB], ing_head_cav_q, ing_head_word_q[GQ_B0_CAV_LSB-1:0]
+  };
+
   always @(posedge clk) begin
-    if (head_load) begin
-      ing_head_data_q <= ing_skid_valid_q ? ing_skid_data_q : s_axis_tdata;
-      ing_head_last_q <= ing_skid_valid_q ? ing_skid_last_q : s_axis_tlast;
-    end
-    if (skid_load) begin
-      ing_skid_data_q <= s_axis_tdata;
-      ing_skid_last_q <= s_axis_tlast;
-    end
+    if (head_load) ing_head_word_q <= ing_skid_valid_q ? ing_skid_word_q : port_word;
+    if (skid_load) ing_skid_word_q <= port_word;
   end
+
+  assign ing_head_last_d = !head_load ? ing_head_last_q :
+      ing_skid_valid_q ? ing_skid_last_q : s_axis_tlast;
+  assign
+      ing_head_cav_d = !head_load ? ing_head_cav_q : ing_skid_valid_q ? ing_skid_cav_q : port_cav;
+  assign ing_skid_last_d = skid_load ? s_axis_tlast : ing_skid_last_q;
+  assign ing_skid_cav_d = skid_load ? port_cav : ing_skid_cav_q;
+
+  gq_tmr_reg #(
+      .W  (TAG_W),
+      .RST({TAG_W{1'b0}})
+  ) u_tags (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({ing_head_last_d, ing_head_cav_d, ing_skid_last_d, ing_skid_cav_d}),
+      .q    ({ing_head_last_q, ing_head_cav_q, ing_skid_last_q, ing_skid_cav_q})
+  );
 
   gq_tmr_reg #(
       .W  (SLICE_W),
@@ -161,8 +195,8 @@ module gq_ingest (
   wire [WIN_W-1:0] head_win;
   wire head_slot;
 
-  assign head_seq  = ing_head_data_q[GQ_B0_SEQ_LSB+:GQ_SEQ_W];
-  assign head_cav  = ing_head_data_q[GQ_B0_CAV_LSB+:GQ_CAV_FIELD_W];
+  assign head_seq  = head_data[GQ_B0_SEQ_LSB+:GQ_SEQ_W];
+  assign head_cav  = ing_head_cav_q;
   assign head_pos  = head_seq[POS_W-1:0];
   assign head_win  = head_seq[GQ_SEQ_W-1:POS_W];
   assign head_slot = head_win[0];
@@ -192,7 +226,8 @@ module gq_ingest (
 
   // FRAMING
   reg [GQ_SEQ_W-1:0] ing_b0_seq_q;
-  reg [CAV_W-1:0] ing_b0_cav_q;
+  wire [CAV_W-1:0] ing_b0_cav_q;
+  wire [CAV_W-1:0] ing_b0_cav_d;
   reg [2*GQ_IQ_W-1:0] ing_b0_probe_q;
   wire b0_take;
   wire b0_bad_cav;
@@ -226,22 +261,23 @@ module gq_ingest (
     end
   end
 
+  assign ing_b0_cav_d = b0_take ? head_cav[CAV_W-1:0] : ing_b0_cav_q;
+
   gq_tmr_reg #(
       .W  (FRAME_W),
-      .RST({ST_BEAT0, 1'b0})
+      .RST({ST_BEAT0, 1'b0, {CAV_W{1'b0}}})
   ) u_frame (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    ({ing_state_d, ing_b0_bad_d}),
-      .q    ({ing_state_q, ing_b0_bad_q})
+      .d    ({ing_state_d, ing_b0_bad_d, ing_b0_cav_d}),
+      .q    ({ing_state_q, ing_b0_bad_q, ing_b0_cav_q})
   );
 
   always @(posedge clk) begin
     if (b0_take) begin
       ing_b0_seq_q   <= head_seq;
-      ing_b0_cav_q   <= head_cav[CAV_W-1:0];
-      ing_b0_probe_q <= ing_head_data_q[GQ_B0_PQ_LSB+:2*GQ_IQ_W];
+      ing_b0_probe_q <= head_data[GQ_B0_PQ_LSB+:2*GQ_IQ_W];
     end
   end
 
@@ -494,9 +530,21 @@ module gq_ingest (
   );
 
   // SAMPLE AND FAULT OUTPUTS
+  // The sample strobe and cavity are voted, because one upset there would move
+  // a sample to another cavity's window and backstop.
+  gq_tmr_reg #(
+      .W  (SAMPLE_W),
+      .RST({SAMPLE_W{1'b0}})
+  ) u_sample (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({commit, smp_take ? cav : ing_smp_cav}),
+      .q    ({ing_smp_vld, ing_smp_cav})
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_smp_vld   <= 1'b0;
       ing_smp_disc  <= 1'b0;
       ing_smp_inwin <= 1'b0;
       ing_smp_first <= 1'b0;
@@ -507,7 +555,6 @@ module gq_ingest (
       ing_flt_frame <= 1'b0;
       ing_drop      <= 1'b0;
     end else begin
-      ing_smp_vld   <= commit;
       ing_smp_disc  <= disc;
       ing_smp_inwin <= inwin;
       ing_smp_first <= first;
@@ -522,14 +569,13 @@ module gq_ingest (
 
   always @(posedge clk) begin
     if (smp_take) begin
-      ing_smp_cav <= cav;
       ing_smp_seq <= seq;
       ing_smp_data[GQ_SMP_PI_LSB+:GQ_IQ_W] <= ing_b0_probe_q[GQ_B0_PI_LSB-GQ_B0_PQ_LSB+:GQ_IQ_W];
       ing_smp_data[GQ_SMP_PQ_LSB+:GQ_IQ_W] <= ing_b0_probe_q[0+:GQ_IQ_W];
-      ing_smp_data[GQ_SMP_FI_LSB+:GQ_IQ_W] <= ing_head_data_q[GQ_B1_FI_LSB+:GQ_IQ_W];
-      ing_smp_data[GQ_SMP_FQ_LSB+:GQ_IQ_W] <= ing_head_data_q[GQ_B1_FQ_LSB+:GQ_IQ_W];
-      ing_smp_data[GQ_SMP_RI_LSB+:GQ_IQ_W] <= ing_head_data_q[GQ_B1_RI_LSB+:GQ_IQ_W];
-      ing_smp_data[GQ_SMP_RQ_LSB+:GQ_IQ_W] <= ing_head_data_q[GQ_B1_RQ_LSB+:GQ_IQ_W];
+      ing_smp_data[GQ_SMP_FI_LSB+:GQ_IQ_W] <= head_data[GQ_B1_FI_LSB+:GQ_IQ_W];
+      ing_smp_data[GQ_SMP_FQ_LSB+:GQ_IQ_W] <= head_data[GQ_B1_FQ_LSB+:GQ_IQ_W];
+      ing_smp_data[GQ_SMP_RI_LSB+:GQ_IQ_W] <= head_data[GQ_B1_RI_LSB+:GQ_IQ_W];
+      ing_smp_data[GQ_SMP_RQ_LSB+:GQ_IQ_W] <= head_data[GQ_B1_RQ_LSB+:GQ_IQ_W];
     end
   end
 
