@@ -17,6 +17,12 @@
 #define WITHHOLD_LIMIT 32
 #define NEVER (-(1LL << 62))
 
+/* input slice and stall bound */
+#define SLICE_ENTRIES 2
+#define STALL_LIMIT 4096
+#define PORT_LOG 64     /* beats transferred and s_axis_tready seen, kept by cycle */
+#define READ_LATENCY 41 /* an evaluation that does not wait takes cavity 0's features */
+
 /* trip causes, as in REC0 6:4 */
 #define TRIP_NET 0x1
 #define TRIP_BACKSTOP 0x2
@@ -100,6 +106,8 @@ struct evaluation {
     uint8_t withheld;                /* cavities whose decision never came */
     int8_t decided[GQ_MAX_CAV];      /* SCORE after the evaluation's decisions */
     long long miss_cycle;            /* cycle of its deadline miss, or 0 */
+    uint32_t index;                  /* t of the network */
+    int flushed;                     /* recovered at the stall bound before its read ended */
 };
 
 struct withhold {
@@ -129,13 +137,36 @@ struct trip_record {
 struct window_buffer {
     int state;
     uint16_t window;
-    int eval; /* evaluation that reads it, once triggered */
+    int eval;  /* evaluation that reads it, once triggered */
+    int stuck; /* its release was suppressed, so only the stall bound frees it */
 };
 
 /* place of the next beat in a packet */
 #define PLACE_BEAT0 0
 #define PLACE_BEAT1 1
 #define PLACE_DROP 2 /* after a beat 1 without TLAST, up to a beat with TLAST */
+
+/* a beat transferred at the port, held until the slice output takes it */
+struct port_beat {
+    long long cycle;
+    uint16_t seq;
+    int cav;
+    int last;
+    int place;
+    int has_sample; /* beat 1 of a sample whose data the testbench gave */
+    int sample_cav;
+    int16_t iq[6];
+};
+
+/* outcome of the slice output in one cycle, for the ready of the next */
+struct output_step {
+    long long cycle;
+    int rule;     /* GQM_READY_* of the beat at the output */
+    int reason;   /* GQM_BEAT_* */
+    int taken;
+    int observed; /* decided by the s_axis_tready seen in the next cycle */
+    long long detail[5];
+};
 
 struct decision {
     int latch;
@@ -242,6 +273,22 @@ struct model {
     int beat_place;
     long long last_beat;
     long long untied_miss; /* latest reported miss not tied to an evaluation */
+    int hold_index;        /* evaluation whose release is suppressed, before its trigger */
+
+    /* input slice */
+    int port_mode; /* beats come from gqm_beat and leave through the slice */
+    struct port_beat beats[PORT_LOG];
+    int beat_first; /* oldest beat not taken */
+    int beat_count;
+    long long seen_cycle[PORT_LOG];
+    int seen_ready[PORT_LOG];
+    long long out_next; /* first cycle of the slice output not yet processed */
+    int run;            /* consecutive cycles with s_axis_tready 0 */
+    int pair_bad;       /* beat 0 named a cavity out of range, so its beat 1 is dropped */
+    struct output_step last_step;
+    int reads_ended;
+    long long recovery_cycle;
+    int recoveries;
 
     /* decision path */
     struct decision decision[GQ_MAX_CAV];
@@ -701,6 +748,8 @@ static void walk_restart(void)
 /* TIME AND STREAM */
 
 static void check_trigger(long long cycle);
+static long long output_due(long long last);
+static void output_cycle(long long cycle);
 
 static int any_synced(void)
 {
@@ -932,6 +981,7 @@ static void advance_to(long long cycle, int inclusive)
         long long earliest = NEVER;
         long long fire;
         long long miss;
+        long long output;
         int slot = 0;
         int c;
 
@@ -942,8 +992,21 @@ static void advance_to(long long cycle, int inclusive)
                 earliest = due;
         }
 
-        /* A trigger released in the cycle of a miss decides before the miss's edge. */
+        /* The slice output of a cycle comes before its timers, because a sample accepted in
+           the limit cycle takes effect first. */
+        output = output_due(last);
         miss = next_miss(last, &slot);
+        if (output != NEVER && (earliest == NEVER || output <= earliest) && (miss == NEVER || output <= miss) &&
+            (model->release_cycle == NEVER || model->release_cycle >= cycle || output <= model->release_cycle)) {
+            settle_edges(output);
+            push_waiting(output);
+            if (output > model->now)
+                model->now = output;
+            output_cycle(output);
+            continue;
+        }
+
+        /* A trigger released in the cycle of a miss decides before the miss's edge. */
         if (miss != NEVER && (earliest == NEVER || miss <= earliest) &&
             !(model->release_cycle != NEVER && model->release_cycle < cycle && model->release_cycle <= miss)) {
             fire_miss(slot, miss < model->now ? model->now : miss);
@@ -1033,6 +1096,7 @@ static void evaluate(long long cycle)
     eval = &model->evals[model->eval_count];
     memset(eval, 0, sizeof(*eval));
     eval->ref_cycle = cycle;
+    eval->index = model->eval_index;
     for (c = 0; c < model->withhold_count;) {
         if (model->withholds[c].index == model->eval_count) {
             eval->withheld |= (uint8_t)(1u << model->withholds[c].cav);
@@ -1147,6 +1211,8 @@ static void check_trigger(long long cycle)
     buffer = &model->buffers[model->open_window & 1];
     buffer->state = BUFFER_TRIGGERED;
     buffer->eval = model->eval_count - 1;
+    if (model->hold_index == buffer->eval)
+        buffer->stuck = 1;
     model->window_open = 0;
     model->have_triggered = 1;
     model->last_triggered = model->open_window;
@@ -1193,6 +1259,7 @@ static void close_window(int cav, uint16_t window, long long cycle)
         buffer->state = BUFFER_OPEN;
         buffer->window = window;
         buffer->eval = -1;
+        buffer->stuck = 0;
     }
 }
 
@@ -1250,6 +1317,12 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->last_stall = NEVER;
     model->last_beat = NEVER;
     model->untied_miss = NEVER;
+    model->hold_index = -1;
+    model->out_next = cycle;
+    model->last_step.cycle = NEVER;
+    model->recovery_cycle = NEVER;
+    for (j = 0; j < PORT_LOG; j++)
+        model->seen_cycle[j] = NEVER;
     model->limit_cycle = NEVER;
     model->fifo_ovf.cycle = NEVER;
     model->cause_base = 1u << GQ_CAUSE_RESET_BIT;
@@ -1645,18 +1718,32 @@ int gqm_bank_write(int bank, int row, int half, const int *data)
     return 0;
 }
 
+static int take_sample(long long cycle, int cav, int seq, const int16_t *iq);
+
 int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq, int ri, int rq)
+{
+    int16_t iq[6];
+
+    if (!enter(cycle))
+        return -1;
+    iq[0] = (int16_t)pi;
+    iq[1] = (int16_t)pq;
+    iq[2] = (int16_t)fi;
+    iq[3] = (int16_t)fq;
+    iq[4] = (int16_t)ri;
+    iq[5] = (int16_t)rq;
+    return take_sample(cycle, cav, seq, iq);
+}
+
+static int take_sample(long long cycle, int cav, int seq, const int16_t *iq)
 {
     struct stream *stream;
     struct gq_calibration cal;
     struct gq_sample_values values;
-    int16_t iq[6];
     uint16_t number = (uint16_t)seq;
     int continuous;
     int hit;
 
-    if (!enter(cycle))
-        return -1;
     /* A cavity index out of range is a framing fault of beat 0. Only beat 1's cycle is
        given, so beat 0 is taken to be accepted in the cycle before it. */
     if (cav < 0 || cav >= model->config.n_cav) {
@@ -1671,12 +1758,6 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
     stream = &model->stream[cav];
 
     /* per-sample values and backstop */
-    iq[0] = (int16_t)pi;
-    iq[1] = (int16_t)pq;
-    iq[2] = (int16_t)fi;
-    iq[3] = (int16_t)fq;
-    iq[4] = (int16_t)ri;
-    iq[5] = (int16_t)rq;
     cal.kf = model->cal[cav][0];
     cal.kr = model->cal[cav][1];
     cal.ku = model->cal[cav][2];
@@ -1752,6 +1833,10 @@ void gqm_stall(long long cycle)
 {
     if (!model) {
         fprintf(stderr, "gq_model: call before gqm_reset\n");
+        return;
+    }
+    if (model->port_mode) {
+        note_error("stall reported while the model keeps the input slice");
         return;
     }
     if (cycle < model->now || cycle <= model->last_stall) {
@@ -1948,30 +2033,25 @@ static int eval_missed(int index)
     return 0;
 }
 
-/* A closing beat 0 waits while the buffer of its parity is held by another window. The buffer
-   is held through the trigger cycle of that window, because its evaluation cannot start
-   earlier, and may be released in any later cycle up to the bound. */
-int gqm_tready(long long cycle, int valid, int seq, long long *detail)
+/* The stall rule for a beat at the slice output in the cycle. A closing beat 0 waits while the
+   buffer of its parity is held by another window. The buffer is held through the trigger cycle
+   of that window, because its evaluation cannot start earlier, and may be released in any later
+   cycle up to the bound. */
+static int stall_rule(const struct port_beat *beat, long long cycle, long long *detail)
 {
     const struct window_buffer *buffer;
-    uint16_t window = (uint16_t)((seq & 0xFFFF) >> 3);
+    uint16_t window = (uint16_t)(beat->seq >> 3);
     long long ref_cycle;
     int eval;
     int k;
 
     for (k = 0; k < 5; k++)
         detail[k] = -1;
-    if (!model)
-        return GQM_READY_TAKE;
-    if (!valid) {
-        detail[0] = GQM_BEAT_NONE;
-        return GQM_READY_TAKE;
-    }
-    if (model->beat_place != PLACE_BEAT0) {
+    if (beat->place != PLACE_BEAT0) {
         detail[0] = GQM_BEAT_NOT_FIRST;
         return GQM_READY_TAKE;
     }
-    if ((seq & 7) != 7) {
+    if ((beat->seq & 7) != 7) {
         detail[0] = GQM_BEAT_NOT_CLOSING;
         return GQM_READY_TAKE;
     }
@@ -2002,7 +2082,7 @@ int gqm_tready(long long cycle, int valid, int seq, long long *detail)
     detail[2] = eval;
     detail[3] = ref_cycle;
     detail[4] = miss_due_from(ref_cycle) - 1 + READ_BOUND;
-    if (cycle <= ref_cycle) {
+    if (cycle <= ref_cycle || buffer->stuck) {
         detail[0] = GQM_BEAT_HELD;
         return GQM_READY_WAIT;
     }
@@ -2014,13 +2094,315 @@ int gqm_tready(long long cycle, int valid, int seq, long long *detail)
     return GQM_READY_LATE;
 }
 
-/* A closing beat 0 taken while another window's buffer of its parity was being read shows
-   that the read has ended. */
-int gqm_beat(long long cycle, int valid, int seq, int last, int ready)
+static struct port_beat *slice_beat(int k)
+{
+    return &model->beats[(model->beat_first + k) % PORT_LOG];
+}
+
+/* beats the slice holds at the start of the cycle */
+static int slice_count(long long cycle)
+{
+    int n = 0;
+    int k;
+
+    for (k = 0; k < model->beat_count; k++)
+        if (slice_beat(k)->cycle < cycle)
+            n++;
+    return n;
+}
+
+static int transferred_in(long long cycle)
+{
+    int k;
+
+    for (k = 0; k < model->beat_count; k++)
+        if (slice_beat(k)->cycle == cycle)
+            return 1;
+    return 0;
+}
+
+/* s_axis_tready seen in the cycle, or -1 */
+static int ready_seen(long long cycle)
+{
+    int slot = (int)(cycle % PORT_LOG);
+
+    return model->seen_cycle[slot] == cycle ? model->seen_ready[slot] : -1;
+}
+
+/* next cycle of the slice output to process up to last, or NEVER */
+static long long output_due(long long last)
+{
+    long long due;
+
+    if (!model->port_mode || model->beat_count == 0) {
+        if (model->out_next <= last) {
+            model->out_next = last + 1;
+            model->run = 0;
+        }
+        return NEVER;
+    }
+    due = slice_beat(0)->cycle + 1;
+    if (due < model->out_next)
+        due = model->out_next;
+    return due <= last ? due : NEVER;
+}
+
+static void frame_fault_at(long long cycle)
+{
+    fault_status(-1, FAULT_FRAME_KIND, cycle + 1);
+    disarm(GQ_CAUSE_STREAM_BIT, cycle);
+}
+
+/* The beat leaves the slice in the cycle and is accepted. */
+static void take_beat(const struct port_beat *beat, long long cycle)
 {
     struct window_buffer *buffer;
-    uint16_t window = (uint16_t)((seq & 0xFFFF) >> 3);
-    int released = 0;
+
+    switch (beat->place) {
+    case PLACE_BEAT0:
+        buffer = &model->buffers[(beat->seq >> 3) & 1];
+        if ((beat->seq & 7) == 7 && buffer->state == BUFFER_TRIGGERED && buffer->window != (beat->seq >> 3)) {
+            buffer->state = BUFFER_FREE;
+            buffer->stuck = 0;
+            model->reads_ended++;
+        }
+        model->pair_bad = 0;
+        if (beat->last) {
+            frame_fault_at(cycle);
+        } else if (beat->cav >= model->config.n_cav) {
+            frame_fault_at(cycle);
+            model->pair_bad = 1;
+        }
+        break;
+    case PLACE_BEAT1:
+        if (!beat->last)
+            frame_fault_at(cycle);
+        else if (model->pair_bad)
+            ;
+        else if (!beat->has_sample)
+            note_error("beat 1 left the slice with no sample data given for it");
+        else
+            take_sample(cycle, beat->sample_cav, beat->seq, beat->iq);
+        break;
+    default:
+        break;
+    }
+}
+
+static void stall_cycle(long long cycle)
+{
+    model->stalls++;
+    model->last_stall = cycle;
+}
+
+/* P0, the window period of layer 0 */
+static int layer0_period(void)
+{
+    int lanes = (24 + model->config.n_lane - 1) / model->config.n_lane;
+    int channels = model->config.n_ch / 8;
+
+    return lanes > channels ? lanes : channels;
+}
+
+/* Evaluations that take their last cavity's features after the recovery cycle use zero features
+   from then on and count toward no refill. The model takes them not to wait behind another
+   evaluation. Flushed evaluations are the latest ones, so every later evaluation is run again
+   on the history that the first of them left. */
+static void flush_evaluations(long long recovery)
+{
+    int period = layer0_period();
+    int first = model->eval_count;
+    int k;
+    int c;
+
+    while (first > 0) {
+        const struct evaluation *eval = &model->evals[first - 1];
+
+        if (eval->ref_cycle + READ_LATENCY + (long long)(model->config.n_cav - 1) * period <= recovery)
+            break;
+        first--;
+    }
+    if (first == model->eval_count)
+        return;
+    load_weights();
+    for (k = first; k < model->eval_count; k++) {
+        struct evaluation *eval = &model->evals[k];
+
+        eval->flushed = 1;
+        eval->valid_mask = 0;
+        eval->tick[3] &= ~0xFFu;
+        for (c = 0; c < model->config.n_cav; c++) {
+            int8_t features[GQ_N_FEAT];
+            int j;
+
+            if (eval->ref_cycle + READ_LATENCY + (long long)c * period > recovery)
+                eval->features[c] = 0;
+            for (j = 0; j < GQ_N_FEAT; j++)
+                features[j] = (int8_t)(eval->features[c] >> (8 * j));
+            eval->scores[c] = (int8_t)gq_net_eval(&model->config, &model->weights, &model->history[c], eval->index,
+                                                  features, NULL);
+            eval->tick[4 + c / 4] &= ~(0xFFu << (8 * (c % 4)));
+            eval->tick[4 + c / 4] |= (uint32_t)(uint8_t)eval->scores[c] << (8 * (c % 4));
+            eval->tick[8 + 2 * c] = (uint32_t)eval->features[c];
+            eval->tick[9 + 2 * c] = (uint32_t)(eval->features[c] >> 32);
+            if (!((eval->withheld >> c) & 1))
+                model->score[c] = eval->scores[c];
+            eval->decided[c] = (int8_t)model->score[c];
+        }
+        eval->flags |= GQM_FLAG_DECISION_FREE;
+    }
+}
+
+/* The bound cycle: every enabled cavity takes one stale fault, no window triggers, and at its
+   closing edge both window buffers recover and the last triggered window is forgotten. */
+static void recover(long long cycle)
+{
+    int any = 0;
+    int c;
+
+    for (c = 0; c < model->config.n_cav; c++) {
+        struct stream *stream = &model->stream[c];
+
+        if (!enabled(c))
+            continue;
+        any = 1;
+        stream->synced = 0;
+        stream->in_window = 0;
+        stream->pending = 0;
+        refill_restart(c, cycle + 1);
+        fault_status(c, GQ_FLT_STALE_BIT, cycle + 1);
+    }
+    if (any)
+        disarm(GQ_CAUSE_STREAM_BIT, cycle);
+    note_idle(cycle);
+    flush_evaluations(cycle);
+    for (c = 0; c < 2; c++) {
+        model->buffers[c].state = BUFFER_FREE;
+        model->buffers[c].stuck = 0;
+    }
+    model->hold_index = -1;
+    model->window_open = 0;
+    model->release_cycle = NEVER;
+    model->have_triggered = 0;
+    model->recovery_cycle = cycle;
+    model->recoveries++;
+}
+
+/* One cycle of the slice output. A beat whose release is free is taken when the s_axis_tready
+   seen in the next cycle shows that the slice made room, and otherwise waits, so the model takes
+   the latest cycle the port allows. */
+static void output_cycle(long long cycle)
+{
+    struct output_step *step = &model->last_step;
+    int count = slice_count(cycle);
+    int k;
+
+    if (cycle != model->out_next)
+        model->run = 0;
+    model->out_next = cycle + 1;
+    step->cycle = cycle;
+    step->taken = 0;
+    step->observed = 0;
+    step->rule = GQM_READY_TAKE;
+    step->reason = GQM_BEAT_ROOM;
+    for (k = 0; k < 5; k++)
+        step->detail[k] = -1;
+    model->run = count < SLICE_ENTRIES ? 0 : model->run + 1;
+    if (count == 0)
+        return;
+
+    if (model->run == STALL_LIMIT) {
+        step->rule = GQM_READY_WAIT;
+        step->reason = GQM_BEAT_BOUND;
+        step->detail[0] = GQM_BEAT_BOUND;
+        stall_cycle(cycle);
+        recover(cycle);
+        model->run = 0;
+        return;
+    }
+
+    step->rule = stall_rule(slice_beat(0), cycle, step->detail);
+    step->reason = (int)step->detail[0];
+    if (step->rule == GQM_READY_TAKE) {
+        step->taken = 1;
+    } else if (step->rule != GQM_READY_WAIT) {
+        /* Past the latest release the buffer must be free, so the beat leaves unless the port
+           shows otherwise. */
+        if (count + transferred_in(cycle) == SLICE_ENTRIES && ready_seen(cycle + 1) >= 0) {
+            step->observed = 1;
+            step->taken = ready_seen(cycle + 1);
+        } else {
+            step->taken = step->rule == GQM_READY_LATE;
+        }
+    }
+    if (!step->taken) {
+        stall_cycle(cycle);
+        return;
+    }
+    take_beat(slice_beat(0), cycle);
+    model->beat_first = (model->beat_first + 1) % PORT_LOG;
+    model->beat_count--;
+}
+
+/* s_axis_tready in the cycle: 1 while the slice holds at most one beat. The detail names the
+   beat at the slice output in the cycle before, which decided it. */
+int gqm_tready(long long cycle, int valid, int seq, long long *detail)
+{
+    const struct output_step *step;
+    int count;
+    int k;
+
+    (void)valid;
+    (void)seq;
+    for (k = 0; k < 5; k++)
+        detail[k] = -1;
+    if (!model)
+        return GQM_READY_TAKE;
+    detail[0] = GQM_BEAT_ROOM;
+    if (!model->port_mode || cycle <= model->reset_cycle)
+        return GQM_READY_TAKE;
+
+    /* A model held behind the port has not processed the slice output of the cycles before, so
+       its beats are taken to leave unless the stall rule could stop one. */
+    count = slice_count(cycle);
+    if (model->out_next < cycle) {
+        long long t;
+        int taken = 0;
+
+        for (t = model->out_next; t < cycle && taken < model->beat_count; t++) {
+            long long rule_detail[5];
+
+            if (slice_beat(taken)->cycle >= t)
+                continue;
+            if (stall_rule(slice_beat(taken), t, rule_detail) != GQM_READY_TAKE) {
+                for (k = 0; k < 5; k++)
+                    detail[k] = rule_detail[k];
+                return slice_count(cycle) - taken < SLICE_ENTRIES ? GQM_READY_TAKE : GQM_READY_EITHER;
+            }
+            taken++;
+        }
+        count -= taken;
+    }
+    if (count < SLICE_ENTRIES)
+        return GQM_READY_TAKE;
+
+    step = &model->last_step;
+    for (k = 0; k < 5; k++)
+        detail[k] = step->detail[k];
+    detail[0] = step->reason;
+    if (step->cycle != cycle - 1 || step->rule == GQM_READY_WAIT || !step->observed)
+        return GQM_READY_WAIT;
+    return step->rule;
+}
+
+/* The port in the cycle, as the testbench saw it. A beat transferred enters the slice, and the
+   s_axis_tready seen decides a free release of the cycle before. Returns the reads seen to end
+   since the last call. */
+int gqm_beat(long long cycle, int valid, int seq, int cav, int last, int ready)
+{
+    struct port_beat *beat;
+    int slot = (int)(cycle % PORT_LOG);
+    int ended;
 
     if (!model)
         return 0;
@@ -2031,16 +2413,29 @@ int gqm_beat(long long cycle, int valid, int seq, int last, int ready)
         note_error(message);
         return 0;
     }
+    model->port_mode = 1;
     model->last_beat = cycle;
+    model->seen_cycle[slot] = cycle;
+    model->seen_ready[slot] = ready != 0;
+    ended = model->reads_ended;
+    model->reads_ended = 0;
     if (!valid || !ready)
-        return 0;
+        return ended;
+    if (model->beat_count == PORT_LOG) {
+        note_error("input slice overflow");
+        return ended;
+    }
+
+    beat = slice_beat(model->beat_count);
+    memset(beat, 0, sizeof(*beat));
+    beat->cycle = cycle;
+    beat->seq = (uint16_t)seq;
+    beat->cav = cav & 0xFF;
+    beat->last = last != 0;
+    beat->place = model->beat_place;
+    model->beat_count++;
     switch (model->beat_place) {
     case PLACE_BEAT0:
-        buffer = &model->buffers[window & 1];
-        if ((seq & 7) == 7 && buffer->state == BUFFER_TRIGGERED && buffer->window != window) {
-            buffer->state = BUFFER_FREE;
-            released = 1;
-        }
         model->beat_place = last ? PLACE_BEAT0 : PLACE_BEAT1;
         break;
     case PLACE_BEAT1:
@@ -2051,7 +2446,59 @@ int gqm_beat(long long cycle, int valid, int seq, int last, int ready)
             model->beat_place = PLACE_BEAT0;
         break;
     }
-    return released;
+    return ended;
+}
+
+/* The data of a sample whose beat 1 was transferred at the port in the cycle. It takes effect
+   when that beat leaves the slice. A cavity index out of range is seen on beat 0. */
+void gqm_port_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq, int ri, int rq)
+{
+    int k;
+
+    if (!model || cav < 0 || cav >= model->config.n_cav)
+        return;
+    for (k = model->beat_count - 1; k >= 0; k--) {
+        struct port_beat *beat = slice_beat(k);
+
+        if (beat->cycle != cycle)
+            continue;
+        if (beat->place != PLACE_BEAT1)
+            break;
+        beat->seq = (uint16_t)seq;
+        beat->has_sample = 1;
+        beat->sample_cav = cav;
+        beat->iq[0] = (int16_t)pi;
+        beat->iq[1] = (int16_t)pq;
+        beat->iq[2] = (int16_t)fi;
+        beat->iq[3] = (int16_t)fq;
+        beat->iq[4] = (int16_t)ri;
+        beat->iq[5] = (int16_t)rq;
+        return;
+    }
+    note_error("sample data for no beat 1 in the slice");
+}
+
+void gqm_hold_release(int index)
+{
+    int k;
+
+    if (!model)
+        return;
+    for (k = 0; k < 2; k++)
+        if (model->buffers[k].state == BUFFER_TRIGGERED && model->buffers[k].eval == index) {
+            model->buffers[k].stuck = 1;
+            return;
+        }
+    if (index < model->eval_count) {
+        note_error("suppressed release of an evaluation whose buffer is not held");
+        return;
+    }
+    model->hold_index = index;
+}
+
+long long gqm_recovery_cycle(void)
+{
+    return model && model->recovery_cycle != NEVER ? model->recovery_cycle : -1;
 }
 
 int gqm_eval_missed(int index)

@@ -24,7 +24,9 @@ void gqm_uncorrectable(long long cycle, int memory, int cav_mask);
 void gqm_deadline_miss(long long cycle);
 void gqm_withhold(int index, int cav);
 void gqm_schedule_error(long long cycle, int cav);
-int gqm_beat(long long cycle, int valid, int seq, int last, int ready);
+int gqm_beat(long long cycle, int valid, int seq, int cav, int last, int ready);
+void gqm_port_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq, int ri, int rq);
+void gqm_hold_release(int index);
 
 /* RESULTS */
 int gqm_apb_read(int addr, long long cycle, int *data, int *mask);
@@ -46,6 +48,7 @@ int gqm_backstop_status(void);
 int gqm_refill(int cav);
 int gqm_digest(int bank);
 int gqm_image_rows(void);
+long long gqm_recovery_cycle(void);
 const char *gqm_error(void);
 
 /* EVALUATION FLAGS */
@@ -61,7 +64,7 @@ const char *gqm_error(void);
 #define GQM_READY_EITHER 2 /* the release may have come */
 #define GQM_READY_LATE 3   /* take unless the reading evaluation raised a miss */
 
-/* WHY, IN DETAIL[0] */
+/* WHY, IN DETAIL[0], FOR THE BEAT AT THE SLICE OUTPUT */
 #define GQM_BEAT_NONE 0        /* no beat on the port */
 #define GQM_BEAT_NOT_FIRST 1   /* taken as beat 1, or dropped after a beat 1 without TLAST */
 #define GQM_BEAT_NOT_CLOSING 2 /* seq[2:0] is not 7 */
@@ -70,6 +73,8 @@ const char *gqm_error(void);
 #define GQM_BEAT_HELD 5    /* held by another window up to its trigger cycle */
 #define GQM_BEAT_READING 6 /* held by another window that has triggered */
 #define GQM_BEAT_OVERDUE 7 /* past the latest release */
+#define GQM_BEAT_ROOM 8    /* the slice holds at most one beat */
+#define GQM_BEAT_BOUND 9   /* the beat waited in the bound cycle of a stall */
 
 /* MEMORY CLASSES */
 #define GQM_MEM_WBANK 0

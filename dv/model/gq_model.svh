@@ -111,9 +111,22 @@ import "DPI-C" function int gqm_beat(
   longint cycle,
   int valid,
   int seq,
+  int cav,
   int last,
   int ready
 );
+import "DPI-C" function void gqm_port_sample(
+  longint cycle,
+  int cav,
+  int seq,
+  int pi,
+  int pq,
+  int fi,
+  int fq,
+  int ri,
+  int rq
+);
+import "DPI-C" function void gqm_hold_release(int index);
 
 // BLOCK MODEL RESULTS
 import "DPI-C" function int gqm_apb_read(
@@ -163,6 +176,7 @@ import "DPI-C" function int gqm_backstop_status();
 import "DPI-C" function int gqm_refill(int cav);
 import "DPI-C" function int gqm_digest(int bank);
 import "DPI-C" function int gqm_image_rows();
+import "DPI-C" function longint gqm_recovery_cycle();
 import "DPI-C" function string gqm_error();
 
 // S_AXIS_TREADY, AS GQM_TREADY RETURNS IT
@@ -181,4 +195,6 @@ localparam int GQM_BEAT_SAME_WINDOW = 4;
 localparam int GQM_BEAT_HELD = 5;
 localparam int GQM_BEAT_READING = 6;
 localparam int GQM_BEAT_OVERDUE = 7;
+localparam int GQM_BEAT_ROOM = 8;
+localparam int GQM_BEAT_BOUND = 9;
 /* verilator lint_on UNUSEDPARAM */

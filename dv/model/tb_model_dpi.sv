@@ -27,6 +27,7 @@ module tb_model_dpi;
     int scores[8];
     longint features[8];
     longint ref_cycle;
+    longint now;
 
     // ARITHMETIC
     text = "123456789";
@@ -63,27 +64,32 @@ module tb_model_dpi;
     check(features[0][7:0] == 8'h7F && scores[0] == 0, "features and score of an empty bank");
     check(gqm_eval_decided(0, scores) == 1, "withheld decision");
 
-    // WINDOW BUFFERS
-    check(ready_is(ref_cycle, 1, 23, GQM_READY_WAIT, GQM_BEAT_HELD),
-          "closing beat 0 held in the trigger cycle");
-    check(ready_is(ref_cycle + 1, 1, 23, GQM_READY_EITHER, GQM_BEAT_READING), "release free");
-    check(ready_is(ref_cycle + 849, 1, 23, GQM_READY_LATE, GQM_BEAT_OVERDUE), "release overdue");
-    check(ready_is(ref_cycle + 1, 0, 23, GQM_READY_TAKE, GQM_BEAT_NONE), "no beat");
-    check(ready_is(ref_cycle + 1, 1, 16, GQM_READY_TAKE, GQM_BEAT_NOT_CLOSING),
-          "beat 0 closing no window");
-    check(ready_is(ref_cycle + 1, 1, 15, GQM_READY_TAKE, GQM_BEAT_BUFFER_FREE), "odd buffer free");
-    check(ready_is(ref_cycle + 1, 1, 7, GQM_READY_TAKE, GQM_BEAT_SAME_WINDOW),
-          "beat of the held window");
-    check(gqm_beat(ref_cycle + 1, 1, 16, 0, 1) == 0, "beat 0 taken");
-    check(ready_is(ref_cycle + 2, 1, 23, GQM_READY_TAKE, GQM_BEAT_NOT_FIRST), "beat 1 never waits");
-    check(gqm_beat(ref_cycle + 2, 1, 0, 1, 1) == 0, "beat 1 taken");
-    check(gqm_beat(ref_cycle + 3, 1, 23, 0, 1) == 1, "release seen");
     check(gqm_eval_missed(0) == 0, "no miss yet");
     gqm_schedule_error(longint'(10 + 166 * 7 + 4), 0);
     check(gqm_apb_read(32'h1BC, longint'(10 + 166 * 7 + 6), data, mask) == 0 && data == 1,
           "SCHED_ERR");
     check(gqm_disarm_cause() == 32'h7, "disarm causes");
     gqm_stall(longint'(10 + 166 * 8));
+
+    // INPUT SLICE
+    // A closing beat 0 of window 2 waits at the slice output while window 0 is read, and the
+    // port shows when the read ends.
+    now = 10 + 166 * 8 + 1;
+    check(gqm_beat(now, 1, 23, 0, 0, 1) == 0, "beat 0 transferred");
+    gqm_advance(now - 1);
+    check(ready_is(now, 1, 23, GQM_READY_TAKE, GQM_BEAT_ROOM), "slice empty");
+    check(gqm_beat(now + 1, 1, 'h1234, 0, 1, 1) == 0, "beat 1 transferred");
+    gqm_advance(now);
+    check(ready_is(now + 1, 1, 0, GQM_READY_TAKE, GQM_BEAT_ROOM), "one beat held");
+    check(gqm_beat(now + 2, 0, 0, 0, 0, 0) == 0, "slice full");
+    gqm_port_sample(now + 1, 0, 23, 1000, 0, 1000, 0, 0, 0);
+    gqm_advance(now + 1);
+    check(ready_is(now + 2, 0, 0, GQM_READY_EITHER, GQM_BEAT_READING), "release free");
+    check(gqm_beat(now + 3, 0, 0, 0, 0, 1) == 0, "room again");
+    gqm_advance(now + 2);
+    check(gqm_beat(now + 4, 0, 0, 0, 0, 1) == 1, "release seen");
+    gqm_hold_release(5);
+    check(gqm_recovery_cycle() == -1, "no stall bound reached");
     check(gqm_error() == "", "no API misuse");
 
     if (failures == 0) $display("PASS model_dpi");

@@ -1434,138 +1434,304 @@ static void test_stall(void)
     test_check(gqm_error()[0] != 0, "a stall reported out of order is a misuse");
 }
 
-/* WINDOW BUFFERS AND S_AXIS_TREADY */
+/* INPUT SLICE AND S_AXIS_TREADY */
 
-static int ready_for(long long cycle, int seq, long long *detail)
+/* The block side of the port: a two-entry slice whose closing beat 0 numbered wait_seq waits
+   up to free_from, and the stall bound. The model sees only the port. */
+#define PORT_BOUND 4096
+
+struct port_beat_tb {
+    int seq;
+    int last;
+    int place;
+};
+
+static struct {
+    long long cycle;
+    long long first;
+    int count;
+    struct port_beat_tb queue[4];
+    int place;
+    int run;
+    int wait_seq;
+    long long free_from;
+    long long miss; /* a deadline miss read in this cycle */
+    int pending;
+    long long pending_cycle;
+    int pending_cav;
+    int pending_seq;
+    long long detail[5];
+    int rule;
+    int mismatches;
+    int ended;
+    int waits;
+    int eithers;
+} port;
+
+static void port_reset(int n_cav, long long cycle)
 {
-    return gqm_tready(cycle, 1, seq, detail);
+    memset(&port, 0, sizeof(port));
+    port.cycle = cycle;
+    port.first = cycle;
+    port.wait_seq = -1;
+    port.miss = -1;
+    gqm_reset(n_cav, 32, 6, cycle);
+    now = cycle;
 }
 
-/* Samples 0 to 6 of a window for cavities 0 and 1, then the close of cavity 0, whose cycle
-   is returned. */
-static long long open_window(uint16_t base)
+/* One cycle at the port, in the order of the top-level testbench. Returns s_axis_tready. */
+static int port_cycle(int valid, int seq, int cav, int last)
+{
+    long long t = port.cycle;
+    int ready = port.count < 2;
+
+    port.run = ready ? 0 : port.run + 1;
+    port.ended += gqm_beat(t, valid, seq, cav, last, ready);
+    if (port.pending) {
+        gqm_port_sample(port.pending_cycle, port.pending_cav, port.pending_seq, 12000, 300, 11000, 200, 4000,
+                        100);
+        port.pending = 0;
+    }
+    if (port.miss >= 0 && port.miss == t - 1)
+        gqm_deadline_miss(port.miss);
+    if (t > port.first)
+        gqm_advance(t - 1);
+    now = t;
+    port.rule = gqm_tready(t, valid, seq, port.detail);
+    if ((port.rule == GQM_READY_TAKE && !ready) || (port.rule == GQM_READY_WAIT && ready)) {
+        if (port.mismatches++ == 0) {
+            snprintf(text, sizeof(text), "s_axis_tready %d in cycle %lld, model %d", ready, t, port.rule);
+            test_check(0, text);
+        }
+    }
+    if (port.rule == GQM_READY_WAIT)
+        port.waits++;
+    if (port.rule == GQM_READY_EITHER)
+        port.eithers++;
+
+    if (port.count > 0) {
+        const struct port_beat_tb *head = &port.queue[0];
+        int waits = head->place == 0 && head->seq == port.wait_seq && t < port.free_from;
+
+        if (port.run == PORT_BOUND) {
+            waits = 1;
+            port.run = 0;
+            port.wait_seq = -1;
+        }
+        if (!waits) {
+            memmove(&port.queue[0], &port.queue[1], sizeof(port.queue[0]) * 3);
+            port.count--;
+        }
+    }
+    if (valid && ready) {
+        port.queue[port.count].seq = seq;
+        port.queue[port.count].last = last;
+        port.queue[port.count].place = port.place;
+        port.count++;
+        if (port.place == 0)
+            port.place = last ? 0 : 1;
+        else if (port.place == 1)
+            port.place = last ? 0 : 2;
+        else if (last)
+            port.place = 0;
+    }
+    port.cycle++;
+    return ready;
+}
+
+/* Presents a beat until it is transferred and returns that cycle. */
+static long long port_send(int seq, int cav, int last)
+{
+    while (!port_cycle(1, seq, cav, last))
+        ;
+    return port.cycle - 1;
+}
+
+/* A sample, beat 1 right after beat 0. Returns the transfer cycle of beat 1. */
+static long long port_sample(int cav, int seq)
+{
+    long long cycle;
+
+    port_send(seq, cav, 0);
+    cycle = port_send(0x1234, 0, 1);
+    port.pending = 1;
+    port.pending_cycle = cycle;
+    port.pending_cav = cav;
+    port.pending_seq = seq;
+    return cycle;
+}
+
+static void port_idle(int cycles)
 {
     int k;
 
-    for (k = 0; k < 7; k++) {
-        sample_at(now + 2, 0, base + k);
-        sample_at(now + 2, 1, base + k);
-        now += 150;
+    for (k = 0; k < cycles; k++)
+        port_cycle(0, 0, 0, 0);
+}
+
+static uint32_t port_read(int addr, long long cycle)
+{
+    int data;
+    int mask;
+
+    while (port.cycle <= cycle + 1)
+        port_cycle(0, 0, 0, 0);
+    gqm_apb_read(addr, cycle, &data, &mask);
+    return (uint32_t)data;
+}
+
+/* Samples 0 to 7 of a window of two cavities, cavity 0 first, each period 150 cycles apart.
+   With close of 0 only cavity 0 closes it. Returns the transfer cycle of the last beat 1. */
+static long long port_window(int base, int close)
+{
+    long long last = 0;
+    int k;
+
+    for (k = 0; k < 8; k++) {
+        last = port_sample(0, base + k);
+        if (k < 7 || close)
+            last = port_sample(1, base + k);
+        if (k < 7)
+            port_idle(150);
     }
-    sample_at(now + 2, 0, base + 7);
-    return now;
+    return last;
 }
 
 static void test_ready(void)
 {
-    long long detail[5];
-    long long opened;
+    long long transfer;
     long long ref;
-    long long bound;
-    long long write;
+    long long start;
+    long long recovery;
+    long long features[8];
+    int scores[8];
+    int valid;
+    int flags;
     int index;
 
-    now = 0;
-    gqm_reset(2, 32, 6, now);
-    apb(GQ_R_CAV_EN, 0x03);
-    test_check(ready_for(now, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_BUFFER_FREE,
-               "closing beat 0 with both buffers free");
-    test_check(gqm_tready(now, 0, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_NONE,
-               "no beat");
+    /* a beat is accepted in the cycle after its transfer */
+    port_reset(2, 0);
+    test_check(port_cycle(0, 0, 0, 0) == 1 && port.rule == GQM_READY_TAKE, "slice empty after reset");
+    gqm_apb_write(GQ_R_CAV_EN, 0x01, port.cycle - 1);
+    port_idle(4);
+    port_sample(0, 0);
+    port_idle(20);
+    transfer = port_sample(0, 2);
+    test_check(port.rule == GQM_READY_TAKE && port.detail[0] == GQM_BEAT_ROOM, "back-to-back beats never fill it");
+    test_check(port_read(GQ_R_FAULT_GAP, transfer + 2) == 0 && port_read(GQ_R_FAULT_GAP, transfer + 3) == 1,
+               "gap fault of the sample taken in the cycle after its beat 1");
 
-    /* window 0 holds the even buffer from its first close */
-    opened = open_window(0);
-    test_check(ready_for(opened + 1, 23, detail) == GQM_READY_WAIT && detail[0] == GQM_BEAT_HELD &&
-                   detail[1] == 0 && detail[3] == -1,
-               "closing beat 0 of window 2 waits on the open window 0");
-    test_check(ready_for(opened + 1, 7, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_SAME_WINDOW,
-               "closing beat 0 of the open window");
-    test_check(ready_for(opened + 1, 15, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_BUFFER_FREE,
-               "closing beat 0 of the other parity");
-    test_check(ready_for(opened + 1, 16, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_NOT_CLOSING,
-               "beat 0 that closes no window");
+    /* a closing beat 0 waits at the output through the trigger and the slice fills */
+    port_reset(2, 0);
+    port_idle(1);
+    gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
+    port_idle(4);
+    port_window(0, 0);
+    port.wait_seq = 23;
+    port.free_from = 1LL << 40;
+    start = port_sample(1, 23) + 1;
+    port_idle(1);
+    test_check(port.rule == GQM_READY_WAIT && port.detail[0] == GQM_BEAT_HELD && port.detail[1] == 0,
+               "s_axis_tready falls once the waiting beat has its beat 1 behind it");
+    while (gqm_eval_count() == 0 && port.cycle < start + 400)
+        port_idle(1);
+    test_check(gqm_eval_count() == 1, "skew trigger during the stall");
+    gqm_eval_get(0, &ref, &valid, features, scores, &flags);
+    port.free_from = ref + 70;
+    port_idle(1);
+    test_check(port.rule == GQM_READY_EITHER && port.detail[0] == GQM_BEAT_READING && port.detail[3] == ref,
+               "read free after the trigger");
+    while (port.cycle <= ref + 73)
+        port_idle(1);
+    test_check(port.ended == 1 && port.rule == GQM_READY_TAKE, "read seen to end when the slice made room");
+    test_check(port.mismatches == 0, "s_axis_tready as the model gives it through a stall");
 
-    /* places of the beats: beat 1, dropped beats, and a lone beat 0 with TLAST */
-    test_check(gqm_beat(opened + 1, 1, 16, 0, 1) == 0, "beat 0 taken");
-    test_check(ready_for(opened + 2, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_NOT_FIRST,
-               "a beat taken as beat 1 never waits");
-    gqm_beat(opened + 2, 1, 23, 0, 1);
-    test_check(ready_for(opened + 3, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_NOT_FIRST,
-               "a beat dropped after a beat 1 without TLAST never waits");
-    gqm_beat(opened + 3, 1, 23, 0, 1);
-    gqm_beat(opened + 4, 1, 23, 1, 1);
-    test_check(ready_for(opened + 5, 23, detail) == GQM_READY_WAIT, "beat 0 again after TLAST ends the drop");
-    gqm_beat(opened + 5, 1, 16, 1, 1);
-    test_check(ready_for(opened + 6, 23, detail) == GQM_READY_WAIT, "beat 0 after a beat 0 with TLAST");
-    test_check(gqm_beat(opened + 6, 1, 23, 0, 0) == 0, "a waiting beat is not taken");
+    /* beats taken as beat 1, dropped beats and the other parity never wait */
+    port.wait_seq = -1;
+    port.waits = 0;
+    port_sample(0, 16);
+    port_idle(10);
+    port_window(0x400, 0);
+    port_send(0x400 + 16, 1, 0);
+    port_send(0x400 + 23, 1, 0);
+    port_send(0x400 + 23, 1, 0);
+    port_send(0x400 + 23, 1, 1);
+    port_send(0x400 + 15, 1, 0);
+    port_send(0, 1, 1);
+    port_idle(3);
+    test_check(port.waits == 0 && port.mismatches == 0, "beat 1, dropped beats and the other parity pass");
 
-    /* held through the trigger cycle, free up to latency DEADLINE + 64 */
-    sample_at(opened + 20, 1, 7);
-    ref = opened + 20;
-    bound = ref + 784 + 64;
+    /* past the latest read the beat must leave unless its evaluation raised a miss */
+    port_reset(2, 0);
+    port_idle(1);
+    gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
+    gqm_apb_write(GQ_R_DEADLINE, 16, port.cycle - 1);
+    port_idle(4);
+    port_window(0, 0);
+    port.wait_seq = 23;
+    port.free_from = 1LL << 40;
+    port_sample(1, 23);
+    while (gqm_eval_count() == 0)
+        port_idle(1);
+    gqm_eval_get(0, &ref, &valid, features, scores, &flags);
+    port.free_from = ref + 100;
+    while (port.cycle <= ref + 85)
+        port_idle(1);
+    test_check(port.rule == GQM_READY_LATE && port.detail[0] == GQM_BEAT_OVERDUE && port.detail[4] == ref + 80,
+               "latest read at latency DEADLINE + 64");
+    port.miss = port.cycle;
+    port_idle(3);
+    test_check(gqm_eval_missed(0) == 2, "a miss seen late may be of the holding evaluation");
+    test_check(port.rule == GQM_READY_EITHER, "no latest read after that miss");
+    while (port.cycle <= ref + 103)
+        port_idle(1);
+    test_check(port.ended == 1 && port.mismatches == 0, "read seen to end after the latest read");
+
+    /* a suppressed release holds the stream up to the bound, which recovers it */
+    port_reset(2, 0);
+    port_idle(1);
+    gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
+    port_idle(4);
+    port_window(0, 1);
+    port_idle(3);
     test_check(gqm_eval_count() == 1, "window 0 triggered");
-    test_check(ready_for(ref, 23, detail) == GQM_READY_WAIT && detail[3] == ref,
-               "closing beat 0 waits in the trigger cycle");
-    test_check(ready_for(ref + 1, 23, detail) == GQM_READY_EITHER && detail[0] == GQM_BEAT_READING &&
-                   detail[2] == 0 && detail[3] == ref && detail[4] == bound,
-               "release free after the trigger");
-    test_check(ready_for(bound, 23, detail) == GQM_READY_EITHER, "release free up to the bound");
-    test_check(ready_for(bound + 1, 23, detail) == GQM_READY_LATE && detail[0] == GQM_BEAT_OVERDUE,
-               "overdue past latency DEADLINE + 64");
-    test_check(gqm_eval_missed(0) == 0, "no miss of evaluation 0");
+    gqm_hold_release(0);
+    port_idle(150);
+    port_window(8, 0);
+    index = gqm_eval_count();
+    port.wait_seq = 23;
+    port.free_from = 1LL << 40;
+    start = port_sample(1, 23) + 1;
+    test_check(gqm_apb_write(GQ_R_SKEW_LIMIT, PORT_BOUND + 1 - 20, port.cycle - 1) == 0, "SKEW_LIMIT write");
+    while (port.cycle < start + PORT_BOUND + 3 && gqm_recovery_cycle() < 0)
+        port_idle(1);
+    recovery = gqm_recovery_cycle();
+    test_check(recovery == start + PORT_BOUND - 1 && port.waits >= PORT_BOUND,
+               "bound cycle the 4,096th with s_axis_tready 0");
+    test_check(port.cycle == recovery + 2 && port.rule == GQM_READY_WAIT && port.detail[0] == GQM_BEAT_BOUND,
+               "s_axis_tready 0 in the cycle after the bound cycle");
+    test_check(port_cycle(0, 0, 0, 0) == 1 && port.rule == GQM_READY_TAKE, "and 1 in the next");
+    test_check(port_read(GQ_R_FAULT_STALE, recovery + 1) == 1 && port_read(GQ_R_FAULT_STALE, recovery + 2) == 3,
+               "stale fault of every enabled cavity at the bound");
+    test_check(port_read(GQ_R_FAULT_CAV0 + 4, recovery + 2) == 2 && port_read(GQ_R_FAULT_CAV0, recovery + 2) == 1,
+               "the skew fault and the bound count apart");
+    test_check(port_read(GQ_R_DISARM_CAUSE, recovery + 2) & (1u << GQ_CAUSE_STREAM_BIT), "disarm of cause STREAM");
+    test_check(gqm_eval_count() == index + 1, "window 1 triggered by its skew declaration before the bound");
+    gqm_eval_get(index, &ref, &valid, features, scores, &flags);
+    test_check(ref == recovery - 20 && valid == 0 && features[0] == 0 && features[1] == 0,
+               "evaluation that reads after the recovery uses zero features");
+    test_check(port.mismatches == 0 && gqm_error()[0] == 0, "s_axis_tready as the model gives it up to the bound");
 
-    /* a beat taken shows the release */
-    test_check(gqm_beat(ref + 30, 1, 23, 0, 1) == 1, "closing beat 0 taken ends the read");
-    gqm_beat(ref + 31, 1, 23, 1, 1);
-    test_check(ready_for(ref + 32, 23, detail) == GQM_READY_TAKE && detail[0] == GQM_BEAT_BUFFER_FREE,
-               "buffer free after the release");
+    /* the stream resumes and the cavities synchronize again */
+    port_idle(100);
+    port_window(16, 1);
+    port_idle(3);
+    test_check(gqm_eval_count() == index + 2, "a window after the recovery triggers");
+    gqm_eval_get(index + 1, &ref, &valid, features, scores, &flags);
+    test_check(valid == 0x03, "and is valid");
+    test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse in the slice test");
 
-    /* an evaluation that raised its miss has no bound, tied or not */
-    now = ref + 100;
-    apb(GQ_R_DEADLINE, 16);
-    opened = open_window(8);
-    sample_at(opened + 20, 1, 15);
-    ref = opened + 20;
-    index = gqm_eval_count() - 1;
-    test_check(ready_for(ref + 81, 31, detail) == GQM_READY_LATE && detail[4] == ref + 80,
-               "bound at latency DEADLINE + 64");
-    gqm_deadline_miss(ref + 17);
-    test_check(gqm_eval_missed(index) == 1, "miss tied to its evaluation");
-    test_check(ready_for(ref + 81, 31, detail) == GQM_READY_EITHER, "no bound after a miss");
-    gqm_beat(ref + 90, 1, 31, 0, 1);
-    gqm_beat(ref + 91, 1, 31, 1, 1);
-
-    now = ref + 100;
-    opened = open_window(16);
-    sample_at(opened + 20, 1, 23);
-    ref = opened + 20;
-    index = gqm_eval_count() - 1;
-    gqm_deadline_miss(ref + 200);
-    test_check(gqm_eval_missed(index) == 2 && gqm_eval_missed(0) == 2,
-               "a miss seen late may be of any evaluation due before it");
-    test_check(ready_for(ref + 201, 39, detail) == GQM_READY_EITHER, "no bound after a miss seen late");
-    test_check(gqm_eval_missed(index + 1) == -1, "unknown evaluation");
-    gqm_beat(ref + 210, 1, 39, 0, 1);
-    gqm_beat(ref + 211, 1, 39, 1, 1);
-
-    /* a trigger released by a CAV_EN write is taken in the cycle after the write */
-    now = ref + 250;
-    apb(GQ_R_DEADLINE, 784);
-    opened = open_window(24);
-    write = opened + 30;
-    now = write;
-    test_check(gqm_apb_write(GQ_R_CAV_EN, 0x01, write) == 0, "CAV_EN write");
-    test_check(ready_for(write + 1, 47, detail) == GQM_READY_WAIT && detail[3] == write + 1,
-               "closing beat 0 waits in the reference cycle of a CAV_EN release");
-    test_check(ready_for(write + 2, 47, detail) == GQM_READY_EITHER && detail[2] == gqm_eval_count() &&
-                   detail[3] == write + 1,
-               "release free after the reference cycle of a CAV_EN release");
-    test_check(gqm_error()[0] == 0, "no API misuse in the ready test");
-
-    gqm_reset(2, 32, 6, 0);
-    test_check(ready_for(0, 23, detail) == GQM_READY_TAKE, "buffers free after reset");
-    gqm_beat(5, 1, 23, 0, 1);
-    gqm_beat(5, 1, 23, 1, 1);
+    gqm_beat(port.cycle - 1, 0, 0, 0, 0, 1);
     test_check(gqm_error()[0] != 0, "a beat reported out of order is a misuse");
 }
 

@@ -4,9 +4,9 @@ class gq_ready_monitor;
 
   // COUNTS
   longint          checked;  // cycles out of reset held against the model
-  int              held;  // cycles a closing beat 0 waited as the rule requires
-  int              reading_waits;  // cycles a beat waited while the holding window was read
-  int              releases;  // reads seen to end by a beat taken
+  int              held;  // cycles s_axis_tready was 0 as the model requires
+  int              reading_waits;  // cycles it was 0 while the holding window was read
+  int              releases;  // reads seen to end when the slice made room
   int              mismatches;
 
   // WAITS PAST THE LATEST RELEASE
@@ -24,9 +24,19 @@ class gq_ready_monitor;
     this.sb  = sb;
   endfunction
 
-  // Called by the scoreboard at every falling edge, after it has fed the model the events of
-  // the cycles before.
-  function void sample ();
+  // Called by the scoreboard at every falling edge before it feeds the model the events of the
+  // cycles before, because the model needs the port of this cycle to tell when the beat at the
+  // slice output left it in the cycle before.
+  function void observe();
+    longint now = vif.cycle;
+    logic [63:0] data = vif.s_axis_tdata;
+    if (!vif.active() || !sb.model_live || now < sb.epoch_cycle) return;
+    releases += gqm_beat(now, int'(vif.s_axis_tvalid === 1'b1), int'(data[63:48]), int'(data[47:40]),
+                         int'(vif.s_axis_tlast === 1'b1), int'(vif.s_axis_tready === 1'b1));
+  endfunction
+
+  // Called after the model has taken the events of the cycles before.
+  function void sample();
     longint now = vif.cycle;
     logic ready = vif.s_axis_tready;
     bit valid = vif.s_axis_tvalid === 1'b1;
@@ -60,7 +70,6 @@ class gq_ready_monitor;
         default: mismatch(expected, ready, valid, last, data, detail);
       endcase
     end
-    if (gqm_beat(now, int'(valid), seq, int'(last), int'(ready === 1'b1)) != 0) releases++;
   endfunction
 
   function string describe(bit valid, bit last, logic [63:0] data);
@@ -75,28 +84,30 @@ class gq_ready_monitor;
     );
   endfunction
 
-  function string reason(longint detail[5], logic [63:0] data);
+  // The reason names the beat at the slice output in the cycle before.
+  function string reason(longint detail[5]);
     case (int'(detail[0]))
-      GQM_BEAT_NONE: return "with no beat on the port nothing waits";
-      GQM_BEAT_NOT_FIRST: return "it is taken as beat 1 or dropped, and such a beat never waits";
-      GQM_BEAT_NOT_CLOSING: return "a beat 0 with seq[2:0] other than 7 never waits";
-      GQM_BEAT_BUFFER_FREE: return $sformatf("no window holds the buffer of parity %0d", data[51]);
-      GQM_BEAT_SAME_WINDOW: return "its own window holds the buffer of its parity";
+      GQM_BEAT_NONE, GQM_BEAT_ROOM: return "the slice holds at most one beat";
+      GQM_BEAT_BOUND: return "the slice output waited in the bound cycle of the stall";
+      GQM_BEAT_NOT_FIRST: return "the slice output is taken as beat 1 or dropped, which never waits";
+      GQM_BEAT_NOT_CLOSING: return "the slice output is a beat 0 with seq[2:0] other than 7";
+      GQM_BEAT_BUFFER_FREE: return "no window holds the buffer of the slice output's parity";
+      GQM_BEAT_SAME_WINDOW: return "the slice output's own window holds the buffer of its parity";
       GQM_BEAT_HELD: begin
         if (detail[3] < 0)
           return $sformatf(
-              "window %0d holds the buffer of parity %0d and has not triggered", detail[1], data[51]
+              "window %0d holds the buffer of the slice output's parity and has not triggered",
+              detail[1]
           );
         return $sformatf(
-            "window %0d holds the buffer of parity %0d up to its trigger in cycle %0d",
+            "window %0d holds the buffer of the slice output's parity up to its trigger in cycle %0d",
             detail[1],
-            data[51],
             detail[3]
         );
       end
       GQM_BEAT_READING:
       return $sformatf(
-          "window %0d holds the buffer of parity %0d and is being read", detail[1], data[51]
+          "window %0d holds the buffer of the slice output's parity and is being read", detail[1]
       );
       GQM_BEAT_OVERDUE:
       return $sformatf("window %0d must have been read by cycle %0d", detail[1], detail[4]);
@@ -107,7 +118,7 @@ class gq_ready_monitor;
   function void mismatch(int expected, logic ready, bit valid, bit last, logic [63:0] data,
                          longint detail[5]);
     string beat = describe(valid, last, data);
-    string why = reason(detail, data);
+    string why = reason(detail);
     mismatches++;
     if (mismatches <= ERROR_LIMIT)
       gq_log::error($sformatf(
@@ -154,7 +165,7 @@ class gq_ready_monitor;
     if (mismatches > ERROR_LIMIT)
       gq_log::error($sformatf("%0d s_axis_tready mismatches in all", mismatches));
     gq_log::info($sformatf(
-                 "READY %0d cycles checked, %0d held by the rule, %0d waiting on a read, %0d reads seen to end, %0d late waits excused by a miss, %0d mismatches"
+                 "READY %0d cycles checked, %0d low by the rule, %0d low while a read was free to end, %0d reads seen to end, %0d late waits excused by a miss, %0d mismatches"
                      ,
                  checked,
                  held,

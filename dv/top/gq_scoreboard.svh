@@ -54,7 +54,7 @@ class gq_scoreboard;
   bit every_decision_late;  // DEADLINE below the schedule, one miss an evaluation
   int misses_posted;
   int samples_seen;
-  int backstop_hits;
+  int frames_seen;
   bit exp_up[8];
   longint exp_cycle[8];
   int exp_bound[8];
@@ -269,6 +269,7 @@ class gq_scoreboard;
     forever begin
       longint upto;
       @(negedge vif.clk);
+      if (ready != null) ready.observe();
       upto = vif.cycle - 1 - model_lag;
       if (upto > flushed_upto) begin
         flush(upto);
@@ -328,16 +329,14 @@ class gq_scoreboard;
     end
   endfunction
 
-  // A beat waiting with s_axis_tready low holds the model's idle and completion timers in that
-  // cycle. The cycle goes to the model once the events before it are in and ahead of its own
-  // events.
+  // Cycles with a beat waiting at the port, for the statistics only. The model finds the stall
+  // cycles of the timers itself at the slice output.
   function void note_stall(longint cycle);
     if (!model_live || cycle < epoch_cycle || !vif.active() || vif.s_axis_tvalid !== 1'b1 ||
         vif.s_axis_tready !== 1'b0) begin
       stall_run = 0;
       return;
     end
-    gqm_stall(cycle);
     stall_cycles++;
     stall_run++;
     if (stall_run > longest_stall) longest_stall = stall_run;
@@ -395,17 +394,15 @@ class gq_scoreboard;
     case (ev.kind)
       EV_READ:  check_read(ev);
       EV_WRITE: apply_write(ev);
+      // Samples go to the model by the cycle of their beat 1 at the port, and the model passes
+      // them through its own input slice. It sees framing faults from the beats at the port.
       EV_SAMPLE: begin
-        int hit = gqm_sample(
+        gqm_port_sample(
             ev.cycle, ev.cav, ev.seq, ev.iq[0], ev.iq[1], ev.iq[2], ev.iq[3], ev.iq[4], ev.iq[5]
         );
         samples_seen++;
-        if (hit > 0) backstop_hits++;
-        if (hit < 0)
-          gq_log::debug($sformatf(
-                        "sample of cavity %0d seq %0d at %0d dropped", ev.cav, ev.seq, ev.cycle));
       end
-      EV_FRAME: gqm_frame_fault(ev.cycle);
+      EV_FRAME: frames_seen++;
       EV_ERROR: begin
         if (ev.addr == SCHEDULE_ERROR) gqm_schedule_error(ev.cycle, ev.cav);
         else gqm_uncorrectable(ev.cycle, ev.addr, ev.cav);
@@ -745,10 +742,10 @@ class gq_scoreboard;
                  evals_seen
                  ));
     gq_log::info($sformatf(
-                 "MODEL %0d samples, %0d backstop hits, %0d trips (net %0d, backstop %0d, policy %0d), %0d swaps"
+                 "MODEL %0d samples, %0d framing faults made, %0d trips (net %0d, backstop %0d, policy %0d), %0d swaps"
                      ,
                  samples_seen,
-                 backstop_hits,
+                 frames_seen,
                  trips_seen,
                  trips_by_cause[0],
                  trips_by_cause[1],
