@@ -205,6 +205,11 @@ module gq_seq_fv_chk #(
   int               run_cycle;
   logic             reading;
   logic             flush_expect;
+  logic [N_CAV-1:0] taken;  // features taken before this cycle
+
+  always_comb begin
+    for (int c = 0; c < N_CAV; c++) taken[c] = run_cycle > c * P0 + 1;
+  end
 
   assign reading = eval_start || (run_cycle > 0 && run_cycle <= READ_END);
   assign flush_expect = (eval_start ? wait_flush[0] : run_flush) || (recover && reading);
@@ -220,7 +225,7 @@ module gq_seq_fv_chk #(
         run_mask  <= recover ? '0 : wait_mask[0];
       end else begin
         if (run_cycle > 0 && run_cycle <= READ_END) run_cycle <= run_cycle + 1;
-        if (recover && reading) run_mask <= '0;
+        if (recover && reading) run_mask <= run_mask & taken;
       end
       run_flush <= flush_expect;
     end
@@ -232,10 +237,6 @@ module gq_seq_fv_chk #(
   a_mask_of_running :
   assert property (
       @(posedge clk) disable iff (!rst_n) run_cycle > 0 && !eval_start |-> sq_valid == run_mask);
-
-  a_flushed_mask_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) run_cycle > 0 && run_flush &&
-                   !eval_start |-> sq_valid == '0);
 
   a_features_ready :
   assert property (@(posedge clk) disable iff (!rst_n) eval_start &&

@@ -426,19 +426,34 @@ module gq_seq (
   // EVALUATION
   // A recovery flushes the running evaluation only while it has features
   // left to take, because a finished read has already released its buffer.
-  wire             sq_slot_q;
-  wire [N_CAV-1:0] sq_valid_q;
-  wire             sq_flush_q;
-  wire             sq_slot_d;
-  wire [N_CAV-1:0] sq_valid_d;
-  wire             sq_flush_d;
-  wire             sq_reading;
-  wire             sq_flush_now;
+  // The cavities taken before the recovery keep their valid mark.
+  wire                sq_slot_q;
+  wire    [N_CAV-1:0] sq_valid_q;
+  wire                sq_flush_q;
+  wire                sq_slot_d;
+  wire    [N_CAV-1:0] sq_valid_d;
+  wire                sq_flush_d;
+  wire                sq_reading;
+  wire                sq_flush_now;
+  reg     [N_CAV-1:0] sq_taken;
+  integer             take_index;
+  /* verilator lint_off UNUSEDSIGNAL */  // compared at the counter's width
+  integer             take_at;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // features taken before this cycle
+  always @(*) begin
+    for (take_index = 0; take_index < N_CAV; take_index = take_index + 1) begin
+      take_at = take_index * P0 + 1;
+      sq_taken[take_index] = sq_lcyc_q > take_at[CYC_W-1:0];
+    end
+  end
 
   assign sq_reading = sq_start || (sq_run && sq_layer0 && sq_lcyc_q <= C_READ_END);
   assign sq_flush_now = trig_recover && sq_reading;
   assign sq_slot_d = sq_start ? sq_tq0_slot_q : sq_slot_q;
-  assign sq_valid_d = sq_flush_now ? {N_CAV{1'b0}} : sq_start ? sq_tq0_mask_q : sq_valid_q;
+  assign sq_valid_d = sq_start ? (trig_recover ? {N_CAV{1'b0}} : sq_tq0_mask_q) :
+      sq_flush_now ? sq_valid_q & sq_taken : sq_valid_q;
   assign sq_flush_d = sq_flush_now || (sq_start ? sq_tq0_flush_q : sq_flush_q);
 
   gq_tmr_reg #(

@@ -764,13 +764,13 @@ module tb_gq_hist #(
 
   // RECOVERY
   // Raises the recovery pulse in the coming cycle and flushes the reference:
-  // every triggered evaluation that has not started loses all its features,
-  // and the running one loses those of cavity first_cav and up.
+  // every triggered evaluation that has not started loses all its features
+  // and valid marks, and the running one those of cavity first_cav and up.
   task automatic recover(int first_cav);
     trig_recover = 1'b1;
     if (eval_index >= 0 && first_cav < N_CAV) begin
       flush_from[eval_index] = first_cav;
-      mask_of[eval_index] = '0;
+      for (int c = first_cav; c < N_CAV; c++) mask_of[eval_index][c] = 1'b0;
       flushed[eval_index] = 1'b1;
     end
     for (int e = eval_index + 1; e < trig_count; e++) begin
