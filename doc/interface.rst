@@ -356,10 +356,12 @@ An evaluation reads its window buffer one cavity at a time, in cavity order,
 ``P0`` cycles apart, where ``P0`` is the window period of layer 0 (the larger
 of ``ceil(24 / N_LANE)`` and ``N_CH / 8``, 4 in the default build). It takes
 the features of cavity 0 two cycles after it starts and releases the buffer
-in the cycle after it takes those of the last cavity. An evaluation that
-does not wait behind another starts at latency 39, so it takes the features
-of cavity ``c`` at latency ``41 + c * P0``. The start of an evaluation that
-waited is not shown at the ports.
+in the cycle after it takes those of the last cavity. An evaluation starts
+at latency 39 when the network is free by then, that is when the init pass
+has ended, no earlier evaluation runs or waits, and the weight load that
+follows the previous evaluation is done. It then takes the features of
+cavity ``c`` at latency ``41 + c * P0``. A later start is not shown at the
+ports.
 
 Stall bound
 ~~~~~~~~~~~
@@ -400,22 +402,23 @@ or earlier, and which takes the features of its last cavity after ``R``, is
 flushed:
 
 * it uses zero features for every cavity whose features it takes after
-  ``R``, and keeps those it took up to ``R``,
-* its valid windows (the tick record's field and the refill) become none,
-  so it counts toward no refill,
+  ``R``, and the windows of those cavities are not valid (the tick record's
+  field and the refill),
+* the cavities whose features it took up to ``R`` keep their features and
+  their valid windows,
 * it releases no window buffer,
 * it still runs, and its decisions, deadline timing and latency figures are
   those of any other evaluation.
 
 A flushed evaluation that is still waiting when ``R`` ends therefore uses
-zero features for every cavity. Because a flushed evaluation never releases,
-every release after ``R`` belongs to a window that opened after the
-recovery, and releases keep their one-to-one order with the triggers. A
-release in the cycle after ``R`` can only come from an evaluation that took
+zero features and has no valid window. Because a flushed evaluation never
+releases, every release from ``R + 2`` on belongs to a window that opened
+after the recovery, and releases keep their one-to-one order with the
+triggers. A release in ``R + 1`` can only come from an evaluation that took
 its last features in ``R``, and it frees nothing, because both buffers are
-already free. Every enabled cavity takes its stale fault in ``R``, so the
-evaluations triggered before ``R`` leave its refill count at 0 in any case
-(see Refill).
+already free. Every enabled cavity takes its stale fault in ``R``, so every
+evaluation triggered before ``R`` leaves its refill count at 0 whatever its
+valid windows (see Refill).
 
 In the cycle after the bound cycle the waiting beat meets free buffers and is
 taken, so ``s_axis_tready`` is 0 in that cycle (numbered 1 of a new run) and 1
@@ -676,7 +679,8 @@ fault are from before the discontinuity, so none of them may count:
 * every evaluation whose trigger reference cycle came before the fault's cycle
   and that ends at or after the edge that sets ``FAULT_CAUSE`` leaves the
   cavity's count at 0 at its end instead of increasing it. Its features are
-  used as they are, valid or not.
+  used as they are, valid or not, except in a flush at the stall bound (see
+  Stall bound).
 
 The fault's cycle is the cycle in which the sample that revealed a gap or
 order fault was accepted, or the cycle of the stale declaration. The end of an
