@@ -889,7 +889,7 @@ flip in a word that the schedule never reads is still counted.
    * - ``u_regs.u_clear_win``
      - 7
      - clear-key window, cycles left
-   * - ``u_net.u_seq.u_tq0``, ``u_tq1``
+   * - ``u_net.u_seq.u_queue0``, ``u_queue1``
      - 2 ``N_CAV`` + 18
      - trigger queue entry 0 (oldest) and 1: valid, slot, cavity mask, skip
        marks and age, from the top bit down
@@ -1016,7 +1016,7 @@ from the upset driver, which reads them back for the timing of a flip.
      - ``ARM_STATUS`` bits 23:16
    * - ``u_regs.rg_addr_q``, ``rg_wdata_q``, ``rg_vld_q``, ``rg_write_q``
      - APB request
-   * - ``u_net.u_seq.sq_lat_q``
+   * - ``u_net.u_seq.sq_latency_q``
      - latency of the running evaluation
    * - ``u_backstop.bs_vld_b1``, ``bs_over_b1``, ``bs_cav_b1``
      - backstop compare stage

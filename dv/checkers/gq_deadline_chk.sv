@@ -7,17 +7,17 @@ module gq_deadline_chk #(
     input logic                    rst_n,
     input logic                    trig,
     input logic                    start,
-    input logic                    tq0,
-    input logic [            15:0] tq0_age,
-    input logic                    tq1,
-    input logic [            15:0] tq1_age,
+    input logic                    queue0,
+    input logic [            15:0] queue0_age,
+    input logic                    queue1,
+    input logic [            15:0] queue1_age,
     input logic                    eval_done,
     input logic                    dec_vld,
     input logic [          CW-1:0] dec_cav,
     input logic [            15:0] cfg_deadline,
     input logic                    due,
     input logic [      TIMERS-1:0] timer_vld,
-    input logic [      TIMERS-1:0] timer_att,
+    input logic [      TIMERS-1:0] timer_attached,
     input logic [TIMERS*N_CAV-1:0] timer_done,
     input logic [   TIMERS*16-1:0] timer_age
 );
@@ -51,16 +51,16 @@ module gq_deadline_chk #(
       done[i] = timer_done[i*N_CAV+:N_CAV];
       age[i] = timer_age[i*16+:16];
       decided[i] = done[i];
-      if (timer_att[i] && dec_vld) decided[i][dec_cav] = 1'b1;
-      queued[i] = (tq0 && age[i] == tq0_age) || (tq1 && age[i] == tq1_age);
+      if (timer_attached[i] && dec_vld) decided[i][dec_cav] = 1'b1;
+      queued[i] = (queue0 && age[i] == queue0_age) || (queue1 && age[i] == queue1_age);
       all_in[i] = &decided[i];
       late[i] = timer_vld[i] && !all_in[i] &&
-          (age[i] >= cfg_deadline || (timer_att[i] ? eval_done : !queued[i]));
+          (age[i] >= cfg_deadline || (timer_attached[i] ? eval_done : !queued[i]));
       freed[i] = timer_vld[i] && (all_in[i] || late[i]);
-      fresh[i] = timer_vld[i] && !timer_att[i] && done[i] == '0 && age[i] == AGE_NEW;
+      fresh[i] = timer_vld[i] && !timer_attached[i] && done[i] == '0 && age[i] == AGE_NEW;
       at_new[i] = timer_vld[i] && age[i] == AGE_NEW;
     end
-    full_drop = trig && tq0 && tq1 && !start;
+    full_drop = trig && queue0 && queue1 && !start;
     no_timer  = trig && !full_drop && (timer_vld & ~freed) == '1;
   end
 
@@ -87,11 +87,11 @@ module gq_deadline_chk #(
     // FREE AND RUNNING TIMERS
     a_free_timer_clear :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     !timer_vld[i] |-> !timer_att[i] && done[i] == '0 && age[i] == '0);
+                     !timer_vld[i] |-> !timer_attached[i] && done[i] == '0 && age[i] == '0);
 
     a_waiting_undecided :
     assert property (
-        @(posedge clk) disable iff (!rst_n) timer_vld[i] && !timer_att[i] |-> done[i] == '0);
+        @(posedge clk) disable iff (!rst_n) timer_vld[i] && !timer_attached[i] |-> done[i] == '0);
 
     // A timer that is late or complete is free in the next cycle, unless a
     // trigger takes it at once, so no evaluation raises a second miss.
@@ -110,16 +110,17 @@ module gq_deadline_chk #(
 
     // ATTACHMENT
     a_attach_at_start :
-    assert property (@(posedge clk) disable iff (!rst_n) !timer_att[i] ##1 timer_att[i] |-> $past(
+    assert property (
+        @(posedge clk) disable iff (!rst_n) !timer_attached[i] ##1 timer_attached[i] |-> $past(
         start
     ));
 
     a_start_attaches_oldest :
     assert property (@(posedge clk) disable iff (!rst_n) start && timer_vld[i] &&
-                     !freed[i] |=> timer_att[i] == ($past(
+                     !freed[i] |=> timer_attached[i] == ($past(
         age[i]
     ) == $past(
-        tq0_age
+        queue0_age
     )));
 
     for (genvar j = i + 1; j < TIMERS; j++) begin : g_pair
@@ -130,14 +131,14 @@ module gq_deadline_chk #(
   end
 
   a_one_attached :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(timer_att));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(timer_attached));
 
   // COVER
   c_full_drop_timer_free :
   cover property (@(posedge clk) disable iff (!rst_n) full_drop && timer_vld != '1);
 
   c_lost_entry :
-  cover property (@(posedge clk) disable iff (!rst_n) (late & ~timer_att & ~queued) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) (late & ~timer_attached & ~queued) != '0);
 
 endmodule
 
@@ -145,21 +146,21 @@ bind gq_deadline gq_deadline_chk #(
     .N_CAV (N_CAV),
     .TIMERS(TIMERS)
 ) u_deadline_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .trig        (trig),
-    .start       (sq_start),
-    .tq0         (sq_tq0_q),
-    .tq0_age     (sq_tq0_age_q),
-    .tq1         (sq_tq1_q),
-    .tq1_age     (sq_tq1_age_q),
-    .eval_done   (sq_eval_done),
-    .dec_vld     (sq_dec_vld),
-    .dec_cav     (sq_dec_cav),
-    .cfg_deadline(cfg_deadline),
-    .due         (dm_due),
-    .timer_vld   (dm_vld_q),
-    .timer_att   (dm_att_q),
-    .timer_done  (dm_done_q),
-    .timer_age   (dm_age_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .trig          (trig),
+    .start         (sq_start),
+    .queue0        (sq_queue0_q),
+    .queue0_age    (sq_queue0_age_q),
+    .queue1        (sq_queue1_q),
+    .queue1_age    (sq_queue1_age_q),
+    .eval_done     (sq_eval_done),
+    .dec_vld       (sq_dec_vld),
+    .dec_cav       (sq_dec_cav),
+    .cfg_deadline  (cfg_deadline),
+    .due           (dm_due),
+    .timer_vld     (dm_vld_q),
+    .timer_attached(dm_attached_q),
+    .timer_done    (dm_done_q),
+    .timer_age     (dm_age_q)
 );

@@ -58,29 +58,29 @@ module gq_seq_fv (
   assign rst_n = started;
 
   // SEQUENCER
-  logic                  sq_init_done;
-  logic                  sq_win;
-  logic [GQ_LAYER_W-1:0] sq_win_layer;
-  logic [     CAV_W-1:0] sq_win_cav;
-  logic                  sq_slot;
-  logic [     N_CAV-1:0] sq_valid;
-  logic                  sq_end;
-  logic                  ws_ld_busy;
-  logic                  sq_ld_start;
-  logic [GQ_LAYER_W-1:0] sq_ld_layer;
-  logic                  sq_wt_flip;
-  logic                  hd_vld;
-  logic [     CAV_W-1:0] hd_cav;
-  logic [GQ_SCORE_W-1:0] hd_score;
-  logic                  sq_dec_vld;
-  logic [     CAV_W-1:0] sq_dec_cav;
-  logic [GQ_SCORE_W-1:0] sq_dec_score;
-  logic                  sq_eval_done;
-  logic [     N_CAV-1:0] sq_eval_valid;
-  logic [  GQ_OFS_W-1:0] sq_eval_latency;
-  logic                  sq_boundary;
-  logic                  sq_deadline_miss;
-  logic [  GQ_OFS_W-1:0] sq_max_latency;
+  logic                    sq_init_done;
+  logic                    sq_win;
+  logic [  GQ_LAYER_W-1:0] sq_win_layer;
+  logic [       CAV_W-1:0] sq_win_cav;
+  logic                    sq_slot;
+  logic [       N_CAV-1:0] sq_valid;
+  logic                    sq_end;
+  logic                    ws_ld_busy;
+  logic                    sq_ld_start;
+  logic [  GQ_LAYER_W-1:0] sq_ld_layer;
+  logic                    sq_wt_flip;
+  logic                    hd_vld;
+  logic [       CAV_W-1:0] hd_cav;
+  logic [  GQ_SCORE_W-1:0] hd_score;
+  logic                    sq_dec_vld;
+  logic [       CAV_W-1:0] sq_dec_cav;
+  logic [  GQ_SCORE_W-1:0] sq_dec_score;
+  logic                    sq_eval_done;
+  logic [       N_CAV-1:0] sq_eval_valid;
+  logic [GQ_LATENCY_W-1:0] sq_eval_latency;
+  logic                    sq_boundary;
+  logic                    sq_deadline_miss;
+  logic [GQ_LATENCY_W-1:0] sq_max_latency;
 
   gq_seq #(
       .N_CAV   (N_CAV),
@@ -129,31 +129,31 @@ module gq_seq_fv (
   // is high, both show the strobe or the valid bit of entry k cleared, which
   // outvotes copy c for that cycle, as an upset of two copies would.
   localparam int DEC_W = 1 + CAV_W;
-  localparam int TQ_W = 3 + 2 * N_CAV + GQ_OFS_W;
+  localparam int QUEUE_W = 3 + 2 * N_CAV + GQ_LATENCY_W;
 
-  logic [DEC_W-1:0] dec_copy;
-  logic [ TQ_W-1:0] tq0_copy;
-  logic [ TQ_W-1:0] tq1_copy;
-  logic [DEC_W-1:0] dec_upset;
-  logic [ TQ_W-1:0] tq0_upset;
-  logic [ TQ_W-1:0] tq1_upset;
-  logic [      1:0] queue_lost;
+  logic [  DEC_W-1:0] dec_copy;
+  logic [QUEUE_W-1:0] queue0_copy;
+  logic [QUEUE_W-1:0] queue1_copy;
+  logic [  DEC_W-1:0] dec_upset;
+  logic [QUEUE_W-1:0] queue0_upset;
+  logic [QUEUE_W-1:0] queue1_upset;
+  logic [        1:0] queue_lost;
 
-  assign dec_copy   = u_seq.u_dec.u_copy_c.state_q;
-  assign tq0_copy   = u_seq.u_tq0.u_copy_c.state_q;
-  assign tq1_copy   = u_seq.u_tq1.u_copy_c.state_q;
-  assign dec_upset  = {dec_copy[DEC_W-1] && !dec_drop, dec_copy[DEC_W-2:0]};
-  assign tq0_upset  = {tq0_copy[TQ_W-1] && !queue_drop[0], tq0_copy[TQ_W-2:0]};
-  assign tq1_upset  = {tq1_copy[TQ_W-1] && !queue_drop[1], tq1_copy[TQ_W-2:0]};
-  assign queue_lost = queue_drop & {tq1_copy[TQ_W-1], tq0_copy[TQ_W-1]};
+  assign dec_copy = u_seq.u_dec.u_copy_c.state_q;
+  assign queue0_copy = u_seq.u_queue0.u_copy_c.state_q;
+  assign queue1_copy = u_seq.u_queue1.u_copy_c.state_q;
+  assign dec_upset = {dec_copy[DEC_W-1] && !dec_drop, dec_copy[DEC_W-2:0]};
+  assign queue0_upset = {queue0_copy[QUEUE_W-1] && !queue_drop[0], queue0_copy[QUEUE_W-2:0]};
+  assign queue1_upset = {queue1_copy[QUEUE_W-1] && !queue_drop[1], queue1_copy[QUEUE_W-2:0]};
+  assign queue_lost = queue_drop & {queue1_copy[QUEUE_W-1], queue0_copy[QUEUE_W-1]};
 
   always_comb begin
     assume (u_seq.u_dec.u_copy_a.state_q == dec_upset);
     assume (u_seq.u_dec.u_copy_b.state_q == dec_upset);
-    assume (u_seq.u_tq0.u_copy_a.state_q == tq0_upset);
-    assume (u_seq.u_tq0.u_copy_b.state_q == tq0_upset);
-    assume (u_seq.u_tq1.u_copy_a.state_q == tq1_upset);
-    assume (u_seq.u_tq1.u_copy_b.state_q == tq1_upset);
+    assume (u_seq.u_queue0.u_copy_a.state_q == queue0_upset);
+    assume (u_seq.u_queue0.u_copy_b.state_q == queue0_upset);
+    assume (u_seq.u_queue1.u_copy_a.state_q == queue1_upset);
+    assume (u_seq.u_queue1.u_copy_b.state_q == queue1_upset);
   end
 
   // DEADLINE TIMER UPSETS
@@ -162,7 +162,7 @@ module gq_seq_fv (
   // loads, except the one that timer_copy names (3 names none), which shows
   // timer_bad for that cycle. One copy can so differ in any bits in every
   // cycle, which takes in every pattern of single-copy upsets.
-  localparam int TIMER_W = 3 * (2 + N_CAV + GQ_OFS_W);
+  localparam int TIMER_W = 3 * (2 + N_CAV + GQ_LATENCY_W);
   localparam int TIMER_VLD = TIMER_W - 3;  // valid bits on top
 
   logic timer_upset;
@@ -398,8 +398,8 @@ module gq_seq_fv (
   always_comb begin
     for (int k = 0; k < 3; k++) begin
       wait_lost[k] = wait_vld[k] &&
-          ((queue_lost[0] && int'(wait_age[k]) == int'(tq0_copy[GQ_OFS_W-1:0])) ||
-           (queue_lost[1] && int'(wait_age[k]) == int'(tq1_copy[GQ_OFS_W-1:0])));
+          ((queue_lost[0] && int'(wait_age[k]) == int'(queue0_copy[GQ_LATENCY_W-1:0])) ||
+           (queue_lost[1] && int'(wait_age[k]) == int'(queue1_copy[GQ_LATENCY_W-1:0])));
     end
   end
 
@@ -408,7 +408,7 @@ module gq_seq_fv (
   // wait for the next trigger. The loss0 task lifts this to show it.
 `ifndef GQ_FV_LOSS0
   always_comb begin
-    if (rst_n) assume (!(queue_lost[0] && tq1_copy[TQ_W-1] && !queue_drop[1]));
+    if (rst_n) assume (!(queue_lost[0] && queue1_copy[QUEUE_W-1] && !queue_drop[1]));
   end
 `endif
 
@@ -710,9 +710,9 @@ module gq_seq_fv (
 
   assign state = int'(u_seq.sq_state_q);
   assign layer = int'(u_seq.sq_layer_q);
-  assign lcyc = int'(u_seq.sq_lcyc_q);
-  assign pre_step = int'(u_seq.sq_pre_q);
-  assign pre_timer = int'(u_seq.sq_pre_tmr_q);
+  assign lcyc = int'(u_seq.sq_layer_cycle_q);
+  assign pre_step = int'(u_seq.sq_preload_q);
+  assign pre_timer = int'(u_seq.sq_preload_timer_q);
   assign rows = int'(ld_rows_left);
   assign lag = state == ST_RUN && layer == 0 && lcyc == 0;
   assign elapsed = layer == 0 ? lcyc : S1 + (layer - 1) * T_LAYER + lcyc;
@@ -723,7 +723,7 @@ module gq_seq_fv (
 
   always_comb begin
     automatic int period = layer == 0 ? P0 : PN;
-    automatic int wcav = int'(u_seq.sq_wcav_q);
+    automatic int wcav = int'(u_seq.sq_window_cav_q);
     automatic int step = int'(u_seq.sq_step_q);
     steps_ok = step < period && wcav <= N_CAV &&
         (wcav < N_CAV ? lcyc == wcav * period + step : lcyc >= N_CAV * period);
@@ -743,17 +743,17 @@ module gq_seq_fv (
   localparam int DM_TIMERS = 3;
 
   logic [DM_TIMERS-1:0] dm_vld;
-  logic [DM_TIMERS-1:0] dm_att;
+  logic [DM_TIMERS-1:0] dm_attached;
 
   assign dm_vld = u_seq.u_deadline.dm_vld_q;
-  assign dm_att = u_seq.u_deadline.dm_att_q;
+  assign dm_attached = u_seq.u_deadline.dm_attached_q;
 
   function automatic logic [N_CAV-1:0] dm_done(input int i);
     return u_seq.u_deadline.dm_done_q[i*N_CAV+:N_CAV];
   endfunction
 
-  function automatic logic [GQ_OFS_W-1:0] dm_age(input int i);
-    return u_seq.u_deadline.dm_age_q[i*GQ_OFS_W+:GQ_OFS_W];
+  function automatic logic [GQ_LATENCY_W-1:0] dm_age(input int i);
+    return u_seq.u_deadline.dm_age_q[i*GQ_LATENCY_W+:GQ_LATENCY_W];
   endfunction
 
   // Upper bound on the cycles until the oldest waiting trigger starts.
@@ -807,32 +807,33 @@ module gq_seq_fv (
       assert (!wait_vld[1] || wait_vld[0]);
       assert (!wait_vld[2] || (wait_vld[1] && int'(wait_age[2]) == GQ_TRIG_DELAY + 1));
       if (lag) begin
-        assert (wait_vld[0] && wait_vld[1] == tq0_copy[TQ_W-1] && wait_vld[2] == tq1_copy[TQ_W-1]);
-        assert (int'(wait_age[0]) == int'(u_seq.sq_lat_q));
+        assert (wait_vld[0] && wait_vld[1] == queue0_copy[QUEUE_W-1] &&
+                wait_vld[2] == queue1_copy[QUEUE_W-1]);
+        assert (int'(wait_age[0]) == int'(u_seq.sq_latency_q));
         assert (!wait_vld[1] ||
-                (wait_slot[1] == u_seq.sq_tq0_slot_q && wait_mask[1] == u_seq.sq_tq0_mask_q &&
-                 int'(wait_age[1]) == int'(u_seq.sq_tq0_age_q)));
+                (wait_slot[1] == u_seq.sq_queue0_slot_q && wait_mask[1] == u_seq.sq_queue0_mask_q &&
+                 int'(wait_age[1]) == int'(u_seq.sq_queue0_age_q)));
         assert (!wait_vld[2] ||
-                (wait_slot[2] == u_seq.sq_tq1_slot_q && wait_mask[2] == u_seq.sq_tq1_mask_q &&
-                 int'(wait_age[2]) == int'(u_seq.sq_tq1_age_q)));
+                (wait_slot[2] == u_seq.sq_queue1_slot_q && wait_mask[2] == u_seq.sq_queue1_mask_q &&
+                 int'(wait_age[2]) == int'(u_seq.sq_queue1_age_q)));
       end else begin
-        assert (wait_vld[0] == tq0_copy[TQ_W-1] && wait_vld[1] == tq1_copy[TQ_W-1]);
+        assert (wait_vld[0] == queue0_copy[QUEUE_W-1] && wait_vld[1] == queue1_copy[QUEUE_W-1]);
         assert (!wait_vld[0] ||
-                (wait_slot[0] == u_seq.sq_tq0_slot_q && wait_mask[0] == u_seq.sq_tq0_mask_q &&
-                 int'(wait_age[0]) == int'(u_seq.sq_tq0_age_q)));
+                (wait_slot[0] == u_seq.sq_queue0_slot_q && wait_mask[0] == u_seq.sq_queue0_mask_q &&
+                 int'(wait_age[0]) == int'(u_seq.sq_queue0_age_q)));
         assert (!wait_vld[1] ||
-                (wait_slot[1] == u_seq.sq_tq1_slot_q && wait_mask[1] == u_seq.sq_tq1_mask_q &&
-                 int'(wait_age[1]) == int'(u_seq.sq_tq1_age_q)));
+                (wait_slot[1] == u_seq.sq_queue1_slot_q && wait_mask[1] == u_seq.sq_queue1_mask_q &&
+                 int'(wait_age[1]) == int'(u_seq.sq_queue1_age_q)));
       end
       assert ((wait_vld & wait_late) == '0 || u_seq.sq_init_done);
 
       // the running evaluation
       assert (in_eval == (state == ST_RUN && !lag));
-      assert (!in_eval || int'(eval_age) == int'(u_seq.sq_lat_q));
+      assert (!in_eval || int'(eval_age) == int'(u_seq.sq_latency_q));
       assert (!in_eval || int'(eval_age) <= START_BOUND + elapsed);
       assert (!in_eval || (sq_slot == u_seq.sq_slot_q && sq_valid == u_seq.sq_valid_q));
       if (in_eval) begin
-        automatic int wcav = int'(u_seq.sq_wcav_q);
+        automatic int wcav = int'(u_seq.sq_window_cav_q);
         automatic int step = int'(u_seq.sq_step_q);
         if (wcav == N_CAV || (wcav == N_CAV - 1 && step != 0)) begin
           assert (int'(next_layer) == layer + 1 && next_win_cav == '0);
@@ -869,8 +870,8 @@ module gq_seq_fv (
       for (int i = 0; i < DM_TIMERS; i++) begin
         automatic int age = int'(dm_age(i));
         if (!dm_vld[i]) begin
-          assert (!dm_att[i] && dm_done(i) == '0 && age == 0);
-        end else if (dm_att[i]) begin
+          assert (!dm_attached[i] && dm_done(i) == '0 && age == 0);
+        end else if (dm_attached[i]) begin
           if (lag) begin
             assert (!wait_miss[0] && age == int'(wait_age[0]) && dm_done(i) == '0);
           end else begin
@@ -890,7 +891,9 @@ module gq_seq_fv (
         if (wait_vld[k] && !wait_miss[k] && (k < 2 || lag)) begin
           automatic logic found = 1'b0;
           for (int i = 0; i < DM_TIMERS; i++) begin
-            if (dm_vld[i] && dm_att[i] == (lag && k == 0) && int'(dm_age(i)) == int'(wait_age[k]))
+            if (dm_vld[i] && dm_attached[i] == (lag && k == 0) && int'(dm_age(
+                    i
+                )) == int'(wait_age[k]))
               found = 1'b1;
           end
           assert (found);
@@ -899,7 +902,7 @@ module gq_seq_fv (
       if (in_eval && !eval_miss && eval_decided != '1) begin
         automatic logic found = 1'b0;
         for (int i = 0; i < DM_TIMERS; i++) begin
-          if (dm_vld[i] && dm_att[i] && int'(dm_age(i)) == int'(eval_age)) found = 1'b1;
+          if (dm_vld[i] && dm_attached[i] && int'(dm_age(i)) == int'(eval_age)) found = 1'b1;
         end
         assert (found);
       end
@@ -951,7 +954,7 @@ module gq_seq_fv (
       stranded_cycles <= '0;
     end else if (trig) begin
       stranded <= 1'b0;
-    end else if (queue_lost[0] && tq1_copy[TQ_W-1]) begin
+    end else if (queue_lost[0] && queue1_copy[QUEUE_W-1]) begin
       stranded        <= 1'b1;
       stranded_cycles <= 8'd1;
     end else if (stranded && stranded_cycles != 8'hff) begin
@@ -961,8 +964,8 @@ module gq_seq_fv (
 
   always_comb begin
     if (rst_n) begin
-      cover (stranded && int'(stranded_cycles) == NEXT_START && u_seq.sq_tq1_q && !u_seq.sq_tq0_q &&
-             int'(u_seq.sq_state_q) == ST_IDLE);
+      cover (stranded && int'(stranded_cycles) == NEXT_START && u_seq.sq_queue1_q &&
+             !u_seq.sq_queue0_q && int'(u_seq.sq_state_q) == ST_IDLE);
     end
   end
 `elsif GQ_FV_LOSS

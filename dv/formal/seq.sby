@@ -26,8 +26,8 @@ cover_loss: read_slang -DGQ_FV_COVER -DGQ_FV_LOSS -DGQ_FV_TIMER_UPSETS -I includ
 loss0: read_slang -DGQ_FV_COVER -DGQ_FV_LOSS0 -I include gq_vote3.v gq_tmr_copy.v gq_tmr_reg.v gq_seq.v gq_deadline.v gq_mac_row.v gq_mac_array.v gq_requant_lane.v gq_requant.v gq_head.v gq_seq_fv.sv --top gq_seq_fv
 prep -top gq_seq_fv
 # two-copy upsets of the decision strobe and the queue entries
-select -assert-count 6 c:$driver$u_seq.u_dec.u_copy_[ab].state_q c:$driver$u_seq.u_tq[01].u_copy_[ab].state_q
-cutpoint -noscopeinfo c:$driver$u_seq.u_dec.u_copy_[ab].state_q c:$driver$u_seq.u_tq[01].u_copy_[ab].state_q
+select -assert-count 6 c:$driver$u_seq.u_dec.u_copy_[ab].state_q c:$driver$u_seq.u_queue[01].u_copy_[ab].state_q
+cutpoint -noscopeinfo c:$driver$u_seq.u_dec.u_copy_[ab].state_q c:$driver$u_seq.u_queue[01].u_copy_[ab].state_q
 # single-copy upsets of the deadline timers
 prove: select -assert-count 3 c:$driver$u_seq.u_deadline.u_timers.u_copy_[abc].state_q
 prove: cutpoint -noscopeinfo c:$driver$u_seq.u_deadline.u_timers.u_copy_[abc].state_q

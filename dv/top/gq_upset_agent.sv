@@ -266,13 +266,13 @@ module gq_upset_agent #(
   // QUEUE HEAD
   // Written out in full, because two upset copies of its valid bit lose the waiting trigger,
   // and the sequencer's checkers are told so in that cycle.
-  initial bus.tmr_width[TMR_SEQ_BASE] = $bits(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q);
+  initial bus.tmr_width[TMR_SEQ_BASE] = $bits(tb_top.dut.u_net.u_seq.u_queue0.u_copy_a.state_q);
 
   function automatic bit head_valid();
     logic [127:0] copy_a, copy_b, copy_c, voted;
-    copy_a = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q);
-    copy_b = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.state_q);
-    copy_c = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.state_q);
+    copy_a = 128'(tb_top.dut.u_net.u_seq.u_queue0.u_copy_a.state_q);
+    copy_b = 128'(tb_top.dut.u_net.u_seq.u_queue0.u_copy_b.state_q);
+    copy_c = 128'(tb_top.dut.u_net.u_seq.u_queue0.u_copy_c.state_q);
     voted  = (copy_a & copy_b) | (copy_a & copy_c) | (copy_b & copy_c);
     return voted[bus.tmr_width[TMR_SEQ_BASE]-1];
   endfunction
@@ -280,18 +280,18 @@ module gq_upset_agent #(
   task automatic upset_queue_head();
     bit held;
     held = head_valid();
-    if (bus.op == 0 && bus.copies[0]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.tb_upset(bus.bit0);
-    if (bus.op == 0 && bus.copies[1]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.tb_upset(bus.bit0);
-    if (bus.op == 0 && bus.copies[2]) tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.tb_upset(bus.bit0);
+    if (bus.op == 0 && bus.copies[0]) tb_top.dut.u_net.u_seq.u_queue0.u_copy_a.tb_upset(bus.bit0);
+    if (bus.op == 0 && bus.copies[1]) tb_top.dut.u_net.u_seq.u_queue0.u_copy_b.tb_upset(bus.bit0);
+    if (bus.op == 0 && bus.copies[2]) tb_top.dut.u_net.u_seq.u_queue0.u_copy_c.tb_upset(bus.bit0);
     if (held && !head_valid()) tb_top.dut.u_net.u_seq_chk.tb_trigger_lost();
     bus.word = {
       256'd0,
-      128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_c.state_q) ^
-          128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q),
-      128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_b.state_q) ^
-          128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q)
+      128'(tb_top.dut.u_net.u_seq.u_queue0.u_copy_c.state_q) ^
+          128'(tb_top.dut.u_net.u_seq.u_queue0.u_copy_a.state_q),
+      128'(tb_top.dut.u_net.u_seq.u_queue0.u_copy_b.state_q) ^
+          128'(tb_top.dut.u_net.u_seq.u_queue0.u_copy_a.state_q)
     };
-    bus.word[383:256] = 128'(tb_top.dut.u_net.u_seq.u_tq0.u_copy_a.state_q);
+    bus.word[383:256] = 128'(tb_top.dut.u_net.u_seq.u_queue0.u_copy_a.state_q);
     bus.hits++;
   endtask
 
@@ -299,7 +299,7 @@ module gq_upset_agent #(
     if (bus.requests > 0 && bus.kind == KIND_TMR && bus.unit == TMR_SEQ_BASE) upset_queue_head();
   end
 
-  `GQ_UP_TMR(TMR_SEQ_BASE + 1, tb_top.dut.u_net.u_seq.u_tq1)
+  `GQ_UP_TMR(TMR_SEQ_BASE + 1, tb_top.dut.u_net.u_seq.u_queue1)
   `GQ_UP_TMR(TMR_SEQ_BASE + 2, tb_top.dut.u_net.u_seq.u_sched)
   `GQ_UP_TMR(TMR_SEQ_BASE + 3, tb_top.dut.u_net.u_seq.u_eval)
   `GQ_UP_TMR(TMR_SEQ_BASE + 4, tb_top.dut.u_net.u_seq.u_events)
@@ -611,7 +611,7 @@ module gq_upset_agent #(
         end
         3: single_apb();
         4: begin
-          `GQ_UP_ONE(tb_top.dut.u_net.u_seq.sq_lat_q);
+          `GQ_UP_ONE(tb_top.dut.u_net.u_seq.sq_latency_q);
         end
         5: single_backstop();
         6: begin

@@ -39,6 +39,7 @@ localparam GQ_FE_LATENCY   = 40;            // closing beat to features in the s
 localparam GQ_TRIG_DELAY   = 1;             // reference cycle to trigger pulse
 localparam GQ_TS_W         = 64;
 localparam GQ_OFS_W        = 16;
+localparam GQ_LATENCY_W    = 16;            // trigger ages, latencies and deadline timers
 
 // FEATURE ARITHMETIC
 localparam GQ_N_FEAT       = 8;

@@ -17,6 +17,10 @@ localparam SLICES_L0    = (GQ_TAPS * GQ_N_FEAT + N_LANE - 1) / N_LANE;
 localparam SLICES_LN    = (GQ_TAPS * N_CH) / N_LANE;
 localparam SLICE_MAX    = SLICES_LN;
 
+// window periods of the schedule, layer 0 and hidden layers
+localparam WINDOW_PERIOD_L0 = (SLICES_L0 > RQ_GROUPS) ? SLICES_L0 : RQ_GROUPS;
+localparam WINDOW_PERIOD_LN = (SLICES_LN > RQ_GROUPS) ? SLICES_LN : RQ_GROUPS;
+
 // bank image rows
 localparam CROWS_BIAS   = (4 * N_CH + GQ_ROW_BYTES - 1) / GQ_ROW_BYTES;
 localparam CROWS        = 2 * CROWS_BIAS + 1;

@@ -8,3 +8,5 @@ localparam GQ_HD_LATENCY = 7;  // rq_last to hd_vld
 // HISTORY RINGS AND SCHEDULE
 localparam GQ_HS_MAC_DELAY = 3;  // window start to first MAC cycle
 localparam GQ_HS_PORT_WORDS = 1024;  // largest ring behind one port
+localparam GQ_PRELOAD_WAIT = 2;  // no load in a boundary cycle or the next
+localparam GQ_TRIGGER_AGE = GQ_TRIG_DELAY + 1;  // age of a trigger in its first queue cycle

@@ -4,10 +4,10 @@ module gq_deadline (
     rst_n,
     trig,
     sq_start,
-    sq_tq0_q,
-    sq_tq0_age_q,
-    sq_tq1_q,
-    sq_tq1_age_q,
+    sq_queue0_q,
+    sq_queue0_age_q,
+    sq_queue1_q,
+    sq_queue1_age_q,
     sq_eval_done,
     sq_dec_vld,
     sq_dec_cav,
@@ -19,25 +19,25 @@ module gq_deadline (
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most are not used here
   `include "gq_defs.vh"
+  `include "gq_net.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   `include "gq_cav.vh"
 
   localparam TIMERS = 3;  // running evaluation and two queue entries
-  localparam DM_W = TIMERS * (2 + N_CAV + GQ_OFS_W);
-  localparam AGE_NEW = GQ_TRIG_DELAY + 1;
+  localparam DM_W = TIMERS * (2 + N_CAV + GQ_LATENCY_W);
 
-  localparam [GQ_OFS_W-1:0] C_AGE_NEW = AGE_NEW[GQ_OFS_W-1:0];
-  localparam [GQ_OFS_W-1:0] C_AGE_MAX = {GQ_OFS_W{1'b1}};
+  localparam [GQ_LATENCY_W-1:0] C_TRIGGER_AGE = GQ_TRIGGER_AGE[GQ_LATENCY_W-1:0];
+  localparam [GQ_LATENCY_W-1:0] C_AGE_MAX = {GQ_LATENCY_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
   input wire trig;
   input wire sq_start;
-  input wire sq_tq0_q;
-  input wire [GQ_OFS_W-1:0] sq_tq0_age_q;
-  input wire sq_tq1_q;
-  input wire [GQ_OFS_W-1:0] sq_tq1_age_q;
+  input wire sq_queue0_q;
+  input wire [GQ_LATENCY_W-1:0] sq_queue0_age_q;
+  input wire sq_queue1_q;
+  input wire [GQ_LATENCY_W-1:0] sq_queue1_age_q;
   input wire sq_eval_done;
   input wire sq_dec_vld;
   input wire [CAV_W-1:0] sq_dec_cav;
@@ -47,23 +47,23 @@ module gq_deadline (
   // TIMERS
   // A timer finds its queue entry by age, because both count from the same
   // reference cycle and no two triggers share one.
-  wire    [         TIMERS-1:0] dm_vld_q;
-  wire    [         TIMERS-1:0] dm_att_q;
-  wire    [   TIMERS*N_CAV-1:0] dm_done_q;
-  wire    [TIMERS*GQ_OFS_W-1:0] dm_age_q;
-  reg     [         TIMERS-1:0] dm_vld_d;
-  reg     [         TIMERS-1:0] dm_att_d;
-  reg     [   TIMERS*N_CAV-1:0] dm_done_d;
-  reg     [TIMERS*GQ_OFS_W-1:0] dm_age_d;
-  reg     [          N_CAV-1:0] dm_done;
-  reg     [       GQ_OFS_W-1:0] dm_age;
-  reg                           dm_queued;
-  reg                           dm_found;
-  integer                       dm_index;
+  wire    [             TIMERS-1:0] dm_vld_q;
+  wire    [             TIMERS-1:0] dm_attached_q;
+  wire    [       TIMERS*N_CAV-1:0] dm_done_q;
+  wire    [TIMERS*GQ_LATENCY_W-1:0] dm_age_q;
+  reg     [             TIMERS-1:0] dm_vld_d;
+  reg     [             TIMERS-1:0] dm_attached_d;
+  reg     [       TIMERS*N_CAV-1:0] dm_done_d;
+  reg     [TIMERS*GQ_LATENCY_W-1:0] dm_age_d;
+  reg     [              N_CAV-1:0] dm_done;
+  reg     [       GQ_LATENCY_W-1:0] dm_age;
+  reg                               dm_queued;
+  reg                               dm_found;
+  integer                           dm_index;
 
   always @(*) begin
     dm_vld_d  = dm_vld_q;
-    dm_att_d  = dm_att_q;
+    dm_attached_d  = dm_attached_q;
     dm_done_d = dm_done_q;
     dm_age_d  = dm_age_q;
     dm_due    = 1'b0;
@@ -71,43 +71,44 @@ module gq_deadline (
 
     for (dm_index = 0; dm_index < TIMERS; dm_index = dm_index + 1) begin
       dm_done = dm_done_q[dm_index*N_CAV+:N_CAV];
-      dm_age = dm_age_q[dm_index*GQ_OFS_W+:GQ_OFS_W];
-      dm_queued = (sq_tq0_q && dm_age == sq_tq0_age_q) || (sq_tq1_q && dm_age == sq_tq1_age_q);
+      dm_age = dm_age_q[dm_index*GQ_LATENCY_W+:GQ_LATENCY_W];
+      dm_queued = (sq_queue0_q && dm_age == sq_queue0_age_q) ||
+          (sq_queue1_q && dm_age == sq_queue1_age_q);
 
       // decisions of the running evaluation
-      if (dm_att_q[dm_index] && sq_dec_vld) dm_done[sq_dec_cav] = 1'b1;
+      if (dm_attached_q[dm_index] && sq_dec_vld) dm_done[sq_dec_cav] = 1'b1;
 
       // attach at the start
-      if (sq_start) dm_att_d[dm_index] = dm_vld_q[dm_index] && dm_age == sq_tq0_age_q;
+      if (sq_start) dm_attached_d[dm_index] = dm_vld_q[dm_index] && dm_age == sq_queue0_age_q;
 
       if (dm_vld_q[dm_index] && (&dm_done || dm_age >= cfg_deadline ||
-                                 (dm_att_q[dm_index] ? sq_eval_done : !dm_queued))) begin
+                                 (dm_attached_q[dm_index] ? sq_eval_done : !dm_queued))) begin
         if (!(&dm_done)) dm_due = 1'b1;
         dm_vld_d[dm_index] = 1'b0;
-        dm_att_d[dm_index] = 1'b0;
+        dm_attached_d[dm_index] = 1'b0;
         dm_done = {N_CAV{1'b0}};
-        dm_age = {GQ_OFS_W{1'b0}};
+        dm_age = {GQ_LATENCY_W{1'b0}};
       end else if (dm_vld_q[dm_index] && dm_age != C_AGE_MAX) begin
         dm_age = dm_age + 1'b1;
       end
 
       dm_done_d[dm_index*N_CAV+:N_CAV] = dm_done;
-      dm_age_d[dm_index*GQ_OFS_W+:GQ_OFS_W] = dm_age;
+      dm_age_d[dm_index*GQ_LATENCY_W+:GQ_LATENCY_W] = dm_age;
     end
 
     // new trigger
     // A trigger dropped by the full queue raises its miss at once, even with a
     // timer free. Running out of timers takes an upset and is a miss as well.
-    if (trig && sq_tq0_q && sq_tq1_q && !sq_start) begin
+    if (trig && sq_queue0_q && sq_queue1_q && !sq_start) begin
       dm_due = 1'b1;
     end else if (trig) begin
       for (dm_index = 0; dm_index < TIMERS; dm_index = dm_index + 1) begin
         if (!dm_found && !dm_vld_d[dm_index]) begin
           dm_found = 1'b1;
           dm_vld_d[dm_index] = 1'b1;
-          dm_att_d[dm_index] = 1'b0;
+          dm_attached_d[dm_index] = 1'b0;
           dm_done_d[dm_index*N_CAV+:N_CAV] = {N_CAV{1'b0}};
-          dm_age_d[dm_index*GQ_OFS_W+:GQ_OFS_W] = C_AGE_NEW;
+          dm_age_d[dm_index*GQ_LATENCY_W+:GQ_LATENCY_W] = C_TRIGGER_AGE;
         end
       end
       if (!dm_found) dm_due = 1'b1;
@@ -121,8 +122,8 @@ module gq_deadline (
       .clk  (clk),
       .rst_n(rst_n),
       .we   (1'b1),
-      .d    ({dm_vld_d, dm_att_d, dm_done_d, dm_age_d}),
-      .q    ({dm_vld_q, dm_att_q, dm_done_q, dm_age_q})
+      .d    ({dm_vld_d, dm_attached_d, dm_done_d, dm_age_d}),
+      .q    ({dm_vld_q, dm_attached_q, dm_done_q, dm_age_q})
   );
 
 endmodule

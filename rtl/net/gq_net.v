@@ -108,12 +108,12 @@ module gq_net (
   output wire [GQ_SCORE_W-1:0] net_dec_score;
   output wire net_eval_done;
   output wire [N_CAV-1:0] net_eval_valid;
-  output wire [GQ_OFS_W-1:0] net_eval_latency;
+  output wire [GQ_LATENCY_W-1:0] net_eval_latency;
   output wire net_boundary;
   output wire [N_CAV*REFILL_W-1:0] net_refill_cnt;
   output wire [N_CAV-1:0] net_refill_full;
   output wire net_deadline_miss;
-  output wire [GQ_OFS_W-1:0] net_max_latency;
+  output wire [GQ_LATENCY_W-1:0] net_max_latency;
   output wire net_sched_fail;
   output wire net_sched_err;
   output wire net_ws_corr;

@@ -33,33 +33,27 @@ module gq_outsched (
   `include "gq_net.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  function integer max2(input integer a, input integer b);
-    max2 = a > b ? a : b;
-  endfunction
-
   localparam TAG_W = GQ_LAYER_W + CAV_W;
   localparam GRP_W = 2;
 
   // window to first output group
   localparam OUT_L0 = GQ_HS_MAC_DELAY + SLICES_L0 - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY;
   localparam OUT_LN = GQ_HS_MAC_DELAY + SLICES_LN - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY;
-  localparam P0 = max2(SLICES_L0, RQ_GROUPS);
-  localparam PN = max2(SLICES_LN, RQ_GROUPS);
   localparam CNT_W = $clog2(OUT_LN);
-  localparam STEP_W = $clog2(PN + 1);
+  localparam STEP_W = $clog2(WINDOW_PERIOD_LN + 1);
   localparam OS_W = 2 + CNT_W + 2 * GQ_LAYER_W + STEP_W + CAV_W;
 
   localparam WAIT_L0 = OUT_L0 - 2;
   localparam WAIT_LN = OUT_LN - 2;
-  localparam P0_END = P0 - 1;
-  localparam PN_END = PN - 1;
+  localparam PERIOD_L0_END = WINDOW_PERIOD_L0 - 1;
+  localparam PERIOD_LN_END = WINDOW_PERIOD_LN - 1;
   localparam GRP_END = RQ_GROUPS - 1;
   localparam CAV_END = N_CAV - 1;
 
   localparam [CNT_W-1:0] C_WAIT_L0 = WAIT_L0[CNT_W-1:0];
   localparam [CNT_W-1:0] C_WAIT_LN = WAIT_LN[CNT_W-1:0];
-  localparam [STEP_W-1:0] C_P0_END = P0_END[STEP_W-1:0];
-  localparam [STEP_W-1:0] C_PN_END = PN_END[STEP_W-1:0];
+  localparam [STEP_W-1:0] C_PERIOD_L0_END = PERIOD_L0_END[STEP_W-1:0];
+  localparam [STEP_W-1:0] C_PERIOD_LN_END = PERIOD_LN_END[STEP_W-1:0];
   localparam [STEP_W-1:0] C_GRP_END = GRP_END[STEP_W-1:0];
   localparam [CAV_W-1:0] C_CAV_END = CAV_END[CAV_W-1:0];
 
@@ -104,7 +98,8 @@ module gq_outsched (
   reg  [     CAV_W-1:0] os_cav_d;
   wire                  os_step_end;
 
-  assign os_step_end = os_step_q == (os_layer_q == {GQ_LAYER_W{1'b0}} ? C_P0_END : C_PN_END);
+  assign os_step_end = os_step_q ==
+      (os_layer_q == {GQ_LAYER_W{1'b0}} ? C_PERIOD_L0_END : C_PERIOD_LN_END);
 
   always @(*) begin
     os_wait_d       = os_wait_q;

@@ -37,33 +37,33 @@ module tb_gq_deadline;
   end
 
   // SEQUENCER
-  logic                  trig;
-  logic                  trig_slot;
-  logic                  init_done;
-  logic [          15:0] deadline;
-  logic                  hd_vld;
-  logic [     CAV_W-1:0] hd_cav;
-  logic                  sq_init_done;
-  logic                  sq_win;
-  logic [GQ_LAYER_W-1:0] sq_win_layer;
-  logic [     CAV_W-1:0] sq_win_cav;
-  logic                  sq_slot;
-  logic [     N_CAV-1:0] sq_valid;
-  logic                  sq_end;
-  logic [     N_CAV-1:0] sq_skip;
-  logic                  sq_flush;
-  logic                  sq_ld_start;
-  logic [GQ_LAYER_W-1:0] sq_ld_layer;
-  logic                  sq_wt_flip;
-  logic                  sq_dec_vld;
-  logic [     CAV_W-1:0] sq_dec_cav;
-  logic [GQ_SCORE_W-1:0] sq_dec_score;
-  logic                  sq_eval_done;
-  logic [     N_CAV-1:0] sq_eval_valid;
-  logic [  GQ_OFS_W-1:0] sq_eval_latency;
-  logic                  sq_boundary;
-  logic                  sq_deadline_miss;
-  logic [  GQ_OFS_W-1:0] sq_max_latency;
+  logic                    trig;
+  logic                    trig_slot;
+  logic                    init_done;
+  logic [            15:0] deadline;
+  logic                    hd_vld;
+  logic [       CAV_W-1:0] hd_cav;
+  logic                    sq_init_done;
+  logic                    sq_win;
+  logic [  GQ_LAYER_W-1:0] sq_win_layer;
+  logic [       CAV_W-1:0] sq_win_cav;
+  logic                    sq_slot;
+  logic [       N_CAV-1:0] sq_valid;
+  logic                    sq_end;
+  logic [       N_CAV-1:0] sq_skip;
+  logic                    sq_flush;
+  logic                    sq_ld_start;
+  logic [  GQ_LAYER_W-1:0] sq_ld_layer;
+  logic                    sq_wt_flip;
+  logic                    sq_dec_vld;
+  logic [       CAV_W-1:0] sq_dec_cav;
+  logic [  GQ_SCORE_W-1:0] sq_dec_score;
+  logic                    sq_eval_done;
+  logic [       N_CAV-1:0] sq_eval_valid;
+  logic [GQ_LATENCY_W-1:0] sq_eval_latency;
+  logic                    sq_boundary;
+  logic                    sq_deadline_miss;
+  logic [GQ_LATENCY_W-1:0] sq_max_latency;
 
   gq_seq #(
       .N_CAV   (N_CAV),
@@ -419,9 +419,9 @@ module tb_gq_deadline;
       guard++;
       if (guard > 10000) $fatal(1, "dropped trigger: the queue never held two");
     end
-    if (!u_seq.sq_tq1_q) $fatal(1, "dropped trigger: the third trigger is not waiting second");
-    u_seq.u_tq1.u_copy_a.tb_upset($bits(u_seq.u_tq1.u_copy_a.state_q) - 1);
-    u_seq.u_tq1.u_copy_b.tb_upset($bits(u_seq.u_tq1.u_copy_b.state_q) - 1);
+    if (!u_seq.sq_queue1_q) $fatal(1, "dropped trigger: the third trigger is not waiting second");
+    u_seq.u_queue1.u_copy_a.tb_upset($bits(u_seq.u_queue1.u_copy_a.state_q) - 1);
+    u_seq.u_queue1.u_copy_b.tb_upset($bits(u_seq.u_queue1.u_copy_b.state_q) - 1);
     evals[waiting[1]].dropped = 1;
     void'(waiting.pop_back());
     drop_cycle = cycle;

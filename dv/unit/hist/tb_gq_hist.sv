@@ -125,12 +125,12 @@ module tb_gq_hist #(
   logic [    GQ_SCORE_W-1:0] net_dec_score;
   logic                      net_eval_done;
   logic [         N_CAV-1:0] net_eval_valid;
-  logic [      GQ_OFS_W-1:0] net_eval_latency;
+  logic [  GQ_LATENCY_W-1:0] net_eval_latency;
   logic                      net_boundary;
   logic [N_CAV*REFILL_W-1:0] net_refill_cnt;
   logic [         N_CAV-1:0] net_refill_full;
   logic                      net_deadline_miss;
-  logic [      GQ_OFS_W-1:0] net_max_latency;
+  logic [  GQ_LATENCY_W-1:0] net_max_latency;
   logic                      net_hs_corr;
   logic                      net_hs_uncorr;
   logic                      net_init_done;
