@@ -403,7 +403,9 @@ Top-level tests
        and done, the previous bank and the walk start get one register
        draw in eight, taken in turn, and every one during an arming swap.
        Each must be upset at least once during a swap, and every register
-       upset must leave the upset copy differing from the other two.
+       upset must leave the upset copy differing from the other two. The
+       window-buffer release gets one of the other draws in sixteen and must
+       be upset at least once.
        ``gq_vote_chk`` asserts in every cycle that two agreeing decision or
        phase copies give the voted value, so a vote that follows the upset
        copy fails the run in that cycle. As a control, after the stream has
@@ -642,7 +644,15 @@ Unit tests
        cleared in the cycle of a decision and must keep its figure. The
        stream then stops for 70,000 cycles, past the range of the 16-bit
        latency counters, and the figures and deadline checks of the next
-       evaluations must follow the schedule again.
+       evaluations must follow the schedule again. Twelve evaluations at the
+       end take recovery pulses: with the engine empty, with the trigger,
+       at the start, as the middle and as the last cavity's features are
+       taken, one cycle after that, and with one and with two triggers
+       waiting. A flushed evaluation must use zero features from the pulse
+       on, report only the cavities taken before it as valid, and release
+       nothing, while every other evaluation releases once. The start at
+       latency 39 and the takes at latency ``41 + c * P0`` are checked
+       against the specification.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
@@ -890,16 +900,16 @@ flip in a word that the schedule never reads is still counted.
      - 7
      - clear-key window, cycles left
    * - ``u_net.u_seq.u_queue0``, ``u_queue1``
-     - 2 ``N_CAV`` + 18
+     - 2 ``N_CAV`` + 19
      - trigger queue entry 0 (oldest) and 1: valid, slot, cavity mask, skip
-       marks and age, from the top bit down
+       marks, flush mark and age, from the top bit down
    * - ``u_net.u_seq.u_sched``
      - 30 (default, large)
      - schedule: state, preload step, preload timer, layer, layer cycle,
        step and window cavity, from the top bit down
    * - ``u_net.u_seq.u_eval``
-     - 2 ``N_CAV`` + 1
-     - running evaluation: slot, cavity mask and skip marks
+     - 2 ``N_CAV`` + 2
+     - running evaluation: slot, cavity mask, skip marks and flush mark
    * - ``u_net.u_seq.u_events``
      - 3
      - init done, evaluation done and boundary flags (bits 2 to 0)
@@ -919,6 +929,12 @@ flip in a word that the schedule never reads is still counted.
      - by build
      - window events of the rings (strobe, layer and cavity for three
        cycles after a window) and the MAC feed control
+   * - ``u_net.u_hist.u_count``
+     - ``N_LAYERS``
+     - evaluation count that selects the ring slots
+   * - ``u_net.u_hist.u_release``
+     - 1
+     - window-buffer release
    * - ``u_regs.u_cfg.u_scratch``, ``u_digest``
      - 32
      - ``SCRATCH``, ``DIGEST``
