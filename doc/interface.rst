@@ -1065,13 +1065,15 @@ once and repaired at the next edge:
   the release of the window buffer, and the control of the MAC feed (busy,
   layer-0 flag, slice, tag, and the valid, first, last and tag it hands to
   the array).
-* the ingest's framing state and bad-cavity flag, the valid bits of the input
-  slice, the stall count, the held, triggered and oldest state of the window
-  buffers and the window number each holds, the open window, its number and
-  skew timer, the last triggered window and its flag, the enable history,
-  every cavity's synchronized and first-sample flags, expected sequence
-  number, idle and completion timers and clean and done flags, and the
-  trigger outputs (trigger, slot, cavity mask and recovery pulse).
+* the ingest's input slice (valid bits, and the cavity field and ``TLAST`` of
+  both beats), the stall count, the framing state, its bad-cavity flag and
+  the cavity index kept from beat 0, the held, triggered and oldest state of
+  the window buffers and the window number each holds, the open window, its
+  number and skew timer, the last triggered window and its flag, the enable
+  history, every cavity's synchronized and first-sample flags, expected
+  sequence number, idle and completion timers and clean and done flags, the
+  trigger outputs (trigger, slot, cavity mask and recovery pulse), and the
+  strobe and cavity of the sample it hands on.
 
 The permit pin flops are one per output copy and are voted by the external
 interlock. The CRC accumulator, state and result of the walk are single
@@ -1081,13 +1083,15 @@ already fails the digest and the flip turns that wrong result into exactly
 ``DIGEST``. The walk's start request and the bank-change restart come from
 voted state, so one flip can neither drop nor raise them.
 
-One upset in the ingest therefore cannot stall the stream, and cannot drop,
-add or repeat an evaluation or move it to the other window buffer. The data
-that travel with a beat or a sample stay single: the payload of the input
-slice, the registers that keep beat 0 (sequence number, cavity index and
-probe I/Q) until its beat 1, and the sample outputs to the feature front end
-and the backstop. A stall that still does not end, for example after a
-release lost to two upset copies, ends at the stall bound (see Trigger).
+One upset in the ingest therefore cannot stall the stream, cannot drop, add
+or repeat an evaluation or move it to the other window buffer, and cannot
+move a sample to another cavity. The data that travel with a beat or a sample
+stay single: the rest of each beat in the input slice, the sequence number
+and probe I/Q kept from beat 0 until its beat 1, and the sequence number,
+data and flags of the sample handed to the feature front end and the
+backstop. The fault and drop pulses are single too. A stall that still does
+not end, for example after a release lost to two upset copies, ends at the
+stall bound (see Trigger).
 
 The sequencer's window, load and flip strobes, the window's layer and cavity
 and the load layer are decoded from the voted schedule in the same cycle and
@@ -1205,18 +1209,17 @@ trip by up to ``PERSIST`` evaluations.
    * - sequencer latency counter
      - the latency of one evaluation in ``MAX_LATENCY`` and the tick record
      - reporting only, no effect on scores, permits or arming
-   * - ingest beat data: payload and ``TLAST`` of the input slice, and the
-       sequence number, cavity index and probe I/Q kept from beat 0
-     - one beat or one sample. The beat raises a framing fault, the sample
-       raises a gap or order fault on its own or another cavity, or it goes
-       with wrong data or to the wrong cavity to the backstop and into one
-       window's features
+   * - ingest beat data: the sequence number and data of a beat in the input
+       slice, and the sequence number and probe I/Q kept from beat 0
+     - one sample of its own cavity. It raises one gap or order fault, or it
+       goes with wrong data to the backstop and into one window's features.
+       A changed closing beat 0 can wait under the stall rule
      - a raised fault disarms, which is fail-safe. Wrong data are not
        covered, as for the feature front end
-   * - ingest sample outputs: valid, cavity, sequence number, data,
-       discontinuity, in-window, first and last flags
-     - one sample of one cavity added, lost or changed at the backstop and
-       in one window's features
+   * - ingest sample outputs: sequence number, data, discontinuity,
+       in-window, first and last flags
+     - one sample of its own cavity at the backstop and in one window's
+       features
      - not covered, persistence in part for the features
    * - event pulses on their way to the arm monitor and the counters
        (uncorrectable ECC, schedule error, deadline miss, stream fault,
