@@ -61,6 +61,7 @@ module tb_gq_overrun;
   logic                      ing_flt_frame;
   logic                      ing_drop;
   logic                      sq_init_done;
+  logic                      sq_flush;
   logic                      sq_win;
   logic [               3:0] sq_win_layer;
   logic [         CAV_W-1:0] sq_win_cav;
@@ -133,6 +134,8 @@ module tb_gq_overrun;
       .trig_slot       (ing_trig_slot),
       .trig_valid      (ing_trig_valid),
       .flt_cav         (ing_flt_cav),
+      .trig_recover    (ing_recover),
+      .sq_flush        (sq_flush),
       .hs_init_done    (init_done),
       .ws_init_done    (init_done),
       .sq_init_done    (sq_init_done),
