@@ -733,13 +733,19 @@ class gq_tests_seu_single extends gq_tests_edges;
     foreach (trip_registers[k]) free(trip_registers[k]);
     env.permits.paused = 1;
     @(negedge vif.clk);
+    // The over flag is flipped with a sample in the stage, and early enough in the quiet time
+    // that the record's score is still the latest when it is read.
     if (index == BACKSTOP_OVER) begin
-      limit = vif.cycle + 400;
-      do begin
-        peek_single(UNIT_BACKSTOP, 0, 0, word);
-        if (word[0]) break;
-        @(negedge vif.clk);
-      end while (vif.cycle < limit);
+      word = '0;
+      while (!word[0]) begin
+        wait_between_evaluations();
+        limit = env.sb.last_ref_cycle + env.TICK - QUIET_MARGIN;
+        while (vif.cycle < limit) begin
+          peek_single(UNIT_BACKSTOP, 0, 0, word);
+          if (word[0]) break;
+          @(negedge vif.clk);
+        end
+      end
     end
     flip_single(UNIT_BACKSTOP, index, 0, bitpos);
     flipped_at = vif.cycle;
@@ -1015,7 +1021,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     else name = ingest_names[index];
     width_of(unit, index, width);
     bitpos = $urandom_range(width - 1, 0);
-    what = $sformatf("%s bit %0d", name, bitpos);
+    what   = $sformatf("%s bit %0d", name, bitpos);
     flips["ingest"]++;
     if (probe) gap_seen[name] = 1;
 
@@ -1187,8 +1193,9 @@ class gq_tests_seu_single extends gq_tests_edges;
     end else if (faults + frames == 0 && lost_window != 0 && restarted == 0) begin
       outcome = "ingest flip, the window of the only cavity lost";
       good = quiet;
-    end else if (faults + frames == 0 && faulted == 0 && restarted == 0 &&
-                 $countones(mismatch) == 1) begin
+    end else if (faults + frames == 0 && faulted == 0 && restarted == 0 && $countones(
+            mismatch
+        ) == 1) begin
       outcome = "ingest flip, one cavity's window changed";
       good = quiet;
     end else if (frames == 0 && faults == 1 && faulted_count == 1 && (restarted & ~faulted) == 0 &&
