@@ -64,6 +64,7 @@ module gq_seq_fv (
   logic [       CAV_W-1:0] sq_win_cav;
   logic                    sq_slot;
   logic [       N_CAV-1:0] sq_valid;
+  logic                    sq_flush;
   logic                    sq_end;
   logic                    ws_ld_busy;
   logic                    sq_ld_start;
@@ -104,7 +105,7 @@ module gq_seq_fv (
       .sq_valid        (sq_valid),
       .sq_end          (sq_end),
       .sq_skip         (),
-      .sq_flush        (),
+      .sq_flush        (sq_flush),
       .ws_ld_busy      (ws_ld_busy),
       .sq_ld_start     (sq_ld_start),
       .sq_ld_layer     (sq_ld_layer),
@@ -379,6 +380,7 @@ module gq_seq_fv (
   logic [N_CAV-1:0] wait_mask  [3];
   logic [      2:0] wait_late;
   logic [      2:0] wait_miss;
+  logic [      2:0] wait_flush;
   logic [      2:0] wait_due;
   logic             eval_start;
 
@@ -428,13 +430,15 @@ module gq_seq_fv (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_vld  <= '0;
-      wait_age  <= '{default: '0};
-      wait_slot <= '0;
-      wait_mask <= '{default: '0};
-      wait_late <= '0;
-      wait_miss <= '0;
+      wait_vld   <= '0;
+      wait_age   <= '{default: '0};
+      wait_slot  <= '0;
+      wait_mask  <= '{default: '0};
+      wait_late  <= '0;
+      wait_miss  <= '0;
+      wait_flush <= '0;
     end else begin
+      automatic logic [2:0] flush = wait_flush;
       automatic logic [2:0] vld = wait_vld;
       automatic logic [AGE_W-1:0] age[3] = wait_age;
       automatic logic [2:0] slot = wait_slot;
@@ -455,12 +459,13 @@ module gq_seq_fv (
       for (int k = 2; k >= 0; k--) begin
         if (wait_lost[k] || (k == 0 && eval_start)) begin
           for (int j = k; j < 2; j++) begin
-            vld[j]  = vld[j+1];
-            age[j]  = age[j+1];
-            slot[j] = slot[j+1];
-            mask[j] = mask[j+1];
-            late[j] = late[j+1];
-            miss[j] = miss[j+1];
+            vld[j]   = vld[j+1];
+            age[j]   = age[j+1];
+            slot[j]  = slot[j+1];
+            mask[j]  = mask[j+1];
+            late[j]  = late[j+1];
+            miss[j]  = miss[j+1];
+            flush[j] = flush[j+1];
           end
           vld[2]  = 1'b0;
           miss[2] = 1'b0;
@@ -469,25 +474,30 @@ module gq_seq_fv (
 
       fill = vld[0] ? (vld[1] ? 2 : 1) : 0;
       if (trig) begin
-        vld[fill]  = 1'b1;
-        age[fill]  = AGE_W'(GQ_TRIG_DELAY + 1);
-        slot[fill] = trig_slot;
-        mask[fill] = trig_valid;
-        late[fill] = sq_init_done;
-        miss[fill] = 1'b0;
+        vld[fill]   = 1'b1;
+        age[fill]   = AGE_W'(GQ_TRIG_DELAY + 1);
+        slot[fill]  = trig_slot;
+        mask[fill]  = trig_valid;
+        late[fill]  = sq_init_done;
+        miss[fill]  = 1'b0;
+        flush[fill] = 1'b0;
       end
 
-      // a recovery empties the mask of every waiting trigger
+      // a recovery flushes every waiting trigger and empties its mask
       if (trig_recover) begin
-        for (int k = 0; k < 3; k++) mask[k] = '0;
+        for (int k = 0; k < 3; k++) begin
+          mask[k]  = '0;
+          flush[k] = vld[k];
+        end
       end
 
-      wait_vld  <= vld;
-      wait_age  <= age;
-      wait_slot <= slot;
-      wait_mask <= mask;
-      wait_late <= late;
-      wait_miss <= miss;
+      wait_vld   <= vld;
+      wait_age   <= age;
+      wait_slot  <= slot;
+      wait_mask  <= mask;
+      wait_late  <= late;
+      wait_miss  <= miss;
+      wait_flush <= flush;
     end
   end
 
@@ -602,6 +612,42 @@ module gq_seq_fv (
     else miss_expect_q <= wait_due != '0 || drop_due != '0 || eval_due;
   end
 
+  // FLUSH OF THE RUNNING EVALUATION
+  // The evaluation takes the features of cavity c in cycle c * TAKE_PERIOD + 1
+  // after its first window, TAKE_PERIOD being the window period of layer 0. A
+  // recovery up to the last take flushes it, keeping the valid mark of every
+  // cavity taken before the recovery.
+  localparam int TAKE_PERIOD = SLICES_L0 > RQ_GROUPS ? SLICES_L0 : RQ_GROUPS;
+  localparam int READ_END = (N_CAV - 1) * TAKE_PERIOD + 1;
+
+  logic [      7:0] run_cycle;
+  logic             run_flush;
+  logic [N_CAV-1:0] run_mask;
+  logic [N_CAV-1:0] run_taken;
+  logic             reading;
+  logic             flush_expect;
+
+  always_comb begin
+    for (int c = 0; c < N_CAV; c++) run_taken[c] = int'(run_cycle) > c * TAKE_PERIOD + 1;
+  end
+
+  assign reading = eval_start || (in_eval && int'(run_cycle) <= READ_END);
+  assign flush_expect = (eval_start ? wait_flush[0] : run_flush) || (trig_recover && reading);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_cycle <= '0;
+      run_flush <= 1'b0;
+      run_mask  <= '0;
+    end else begin
+      if (eval_start) run_cycle <= 8'd1;
+      else if (in_eval && int'(run_cycle) <= READ_END) run_cycle <= run_cycle + 1'b1;
+      run_flush <= flush_expect;
+      if (eval_start) run_mask <= trig_recover ? '0 : wait_mask[0];
+      else if (trig_recover && reading) run_mask <= run_mask & run_taken;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
@@ -611,6 +657,10 @@ module gq_seq_fv (
       assert (!eval_start || !in_eval);
       assert (!eval_start || int'(wait_age[0]) >= GQ_FE_LATENCY);
       assert (!eval_start || (sq_slot == wait_slot[0] && sq_valid == wait_mask[0]));
+
+      // a recovery flushes what has not taken its features, and nothing else
+      assert (!reading || sq_flush == flush_expect);
+      assert (!in_eval || sq_valid == run_mask);
 
       // every window of the evaluation, layer by layer, in cavity order
       assert (!sq_win || in_eval || eval_start);
@@ -816,6 +866,9 @@ module gq_seq_fv (
         assert (!wait_vld[2] ||
                 (wait_slot[2] == u_seq.sq_queue1_slot_q && wait_mask[2] == u_seq.sq_queue1_mask_q &&
                  int'(wait_age[2]) == int'(u_seq.sq_queue1_age_q)));
+        assert (!wait_vld[1] || wait_flush[1] == u_seq.sq_queue0_flush_q);
+        assert (!wait_vld[2] || wait_flush[2] == u_seq.sq_queue1_flush_q);
+        assert (u_seq.sq_flush_q == wait_flush[0]);
       end else begin
         assert (wait_vld[0] == queue0_copy[QUEUE_W-1] && wait_vld[1] == queue1_copy[QUEUE_W-1]);
         assert (!wait_vld[0] ||
@@ -824,8 +877,14 @@ module gq_seq_fv (
         assert (!wait_vld[1] ||
                 (wait_slot[1] == u_seq.sq_queue1_slot_q && wait_mask[1] == u_seq.sq_queue1_mask_q &&
                  int'(wait_age[1]) == int'(u_seq.sq_queue1_age_q)));
+        assert (!wait_vld[0] || wait_flush[0] == u_seq.sq_queue0_flush_q);
+        assert (!wait_vld[1] || wait_flush[1] == u_seq.sq_queue1_flush_q);
       end
       assert ((wait_vld & wait_late) == '0 || u_seq.sq_init_done);
+
+      // the flush records of the running evaluation
+      assert (!in_eval || u_seq.sq_flush_q == run_flush);
+      assert (!in_eval || int'(run_cycle) == (elapsed < READ_END + 1 ? elapsed : READ_END + 1));
 
       // the running evaluation
       assert (in_eval == (state == ST_RUN && !lag));
@@ -1027,6 +1086,8 @@ module gq_seq_fv (
       cover (sq_dec_vld && int'(sq_dec_cav) == N_CAV - 1 && evals == 2'd2 && eval_timed);
       cover (sq_boundary && done_q && evals == 2'd2);
       cover (miss_expect_q && in_eval);
+      cover (trig_recover && in_eval && int'(run_cycle) > 1 && int'(run_cycle) <= READ_END);
+      cover (trig_recover && wait_vld[0] && !eval_start);
     end
   end
 `endif
