@@ -125,6 +125,7 @@ module gq_top #(
   wire                        ing_trig;
   wire                        ing_trig_slot;
   wire [           N_CAV-1:0] ing_trig_valid;
+  wire                        ing_recover;
   wire [           N_CAV-1:0] ing_flt_gap;
   wire [           N_CAV-1:0] ing_flt_order;
   wire [           N_CAV-1:0] ing_flt_stale;
@@ -383,6 +384,7 @@ module gq_top #(
       .ing_trig       (ing_trig),
       .ing_trig_slot  (ing_trig_slot),
       .ing_trig_valid (ing_trig_valid),
+      .ing_recover    (ing_recover),
       .ing_flt_gap    (ing_flt_gap),
       .ing_flt_order  (ing_flt_order),
       .ing_flt_stale  (ing_flt_stale),
@@ -457,6 +459,7 @@ module gq_top #(
       .trig_slot        (ing_trig_slot),
       .trig_valid       (ing_trig_valid),
       .flt_cav          (ing_flt_cav),
+      .net_trig_recover (ing_recover),
       .net_feat_rd      (net_feat_rd),
       .net_feat_slot    (net_feat_slot),
       .net_feat_cav     (net_feat_cav),

@@ -33,10 +33,13 @@ localparam GQ_LIMIT_W      = 16;
 localparam GQ_STALE_RST    = 16'd400;
 localparam GQ_SKEW_RST     = 16'd192;
 localparam GQ_DEADLINE_RST = 16'd784;
+localparam GQ_STALL_LIMIT  = 4096;          // cycles of ready low before the buffers recover
+localparam GQ_STALL_W      = 12;            // stall count, 0 to GQ_STALL_LIMIT - 1
 localparam GQ_FE_LATENCY   = 40;            // closing beat to features in the slot
 localparam GQ_TRIG_DELAY   = 1;             // reference cycle to trigger pulse
 localparam GQ_TS_W         = 64;
 localparam GQ_OFS_W        = 16;
+localparam GQ_LATENCY_W    = 16;            // trigger ages, latencies and deadline timers
 
 // FEATURE ARITHMETIC
 localparam GQ_N_FEAT       = 8;
