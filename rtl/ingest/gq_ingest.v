@@ -98,15 +98,14 @@ module gq_ingest (
   localparam TRIGGER_W = 3 + N_CAV;
   localparam STALL_LAST_COUNT = GQ_STALL_LIMIT - 1;
   localparam [GQ_STALL_W-1:0] STALL_LAST = STALL_LAST_COUNT[GQ_STALL_W-1:0];
+  localparam CAV_HI = GQ_B0_CAV_LSB + GQ_CAV_FIELD_W;
+  localparam WORD_W = GQ_AXIS_W - GQ_CAV_FIELD_W;  // beat without its cavity field
 
   // INPUT SLICE
   wire ing_head_valid_q;
   wire ing_skid_valid_q;
   wire [GQ_STALL_W-1:0] ing_stall_count_q;
-  localparam CAV_HI = GQ_B0_CAV_LSB + GQ_CAV_FIELD_W;
-  localparam WORD_W = GQ_AXIS_W - GQ_CAV_FIELD_W;
-
-  reg [WORD_W-1:0] ing_head_word_q;  // beat without its cavity field
+  reg [WORD_W-1:0] ing_head_word_q;
   reg [WORD_W-1:0] ing_skid_word_q;
   wire ing_head_last_q;
   wire [GQ_CAV_FIELD_W-1:0] ing_head_cav_q;
