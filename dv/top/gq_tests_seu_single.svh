@@ -983,6 +983,7 @@ class gq_tests_seu_single extends gq_tests_edges;
 
   int ingest_registers[$];
   int ingest_order[$];
+  int flips_live;
   bit stall_watch;
   int stall_run;
   int longest_stall;
@@ -994,6 +995,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     for (int n = 0; n < INGEST_ALL; n++) ingest_order.push_back(n);
     ingest_order.shuffle();
     for (int n = 0; n < count; n++) ingest_flip(ingest_order[n]);
+    gq_log::info($sformatf("ingest flips on a live value: %0d of %0d", flips_live, count));
   endtask
 
   task watch_stalls();
@@ -1015,7 +1017,9 @@ class gq_tests_seu_single extends gq_tests_edges;
     bit probe = pick == INGEST_SHARED;
     int width, bitpos, first_eval, mismatch;
     string name, what;
-    longint flipped_at;
+    longint flipped_at, live_limit;
+    logic [511:0] word;
+    bit live;
 
     if (probe) name = "ing_b0_probe_q";
     else name = ingest_names[index];
@@ -1052,6 +1056,19 @@ class gq_tests_seu_single extends gq_tests_edges;
     scores_off();
     env.wait_cycles($urandom_range(env.TICK - 1, 0));
     @(negedge vif.clk);
+
+    // A data flop is flipped while it holds a value still to be used, so that the flip reaches
+    // a beat or a sample. A beat waits in the skid entry only behind a stall, which a clean
+    // stream never has, so that one may be flipped empty.
+    live_limit = vif.cycle + 2 * env.TICK;
+    do begin
+      single(3, unit, index, 0, 0, word);
+      if (word[0]) break;
+      @(negedge vif.clk);
+    end while (vif.cycle < live_limit);
+    live = word[0];
+    what = {what, live ? ", live" : ", holding no live value"};
+    if (live) flips_live++;
     first_eval = env.sb.evals_seen;
     $assertoff;
     flip_single(unit, index, cav, bitpos);

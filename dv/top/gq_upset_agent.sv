@@ -485,7 +485,7 @@ module gq_upset_agent #(
   // sequencer's latency counter, 5 a backstop compare flop (index 0 valid, 1 over, 2 cavity),
   // 6 the digest walk's CRC accumulator, and 7 the ingest's beat and sample data and event
   // pulses (index 14 is the beat-0 probe data). Op 0 flips bit0, op 1 reads the flop and op 2
-  // its width into word.
+  // its width into word, and for the ingest op 3 whether it holds a live value.
   localparam int KIND_SINGLE = 9;
 
   task automatic single_counter();
@@ -550,7 +550,24 @@ module gq_upset_agent #(
     endcase
   endtask
 
+  // Op 3 asks whether the flop holds a value that is still to be used: a beat in the slice,
+  // beat 0 waiting for its beat 1, or a sample on its way out. The pulses are always live.
+  function automatic bit ingest_live(int index);
+    case (index)
+      0: return tb_top.dut.u_ingest.ing_head_valid_q;
+      1: return tb_top.dut.u_ingest.ing_skid_valid_q;
+      2, 14: return tb_top.dut.u_ingest.ing_state_q == 2'd1;
+      3, 4, 5, 6, 7, 8: return tb_top.dut.u_ingest.ing_smp_vld;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   task automatic single_ingest();
+    if (bus.op == 3) begin
+      bus.word = 512'(ingest_live(bus.index));
+      bus.hits++;
+      return;
+    end
     case (bus.index)
       0: begin
         `GQ_UP_ONE(tb_top.dut.u_ingest.ing_head_word_q);
