@@ -1213,13 +1213,14 @@ trip by up to ``PERSIST`` evaluations.
        slice, and the sequence number and probe I/Q kept from beat 0
      - one sample of its own cavity. It raises one gap or order fault, or it
        goes with wrong data to the backstop and into one window's features.
-       A changed closing beat 0 can wait under the stall rule
+       and saturation count. A changed closing beat 0 can wait under the
+       stall rule
      - a raised fault disarms, which is fail-safe. Wrong data are not
        covered, as for the feature front end
    * - ingest sample outputs: sequence number, data, discontinuity,
        in-window, first and last flags
      - one sample of its own cavity at the backstop and in one window's
-       features
+       features and saturation count
      - not covered, persistence in part for the features
    * - event pulses on their way to the arm monitor and the counters
        (uncorrectable ECC, schedule error, deadline miss, stream fault,

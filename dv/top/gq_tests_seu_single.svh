@@ -1112,7 +1112,8 @@ class gq_tests_seu_single extends gq_tests_edges;
 
   // Differences between the block and the model at this point.
   task ingest_counts(output int fault_delta[4], output int cav_delta[8], output int cause[8],
-                     output int restarted, output int faulted, output int extra);
+                     output int restarted, output int faulted, output int extra,
+                     output int saturated);
     int fault_regs[4] = '{
         gq_regs::FAULT_GAP,
         gq_regs::FAULT_ORDER,
@@ -1126,6 +1127,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     restarted = 0;
     faulted = 0;
     extra = 0;
+    saturated = 0;
     foreach (fault_regs[k]) begin
       read_pair(fault_regs[k], value, model, mask);
       fault_delta[k] = value - model;
@@ -1142,6 +1144,8 @@ class gq_tests_seu_single extends gq_tests_edges;
       cause[c] ^= model;
       read_pair(gq_regs::refill(c), value, model, mask);
       if (value < model) restarted |= 1 << c;
+      read_pair(gq_regs::sat_cav(c), value, model, mask);
+      if (value != model) saturated |= 1 << c;
     end
     foreach (extra_regs[k]) begin
       read_pair(extra_regs[k], value, model, mask);
@@ -1154,6 +1158,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     int cav_delta[8];
     int cause[8];
     int restarted, faulted, extra, faults, stall, frames, faulted_count, restarted_count;
+    int saturated;
     int lost_window;
     bit quiet, stream_disarm;
     int value, model, mask, cause_bits, armed, frame, irq_status, irq_model;
@@ -1162,8 +1167,12 @@ class gq_tests_seu_single extends gq_tests_edges;
     bit good;
 
     stall = longest_stall;
-    ingest_counts(fault_delta, cav_delta, cause, restarted, faulted, extra);
+    ingest_counts(fault_delta, cav_delta, cause, restarted, faulted, extra, saturated);
     faults = fault_delta[0] + fault_delta[1] + fault_delta[2];
+
+    // A changed sample can change the saturation count of its window, which goes with the
+    // window's features.
+    mismatch |= saturated;
 
     // A fault, or a cavity wrongly made to wait, keeps the cavity from closing its window, so
     // a window that no other cavity closes never opens and never triggers. The evaluation
