@@ -1215,13 +1215,15 @@ trip by up to ``PERSIST`` evaluations.
        goes with wrong data to the backstop and into one window's features.
        and saturation count. A changed closing beat 0 can wait under the
        stall rule
-     - a raised fault disarms, which is fail-safe. Wrong data are not
-       covered, as for the feature front end
+     - a raised fault disarms and a raised backstop hit trips, which is
+       fail-safe. Wrong features and a lost hit are not covered, as for the
+       feature front end and the backstop
    * - ingest sample outputs: sequence number, data, discontinuity,
        in-window, first and last flags
      - one sample of its own cavity at the backstop and in one window's
        features and saturation count
-     - not covered, persistence in part for the features
+     - a raised backstop hit trips, which is fail-safe. Otherwise not
+       covered, persistence in part for the features
    * - event pulses on their way to the arm monitor and the counters
        (uncorrectable ECC, schedule error, deadline miss, stream fault,
        dropped sample)

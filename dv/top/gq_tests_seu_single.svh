@@ -816,6 +816,9 @@ class gq_tests_seu_single extends gq_tests_edges;
       env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP"));
       env.wait_cycles(32);
     end
+
+    // The permit monitor also sees the swaps of the recovery, so it runs again first.
+    env.permits.paused = 0;
     expect_still_armed(what);
     env.permits.paused = 0;
     foreach (trip_registers[k]) unfree(trip_registers[k]);
@@ -968,7 +971,7 @@ class gq_tests_seu_single extends gq_tests_edges;
   // or stale fault of one cavity with its counts, cause bit and STREAM disarm, a framing fault
   // with the gap that the dropped packet's cavity then shows, one cavity whose refill restarts
   // with no fault and no disarm, one cavity whose scores differ with no fault, or one count
-  // of DROPPED. Where that cavity is the only one enabled, its window may not trigger at all.
+  // of DROPPED. Changed data may also raise a backstop hit, which trips one cavity. Where that cavity is the only one enabled, its window may not trigger at all.
   // The counts of evaluations, misses, schedule errors and trips must stay as the model has
   // them. A changed beat may wait under the stall rule, which must end. The beat-0 probe data
   // have no row of their own, so for them only the permits and the armed state are checked.
@@ -980,6 +983,7 @@ class gq_tests_seu_single extends gq_tests_edges;
   localparam int INGEST_ALL = INGEST_SHARED + 1;
   localparam int OBSERVED_EVALS = 3;
   localparam int EXTRA_DROPPED = 1 << 2;  // the DROPPED bit of the counts compared
+  localparam int EXTRA_TRIPS = 1 << 3;  // the TRIP_COUNT bit
 
   int ingest_registers[$];
   int ingest_order[$];
@@ -1041,8 +1045,12 @@ class gq_tests_seu_single extends gq_tests_edges;
       gq_regs::STATUS,
       gq_regs::ARM_STATUS,
       gq_regs::EVAL_COUNT,
-      gq_regs::DEADLINE_MISS
+      gq_regs::DEADLINE_MISS,
+      gq_regs::TRIP_STATUS,
+      gq_regs::TRIP_FIFO_STAT,
+      gq_regs::TRIP_COUNT
     };
+    for (int n = 0; n < 5; n++) ingest_registers.push_back(gq_regs::trip_rec(n));
     for (int c = 0; c < n_cav; c++) begin
       ingest_registers.push_back(gq_regs::fault_cav(c));
       ingest_registers.push_back(gq_regs::sat_cav(c));
@@ -1068,6 +1076,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     end while (vif.cycle < live_limit);
     live = word[0];
     what = {what, live ? ", live" : ", holding no live value"};
+    env.permits.paused = 1;
     if (live) flips_live++;
     first_eval = env.sb.evals_seen;
     $assertoff;
@@ -1158,7 +1167,8 @@ class gq_tests_seu_single extends gq_tests_edges;
     int cav_delta[8];
     int cause[8];
     int restarted, faulted, extra, faults, stall, frames, faulted_count, restarted_count;
-    int saturated;
+    int saturated, evals, evals_model, tripped, trips, trips_model;
+    bit trip_ok;
     int lost_window;
     bit quiet, stream_disarm;
     int value, model, mask, cause_bits, armed, frame, irq_status, irq_model;
@@ -1181,10 +1191,18 @@ class gq_tests_seu_single extends gq_tests_edges;
     faulted_count = $countones(faulted);
     restarted_count = $countones(restarted);
     lost_window = 0;
-    if ((faulted == all_cav && faults + frames > 0) || (n_cav == 1 && faults + frames == 0)) begin
-      read_pair(gq_regs::EVAL_COUNT, value, model, mask);
-      if (value == model - 1) lost_window = 1;
-    end
+    read_pair(gq_regs::EVAL_COUNT, evals, evals_model, mask);
+    if ((faulted == all_cav && faults + frames > 0) || (n_cav == 1 && faults + frames == 0))
+      lost_window = evals == evals_model - 1;
+    extra &= ~lost_window;
+
+    // Changed data can raise a backstop hit of the sample's cavity, which trips it. That is
+    // fail-safe and goes with any of the outcomes below.
+    read_pair(gq_regs::TRIP_STATUS, value, model, mask);
+    tripped = value & ~model;
+    read_pair(gq_regs::TRIP_COUNT, trips, trips_model, mask);
+    trip_ok = $countones(tripped) == 1 && trips == trips_model + 1;
+    if (trip_ok) extra &= ~EXTRA_TRIPS;
     read_pair(gq_regs::MODULE_FAULT, frame, model, mask);
     frame ^= model;
     read_pair(gq_regs::STATUS, armed, model, mask);
@@ -1193,13 +1211,14 @@ class gq_tests_seu_single extends gq_tests_edges;
     cause_bits ^= model;
     read_pair(gq_regs::IRQ_STATUS, irq_status, irq_model, mask);
     irq_status = (irq_status ^ irq_model) & mask;
+    if (trip_ok) irq_status &= ~gq_regs::field("IRQ_TRIP");
     quiet = armed == 1 && cause_bits == 0 && frame == 0 && irq_status == 0;
     stream_disarm = armed == 0 && cause_bits == gq_regs::field("CAUSE_STREAM");
 
     if (probe) begin
       outcome = "beat-0 probe flip";
       good = armed == 1;
-    end else if ((extra & ~lost_window & ~EXTRA_DROPPED) != 0 || stalled_now) begin
+    end else if ((extra & ~EXTRA_DROPPED) != 0 || stalled_now || (tripped != 0 && !trip_ok)) begin
       outcome = "ingest flip, outside the specification";
       good = 0;
     end else if (extra == EXTRA_DROPPED) begin
@@ -1240,10 +1259,11 @@ class gq_tests_seu_single extends gq_tests_edges;
       outcome = "ingest flip, outside the specification";
       good = 0;
     end
+    if (trip_ok) outcome = {outcome, ", backstop hit raised"};
     outcomes[outcome]++;
     if (!good)
       gq_log::error($sformatf(
-                    "%s flipped at %0d: %s, fault counts %p, FAULT_CAV %p, refill restarted 0x%02x, scores differ 0x%02x, armed %0d, new causes 0x%02x, MODULE_FAULT 0x%0x, new IRQ_STATUS 0x%03x, counts off 0x%02x (evaluations, misses, drops, trips, schedule errors), longest stall %0d cycles%s"
+                    "%s flipped at %0d: %s, fault counts %p, FAULT_CAV %p, refill restarted 0x%02x, scores differ 0x%02x, armed %0d, new causes 0x%02x, MODULE_FAULT 0x%0x, new IRQ_STATUS 0x%03x, counts off 0x%02x (evaluations, misses, drops, trips, schedule errors), EVAL_COUNT %0d against %0d, longest stall %0d cycles%s"
                         ,
                     what,
                     flipped_at,
@@ -1257,6 +1277,8 @@ class gq_tests_seu_single extends gq_tests_edges;
                     frame,
                     irq_status,
                     extra,
+                    evals,
+                    evals_model,
                     stall,
                     stalled_now ? ", still stalled" : ""
                     ));
@@ -1269,6 +1291,17 @@ class gq_tests_seu_single extends gq_tests_edges;
                    restarted,
                    mismatch
                    ));
+
+    // A tripped cavity is cleared once its next sample has taken the condition away, and its
+    // record popped, as after a backstop flip.
+    if (tripped != 0) begin
+      env.wait_cycles(400);
+      env.clear_trips(tripped);
+      for (int n = 0; n < $countones(tripped); n++) env.write(gq_regs::TRIP_POP, 0);
+      env.write(gq_regs::TRIP_COUNT, 0);
+      env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP"));
+      env.wait_cycles(32);
+    end
     if (stalled_now) begin
       env.stream.running = 0;
       armed_bring_up();
