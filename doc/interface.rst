@@ -322,6 +322,12 @@ so a beat waiting for it is taken in that cycle. While a beat waits the slice
 fills, and ``s_axis_tready`` falls once it holds two beats. A controller that
 keeps to the 2 MS/s rate never sees this.
 
+Each release of the network frees the buffer of the oldest window that has
+triggered and has not been freed, so releases free the buffers in trigger
+order. A release that is lost (it takes two upset copies) leaves every later
+buffer held for one evaluation more, until the stall bound or a reset clears
+the buffers. At the 2 MS/s rate this causes no stall.
+
 We call a cycle in which the slice holds a beat and the beat at its output
 waits a stall cycle. The idle and completion timers do not advance in a stall
 cycle and hold their value, while the skew timer advances in every cycle. A timer counts the cycles after its start event (the
