@@ -2496,6 +2496,15 @@ void gqm_hold_release(int index)
     model->hold_index = index;
 }
 
+/* bound cycle of the run of cycles with s_axis_tready 0 that holds in the latest cycle taken,
+   if it lasts, or -1 */
+long long gqm_bound_due(void)
+{
+    if (!model || !model->port_mode || model->run == 0)
+        return -1;
+    return model->out_next - 1 + (STALL_LIMIT - model->run);
+}
+
 long long gqm_recovery_cycle(void)
 {
     return model && model->recovery_cycle != NEVER ? model->recovery_cycle : -1;

@@ -89,7 +89,8 @@ module tb_model_dpi;
     gqm_advance(now + 2);
     check(gqm_beat(now + 4, 0, 0, 0, 0, 1) == 1, "release seen");
     gqm_hold_release(5);
-    check(gqm_recovery_cycle() == -1, "no stall bound reached");
+    gqm_advance(now + 3);
+    check(gqm_recovery_cycle() == -1 && gqm_bound_due() == -1, "no stall bound reached");
     check(gqm_error() == "", "no API misuse");
 
     if (failures == 0) $display("PASS model_dpi");

@@ -1703,6 +1703,8 @@ static void test_ready(void)
     port.free_from = 1LL << 40;
     start = port_sample(1, 23) + 1;
     test_check(gqm_apb_write(GQ_R_SKEW_LIMIT, PORT_BOUND + 1 - 20, port.cycle - 1) == 0, "SKEW_LIMIT write");
+    port_idle(2);
+    test_check(gqm_bound_due() == start + PORT_BOUND - 1, "bound cycle due");
     while (port.cycle < start + PORT_BOUND + 3 && gqm_recovery_cycle() < 0)
         port_idle(1);
     recovery = gqm_recovery_cycle();

@@ -77,6 +77,7 @@ class gq_env;
     vif.pprot  <= 0;
     fork
       sb.run();
+      sb.run_port();
       sb.run_score_checks();
       stream.run();
       timing.run();

@@ -24,9 +24,9 @@ class gq_ready_monitor;
     this.sb  = sb;
   endfunction
 
-  // Called by the scoreboard at every falling edge before it feeds the model the events of the
-  // cycles before, because the model needs the port of this cycle to tell when the beat at the
-  // slice output left it in the cycle before.
+  // Called by the scoreboard in every cycle before it feeds the model the events of the cycle
+  // before, because the model needs the port of this cycle to tell when the beat at the slice
+  // output left it in the cycle before.
   function void observe();
     longint now = vif.cycle;
     logic [63:0] data = vif.s_axis_tdata;

@@ -269,7 +269,6 @@ class gq_scoreboard;
     forever begin
       longint upto;
       @(negedge vif.clk);
-      if (ready != null) ready.observe();
       upto = vif.cycle - 1 - model_lag;
       if (upto > flushed_upto) begin
         flush(upto);
@@ -278,6 +277,16 @@ class gq_scoreboard;
       note_stall(vif.cycle);
       if (ready != null) ready.sample();
       if (monitor != null) monitor.sample();
+    end
+  endtask
+
+  // The port of a cycle goes to the model just after the edge that starts it, ahead of any
+  // falling-edge process that asks the model about that cycle.
+  task run_port();
+    forever begin
+      @(posedge vif.clk);
+      #1;
+      if (ready != null) ready.observe();
     end
   endtask
 
