@@ -9,7 +9,8 @@ model with configurable backpressure and error responses. A scoreboard
 compares every evaluation's features, scores and decisions with the C
 reference model over DPI-C, and a permit monitor measures every permit drop
 against its latency budget. A ready monitor compares ``s_axis_tready`` in
-every cycle with the model's stall rule. An uncorrectable error goes to the
+every cycle with the model, which keeps its own input slice and applies the
+stall rule and the stall bound at its output. An uncorrectable error goes to the
 model at its edge, and from the first planted one the model's armed flag is
 compared with the block's in every cycle. The bound checkers of ``dv/checkers`` carry the
 concurrent assertions and are compiled into every build. The hardest units
@@ -323,6 +324,24 @@ Top-level tests
        ``FAULT_FRAME`` read in the cycle of the fault and three cycles
        later, ``DISARM_CAUSE`` read on either side of the edge of the event,
        ``MODULE_FAULT`` and ``DROPPED`` match the model.
+   * - ``stall_stuck``
+     - default
+     - Two copies of the history unit's voted release are upset in the cycle
+       of the release of window V, so the ingest keeps V's buffer. A disabled
+       cavity's closing beat 0 numbered for V + 2 then waits at the slice
+       output for good, and ``s_axis_tready`` stays 0 until the stall bound.
+       The first stall comes with every window closed while armed, the
+       second with window W = V + 1 opened by one cavity and triggered by the
+       skew declaration of the others 20 cycles before the bound cycle. The
+       ready monitor holds ``s_axis_tready`` to the model in every cycle, so
+       the bound cycle and the resumption (0 in the cycle after it, 1 in the
+       next) are exact. ``STATUS``, ``FAULT_STALE`` and ``DISARM_CAUSE`` read
+       in the cycle after the bound cycle and two cycles later, and
+       ``FAULT_STALE``, ``FAULT_CAV``, ``FAULT_CAUSE``, ``IRQ_STATUS``,
+       ``DISARM_CAUSE`` and ``DROPPED`` read after the stall, match the
+       model. Every score matches the model, which gives W's evaluation zero
+       features because it takes them after the bound cycle. The block must
+       refuse to arm before the refill and arm after it.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and

@@ -289,6 +289,11 @@ struct model {
     int reads_ended;
     long long recovery_cycle;
     int recoveries;
+    long long exit_port[PORT_LOG]; /* beats taken: port cycle, first cycle at the output, take */
+    long long exit_head[PORT_LOG];
+    long long exit_take[PORT_LOG];
+    int exit_next;
+    long long last_take;
 
     /* decision path */
     struct decision decision[GQ_MAX_CAV];
@@ -1319,6 +1324,7 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->untied_miss = NEVER;
     model->hold_index = -1;
     model->out_next = cycle;
+    model->last_take = NEVER;
     model->last_step.cycle = NEVER;
     model->recovery_cycle = NEVER;
     for (j = 0; j < PORT_LOG; j++)
@@ -2205,9 +2211,9 @@ static int layer0_period(void)
 }
 
 /* Evaluations that take their last cavity's features after the recovery cycle use zero features
-   from then on and count toward no refill. The model takes them not to wait behind another
-   evaluation. Flushed evaluations are the latest ones, so every later evaluation is run again
-   on the history that the first of them left. */
+   and no valid window for the cavities they take after it. The model takes them to start at
+   latency 39, as on a free network. Flushed evaluations are the latest ones, so every later
+   evaluation is run again on the history that the first of them left. */
 static void flush_evaluations(long long recovery)
 {
     int period = layer0_period();
@@ -2229,14 +2235,14 @@ static void flush_evaluations(long long recovery)
         struct evaluation *eval = &model->evals[k];
 
         eval->flushed = 1;
-        eval->valid_mask = 0;
-        eval->tick[3] &= ~0xFFu;
         for (c = 0; c < model->config.n_cav; c++) {
             int8_t features[GQ_N_FEAT];
             int j;
 
-            if (eval->ref_cycle + READ_LATENCY + (long long)c * period > recovery)
+            if (eval->ref_cycle + READ_LATENCY + (long long)c * period > recovery) {
                 eval->features[c] = 0;
+                eval->valid_mask &= (uint8_t)~(1u << c);
+            }
             for (j = 0; j < GQ_N_FEAT; j++)
                 features[j] = (int8_t)(eval->features[c] >> (8 * j));
             eval->scores[c] = (int8_t)gq_net_eval(&model->config, &model->weights, &model->history[c], eval->index,
@@ -2249,6 +2255,7 @@ static void flush_evaluations(long long recovery)
                 model->score[c] = eval->scores[c];
             eval->decided[c] = (int8_t)model->score[c];
         }
+        eval->tick[3] = (eval->tick[3] & ~0xFFu) | eval->valid_mask;
         eval->flags |= GQM_FLAG_DECISION_FREE;
     }
 }
@@ -2339,6 +2346,13 @@ static void output_cycle(long long cycle)
         stall_cycle(cycle);
         return;
     }
+    k = model->exit_next;
+    model->exit_port[k] = slice_beat(0)->cycle;
+    model->exit_head[k] = slice_beat(0)->cycle + 1 > model->last_take + 1 ? slice_beat(0)->cycle + 1
+                                                                           : model->last_take + 1;
+    model->exit_take[k] = cycle;
+    model->exit_next = (k + 1) % PORT_LOG;
+    model->last_take = cycle;
     take_beat(slice_beat(0), cycle);
     model->beat_first = (model->beat_first + 1) % PORT_LOG;
     model->beat_count--;
@@ -2494,6 +2508,23 @@ void gqm_hold_release(int index)
         return;
     }
     model->hold_index = index;
+}
+
+/* cycle in which the beat transferred at the port in the cycle left the slice, and the first
+   cycle it stood at the output, or -1 while it is held or long gone */
+long long gqm_slice_exit(long long port_cycle, long long *head_cycle)
+{
+    int k;
+
+    *head_cycle = -1;
+    if (!model)
+        return -1;
+    for (k = 0; k < PORT_LOG; k++)
+        if (model->exit_take[k] > 0 && model->exit_port[k] == port_cycle) {
+            *head_cycle = model->exit_head[k];
+            return model->exit_take[k];
+        }
+    return -1;
 }
 
 /* bound cycle of the run of cycles with s_axis_tready 0 that holds in the latest cycle taken,

@@ -48,6 +48,7 @@ int gqm_backstop_status(void);
 int gqm_refill(int cav);
 int gqm_digest(int bank);
 int gqm_image_rows(void);
+long long gqm_slice_exit(long long port_cycle, long long *head_cycle);
 long long gqm_bound_due(void);
 long long gqm_recovery_cycle(void);
 const char *gqm_error(void);

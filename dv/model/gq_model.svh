@@ -176,6 +176,10 @@ import "DPI-C" function int gqm_backstop_status();
 import "DPI-C" function int gqm_refill(int cav);
 import "DPI-C" function int gqm_digest(int bank);
 import "DPI-C" function int gqm_image_rows();
+import "DPI-C" function longint gqm_slice_exit(
+  longint port_cycle,
+  output longint head_cycle
+);
 import "DPI-C" function longint gqm_bound_due();
 import "DPI-C" function longint gqm_recovery_cycle();
 import "DPI-C" function string gqm_error();

@@ -28,6 +28,7 @@ module tb_model_dpi;
     longint features[8];
     longint ref_cycle;
     longint now;
+    longint head;
 
     // ARITHMETIC
     text = "123456789";
@@ -88,6 +89,7 @@ module tb_model_dpi;
     check(gqm_beat(now + 3, 0, 0, 0, 0, 1) == 0, "room again");
     gqm_advance(now + 2);
     check(gqm_beat(now + 4, 0, 0, 0, 0, 1) == 1, "release seen");
+    check(gqm_slice_exit(now, head) == now + 2 && head == now + 1, "beat 0 left the slice");
     gqm_hold_release(5);
     gqm_advance(now + 3);
     check(gqm_recovery_cycle() == -1 && gqm_bound_due() == -1, "no stall bound reached");

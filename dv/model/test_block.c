@@ -1597,8 +1597,39 @@ static long long port_window(int base, int close)
     return last;
 }
 
+/* Window 0 triggers and its release is suppressed. Cavity 0 then opens window 1, and cavity 1
+   sends the closing beat 0 of window 2, which waits for good. SKEW_LIMIT declares cavity 1 stale
+   the given number of cycles before the bound cycle, which is returned. */
+static long long bound_stall(int before, int *index, long long *start)
+{
+    long long recovery;
+
+    port_reset(2, 0);
+    port_idle(1);
+    gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
+    port_idle(4);
+    port_window(0, 1);
+    port_idle(3);
+    test_check(gqm_eval_count() == 1, "window 0 triggered");
+    gqm_hold_release(0);
+    port_idle(150);
+    port_window(8, 0);
+    *index = gqm_eval_count();
+    port.wait_seq = 23;
+    port.free_from = 1LL << 40;
+    *start = port_sample(1, 23) + 1;
+    test_check(gqm_apb_write(GQ_R_SKEW_LIMIT, PORT_BOUND + 1 - before, port.cycle - 1) == 0, "SKEW_LIMIT write");
+    port_idle(2);
+    test_check(gqm_bound_due() == *start + PORT_BOUND - 1, "bound cycle due");
+    while (port.cycle < *start + PORT_BOUND + 3 && gqm_recovery_cycle() < 0)
+        port_idle(1);
+    recovery = gqm_recovery_cycle();
+    return recovery;
+}
+
 static void test_ready(void)
 {
+    long long head;
     long long transfer;
     long long ref;
     long long start;
@@ -1620,6 +1651,8 @@ static void test_ready(void)
     test_check(port.rule == GQM_READY_TAKE && port.detail[0] == GQM_BEAT_ROOM, "back-to-back beats never fill it");
     test_check(port_read(GQ_R_FAULT_GAP, transfer + 2) == 0 && port_read(GQ_R_FAULT_GAP, transfer + 3) == 1,
                "gap fault of the sample taken in the cycle after its beat 1");
+    test_check(gqm_slice_exit(transfer, &head) == transfer + 1 && head == transfer + 1,
+               "beat 1 left the slice in the cycle after its transfer");
 
     /* a closing beat 0 waits at the output through the trigger and the slice fills */
     port_reset(2, 0);
@@ -1644,6 +1677,9 @@ static void test_ready(void)
     while (port.cycle <= ref + 73)
         port_idle(1);
     test_check(port.ended == 1 && port.rule == GQM_READY_TAKE, "read seen to end when the slice made room");
+    test_check(gqm_slice_exit(start - 2, &head) == ref + 70 && head == start - 1,
+               "the waiting beat 0 stood at the output from the cycle after its transfer");
+    test_check(gqm_slice_exit(start - 1, &head) == ref + 71 && head == ref + 71, "its beat 1 left after it");
     test_check(port.mismatches == 0, "s_axis_tready as the model gives it through a stall");
 
     /* beats taken as beat 1, dropped beats and the other parity never wait */
@@ -1688,26 +1724,7 @@ static void test_ready(void)
     test_check(port.ended == 1 && port.mismatches == 0, "read seen to end after the latest read");
 
     /* a suppressed release holds the stream up to the bound, which recovers it */
-    port_reset(2, 0);
-    port_idle(1);
-    gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
-    port_idle(4);
-    port_window(0, 1);
-    port_idle(3);
-    test_check(gqm_eval_count() == 1, "window 0 triggered");
-    gqm_hold_release(0);
-    port_idle(150);
-    port_window(8, 0);
-    index = gqm_eval_count();
-    port.wait_seq = 23;
-    port.free_from = 1LL << 40;
-    start = port_sample(1, 23) + 1;
-    test_check(gqm_apb_write(GQ_R_SKEW_LIMIT, PORT_BOUND + 1 - 20, port.cycle - 1) == 0, "SKEW_LIMIT write");
-    port_idle(2);
-    test_check(gqm_bound_due() == start + PORT_BOUND - 1, "bound cycle due");
-    while (port.cycle < start + PORT_BOUND + 3 && gqm_recovery_cycle() < 0)
-        port_idle(1);
-    recovery = gqm_recovery_cycle();
+    recovery = bound_stall(20, &index, &start);
     test_check(recovery == start + PORT_BOUND - 1 && port.waits >= PORT_BOUND,
                "bound cycle the 4,096th with s_axis_tready 0");
     test_check(port.cycle == recovery + 2 && port.rule == GQM_READY_WAIT && port.detail[0] == GQM_BEAT_BOUND,
@@ -1732,6 +1749,14 @@ static void test_ready(void)
     gqm_eval_get(index + 1, &ref, &valid, features, scores, &flags);
     test_check(valid == 0x03, "and is valid");
     test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse in the slice test");
+
+    /* an evaluation that takes cavity 0 before the bound cycle and cavity 1 after it */
+    recovery = bound_stall(43, &index, &start);
+    gqm_eval_get(index, &ref, &valid, features, scores, &flags);
+    test_check(recovery == start + PORT_BOUND - 1 && ref == recovery - 43 && valid == 0x01 && features[0] != 0 &&
+                   features[1] == 0,
+               "flushed evaluation keeps the features and window it took up to the bound cycle");
+    test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse in the second bound case");
 
     gqm_beat(port.cycle - 1, 0, 0, 0, 0, 1);
     test_check(gqm_error()[0] != 0, "a beat reported out of order is a misuse");

@@ -1,0 +1,220 @@
+class gq_tests_stall extends gq_tests_seu_single;
+  // SKEW_LIMIT that puts the skew declaration of an open window 20 cycles before the bound
+  // cycle of a stall starting two cycles after the window opened
+  localparam int STUCK_SKEW = 4077;
+  localparam int RELEASE_WAIT = 400;  // cycles after the trigger to find the release
+
+  int stalls_seen;
+
+  function new(gq_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run(string name);
+    case (name)
+      "stall_stuck": stall_stuck();
+      default: super.run(name);
+    endcase
+  endtask
+
+  // STALL THAT DOES NOT END
+  // A disabled cavity, the staller, sends a closing beat 0 numbered for window V + 2 at the
+  // closing instant of W = V + 1, after two copies of the history unit's release were upset
+  // in the cycle of V's release. V's buffer then stays held, the beat waits at the slice
+  // output for good, and only the stall bound ends the stall. The first stall comes with
+  // every window closed while armed. The block must recover at the bound, resume the stream
+  // and arm again after the refill. In the second stall the staller follows the first cavity,
+  // so W is open, and the skew declaration of the others triggers W 20 cycles before the
+  // bound. That evaluation takes its features after the bound and must use zeros.
+  task stall_stuck();
+    gq_record rec = env.load_record(record_name("steady"));
+    int staller, enabled;
+    bit armed;
+    if (n_cav < 3) begin
+      gq_log::error("stall_stuck needs three cavities");
+      return;
+    end
+    if (rec == null) return;
+    staller = env.stream.cavity_order[1];
+    enabled = all_cav & ~(1 << staller);
+    bring_up(rec, enabled);
+    env.write(gq_regs::SKEW_LIMIT, STUCK_SKEW);
+    env.wait_refill(enabled);
+    env.arm(armed);
+    expect_armed(1, "arming before the first stall");
+
+    stuck_stall(staller, 0, "stall with every window closed");
+    env.wait_evals(env.sb.evals_seen + 4);
+    wait_after_decisions();
+    env.arm(armed);
+    expect_armed(0, "swap before the refill after the bound");
+    env.wait_refill(enabled);
+    wait_after_decisions();
+    env.arm(armed);
+    expect_armed(1, "arming after the refill that followed the bound");
+
+    stuck_stall(staller, 1, "stall with a window open");
+    env.wait_evals(env.sb.evals_seen + 4);
+    if (stalls_seen != 2) gq_log::error($sformatf("%0d of 2 stalls reached the bound", stalls_seen));
+    env.finish();
+  endtask
+
+  // Cavities in the driver's order, the staller at the place given.
+  function void place_staller(int staller, int position);
+    int order[$];
+    foreach (env.stream.cavity_order[n])
+      if (env.stream.cavity_order[n] != staller) order.push_back(env.stream.cavity_order[n]);
+    order.insert(position, staller);
+    env.stream.cavity_order = order;
+  endfunction
+
+  // Two copies of the release register are upset in the cycle in which its voted value is 1
+  // after the trigger of the evaluation, so the ingest never sees that release.
+  // The release is unit 11 of the sequencer's group in the upset agent, one bit wide.
+  task suppress_release(int index);
+    int unit = up.vif.tmr_sequencer + 11;
+    logic [511:0] word;
+    logic [127:0] copy_a, voted;
+    longint ref_cycle, limit;
+    int valid;
+    ref_cycle = reference_of(index, valid);
+    if (unit >= up.vif.tmr_count || up.vif.tmr_width[unit] != 1) begin
+      gq_log::error($sformatf("upset agent unit %0d is not the one-bit release register", unit));
+      return;
+    end
+    gqm_hold_release(index);
+    limit = ref_cycle + RELEASE_WAIT;
+    forever begin
+      up.peek(gq_upset::KIND_TMR, unit, 0, 0, word);
+      copy_a = word[383:256];
+      voted  = copy_a ^ (word[127:0] & word[255:128]);
+      if (voted[0] || vif.cycle > limit) break;
+      @(negedge vif.clk);
+    end
+    if (!voted[0]) begin
+      gq_log::error($sformatf(
+                    "no release of evaluation %0d (reference %0d) by cycle %0d",
+                    index,
+                    ref_cycle,
+                    limit
+                    ));
+      return;
+    end
+    up.upset(gq_upset::KIND_TMR, unit, 0, 0, 3'b011);
+    gq_log::info($sformatf(
+                 "release of evaluation %0d (reference %0d) suppressed in cycle %0d, latency %0d",
+                 index,
+                 ref_cycle,
+                 vif.cycle,
+                 vif.cycle - ref_cycle
+                 ));
+  endtask
+
+  task stuck_stall(int staller, bit open, string what);
+    int k0 = window_start_after(env.stream.next_k + 16) + 7;
+    int k1 = k0 + 8;
+    int index_v, index_w, valid, flags;
+    int scores[8];
+    int stale_before, counts_before[8];
+    int values[$];
+    int addrs[$];
+    longint cycles[$];
+    longint features[8];
+    longint due, recovery, ref_w, limit;
+
+    place_staller(staller, open ? 1 : n_cav - 1);
+    env.stream.seq_at[8*k1+staller] = env.stream.sequence_of(k1 + 8);
+    stale_before = model_value(gq_regs::FAULT_STALE);
+    for (int c = 0; c < n_cav; c++) counts_before[c] = model_value(gq_regs::fault_cav(c));
+
+    // RELEASE OF V
+    while (env.stream.next_k < k0 - 4) @(negedge vif.clk);
+    index_v = env.sb.evals_seen;
+    env.wait_evals(index_v + 1);
+    suppress_release(index_v);
+
+    // BOUND CYCLE
+    limit = vif.cycle + 3 * env.TICK;
+    while (gqm_bound_due() < 0 && vif.cycle < limit) @(negedge vif.clk);
+    due = gqm_bound_due();
+    if (due < 0) begin
+      gq_log::error({what, ": the stall did not start"});
+      return;
+    end
+    gq_log::info($sformatf("%s: s_axis_tready low from cycle %0d, bound cycle due %0d", what,
+                           due - 4095, due));
+    if (open) begin
+      while (vif.cycle < due - 16) @(negedge vif.clk);
+      env.write(gq_regs::DISARM_CAUSE, 'h3F);
+      addrs = '{gq_regs::FAULT_STALE, gq_regs::DISARM_CAUSE};
+    end else begin
+      addrs = '{gq_regs::STATUS, gq_regs::FAULT_STALE};
+    end
+    cycles = '{due + 1, due + 3};
+    while (vif.cycle < due - 8) @(negedge vif.clk);
+    reads_at(addrs, cycles, values);
+    while (vif.cycle < due + 4) @(negedge vif.clk);
+    recovery = gqm_recovery_cycle();
+    if (recovery != due)
+      gq_log::error($sformatf("%s: model recovery in cycle %0d, due %0d", what, recovery, due));
+    else stalls_seen++;
+    if (values.size() == 2)
+      gq_log::info($sformatf(
+                   "%s: reads in %0d and %0d gave 0x%0h and 0x%0h", what, cycles[0], cycles[1],
+                   values[0], values[1]));
+
+    // FLUSHED EVALUATION
+    if (open) begin
+      index_w = evaluation_from(due - 64);
+      ref_w = reference_of(index_w, valid);
+      void'(gqm_eval_get(index_w, ref_w, valid, features, scores, flags));
+      gq_log::info($sformatf("%s: W triggered in %0d, %0d cycles before the bound, valid 0x%02x",
+                             what, ref_w, due - ref_w, valid));
+      if (index_w < 0 || ref_w > due || valid != 0 || features[env.stream.cavity_order[0]] != 0)
+        gq_log::error($sformatf(
+                      "%s: model evaluation %0d of W at %0d, valid 0x%02x, features %016x",
+                      what,
+                      index_w,
+                      ref_w,
+                      valid,
+                      features[env.stream.cavity_order[0]]
+                      ));
+    end
+
+    // RESUMED STREAM
+    index_w = env.sb.evals_seen;
+    env.wait_evals(index_w + 3);
+    void'(gqm_eval_get(env.sb.evals_seen - 1, ref_w, valid, features, scores, flags));
+    if (valid != enabled_of(staller))
+      gq_log::error($sformatf(
+                    "%s: evaluation %0d after the recovery has valid windows 0x%02x",
+                    what,
+                    env.sb.evals_seen - 1,
+                    valid
+                    ));
+    wait_after_decisions();
+    gq_log::info($sformatf(
+                 "%s: FAULT_STALE %0d to %0d in the model", what, stale_before, model_value(
+                 gq_regs::FAULT_STALE)));
+    expect_model(gq_regs::FAULT_STALE, what);
+    expect_model(gq_regs::IRQ_STATUS, what);
+    expect_model(gq_regs::DISARM_CAUSE, what);
+    expect_model(gq_regs::DROPPED, what);
+    expect_model(gq_regs::STATUS, what);
+    for (int c = 0; c < n_cav; c++) begin
+      string cavity = $sformatf("%s, cavity %0d", what, c);
+      if (((enabled_of(staller) >> c) & 1) && model_value(gq_regs::fault_cav(c)) == counts_before[c])
+        gq_log::error({cavity, ": no stale fault in the model"});
+      expect_model(gq_regs::fault_cav(c), cavity);
+      expect_model(gq_regs::fault_cause(c), cavity);
+    end
+    expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_STREAM"), gq_regs::field(
+                    "CAUSE_STREAM"), what);
+    env.write(gq_regs::IRQ_STATUS, 'h7FF);
+    for (int c = 0; c < n_cav; c++) env.write(gq_regs::fault_cause(c), 7);
+  endtask
+
+  function int enabled_of(int staller);
+    return all_cav & ~(1 << staller);
+  endfunction
+endclass
