@@ -21,6 +21,7 @@
 #define SLICE_ENTRIES 2
 #define STALL_LIMIT 4096
 #define PORT_LOG 64     /* beats transferred and s_axis_tready seen, kept by cycle */
+#define EXIT_LOG 1024   /* beats taken from the slice, for gqm_slice_exit */
 #define READ_LATENCY 41 /* an evaluation that does not wait takes cavity 0's features */
 
 /* trip causes, as in REC0 6:4 */
@@ -289,9 +290,9 @@ struct model {
     int reads_ended;
     long long recovery_cycle;
     int recoveries;
-    long long exit_port[PORT_LOG]; /* beats taken: port cycle, first cycle at the output, take */
-    long long exit_head[PORT_LOG];
-    long long exit_take[PORT_LOG];
+    long long exit_port[EXIT_LOG]; /* beats taken: port cycle, first cycle at the output, take */
+    long long exit_head[EXIT_LOG];
+    long long exit_take[EXIT_LOG];
     int exit_next;
     long long last_take;
 
@@ -2351,7 +2352,7 @@ static void output_cycle(long long cycle)
     model->exit_head[k] = slice_beat(0)->cycle + 1 > model->last_take + 1 ? slice_beat(0)->cycle + 1
                                                                            : model->last_take + 1;
     model->exit_take[k] = cycle;
-    model->exit_next = (k + 1) % PORT_LOG;
+    model->exit_next = (k + 1) % EXIT_LOG;
     model->last_take = cycle;
     take_beat(slice_beat(0), cycle);
     model->beat_first = (model->beat_first + 1) % PORT_LOG;
@@ -2519,7 +2520,7 @@ long long gqm_slice_exit(long long port_cycle, long long *head_cycle)
     *head_cycle = -1;
     if (!model)
         return -1;
-    for (k = 0; k < PORT_LOG; k++)
+    for (k = 0; k < EXIT_LOG; k++)
         if (model->exit_take[k] > 0 && model->exit_port[k] == port_cycle) {
             *head_cycle = model->exit_head[k];
             return model->exit_take[k];

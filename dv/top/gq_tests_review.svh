@@ -319,8 +319,9 @@ class gq_tests_review extends gq_tests_cover;
     int c = env.stream.cavity_order[0];
     int first, index, count, value;
     int waits_before;
-    int key, key_before;
+    int key;
     longint done, not_ended, ended, accepted, presented, limit;
+    longint beat0_presented, beat0_taken;
     if (rec == null) return;
     bring_up(rec, all_cav);
     env.wait_evals(4);
@@ -334,29 +335,31 @@ class gq_tests_review extends gq_tests_cover;
     waits_before = env.stream.ready_waits;
     first = window_start_after(env.stream.next_k + 1);
     key = 8 * (first + 23) + c;
-    key_before = 8 * (first + 22) + env.stream.cavity_order[n_cav-1];
     env.stream.burst_from = first;
     env.stream.burst_to = first + 40;
     env.stream.jump_at[first+16] = 24;
     env.stream.accepted_at[key] = -1;
-    env.stream.accepted_at[key_before] = -1;
+    env.stream.presented_at[key] = -1;
+    env.stream.taken_at[key] = -1;
 
     // END OF THE EVALUATION OF W
+    // The closing beat 0 of W + 5 waits at the slice output, so its acceptance and the first
+    // cycle it stood there come from the model, which finds them from s_axis_tready.
     not_ended = vif.cycle;
     ended = -1;
     limit = vif.cycle + 4 * env.TICK;
-    while (ended < 0 && vif.cycle < limit) begin
-      env.apb.read_unchecked(gq_regs::EVAL_COUNT, value, done);
-      if (value > index) ended = done;
-      else not_ended = done;
-    end
-    while (env.stream.accepted_at[key] < 0 && vif.cycle < limit) @(negedge vif.clk);
-    accepted  = env.stream.accepted_at[key];
-
-    // At the full rate the beat is presented in the cycle after the sample before it.
-    presented = env.stream.accepted_at[key_before] + 1;
+    fork
+      while (ended < 0 && vif.cycle < limit) begin
+        env.apb.read_unchecked(gq_regs::EVAL_COUNT, value, done);
+        if (value > index) ended = done;
+        else not_ended = done;
+      end
+      slice_wait(key, limit, beat0_presented, beat0_taken);
+    join
+    accepted  = beat0_taken;
+    presented = beat0_presented;
     gq_log::info($sformatf(
-                 "evaluation of W ended between %0d and %0d, closing beat 0 of W + 5 presented in %0d, its sample accepted in %0d"
+                 "evaluation of W ended between %0d and %0d, closing beat 0 of W + 5 at the slice output from %0d, taken in %0d"
                      ,
                  not_ended,
                  ended,
@@ -366,24 +369,19 @@ class gq_tests_review extends gq_tests_cover;
     if (ended < 0 || accepted < 0) gq_log::error("the burst did not reach window W + 5");
     else if (presented > not_ended)
       gq_log::error($sformatf(
-                    "closing beat 0 of W + 5 presented in %0d, after the evaluation of W was last seen running (%0d), so the test cannot decide"
+                    "closing beat 0 of W + 5 reached the slice output in %0d, after the evaluation of W was last seen running (%0d), so the test cannot decide"
                         ,
                     presented,
                     not_ended
                     ));
     else if (accepted <= not_ended)
       gq_log::error($sformatf(
-                    "closing beat 0 of W + 5 accepted in %0d, while the evaluation of W still ran in %0d"
+                    "closing beat 0 of W + 5 taken in %0d, while the evaluation of W still ran in %0d"
                         ,
                     accepted,
                     not_ended
                     ));
     if (env.stream.ready_waits == waits_before) gq_log::error("s_axis_tready never held a beat");
-    if (env.stream.ready_waits_other != 0)
-      gq_log::error($sformatf(
-                    "s_axis_tready was low for %0d cycles on beats other than a closing beat 0",
-                    env.stream.ready_waits_other
-                    ));
     while (env.stream.next_k < first + 48) @(negedge vif.clk);
     env.wait_evals(env.sb.evals_seen + 2);
     wait_after_decisions();
@@ -828,9 +826,11 @@ class gq_tests_review extends gq_tests_cover;
     env.wait_evals(4);
   endtask
 
-  // Stall cycles of the scoreboard and the driver since the marks, against one beat's wait.
-  function void expect_one_wait(int sb_mark, int waits_mark, int others_mark, longint presented,
-                                longint taken, string what);
+  // Port waits of the scoreboard and the driver since the marks, against one beat's wait at the
+  // slice output. The beat behind it is transferred next and the one after that is presented
+  // at once, so that one waits at the port exactly as long.
+  function void expect_one_wait(int sb_mark, int waits_mark, longint presented, longint taken,
+                                string what);
     int waited = int'(taken - presented);
     if (env.sb.stall_cycles - sb_mark != waited || env.stream.ready_waits - waits_mark != waited)
       gq_log::error($sformatf(
@@ -841,17 +841,25 @@ class gq_tests_review extends gq_tests_cover;
                     env.sb.stall_cycles - sb_mark,
                     env.stream.ready_waits - waits_mark
                     ));
-    if (env.stream.ready_waits_other != others_mark)
-      gq_log::error($sformatf(
-                    "%s: s_axis_tready held %0d cycles of other beats",
-                    what,
-                    env.stream.ready_waits_other - others_mark
-                    ));
   endfunction
+
+  // The first cycle a beat 0 of the driver stood at the slice output and the cycle it left, as
+  // the model finds them from s_axis_tready, or -1 by the limit.
+  task slice_wait(int key, longint limit, output longint at_output, output longint left);
+    at_output = -1;
+    left = -1;
+    while (env.stream.taken_at[key] < 0 && vif.cycle < limit) @(negedge vif.clk);
+    if (env.stream.taken_at[key] < 0) return;
+    forever begin
+      left = gqm_slice_exit(env.stream.taken_at[key], at_output);
+      if (left >= 0 || vif.cycle >= limit) break;
+      @(negedge vif.clk);
+    end
+  endtask
 
   // A skew declaration of the late cavity, which follows the staller in the driver's order, so
   // its close of V can only come after the stall. The skew timer alone ends the stall. With
-  // place of -1000 the staller follows the others at once, otherwise its beat is presented
+  // place of -1000 the staller follows the others at once, otherwise its beat stands at the slice output
   // place cycles after the cycle of the declaration. Reads complete in the chosen cycles
   // around the declaration.
   task skew_in_stall(int staller, int late, int place, int addr0, int offset0, int addr1,
@@ -860,7 +868,7 @@ class gq_tests_review extends gq_tests_cover;
     int first = env.stream.cavity_order[0];
     int key = 8 * k + staller;
     int enabled = all_cav & ~(1 << staller);
-    int sb_mark, waits_mark, others_mark, stale_before, index, valid;
+    int sb_mark, waits_mark, stale_before, index, valid;
     int values[$];
     int addrs[$];
     longint cycles[$];
@@ -875,12 +883,14 @@ class gq_tests_review extends gq_tests_cover;
     env.stream.presented_at[key] = -1;
     env.stream.taken_at[key] = -1;
     env.stream.accepted_at[8*k+first] = -1;
-    declared = predicted_accept(k, first) + 192;
+
+    // The first close is accepted in the cycle after its beat 1 is transferred, and a beat
+    // presented at the port in cycle n stands at the slice output in n + 1.
+    declared = predicted_accept(k, first) + 1 + 192;
     if (place != -1000)
-      env.stream.delay_at[key] = int'(declared + place - env.stream.target(k, staller));
+      env.stream.delay_at[key] = int'(declared + place - 1 - env.stream.target(k, staller));
     sb_mark = env.sb.stall_cycles;
     waits_mark = env.stream.ready_waits;
-    others_mark = env.stream.ready_waits_other;
     env.sb.stale_cycles.delete();
 
     limit = vif.cycle + 4 * env.TICK;
@@ -898,17 +908,12 @@ class gq_tests_review extends gq_tests_cover;
     cycles.push_back(declared + offset0);
     cycles.push_back(declared + offset1);
     reads_at(addrs, cycles, values);
-    while (env.stream.presented_at[key] < 0 || env.stream.taken_at[key] < 0 || evaluation_from(
-        t0
-    ) < 0) begin
-      if (vif.cycle > limit) begin
-        gq_log::error($sformatf("%s: the staller's beat or the trigger did not come", what));
-        return;
-      end
-      @(negedge vif.clk);
+    slice_wait(key, limit, presented, taken);
+    while (evaluation_from(t0) < 0 && vif.cycle <= limit) @(negedge vif.clk);
+    if (taken < 0 || evaluation_from(t0) < 0) begin
+      gq_log::error($sformatf("%s: the staller's beat or the trigger did not come", what));
+      return;
     end
-    presented = env.stream.presented_at[key];
-    taken = env.stream.taken_at[key];
     index = evaluation_from(t0);
     ref_cycle = reference_of(index, valid);
     specials.push_back(index);
@@ -944,7 +949,7 @@ class gq_tests_review extends gq_tests_cover;
                     taken - declared,
                     release_after
                     ));
-    expect_one_wait(sb_mark, waits_mark, others_mark, presented, taken, what);
+    expect_one_wait(sb_mark, waits_mark, presented, taken, what);
 
     wait_after_decisions();
     expect_register(gq_regs::FAULT_STALE, -1, stale_before + 1, what);
@@ -1047,7 +1052,7 @@ class gq_tests_review extends gq_tests_cover;
     int k = first_window + 23;
     int first = env.stream.cavity_order[0];
     int key = 8 * k + staller;
-    int sb_mark, waits_mark, others_mark, stale_before, index, limit_value;
+    int sb_mark, waits_mark, stale_before, index, limit_value;
     int values[$];
     int addrs[$];
     longint cycles[$];
@@ -1075,12 +1080,13 @@ class gq_tests_review extends gq_tests_cover;
     index = env.sb.evals_seen;
     sb_mark = env.sb.stall_cycles;
     waits_mark = env.stream.ready_waits;
-    others_mark = env.stream.ready_waits_other;
     env.sb.stale_cycles.delete();
 
+    // The first close of V is accepted in the cycle after its beat 1 is transferred.
     limit = vif.cycle + 8 * env.TICK;
     while (env.stream.accepted_at[8*k+first] < 0 && vif.cycle < limit) @(negedge vif.clk);
     t0 = env.stream.accepted_at[8*k+first];
+    if (t0 >= 0) t0++;
     declared = t0 + limit_value;
     if (t0 < 0) begin
       gq_log::error({what, ": V was not closed"});
@@ -1093,12 +1099,9 @@ class gq_tests_review extends gq_tests_cover;
       cycles.push_back(declared + 3 - before_taken);
       reads_at(addrs, cycles, values);
     end
-    while ((env.stream.presented_at[key] < 0 || env.stream.taken_at[key] < 0) && vif.cycle < limit)
-      @(negedge vif.clk);
-    presented = env.stream.presented_at[key];
-    taken = env.stream.taken_at[key];
+    slice_wait(key, limit, presented, taken);
     gq_log::info($sformatf(
-                 "%s: SKEW_LIMIT %0d, first close of V %0d, beat presented %0d, taken %0d (%0d after the first close)"
+                 "%s: SKEW_LIMIT %0d, first close of V %0d, beat at the slice output %0d, taken %0d (%0d after the first close)"
                      ,
                  what,
                  limit_value,
@@ -1111,7 +1114,7 @@ class gq_tests_review extends gq_tests_cover;
       gq_log::error({what, ": the staller's beat did not wait"});
       return;
     end
-    expect_one_wait(sb_mark, waits_mark, others_mark, presented, taken, what);
+    expect_one_wait(sb_mark, waits_mark, presented, taken, what);
     while (env.stream.next_k < first_window + 32) @(negedge vif.clk);
 
     if (skew >= 0) begin
@@ -1216,7 +1219,7 @@ class gq_tests_review extends gq_tests_cover;
     int last_on_time = env.stream.cavity_order[n_cav-2];
     int key = 8 * k + staller;
     int enabled = all_cav & ~(1 << staller);
-    int sb_mark, waits_mark, others_mark, frame_before, index, valid;
+    int sb_mark, waits_mark, frame_before, index, valid;
     int values[$];
     longint cycles[$];
     longint ref_cycle, presented, taken, fault, limit;
@@ -1233,14 +1236,13 @@ class gq_tests_review extends gq_tests_cover;
     if (kind == 3) env.stream.open_beat1_at[key] = 1;
     sb_mark = env.sb.stall_cycles;
     waits_mark = env.stream.ready_waits;
-    others_mark = env.stream.ready_waits_other;
     index = -1;
 
     // A lone beat 0 and a cavity index past the build fault on beat 0, a beat 1 without TLAST on
-    // beat 1.
+    // beat 1. The last on-time close is accepted in the cycle after its beat 1 is transferred.
     limit = vif.cycle + 4 * env.TICK;
     while (env.stream.accepted_at[8*k+last_on_time] < 0 && vif.cycle < limit) @(negedge vif.clk);
-    ref_cycle = env.stream.accepted_at[8*k+last_on_time];
+    ref_cycle = env.stream.accepted_at[8*k+last_on_time] + 1;
     if (kind > 0 && release_after > 0) begin
       int addrs[$];
       fault = ref_cycle + release_after + (kind == 3 ? 1 : 0);
@@ -1262,19 +1264,15 @@ class gq_tests_review extends gq_tests_cover;
                       frame_before
                       ));
     end
-    while ((env.stream.taken_at[key] < 0 || evaluation_from(
-        ref_cycle
-    ) < 0) && vif.cycle < limit)
-      @(negedge vif.clk);
-    if (env.stream.taken_at[key] < 0) begin
+    slice_wait(key, limit, presented, taken);
+    while (evaluation_from(ref_cycle) < 0 && vif.cycle < limit) @(negedge vif.clk);
+    if (taken < 0 || evaluation_from(ref_cycle) < 0) begin
       gq_log::error({what, ": the staller's beat was not taken"});
       return;
     end
     index = evaluation_from(ref_cycle);
-    presented = env.stream.presented_at[key];
-    taken = env.stream.taken_at[key];
     gq_log::info($sformatf(
-                 "%s: V triggered in %0d (model %0d), beat presented %0d, taken %0d",
+                 "%s: V triggered in %0d (model %0d), beat at the slice output %0d, taken %0d",
                  what,
                  ref_cycle,
                  reference_of(
@@ -1311,7 +1309,7 @@ class gq_tests_review extends gq_tests_cover;
                     taken - ref_cycle,
                     release_after
                     ));
-    expect_one_wait(sb_mark, waits_mark, others_mark, presented, taken, what);
+    expect_one_wait(sb_mark, waits_mark, presented, taken, what);
     if (kind > 0) frames++;
     wait_after_decisions();
     expect_register(gq_regs::FAULT_FRAME, -1, frames, what);

@@ -203,7 +203,8 @@ class gq_tests_stall extends gq_tests_seu_single;
     expect_model(gq_regs::STATUS, what);
     for (int c = 0; c < n_cav; c++) begin
       string cavity = $sformatf("%s, cavity %0d", what, c);
-      if (((enabled_of(staller) >> c) & 1) && model_value(gq_regs::fault_cav(c)) == counts_before[c])
+      int enabled = enabled_of(staller);
+      if (enabled[c] && model_value(gq_regs::fault_cav(c)) == counts_before[c])
         gq_log::error({cavity, ": no stale fault in the model"});
       expect_model(gq_regs::fault_cav(c), cavity);
       expect_model(gq_regs::fault_cause(c), cavity);
