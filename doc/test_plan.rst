@@ -327,21 +327,25 @@ Top-level tests
    * - ``stall_stuck``
      - default
      - Two copies of the history unit's voted release are upset in the cycle
-       of the release of window V, so the ingest keeps V's buffer. A disabled
-       cavity's closing beat 0 numbered for V + 2 then waits at the slice
-       output for good, and ``s_axis_tready`` stays 0 until the stall bound.
-       The first stall comes with every window closed while armed, the
-       second with window W = V + 1 opened by one cavity and triggered by the
-       skew declaration of the others 20 cycles before the bound cycle. The
-       ready monitor holds ``s_axis_tready`` to the model in every cycle, so
-       the bound cycle and the resumption (0 in the cycle after it, 1 in the
+       of the release of window V, so the ingest keeps V's buffer. At the
+       closing instant of W = V + 1 a disabled cavity follows the first
+       cavity with a closing beat 0 numbered for V + 2, which waits at the
+       slice output for good. The other cavities' closes of W wait behind it,
+       so no evaluation runs and ``s_axis_tready`` stays 0 until the stall
+       bound. In the first stall ``SKEW_LIMIT`` lies beyond the bound and the
+       block is armed. In the second the skew declaration of the other
+       cavities triggers W 20 cycles before the bound cycle. The ready
+       monitor holds ``s_axis_tready`` to the model in every cycle, so the
+       bound cycle and the resumption (0 in the cycle after it, 1 in the
        next) are exact. ``STATUS``, ``FAULT_STALE`` and ``DISARM_CAUSE`` read
        in the cycle after the bound cycle and two cycles later, and
        ``FAULT_STALE``, ``FAULT_CAV``, ``FAULT_CAUSE``, ``IRQ_STATUS``,
        ``DISARM_CAUSE`` and ``DROPPED`` read after the stall, match the
-       model. Every score matches the model, which gives W's evaluation zero
+       model. W gets no evaluation in the first stall. Every score matches
+       the model, which gives W's evaluation in the second stall zero
        features because it takes them after the bound cycle. The block must
-       refuse to arm before the refill and arm after it.
+       refuse to arm before the refill after the first stall and arm after
+       it.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and

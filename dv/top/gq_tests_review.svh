@@ -828,10 +828,11 @@ class gq_tests_review extends gq_tests_cover;
 
   // Port waits of the scoreboard and the driver since the marks, against one beat's wait at the
   // slice output. The beat behind it is transferred next and the one after that is presented
-  // at once, so that one waits at the port exactly as long.
+  // at once, so that one waits at the port exactly as long. With nothing presented behind the
+  // packet, nothing waits at the port.
   function void expect_one_wait(int sb_mark, int waits_mark, longint presented, longint taken,
-                                string what);
-    int waited = int'(taken - presented);
+                                string what, bit followed = 1);
+    int waited = followed ? int'(taken - presented) : 0;
     if (env.sb.stall_cycles - sb_mark != waited || env.stream.ready_waits - waits_mark != waited)
       gq_log::error($sformatf(
                     "%s: the beat waited %0d cycles, %0d stall cycles seen, %0d waits in the driver"
@@ -1309,7 +1310,7 @@ class gq_tests_review extends gq_tests_cover;
                     taken - ref_cycle,
                     release_after
                     ));
-    expect_one_wait(sb_mark, waits_mark, presented, taken, what);
+    expect_one_wait(sb_mark, waits_mark, presented, taken, what, kind > 0);
     if (kind > 0) frames++;
     wait_after_decisions();
     expect_register(gq_regs::FAULT_FRAME, -1, frames, what);

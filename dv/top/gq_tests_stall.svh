@@ -1,7 +1,8 @@
 class gq_tests_stall extends gq_tests_seu_single;
   // SKEW_LIMIT that puts the skew declaration of an open window 20 cycles before the bound
-  // cycle of a stall starting two cycles after the window opened
+  // cycle of a stall starting two cycles after the window opened, and one beyond the bound
   localparam int STUCK_SKEW = 4077;
+  localparam int LONG_SKEW = 8000;
   localparam int RELEASE_WAIT = 400;  // cycles after the trigger to find the release
 
   int stalls_seen;
@@ -18,14 +19,15 @@ class gq_tests_stall extends gq_tests_seu_single;
   endtask
 
   // STALL THAT DOES NOT END
-  // A disabled cavity, the staller, sends a closing beat 0 numbered for window V + 2 at the
-  // closing instant of W = V + 1, after two copies of the history unit's release were upset
-  // in the cycle of V's release. V's buffer then stays held, the beat waits at the slice
-  // output for good, and only the stall bound ends the stall. The first stall comes with
-  // every window closed while armed. The block must recover at the bound, resume the stream
-  // and arm again after the refill. In the second stall the staller follows the first cavity,
-  // so W is open, and the skew declaration of the others triggers W 20 cycles before the
-  // bound. That evaluation takes its features after the bound and must use zeros.
+  // Two copies of the history unit's release are upset in the cycle of V's release, so V's
+  // buffer stays held. At the closing instant of W = V + 1 a disabled cavity, the staller,
+  // follows the first cavity with a closing beat 0 numbered for V + 2. It waits at the slice
+  // output, the other cavities' closes of W wait behind it, and W stays open. No evaluation
+  // runs to release anything, so only the stall bound ends the stall. In the first stall
+  // SKEW_LIMIT lies beyond the bound and the block is armed: it must disarm at the bound,
+  // drop W without a trigger, resume the stream and arm again after the refill. In the second
+  // the skew declaration of the others triggers W 20 cycles before the bound. That evaluation
+  // takes its features after the bound and must use zeros.
   task stall_stuck();
     gq_record rec = env.load_record(record_name("steady"));
     int staller, enabled;
@@ -38,12 +40,12 @@ class gq_tests_stall extends gq_tests_seu_single;
     staller = env.stream.cavity_order[1];
     enabled = all_cav & ~(1 << staller);
     bring_up(rec, enabled);
-    env.write(gq_regs::SKEW_LIMIT, STUCK_SKEW);
+    env.write(gq_regs::SKEW_LIMIT, LONG_SKEW);
     env.wait_refill(enabled);
     env.arm(armed);
     expect_armed(1, "arming before the first stall");
 
-    stuck_stall(staller, 0, "stall with every window closed");
+    stuck_stall(staller, 0, "stall that only the bound ends");
     env.wait_evals(env.sb.evals_seen + 4);
     wait_after_decisions();
     env.arm(armed);
@@ -53,20 +55,25 @@ class gq_tests_stall extends gq_tests_seu_single;
     env.arm(armed);
     expect_armed(1, "arming after the refill that followed the bound");
 
-    stuck_stall(staller, 1, "stall with a window open");
+    env.write(gq_regs::SKEW_LIMIT, STUCK_SKEW);
+    stuck_stall(staller, 1, "stall with a skew trigger before the bound");
     env.wait_evals(env.sb.evals_seen + 4);
     if (stalls_seen != 2) gq_log::error($sformatf("%0d of 2 stalls reached the bound", stalls_seen));
     env.finish();
   endtask
 
-  // Cavities in the driver's order, the staller at the place given.
-  function void place_staller(int staller, int position);
+  // Cavities in the driver's order, the staller at the place given. The order changes just
+  // after the driver has moved to a new instant, while it waits for the first cavity, which
+  // stays first, so no sample is left out or sent twice.
+  task place_staller(int staller, int position);
     int order[$];
+    int k = env.stream.next_k;
+    while (env.stream.next_k == k) @(negedge vif.clk);
     foreach (env.stream.cavity_order[n])
       if (env.stream.cavity_order[n] != staller) order.push_back(env.stream.cavity_order[n]);
     order.insert(position, staller);
     env.stream.cavity_order = order;
-  endfunction
+  endtask
 
   // Two copies of the release register are upset in the cycle in which its voted value is 1
   // after the trigger of the evaluation, so the ingest never sees that release.
@@ -110,10 +117,10 @@ class gq_tests_stall extends gq_tests_seu_single;
                  ));
   endtask
 
-  task stuck_stall(int staller, bit open, string what);
+  task stuck_stall(int staller, bit skew, string what);
     int k0 = window_start_after(env.stream.next_k + 16) + 7;
     int k1 = k0 + 8;
-    int index_v, index_w, valid, flags;
+    int index_v, index_w, valid, flags, evals_in_stall;
     int scores[8];
     int stale_before, counts_before[8];
     int values[$];
@@ -122,7 +129,7 @@ class gq_tests_stall extends gq_tests_seu_single;
     longint features[8];
     longint due, recovery, ref_w, limit;
 
-    place_staller(staller, open ? 1 : n_cav - 1);
+    place_staller(staller, 1);
     env.stream.seq_at[8*k1+staller] = env.stream.sequence_of(k1 + 8);
     stale_before = model_value(gq_regs::FAULT_STALE);
     for (int c = 0; c < n_cav; c++) counts_before[c] = model_value(gq_regs::fault_cav(c));
@@ -141,9 +148,10 @@ class gq_tests_stall extends gq_tests_seu_single;
       gq_log::error({what, ": the stall did not start"});
       return;
     end
+    evals_in_stall = gqm_eval_count();
     gq_log::info($sformatf("%s: s_axis_tready low from cycle %0d, bound cycle due %0d", what,
                            due - 4095, due));
-    if (open) begin
+    if (skew) begin
       while (vif.cycle < due - 16) @(negedge vif.clk);
       env.write(gq_regs::DISARM_CAUSE, 'h3F);
       addrs = '{gq_regs::FAULT_STALE, gq_regs::DISARM_CAUSE};
@@ -163,13 +171,18 @@ class gq_tests_stall extends gq_tests_seu_single;
                    "%s: reads in %0d and %0d gave 0x%0h and 0x%0h", what, cycles[0], cycles[1],
                    values[0], values[1]));
 
-    // FLUSHED EVALUATION
-    if (open) begin
+    // W DROPPED OR FLUSHED
+    if (!skew && gqm_eval_count() != evals_in_stall)
+      gq_log::error($sformatf("%s: %0d evaluations in the model during the stall", what,
+                              gqm_eval_count() - evals_in_stall));
+    if (skew) begin
       index_w = evaluation_from(due - 64);
       ref_w = reference_of(index_w, valid);
       void'(gqm_eval_get(index_w, ref_w, valid, features, scores, flags));
       gq_log::info($sformatf("%s: W triggered in %0d, %0d cycles before the bound, valid 0x%02x",
                              what, ref_w, due - ref_w, valid));
+      if (due - ref_w != 20) gq_log::error($sformatf("%s: W triggered %0d cycles before the bound, not 20",
+                                                   what, due - ref_w));
       if (index_w < 0 || ref_w > due || valid != 0 || features[env.stream.cavity_order[0]] != 0)
         gq_log::error($sformatf(
                       "%s: model evaluation %0d of W at %0d, valid 0x%02x, features %016x",
