@@ -195,8 +195,8 @@ Top-level tests
    * - ``stream_overrun``
      - default
      - Twelve windows back to back at the full AXI rate. ``s_axis_tready``
-       falls, only ever on a closing beat 0, and beats wait longer than
-       ``STALE_LIMIT``. The idle and completion timers hold while a beat
+       falls while a closing beat 0 waits at the slice output, and beats
+       wait longer than ``STALE_LIMIT``. The idle and completion timers hold while a beat
        waits, so no fault of any kind is counted and every window of the
        burst has one evaluation with all cavities valid. ``EVAL_COUNT`` and
        the drained tick records hold every evaluation against the model.
@@ -220,8 +220,8 @@ Top-level tests
    * - ``stale_stall``
      - default
      - Six windows at the full AXI rate with ``STALE_LIMIT`` at 240, so
-       closing beats 0 wait with ``s_axis_tready`` low for longer than the
-       limit. The idle and completion timers hold in every such cycle, so
+       closing beats 0 wait at the slice output, with ``s_axis_tready`` low,
+       for longer than the limit. The idle and completion timers hold in every such cycle, so
        the model declares no stale fault, the fault counters and causes read
        zero, every evaluation from the burst on has all cavities valid, and
        the counters, causes, ``DISARM_CAUSE`` and the drained tick records
@@ -265,10 +265,11 @@ Top-level tests
      - default
      - Case 17. Windows at the full AXI rate, with the sequence skipping
        three windows after the second, so the third (W + 5) has the parity
-       of W + 1. Its closing beat 0 must wait on ``s_axis_tready`` until
-       after the evaluation of W has ended, although W + 3 was never held,
-       and no other beat may wait. ``DEADLINE`` is raised for the burst, so
-       the queued evaluations raise no miss.
+       of W + 1. Its closing beat 0 must wait at the slice output until
+       after the evaluation of W has ended, although W + 3 was never held.
+       The test takes the cycles it stood there and left from the model,
+       which finds them from ``s_axis_tready``. ``DEADLINE`` is raised for
+       the burst, so the queued evaluations raise no miss.
    * - ``order_lag``
      - default
      - The source of one cavity runs two windows behind the others, then
@@ -300,8 +301,9 @@ Top-level tests
        show the trigger taken in its cycle, ``DISARM_CAUSE`` changes at the
        edge that ends the cycle after it, ``FAULT_STALE``, ``FAULT_CAV``,
        ``FAULT_CAUSE`` and ``IRQ_STATUS`` read in its cycle and two cycles
-       later match the model, the beat is taken the same number of cycles
-       after the trigger every time, and no other beat waits.
+       later match the model, the beat leaves the slice the same number of
+       cycles after the trigger every time, and the beat behind it waits at
+       the port as long as it waits at the slice output.
    * - ``stall_edges``
      - default
      - After a pause that lets the network finish, three windows at the
@@ -319,8 +321,9 @@ Top-level tests
        once: a well-formed sample of a disabled cavity, a beat 0 with
        ``TLAST`` set, a packet with a cavity index past the build and a
        packet whose beat 1 lacks ``TLAST``. Each is taken as beat 0 and
-       waits exactly as long as the well-formed one, and no other beat
-       waits. The misframed ones raise their framing fault when accepted.
+       waits at the slice output exactly as long as the well-formed one, and
+       the beat behind a misframed one waits at the port as long. The
+       misframed ones raise their framing fault when accepted.
        ``FAULT_FRAME`` read in the cycle of the fault and three cycles
        later, ``DISARM_CAUSE`` read on either side of the edge of the event,
        ``MODULE_FAULT`` and ``DROPPED`` match the model.
