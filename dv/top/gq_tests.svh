@@ -932,8 +932,9 @@ class gq_tests;
     expect_at_least("backstop drops measured", env.permits.backstop_drops, 2);
     for (int q = 0; q < 2; q++) begin
       int c = rec.event_cavity[q];
+      // The sample is accepted when its beat 1 leaves the input slice, a cycle after the port.
       if (env.sb.record_cause[c] != 2 ||
-          env.sb.record_cycle[c] != env.stream.accepted_at[8*hit_sample[q]+c])
+          env.sb.record_cycle[c] != env.stream.accepted_at[8*hit_sample[q]+c] + 1)
         gq_log::error($sformatf(
                       "cavity %0d: the model's backstop trip at %0d is not sample %0d (%0d)",
                       c,

@@ -320,7 +320,7 @@ class gq_tests_ctrl extends gq_tests_feature;
           longint predicted;
           wait_between_samples(c);
           k = env.stream.next_k;
-          predicted = predicted_accept(k, c);
+          predicted = predicted_accept(k, c) + 1;  // taken from the input slice a cycle later
           env.stream.accepted_at[8*k+c] = -1;
           env.write(gq_regs::bs_pr(c), 0);
           env.write(gq_regs::DIGEST, digest_value++);
@@ -333,7 +333,7 @@ class gq_tests_ctrl extends gq_tests_feature;
           env.sb.exp_cycle[c] = cleared;
           env.sb.exp_bound[c] = gq_scoreboard::BACKSTOP_TARGET;
           while (vif.cycle < predicted + 4) @(negedge vif.clk);
-          hit = env.stream.accepted_at[8*k+c];
+          hit = env.stream.accepted_at[8*k+c] + 1;
           while (vif.cycle < hit + 56) @(negedge vif.clk);
           env.write(gq_regs::bs_pr(c), 'h7FFFFFFF);
           backstop_done[c][offset] = hit - cleared == offset;
@@ -1060,7 +1060,8 @@ class gq_tests_ctrl extends gq_tests_feature;
         gq_log::error($sformatf(
                       "cavity %0d features %016x in its stale window", late, features[late]));
       if (first >= 0) begin
-        first_close = env.stream.accepted_at[8*k+first];
+        // The first close is accepted a cycle after its beat 1 is transferred at the port.
+        first_close = env.stream.accepted_at[8*k+first] + 1;
         if (ref_cycle != first_close + 192)
           gq_log::error($sformatf(
                         "trigger reference %0d, first close %0d, expected SKEW_LIMIT after it",

@@ -429,7 +429,8 @@ class gq_tests_edges extends gq_tests_review;
 
   // STREAM EVENTS
   // The faulting sample is moved past the other cavities of its instant, so that its beats go
-  // out in known cycles. A gap skips sample 3 of a window and sample 4 reveals it. An order
+  // out in known cycles. Its beat 1 is transferred at the port in start + 1 and taken from the
+  // input slice, so accepted, in start + 2. A gap skips sample 3 of a window and sample 4 reveals it. An order
   // fault repeats the number of sample 2 in sample 3. A stale cavity sends sample 2 and then
   // nothing, so its idle timer declares it STALE_LIMIT cycles after that sample, long before
   // the window closes.
@@ -451,14 +452,14 @@ class gq_tests_edges extends gq_tests_review;
     env.stream.accepted_at[8*shown+c] = -1;
     if (kind == EVENT_GAP) begin
       env.stream.skip_at[8*k+c] = 1;
-      fault = start + 1;
+      fault = start + 2;
     end else if (kind == EVENT_ORDER) begin
       env.stream.seq_at[8*k+c] = env.stream.sequence_for(k - 1, c);
-      fault = start + 1;
+      fault = start + 2;
     end else begin
       env.stream.dead_from[c] = k;
       env.stream.dead_to[c] = k + 24;
-      fault = start + 1 + (stale_limit > 0 ? stale_limit : 1);
+      fault = start + 2 + (stale_limit > 0 ? stale_limit : 1);
     end
     edge_cycle = fault + 1;
 
@@ -507,10 +508,10 @@ class gq_tests_edges extends gq_tests_review;
     if (!place_frame_fault(wanted)) return;
     edge_cycle = wanted + 1;
     train_at(addrs, edge_cycle + lead_offset, done, values);
-    if (env.stream.frame_fault_at != wanted)
+    if (env.stream.frame_fault_at + 1 != wanted)
       gq_log::error(
           $sformatf(
-          "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at, wanted));
+          "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at + 1, wanted));
     report_train(EVENT_FRAME, 0, edge_cycle, addrs, done, values, base);
   endtask
 

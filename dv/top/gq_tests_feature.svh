@@ -161,8 +161,9 @@ class gq_tests_feature extends gq_tests;
     while (env.stream.next_k < hit + 16 && env.stream.next_k < last) @(negedge vif.clk);
     env.wait_cycles(200);
     expect_at_least("backstop drops measured", env.permits.backstop_drops, 1);
+    // The sample is accepted when its beat 1 leaves the input slice, a cycle after the port.
     if (env.sb.record_cause[target] != 2 ||
-        env.sb.record_cycle[target] != env.stream.accepted_at[8*hit+target])
+        env.sb.record_cycle[target] != env.stream.accepted_at[8*hit+target] + 1)
       gq_log::error($sformatf(
                     "cavity %0d: the model's backstop trip at %0d is not sample %0d (%0d)",
                     target,

@@ -238,11 +238,11 @@ class gq_tests_review extends gq_tests_cover;
                     swap_cycle - ref_cycle,
                     distance
                     ));
-    if (env.stream.frame_fault_at != wanted)
+    if (env.stream.frame_fault_at + 1 != wanted)
       gq_log::error($sformatf(
                     "%s: framing fault accepted in cycle %0d, wanted %0d",
                     what,
-                    env.stream.frame_fault_at,
+                    env.stream.frame_fault_at + 1,
                     wanted
                     ));
 
@@ -273,9 +273,11 @@ class gq_tests_review extends gq_tests_cover;
     expect_model(gq_regs::IRQ_STATUS, what);
   endtask
 
-  // A lone beat 0 of the last cavity in the driver's order, accepted in the wanted cycle. The
-  // cavity's sample follows it, and it is delayed by 16 to 182 cycles, so that the samples of
-  // the other cavities keep their instant and those of the next one are at most 18 cycles late.
+  // A lone beat 0 of the last cavity in the driver's order, accepted in the wanted cycle, so it
+  // is presented at the port a cycle earlier and taken from the input slice in that cycle. The
+  // driver's frame_fault_at is the port cycle. The cavity's sample follows it, and it is delayed
+  // by 15 to 181 cycles, so that the samples of the other cavities keep their instant and those
+  // of the next one are at most 18 cycles late.
   function bit place_frame_fault(longint wanted);
     int c = env.stream.cavity_order[n_cav-1];
     int k = env.stream.next_k + 1;
@@ -284,7 +286,7 @@ class gq_tests_review extends gq_tests_cover;
       gq_log::error($sformatf("no sample instant before cycle %0d for a framing fault", wanted));
       return 0;
     end
-    env.stream.delay_at[8*k+c] = int'(wanted - env.stream.target(k, c));
+    env.stream.delay_at[8*k+c] = int'(wanted - 1 - env.stream.target(k, c));
     env.stream.lone_beat0_at[8*k+c] = 1;
     return 1;
   endfunction
@@ -298,10 +300,10 @@ class gq_tests_review extends gq_tests_cover;
     wanted = vif.cycle + 300;
     if (!place_frame_fault(wanted)) return;
     read_at(gq_regs::STATUS, wanted + 2, value, done);
-    if (env.stream.frame_fault_at != wanted)
+    if (env.stream.frame_fault_at + 1 != wanted)
       gq_log::error(
           $sformatf(
-          "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at, wanted));
+          "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at + 1, wanted));
     if ((value & gq_regs::field("STATUS_ARMED")) != 0)
       gq_log::error("armed flag set in the second cycle after a framing fault");
   endtask
