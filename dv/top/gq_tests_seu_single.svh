@@ -816,9 +816,6 @@ class gq_tests_seu_single extends gq_tests_edges;
       env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP"));
       env.wait_cycles(32);
     end
-
-    // The permit monitor also sees the swaps of the recovery, so it runs again first.
-    env.permits.paused = 0;
     expect_still_armed(what);
     env.permits.paused = 0;
     foreach (trip_registers[k]) unfree(trip_registers[k]);
@@ -1302,6 +1299,9 @@ class gq_tests_seu_single extends gq_tests_edges;
       env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP"));
       env.wait_cycles(32);
     end
+
+    // The permit monitor also sees the swaps of the recovery, so it runs again first.
+    env.permits.paused = 0;
     if (stalled_now) begin
       env.stream.running = 0;
       armed_bring_up();
