@@ -1092,7 +1092,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     for (int e = first_eval; e < first_eval + OBSERVED_EVALS; e++) compare_scores(e, mismatch);
     if (stall_run == 0) quiet_point(0);
     stall_watch = 0;
-    classify_ingest(what, flipped_at, probe, mismatch, first_eval);
+    classify_ingest(what, flipped_at, probe, live, mismatch, first_eval);
   endtask
 
   // Scores of evaluation index, read once its decisions are in, against the model. A stream
@@ -1159,7 +1159,8 @@ class gq_tests_seu_single extends gq_tests_edges;
     end
   endtask
 
-  task classify_ingest(string what, longint flipped_at, bit probe, int mismatch, int first_eval);
+  task classify_ingest(string what, longint flipped_at, bit probe, bit live, int mismatch,
+                       int first_eval);
     int fault_delta[4];
     int cav_delta[8];
     int cause[8];
@@ -1306,9 +1307,12 @@ class gq_tests_seu_single extends gq_tests_edges;
       env.stream.running = 0;
       armed_bring_up();
     end else
+      // A flip that changed a window's features can move a score only in a later evaluation
+      // whose receptive field holds that window, after the ones compared here, so a live flip
+      // is always followed by a full recovery.
       recover_ingest(what,
-                     restarted != 0 || faulted != 0 || fault_delta[3] != 0 || mismatch != 0 ||
-                         extra != 0 || stall != 0,
+                     live || restarted != 0 || faulted != 0 || fault_delta[3] != 0 ||
+                         mismatch != 0 || extra != 0 || stall != 0,
                      first_eval);
     scores_on();
     foreach (ingest_registers[k]) unfree(ingest_registers[k]);
