@@ -1301,15 +1301,15 @@ class gq_tests_seu_single extends gq_tests_edges;
       env.wait_cycles(32);
     end
 
-    // The permit monitor also sees the swaps of the recovery, so it runs again first.
+    // The permit monitor also sees the swaps of the recovery, so it runs again first. A flip
+    // that changed a window's features can move a score only in a later evaluation whose
+    // receptive field holds that window, after the ones compared here, so a live flip is always
+    // followed by a full recovery.
     env.permits.paused = 0;
     if (stalled_now) begin
       env.stream.running = 0;
       armed_bring_up();
     end else
-      // A flip that changed a window's features can move a score only in a later evaluation
-      // whose receptive field holds that window, after the ones compared here, so a live flip
-      // is always followed by a full recovery.
       recover_ingest(what,
                      live || restarted != 0 || faulted != 0 || fault_delta[3] != 0 ||
                          mismatch != 0 || extra != 0 || stall != 0,
