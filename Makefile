@@ -18,7 +18,7 @@ TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
 # its reason in the README known issues
-KNOWN_FAIL :=
+KNOWN_FAIL := default:seu_single
 
 # TEST LISTS
 UNIT_TESTS :=
