@@ -327,6 +327,12 @@ so a beat waiting for it is taken in that cycle. While a beat waits the slice
 fills, and ``s_axis_tready`` falls once it holds two beats. A controller that
 keeps to the 2 MS/s rate never sees this.
 
+Each release of the network frees the buffer of the oldest window that has
+triggered and has not been freed, so releases free the buffers in trigger
+order. A release that is lost (it takes two upset copies) leaves every later
+buffer held for one evaluation more, until the stall bound or a reset clears
+the buffers. At the 2 MS/s rate this causes no stall.
+
 We call a cycle in which the slice holds a beat and the beat at its output
 waits a stall cycle. The idle and completion timers do not advance in a stall
 cycle and hold their value, while the skew timer advances in every cycle. A timer counts the cycles after its start event (the
@@ -1280,14 +1286,17 @@ trip by up to ``PERSIST`` evaluations.
        slice, and the sequence number and probe I/Q kept from beat 0
      - one sample of its own cavity. It raises one gap or order fault, or it
        goes with wrong data to the backstop and into one window's features.
-       A changed closing beat 0 can wait under the stall rule
-     - a raised fault disarms, which is fail-safe. Wrong data are not
-       covered, as for the feature front end
+       and saturation count. A changed closing beat 0 can wait under the
+       stall rule
+     - a raised fault disarms and a raised backstop hit trips, which is
+       fail-safe. Wrong features and a lost hit are not covered, as for the
+       feature front end and the backstop
    * - ingest sample outputs: sequence number, data, discontinuity,
        in-window, first and last flags
      - one sample of its own cavity at the backstop and in one window's
-       features
-     - not covered, persistence in part for the features
+       features and saturation count
+     - a raised backstop hit trips, which is fail-safe. Otherwise not
+       covered, persistence in part for the features
    * - event pulses on their way to the arm monitor and the counters
        (uncorrectable ECC, schedule error, deadline miss, stream fault,
        dropped sample)

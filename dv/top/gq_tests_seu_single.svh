@@ -968,7 +968,7 @@ class gq_tests_seu_single extends gq_tests_edges;
   // or stale fault of one cavity with its counts, cause bit and STREAM disarm, a framing fault
   // with the gap that the dropped packet's cavity then shows, one cavity whose refill restarts
   // with no fault and no disarm, one cavity whose scores differ with no fault, or one count
-  // of DROPPED. Where that cavity is the only one enabled, its window may not trigger at all.
+  // of DROPPED. Changed data may also raise a backstop hit, which trips one cavity. Where that cavity is the only one enabled, its window may not trigger at all.
   // The counts of evaluations, misses, schedule errors and trips must stay as the model has
   // them. A changed beat may wait under the stall rule, which must end. The beat-0 probe data
   // have no row of their own, so for them only the permits and the armed state are checked.
@@ -980,9 +980,11 @@ class gq_tests_seu_single extends gq_tests_edges;
   localparam int INGEST_ALL = INGEST_SHARED + 1;
   localparam int OBSERVED_EVALS = 3;
   localparam int EXTRA_DROPPED = 1 << 2;  // the DROPPED bit of the counts compared
+  localparam int EXTRA_TRIPS = 1 << 3;  // the TRIP_COUNT bit
 
   int ingest_registers[$];
   int ingest_order[$];
+  int flips_live;
   bit stall_watch;
   int stall_run;
   int longest_stall;
@@ -994,6 +996,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     for (int n = 0; n < INGEST_ALL; n++) ingest_order.push_back(n);
     ingest_order.shuffle();
     for (int n = 0; n < count; n++) ingest_flip(ingest_order[n]);
+    gq_log::info($sformatf("ingest flips on a live value: %0d of %0d", flips_live, count));
   endtask
 
   task watch_stalls();
@@ -1015,7 +1018,9 @@ class gq_tests_seu_single extends gq_tests_edges;
     bit probe = pick == INGEST_SHARED;
     int width, bitpos, first_eval, mismatch;
     string name, what;
-    longint flipped_at;
+    longint flipped_at, live_limit;
+    logic [511:0] word;
+    bit live;
 
     if (probe) name = "ing_b0_probe_q";
     else name = ingest_names[index];
@@ -1037,8 +1042,12 @@ class gq_tests_seu_single extends gq_tests_edges;
       gq_regs::STATUS,
       gq_regs::ARM_STATUS,
       gq_regs::EVAL_COUNT,
-      gq_regs::DEADLINE_MISS
+      gq_regs::DEADLINE_MISS,
+      gq_regs::TRIP_STATUS,
+      gq_regs::TRIP_FIFO_STAT,
+      gq_regs::TRIP_COUNT
     };
+    for (int n = 0; n < 5; n++) ingest_registers.push_back(gq_regs::trip_rec(n));
     for (int c = 0; c < n_cav; c++) begin
       ingest_registers.push_back(gq_regs::fault_cav(c));
       ingest_registers.push_back(gq_regs::sat_cav(c));
@@ -1052,6 +1061,20 @@ class gq_tests_seu_single extends gq_tests_edges;
     scores_off();
     env.wait_cycles($urandom_range(env.TICK - 1, 0));
     @(negedge vif.clk);
+
+    // A data flop is flipped while it holds a value still to be used, so that the flip reaches
+    // a beat or a sample. A beat waits in the skid entry only behind a stall, which a clean
+    // stream never has, so that one may be flipped empty.
+    live_limit = vif.cycle + 2 * env.TICK;
+    do begin
+      single(3, unit, index, 0, 0, word);
+      if (word[0]) break;
+      @(negedge vif.clk);
+    end while (vif.cycle < live_limit);
+    live = word[0];
+    what = {what, live ? ", live" : ", holding no live value"};
+    env.permits.paused = 1;
+    if (live) flips_live++;
     first_eval = env.sb.evals_seen;
     $assertoff;
     flip_single(unit, index, cav, bitpos);
@@ -1069,7 +1092,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     for (int e = first_eval; e < first_eval + OBSERVED_EVALS; e++) compare_scores(e, mismatch);
     if (stall_run == 0) quiet_point(0);
     stall_watch = 0;
-    classify_ingest(what, flipped_at, probe, mismatch, first_eval);
+    classify_ingest(what, flipped_at, probe, live, mismatch, first_eval);
   endtask
 
   // Scores of evaluation index, read once its decisions are in, against the model. A stream
@@ -1095,7 +1118,8 @@ class gq_tests_seu_single extends gq_tests_edges;
 
   // Differences between the block and the model at this point.
   task ingest_counts(output int fault_delta[4], output int cav_delta[8], output int cause[8],
-                     output int restarted, output int faulted, output int extra);
+                     output int restarted, output int faulted, output int extra,
+                     output int saturated);
     int fault_regs[4] = '{
         gq_regs::FAULT_GAP,
         gq_regs::FAULT_ORDER,
@@ -1109,6 +1133,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     restarted = 0;
     faulted = 0;
     extra = 0;
+    saturated = 0;
     foreach (fault_regs[k]) begin
       read_pair(fault_regs[k], value, model, mask);
       fault_delta[k] = value - model;
@@ -1125,6 +1150,8 @@ class gq_tests_seu_single extends gq_tests_edges;
       cause[c] ^= model;
       read_pair(gq_regs::refill(c), value, model, mask);
       if (value < model) restarted |= 1 << c;
+      read_pair(gq_regs::sat_cav(c), value, model, mask);
+      if (value != model) saturated |= 1 << c;
     end
     foreach (extra_regs[k]) begin
       read_pair(extra_regs[k], value, model, mask);
@@ -1132,11 +1159,14 @@ class gq_tests_seu_single extends gq_tests_edges;
     end
   endtask
 
-  task classify_ingest(string what, longint flipped_at, bit probe, int mismatch, int first_eval);
+  task classify_ingest(string what, longint flipped_at, bit probe, bit live, int mismatch,
+                       int first_eval);
     int fault_delta[4];
     int cav_delta[8];
     int cause[8];
     int restarted, faulted, extra, faults, stall, frames, faulted_count, restarted_count;
+    int saturated, evals, evals_model, tripped, trips, trips_model;
+    bit trip_ok;
     int lost_window;
     bit quiet, stream_disarm;
     int value, model, mask, cause_bits, armed, frame, irq_status, irq_model;
@@ -1145,8 +1175,12 @@ class gq_tests_seu_single extends gq_tests_edges;
     bit good;
 
     stall = longest_stall;
-    ingest_counts(fault_delta, cav_delta, cause, restarted, faulted, extra);
+    ingest_counts(fault_delta, cav_delta, cause, restarted, faulted, extra, saturated);
     faults = fault_delta[0] + fault_delta[1] + fault_delta[2];
+
+    // A changed sample can change the saturation count of its window, which goes with the
+    // window's features.
+    mismatch |= saturated;
 
     // A fault, or a cavity wrongly made to wait, keeps the cavity from closing its window, so
     // a window that no other cavity closes never opens and never triggers. The evaluation
@@ -1155,10 +1189,18 @@ class gq_tests_seu_single extends gq_tests_edges;
     faulted_count = $countones(faulted);
     restarted_count = $countones(restarted);
     lost_window = 0;
-    if ((faulted == all_cav && faults + frames > 0) || (n_cav == 1 && faults + frames == 0)) begin
-      read_pair(gq_regs::EVAL_COUNT, value, model, mask);
-      if (value == model - 1) lost_window = 1;
-    end
+    read_pair(gq_regs::EVAL_COUNT, evals, evals_model, mask);
+    if ((faulted == all_cav && faults + frames > 0) || (n_cav == 1 && faults + frames == 0))
+      lost_window = evals == evals_model - 1;
+    extra &= ~lost_window;
+
+    // Changed data can raise a backstop hit of the sample's cavity, which trips it. That is
+    // fail-safe and goes with any of the outcomes below.
+    read_pair(gq_regs::TRIP_STATUS, value, model, mask);
+    tripped = value & ~model;
+    read_pair(gq_regs::TRIP_COUNT, trips, trips_model, mask);
+    trip_ok = $countones(tripped) == 1 && trips == trips_model + 1;
+    if (trip_ok) extra &= ~EXTRA_TRIPS;
     read_pair(gq_regs::MODULE_FAULT, frame, model, mask);
     frame ^= model;
     read_pair(gq_regs::STATUS, armed, model, mask);
@@ -1167,13 +1209,14 @@ class gq_tests_seu_single extends gq_tests_edges;
     cause_bits ^= model;
     read_pair(gq_regs::IRQ_STATUS, irq_status, irq_model, mask);
     irq_status = (irq_status ^ irq_model) & mask;
+    if (trip_ok) irq_status &= ~gq_regs::field("IRQ_TRIP");
     quiet = armed == 1 && cause_bits == 0 && frame == 0 && irq_status == 0;
     stream_disarm = armed == 0 && cause_bits == gq_regs::field("CAUSE_STREAM");
 
     if (probe) begin
       outcome = "beat-0 probe flip";
       good = armed == 1;
-    end else if ((extra & ~lost_window & ~EXTRA_DROPPED) != 0 || stalled_now) begin
+    end else if ((extra & ~EXTRA_DROPPED) != 0 || stalled_now || (tripped != 0 && !trip_ok)) begin
       outcome = "ingest flip, outside the specification";
       good = 0;
     end else if (extra == EXTRA_DROPPED) begin
@@ -1214,10 +1257,11 @@ class gq_tests_seu_single extends gq_tests_edges;
       outcome = "ingest flip, outside the specification";
       good = 0;
     end
+    if (trip_ok) outcome = {outcome, ", backstop hit raised"};
     outcomes[outcome]++;
     if (!good)
       gq_log::error($sformatf(
-                    "%s flipped at %0d: %s, fault counts %p, FAULT_CAV %p, refill restarted 0x%02x, scores differ 0x%02x, armed %0d, new causes 0x%02x, MODULE_FAULT 0x%0x, new IRQ_STATUS 0x%03x, counts off 0x%02x (evaluations, misses, drops, trips, schedule errors), longest stall %0d cycles%s"
+                    "%s flipped at %0d: %s, fault counts %p, FAULT_CAV %p, refill restarted 0x%02x, scores differ 0x%02x, armed %0d, new causes 0x%02x, MODULE_FAULT 0x%0x, new IRQ_STATUS 0x%03x, counts off 0x%02x (evaluations, misses, drops, trips, schedule errors), EVAL_COUNT %0d against %0d, longest stall %0d cycles%s"
                         ,
                     what,
                     flipped_at,
@@ -1231,6 +1275,8 @@ class gq_tests_seu_single extends gq_tests_edges;
                     frame,
                     irq_status,
                     extra,
+                    evals,
+                    evals_model,
                     stall,
                     stalled_now ? ", still stalled" : ""
                     ));
@@ -1243,13 +1289,30 @@ class gq_tests_seu_single extends gq_tests_edges;
                    restarted,
                    mismatch
                    ));
+
+    // A tripped cavity is cleared once its next sample has taken the condition away, and its
+    // record popped, as after a backstop flip.
+    if (tripped != 0) begin
+      env.wait_cycles(400);
+      env.clear_trips(tripped);
+      for (int n = 0; n < $countones(tripped); n++) env.write(gq_regs::TRIP_POP, 0);
+      env.write(gq_regs::TRIP_COUNT, 0);
+      env.write(gq_regs::IRQ_STATUS, gq_regs::field("IRQ_TRIP"));
+      env.wait_cycles(32);
+    end
+
+    // The permit monitor also sees the swaps of the recovery, so it runs again first. A flip
+    // that changed a window's features can move a score only in a later evaluation whose
+    // receptive field holds that window, after the ones compared here, so a live flip is always
+    // followed by a full recovery.
+    env.permits.paused = 0;
     if (stalled_now) begin
       env.stream.running = 0;
       armed_bring_up();
     end else
       recover_ingest(what,
-                     restarted != 0 || faulted != 0 || fault_delta[3] != 0 || mismatch != 0 ||
-                         extra != 0 || stall != 0,
+                     live || restarted != 0 || faulted != 0 || fault_delta[3] != 0 ||
+                         mismatch != 0 || extra != 0 || stall != 0,
                      first_eval);
     scores_on();
     foreach (ingest_registers[k]) unfree(ingest_registers[k]);
