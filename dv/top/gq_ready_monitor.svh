@@ -31,12 +31,18 @@ class gq_ready_monitor;
     longint now = vif.cycle;
     logic [63:0] data = vif.s_axis_tdata;
     if (!vif.active() || !sb.model_live || now < sb.epoch_cycle) return;
-    releases += gqm_beat(now, int'(vif.s_axis_tvalid === 1'b1), int'(data[63:48]), int'(data[47:40]),
-                         int'(vif.s_axis_tlast === 1'b1), int'(vif.s_axis_tready === 1'b1));
+    releases += gqm_beat(
+        now,
+        int'(vif.s_axis_tvalid === 1'b1),
+        int'(data[63:48]),
+        int'(data[47:40]),
+        int'(vif.s_axis_tlast === 1'b1),
+        int'(vif.s_axis_tready === 1'b1)
+    );
   endfunction
 
   // Called after the model has taken the events of the cycles before.
-  function void sample();
+  function void sample ();
     longint now = vif.cycle;
     logic ready = vif.s_axis_tready;
     bit valid = vif.s_axis_tvalid === 1'b1;
@@ -89,7 +95,8 @@ class gq_ready_monitor;
     case (int'(detail[0]))
       GQM_BEAT_NONE, GQM_BEAT_ROOM: return "the slice holds at most one beat";
       GQM_BEAT_BOUND: return "the slice output waited in the bound cycle of the stall";
-      GQM_BEAT_NOT_FIRST: return "the slice output is taken as beat 1 or dropped, which never waits";
+      GQM_BEAT_NOT_FIRST:
+      return "the slice output is taken as beat 1 or dropped, which never waits";
       GQM_BEAT_NOT_CLOSING: return "the slice output is a beat 0 with seq[2:0] other than 7";
       GQM_BEAT_BUFFER_FREE: return "no window holds the buffer of the slice output's parity";
       GQM_BEAT_SAME_WINDOW: return "the slice output's own window holds the buffer of its parity";
@@ -100,7 +107,8 @@ class gq_ready_monitor;
               detail[1]
           );
         return $sformatf(
-            "window %0d holds the buffer of the slice output's parity up to its trigger in cycle %0d",
+            "window %0d holds the buffer of the slice output's parity up to its trigger in cycle %0d"
+                ,
             detail[1],
             detail[3]
         );

@@ -406,9 +406,8 @@ class gq_scoreboard;
       // Samples go to the model by the cycle of their beat 1 at the port, and the model passes
       // them through its own input slice. It sees framing faults from the beats at the port.
       EV_SAMPLE: begin
-        gqm_port_sample(
-            ev.cycle, ev.cav, ev.seq, ev.iq[0], ev.iq[1], ev.iq[2], ev.iq[3], ev.iq[4], ev.iq[5]
-        );
+        gqm_port_sample(ev.cycle, ev.cav, ev.seq, ev.iq[0], ev.iq[1], ev.iq[2], ev.iq[3], ev.iq[4],
+                        ev.iq[5]);
         samples_seen++;
       end
       EV_FRAME: frames_seen++;

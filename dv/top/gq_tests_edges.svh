@@ -511,7 +511,8 @@ class gq_tests_edges extends gq_tests_review;
     if (env.stream.frame_fault_at + 1 != wanted)
       gq_log::error(
           $sformatf(
-          "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at + 1, wanted));
+          "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at + 1, wanted
+          ));
     report_train(EVENT_FRAME, 0, edge_cycle, addrs, done, values, base);
   endtask
 

@@ -303,7 +303,8 @@ class gq_tests_review extends gq_tests_cover;
     if (env.stream.frame_fault_at + 1 != wanted)
       gq_log::error(
           $sformatf(
-          "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at + 1, wanted));
+          "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at + 1, wanted
+          ));
     if ((value & gq_regs::field("STATUS_ARMED")) != 0)
       gq_log::error("armed flag set in the second cycle after a framing fault");
   endtask

@@ -58,7 +58,8 @@ class gq_tests_stall extends gq_tests_seu_single;
     env.write(gq_regs::SKEW_LIMIT, STUCK_SKEW);
     stuck_stall(staller, 1, "stall with a skew trigger before the bound");
     env.wait_evals(env.sb.evals_seen + 4);
-    if (stalls_seen != 2) gq_log::error($sformatf("%0d of 2 stalls reached the bound", stalls_seen));
+    if (stalls_seen != 2)
+      gq_log::error($sformatf("%0d of 2 stalls reached the bound", stalls_seen));
     env.finish();
   endtask
 
@@ -99,12 +100,9 @@ class gq_tests_stall extends gq_tests_seu_single;
       @(negedge vif.clk);
     end
     if (!voted[0]) begin
-      gq_log::error($sformatf(
-                    "no release of evaluation %0d (reference %0d) by cycle %0d",
-                    index,
-                    ref_cycle,
-                    limit
-                    ));
+      gq_log::error(
+          $sformatf(
+          "no release of evaluation %0d (reference %0d) by cycle %0d", index, ref_cycle, limit));
       return;
     end
     up.upset(gq_upset::KIND_TMR, unit, 0, 0, 3'b011);
@@ -149,8 +147,9 @@ class gq_tests_stall extends gq_tests_seu_single;
       return;
     end
     evals_in_stall = gqm_eval_count();
-    gq_log::info($sformatf("%s: s_axis_tready low from cycle %0d, bound cycle due %0d", what,
-                           due - 4095, due));
+    gq_log::info(
+        $sformatf(
+        "%s: s_axis_tready low from cycle %0d, bound cycle due %0d", what, vif.cycle - 1, due));
     if (skew) begin
       while (vif.cycle < due - 16) @(negedge vif.clk);
       env.write(gq_regs::DISARM_CAUSE, 'h3F);
@@ -168,21 +167,35 @@ class gq_tests_stall extends gq_tests_seu_single;
     else stalls_seen++;
     if (values.size() == 2)
       gq_log::info($sformatf(
-                   "%s: reads in %0d and %0d gave 0x%0h and 0x%0h", what, cycles[0], cycles[1],
-                   values[0], values[1]));
+                   "%s: reads in %0d and %0d gave 0x%0h and 0x%0h",
+                   what,
+                   cycles[0],
+                   cycles[1],
+                   values[0],
+                   values[1]
+                   ));
 
     // W DROPPED OR FLUSHED
     if (!skew && gqm_eval_count() != evals_in_stall)
-      gq_log::error($sformatf("%s: %0d evaluations in the model during the stall", what,
-                              gqm_eval_count() - evals_in_stall));
+      gq_log::error($sformatf(
+                    "%s: %0d evaluations in the model during the stall",
+                    what,
+                    gqm_eval_count() - evals_in_stall
+                    ));
     if (skew) begin
       index_w = evaluation_from(due - 64);
-      ref_w = reference_of(index_w, valid);
+      ref_w   = reference_of(index_w, valid);
       void'(gqm_eval_get(index_w, ref_w, valid, features, scores, flags));
-      gq_log::info($sformatf("%s: W triggered in %0d, %0d cycles before the bound, valid 0x%02x",
-                             what, ref_w, due - ref_w, valid));
-      if (due - ref_w != 20) gq_log::error($sformatf("%s: W triggered %0d cycles before the bound, not 20",
-                                                   what, due - ref_w));
+      gq_log::info($sformatf(
+                   "%s: W triggered in %0d, %0d cycles before the bound, valid 0x%02x",
+                   what,
+                   ref_w,
+                   due - ref_w,
+                   valid
+                   ));
+      if (due - ref_w != 20)
+        gq_log::error($sformatf(
+                      "%s: W triggered %0d cycles before the bound, not 20", what, due - ref_w));
       if (index_w < 0 || ref_w > due || valid != 0 || features[env.stream.cavity_order[0]] != 0)
         gq_log::error($sformatf(
                       "%s: model evaluation %0d of W at %0d, valid 0x%02x, features %016x",
@@ -207,8 +220,13 @@ class gq_tests_stall extends gq_tests_seu_single;
                     ));
     wait_after_decisions();
     gq_log::info($sformatf(
-                 "%s: FAULT_STALE %0d to %0d in the model", what, stale_before, model_value(
-                 gq_regs::FAULT_STALE)));
+                 "%s: FAULT_STALE %0d to %0d in the model",
+                 what,
+                 stale_before,
+                 model_value(
+                     gq_regs::FAULT_STALE
+                 )
+                 ));
     expect_model(gq_regs::FAULT_STALE, what);
     expect_model(gq_regs::IRQ_STATUS, what);
     expect_model(gq_regs::DISARM_CAUSE, what);
