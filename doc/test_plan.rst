@@ -337,7 +337,10 @@ Top-level tests
        so no evaluation runs and ``s_axis_tready`` stays 0 until the stall
        bound. In the first stall ``SKEW_LIMIT`` lies beyond the bound and the
        block is armed. In the second the skew declaration of the other
-       cavities triggers W 20 cycles before the bound cycle. The ready
+       cavities triggers W 20 cycles before the bound cycle. W's evaluation
+       would free V's buffer, because releases free the buffers in trigger
+       order, but it takes its features after the bound cycle and so
+       releases nothing. The ready
        monitor holds ``s_axis_tready`` to the model in every cycle, so the
        bound cycle and the resumption (0 in the cycle after it, 1 in the
        next) are exact. ``STATUS``, ``FAULT_STALE`` and ``DISARM_CAUSE`` read

@@ -138,8 +138,7 @@ struct trip_record {
 struct window_buffer {
     int state;
     uint16_t window;
-    int eval;  /* evaluation that reads it, once triggered */
-    int stuck; /* its release was suppressed, so only the stall bound frees it */
+    int eval; /* evaluation that reads it, once triggered */
 };
 
 /* place of the next beat in a packet */
@@ -274,7 +273,9 @@ struct model {
     int beat_place;
     long long last_beat;
     long long untied_miss; /* latest reported miss not tied to an evaluation */
-    int hold_index;        /* evaluation whose release is suppressed, before its trigger */
+    int lost[WITHHOLD_LIMIT]; /* evaluations whose release never reaches the ingest */
+    int lost_count;
+    int release_first;        /* first evaluation whose release counts, after a recovery */
 
     /* input slice */
     int port_mode; /* beats come from gqm_beat and leave through the slice */
@@ -1217,8 +1218,6 @@ static void check_trigger(long long cycle)
     buffer = &model->buffers[model->open_window & 1];
     buffer->state = BUFFER_TRIGGERED;
     buffer->eval = model->eval_count - 1;
-    if (model->hold_index == buffer->eval)
-        buffer->stuck = 1;
     model->window_open = 0;
     model->have_triggered = 1;
     model->last_triggered = model->open_window;
@@ -1265,7 +1264,6 @@ static void close_window(int cav, uint16_t window, long long cycle)
         buffer->state = BUFFER_OPEN;
         buffer->window = window;
         buffer->eval = -1;
-        buffer->stuck = 0;
     }
 }
 
@@ -1323,7 +1321,6 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->last_stall = NEVER;
     model->last_beat = NEVER;
     model->untied_miss = NEVER;
-    model->hold_index = -1;
     model->out_next = cycle;
     model->last_take = NEVER;
     model->last_step.cycle = NEVER;
@@ -2040,6 +2037,30 @@ static int eval_missed(int index)
     return 0;
 }
 
+static int release_lost(int eval)
+{
+    int k;
+
+    for (k = 0; k < model->lost_count; k++)
+        if (model->lost[k] == eval)
+            return 1;
+    return 0;
+}
+
+/* The evaluation whose release frees the buffer read by the one given: the n-th release that
+   reaches the ingest since the latest recovery frees the buffer of the n-th trigger. */
+static int releaser(int eval)
+{
+    int position = eval - model->release_first;
+    int n;
+
+    if (position < 0)
+        return eval;
+    for (n = model->release_first;; n++)
+        if (!release_lost(n) && position-- == 0)
+            return n;
+}
+
 /* The stall rule for a beat at the slice output in the cycle. A closing beat 0 waits while the
    buffer of its parity is held by another window. The buffer is held through the trigger cycle
    of that window, because its evaluation cannot start earlier, and may be released in any later
@@ -2074,22 +2095,26 @@ static int stall_rule(const struct port_beat *beat, long long cycle, long long *
     }
 
     /* The model evaluates a trigger released by a CAV_EN write one cycle after its
-       reference cycle, so the pending release counts as the trigger. */
-    eval = buffer->eval;
-    if (buffer->state == BUFFER_OPEN) {
-        if (model->release_cycle == NEVER) {
-            detail[0] = GQM_BEAT_HELD;
-            return GQM_READY_WAIT;
-        }
-        eval = model->eval_count;
+       reference cycle, so the pending release counts as the trigger. Releases free the
+       buffers in trigger order, so after a lost release a later evaluation frees it. */
+    eval = buffer->state == BUFFER_OPEN ? model->eval_count : buffer->eval;
+    if (buffer->state == BUFFER_OPEN && model->release_cycle == NEVER) {
+        detail[0] = GQM_BEAT_HELD;
+        return GQM_READY_WAIT;
+    }
+    eval = releaser(eval);
+    detail[2] = eval;
+    if (eval < model->eval_count) {
+        ref_cycle = model->evals[eval].ref_cycle;
+    } else if (eval == model->eval_count && model->release_cycle != NEVER) {
         ref_cycle = model->release_cycle;
     } else {
-        ref_cycle = model->evals[eval].ref_cycle;
+        detail[0] = GQM_BEAT_HELD;
+        return GQM_READY_WAIT;
     }
-    detail[2] = eval;
     detail[3] = ref_cycle;
     detail[4] = miss_due_from(ref_cycle) - 1 + READ_BOUND;
-    if (cycle <= ref_cycle || buffer->stuck) {
+    if (cycle <= ref_cycle) {
         detail[0] = GQM_BEAT_HELD;
         return GQM_READY_WAIT;
     }
@@ -2170,7 +2195,6 @@ static void take_beat(const struct port_beat *beat, long long cycle)
         buffer = &model->buffers[(beat->seq >> 3) & 1];
         if ((beat->seq & 7) == 7 && buffer->state == BUFFER_TRIGGERED && buffer->window != (beat->seq >> 3)) {
             buffer->state = BUFFER_FREE;
-            buffer->stuck = 0;
             model->reads_ended++;
         }
         model->pair_bad = 0;
@@ -2284,11 +2308,10 @@ static void recover(long long cycle)
         disarm(GQ_CAUSE_STREAM_BIT, cycle);
     note_idle(cycle);
     flush_evaluations(cycle);
-    for (c = 0; c < 2; c++) {
+    for (c = 0; c < 2; c++)
         model->buffers[c].state = BUFFER_FREE;
-        model->buffers[c].stuck = 0;
-    }
-    model->hold_index = -1;
+    model->lost_count = 0;
+    model->release_first = model->eval_count;
     model->window_open = 0;
     model->release_cycle = NEVER;
     model->have_triggered = 0;
@@ -2495,20 +2518,13 @@ void gqm_port_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, 
 
 void gqm_hold_release(int index)
 {
-    int k;
-
     if (!model)
         return;
-    for (k = 0; k < 2; k++)
-        if (model->buffers[k].state == BUFFER_TRIGGERED && model->buffers[k].eval == index) {
-            model->buffers[k].stuck = 1;
-            return;
-        }
-    if (index < model->eval_count) {
-        note_error("suppressed release of an evaluation whose buffer is not held");
+    if (model->lost_count == WITHHOLD_LIMIT || index < model->release_first) {
+        note_error("suppressed release of an evaluation before the latest recovery, or too many");
         return;
     }
-    model->hold_index = index;
+    model->lost[model->lost_count++] = index;
 }
 
 /* cycle in which the beat transferred at the port in the cycle left the slice, and the first

@@ -1723,9 +1723,39 @@ static void test_ready(void)
         port_idle(1);
     test_check(port.ended == 1 && port.mismatches == 0, "read seen to end after the latest read");
 
+    /* after a lost release each buffer waits for the release of the next evaluation */
+    port_reset(2, 0);
+    port_idle(1);
+    gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
+    port_idle(4);
+    port_window(0, 1);
+    port_idle(3);
+    gqm_hold_release(0);
+    port_idle(150);
+    port_window(8, 1);
+    port_idle(3);
+    test_check(gqm_eval_count() == 2, "windows 0 and 1 triggered");
+    gqm_eval_get(1, &ref, &valid, features, scores, &flags);
+    port.wait_seq = 23;
+    port.free_from = ref + 70;
+    port_sample(1, 23);
+    port_idle(1);
+    test_check(port.rule == GQM_READY_EITHER && port.detail[1] == 0 && port.detail[2] == 1 && port.detail[3] == ref,
+               "window 0's buffer freed by the release of evaluation 1");
+    while (port.cycle <= ref + 73)
+        port_idle(1);
+    test_check(port.ended == 1, "and the read seen to end");
+    port.wait_seq = 31;
+    port.free_from = 1LL << 40;
+    port_sample(0, 31);
+    port_idle(1);
+    test_check(port.rule == GQM_READY_WAIT && port.detail[1] == 1 && port.detail[2] == 2 && port.detail[3] == -1,
+               "window 1's buffer waits for an evaluation not yet triggered");
+    test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse after a lost release");
+
     /* a suppressed release holds the stream up to the bound, which recovers it */
     recovery = bound_stall(20, &index, &start);
-    test_check(recovery == start + PORT_BOUND - 1 && port.waits >= PORT_BOUND,
+    test_check(recovery == start + PORT_BOUND - 1 && port.waits + port.eithers >= PORT_BOUND,
                "bound cycle the 4,096th with s_axis_tready 0");
     test_check(port.cycle == recovery + 2 && port.rule == GQM_READY_WAIT && port.detail[0] == GQM_BEAT_BOUND,
                "s_axis_tready 0 in the cycle after the bound cycle");

@@ -26,8 +26,9 @@ class gq_tests_stall extends gq_tests_seu_single;
   // runs to release anything, so only the stall bound ends the stall. In the first stall
   // SKEW_LIMIT lies beyond the bound and the block is armed: it must disarm at the bound,
   // drop W without a trigger, resume the stream and arm again after the refill. In the second
-  // the skew declaration of the others triggers W 20 cycles before the bound. That evaluation
-  // takes its features after the bound and must use zeros.
+  // the skew declaration of the others triggers W 20 cycles before the bound. Releases free the
+  // buffers in trigger order, so W's evaluation would free V's buffer, but it takes its
+  // features after the bound, so it releases nothing and must use zeros.
   task stall_stuck();
     gq_record rec = env.load_record(record_name("steady"));
     int staller, enabled;
