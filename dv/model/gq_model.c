@@ -199,6 +199,7 @@ struct model {
     long long last_refill_restart;
     long long refill_restart_cycle[GQ_MAX_CAV];
     uint32_t refill_before[GQ_MAX_CAV]; /* count before that restart */
+    long long write_break[GQ_MAX_CAV]; /* latest NORM or CAL write */
     int refill_free; /* ARM_STATUS bit 9 of the latest swap is free */
 
     /* arm monitor */
@@ -214,6 +215,10 @@ struct model {
     int swap_count;
     uint32_t swap_outcome; /* ARM_STATUS 12:8 */
     long long swap_cycle;
+    long long bank_restart; /* latest walk restart by a bank port write */
+    long long access_cycle; /* first access cycle of the open BANK_CMD, or NEVER */
+    uint32_t access_command;
+    int access_active; /* active bank as the open command compares it */
     int crc_known;
     uint32_t crc_result;
     long long ecc_cycle[3];
@@ -693,9 +698,11 @@ static uint32_t compute_digest(int bank)
     return gq_net_digest(&model->config, (const uint8_t(*)[GQ_ROW_BYTES])model->bank[bank], registers, count);
 }
 
+/* Only a pending swap has a walk to restart. */
 static void walk_restart(void)
 {
-    model->crc_known = 0;
+    if (model->swap_pending)
+        model->crc_known = 0;
 }
 
 /* TIME AND STREAM */
@@ -1237,6 +1244,8 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->pm_post = 64;
     model->weights_bank = -1;
     model->swap_cycle = NEVER;
+    model->bank_restart = NEVER;
+    model->access_cycle = NEVER;
     model->clear_cycle = NEVER;
     model->digest_cycle = NEVER;
     model->fell_cycle = NEVER;
@@ -1262,6 +1271,7 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
         model->fault_cav[c].cycle = NEVER;
         model->sat_cav[c].cycle = NEVER;
         model->refill_restart_cycle[c] = NEVER;
+        model->write_break[c] = NEVER;
         model->decision[c].latch = 1;
         model->decision[c].record = -1;
         model->decision[c].cleared_cycle = NEVER;
@@ -1374,11 +1384,17 @@ static int bank_command(uint32_t command, long long cycle)
     int half = model->bank_addr & 1;
     int write = (command >> GQ_BANK_CMD_WRITE) & 1;
     int read = (command >> GQ_BANK_CMD_READ) & 1;
+    int active = model->active_bank;
     int k;
 
-    if (write == read || bank == model->active_bank) {
+    /* the bank is compared in the second cycle of the access phase */
+    if (model->access_cycle != NEVER)
+        active = model->access_active;
+    model->access_cycle = NEVER;
+
+    if (write == read || bank == active) {
         model->bank_status = 1;
-        if (write && !read && bank == model->active_bank) {
+        if (write && !read && bank == active) {
             disarm_at(GQ_CAUSE_PROT_BIT, cycle, cycle);
             walk_restart();
         }
@@ -1395,8 +1411,10 @@ static int bank_command(uint32_t command, long long cycle)
         }
         if (bank == model->weights_bank)
             model->weights_bank = -1;
-        if (model->swap_pending && bank == model->swap_target)
+        if (model->swap_pending && bank == model->swap_target) {
             walk_restart();
+            model->bank_restart = cycle;
+        }
     } else {
         for (k = 0; k < 8; k++) {
             const uint8_t *bytes = &model->bank[bank][row][32 * half + 4 * k];
@@ -1502,6 +1520,7 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
             if (norm_or_cal) {
                 refill_restart(cav, cycle);
                 invalidate_windows(cav);
+                model->write_break[cav] = cycle;
             }
             break;
         }
@@ -1645,6 +1664,17 @@ int gqm_bank_write(int bank, int row, int half, const int *data)
     return 0;
 }
 
+/* A bank command compares its bank in the second cycle of its access phase, so a swap at the
+   edge that ends the first one is seen by it. */
+void gqm_bank_access(long long cycle, int command)
+{
+    if (!enter(cycle))
+        return;
+    model->access_cycle = cycle;
+    model->access_command = (uint32_t)command;
+    model->access_active = model->active_bank;
+}
+
 int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq, int ri, int rq)
 {
     struct stream *stream;
@@ -1718,9 +1748,10 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
         return hit;
     }
 
+    /* A NORM or CAL write completing in the cycle of sample 0 breaks the window too. */
     if ((number & 7) == 0) {
         stream->in_window = 1;
-        stream->current_invalid = 0;
+        stream->current_invalid = model->write_break[cav] == cycle;
     }
     stream->window[number & 7] = values;
     stream->accept_cycle = cycle;
@@ -1804,6 +1835,24 @@ int gqm_swap_effect(long long cycle)
         note_error("swap effect with no swap pending");
         return model->armed;
     }
+    if (model->access_cycle != NEVER && edge >= model->access_cycle &&
+        (model->access_command & 3u) == 1u << GQ_BANK_CMD_WRITE &&
+        (int)((model->bank_addr >> GQ_BANK_ADDR_BANK) & 1) == model->swap_target) {
+        char message[160];
+
+        snprintf(message, sizeof(message),
+                 "swap at the edge ending cycle %lld, in the access phase from %lld of a write to its target", edge,
+                 model->access_cycle);
+        note_error(message);
+    }
+    if (model->bank_restart != NEVER && edge >= model->bank_restart && edge <= model->bank_restart + 2) {
+        char message[160];
+
+        snprintf(message, sizeof(message),
+                 "swap at the edge ending cycle %lld, %lld edges after a bank port write restarted its walk", edge,
+                 edge - model->bank_restart);
+        note_error(message);
+    }
     computed = compute_digest(model->swap_target);
     changed = model->swap_target != model->active_bank;
     any_enabled = model->cav_en != 0;
@@ -1822,6 +1871,8 @@ int gqm_swap_effect(long long cycle)
 
     model->active_bank = model->swap_target;
     model->swap_pending = 0;
+    if (model->access_cycle != NEVER && edge <= model->access_cycle)
+        model->access_active = model->active_bank;
     model->crc_result = computed;
     model->crc_known = 1;
     if (changed)
@@ -2201,6 +2252,9 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
                    (uint32_t)model->swap_pending << 2 | (uint32_t)(model->swap_pending && model->swap_target) << 5 |
                    model->swap_outcome << 8 | (uint32_t)model->swap_count << 16;
             mask = ~(0x18u | (model->swap_pending ? 0u : 0x20u) | (model->refill_free ? 1u << 9 : 0u));
+            /* the walk a bank port write restarted is still running two cycles later */
+            if (model->swap_pending && cycle > model->bank_restart && cycle <= model->bank_restart + 2)
+                mask |= 1u << GQ_ARM_READY;
             break;
         case GQ_R_CRC_RESULT:
             data = model->crc_result;

@@ -14,6 +14,7 @@ extern "C" {
 void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle);
 int gqm_apb_write(int addr, int data, long long cycle);
 int gqm_bank_write(int bank, int row, int half, const int *data);
+void gqm_bank_access(long long cycle, int command);
 int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq, int ri, int rq);
 void gqm_frame_fault(long long cycle);
 void gqm_advance(long long cycle);

@@ -74,6 +74,10 @@ import "DPI-C" function int gqm_bank_write(
   int half,
   input int data[8]
 );
+import "DPI-C" function void gqm_bank_access(
+  longint cycle,
+  int command
+);
 import "DPI-C" function int gqm_sample(
   longint cycle,
   int cav,

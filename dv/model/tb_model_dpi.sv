@@ -84,6 +84,9 @@ module tb_model_dpi;
           "SCHED_ERR");
     check(gqm_disarm_cause() == 32'h7, "disarm causes");
     gqm_stall(longint'(10 + 166 * 8));
+    gqm_bank_access(longint'(10 + 166 * 8 + 2), 2);
+    check(gqm_apb_write(32'h084, 2, longint'(10 + 166 * 8 + 5)) == 1,
+          "read command to the active bank");
     check(gqm_error() == "", "no API misuse");
 
     if (failures == 0) $display("PASS model_dpi");

@@ -1035,6 +1035,168 @@ static void test_review_rules(void)
     test_check(gqm_error()[0] == 0, "no API misuse in the review rules test");
 }
 
+/* NORM AND CAL WRITES AND THE REFILL */
+
+/* Sends samples 0 to 7 of the next window of cavities 0 and 1 from the cycle given, cavity 0
+   first, with an optional register write completing before the sample of one cavity and step
+   by the cycles given (0 for the sample's own cycle). */
+static long long window_with_write(struct source *source, long long start, int write_step, int write_cav, int addr,
+                                   int before)
+{
+    int base = source->seq;
+    int k;
+    int c;
+
+    now = start;
+    for (k = 0; k < 8; k++) {
+        for (c = 0; c < 2; c++) {
+            now += 2;
+            if (k == write_step && c == write_cav)
+                gqm_apb_write(addr, 0, now - before);
+            sample_at(now, c, base + k);
+        }
+        now += SAMPLE_CYCLES - 4;
+    }
+    source->seq = (uint16_t)(base + 8);
+    return now - (SAMPLE_CYCLES - 4);
+}
+
+static int latest_valid(void)
+{
+    long long ref_cycle;
+    long long features[8];
+    int scores[8];
+    int valid;
+    int flags;
+
+    gqm_eval_get(gqm_eval_count() - 1, &ref_cycle, &valid, features, scores, &flags);
+    return valid;
+}
+
+static void test_write_breaks(void)
+{
+    struct source source;
+    long long last;
+    int data;
+    int mask;
+    int norm = GQ_R_NORM0 + 8 * 3;
+    int cal = GQ_R_CAL0 + 16 + 8;
+
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    apb(GQ_R_CAV_EN, 0x3);
+    apb(GQ_R_SKEW_LIMIT, 2000);
+    memset(&source, 0, sizeof(source));
+    feed_windows(&source, 0x3, 31);
+    test_check(gqm_refill(0) == 31 && gqm_refill(1) == 31, "refill complete before the writes");
+
+    /* Two evaluations triggered before the write, the second one still queued in the block,
+       both end after it and leave the count at 0. */
+    last = window_with_write(&source, now, -1, 0, 0, 0);
+    last = window_with_write(&source, last + 120, -1, 0, 0, 0);
+    gqm_apb_write(norm, 0, last + 8);
+    test_check(gqm_refill(0) == 0 && gqm_refill(1) == 31, "NORM write after two triggers restarts the count");
+    gqm_apb_read(GQ_R_REFILL0, last + 8 + 800, &data, &mask);
+    test_check(data == 0 && mask == -1, "REFILL exact after the evaluations and the restart");
+    gqm_apb_read(GQ_R_REFILL0 + 4, last + 8 + 802, &data, &mask);
+    test_check(data == 31 && mask == -1, "the other cavity keeps its count");
+    window_with_write(&source, last + 900, -1, 0, 0, 0);
+    test_check(latest_valid() == 0x3 && gqm_refill(0) == 1, "a window from sample 0 after the write counts");
+
+    /* write completing in the trigger reference cycle */
+    window_with_write(&source, now + SAMPLE_CYCLES, 7, 1, norm, 0);
+    test_check(latest_valid() == 0x2 && gqm_refill(0) == 0, "NORM write in the trigger reference cycle");
+    window_with_write(&source, now + SAMPLE_CYCLES, -1, 0, 0, 0);
+    test_check(latest_valid() == 0x3 && gqm_refill(0) == 1, "the next window counts again");
+
+    /* CAL write in the cycle of sample 0, and one cycle before it */
+    window_with_write(&source, now + SAMPLE_CYCLES, 0, 1, cal, 0);
+    test_check(latest_valid() == 0x1 && gqm_refill(1) == 0, "CAL write in the cycle of sample 0 breaks its window");
+    window_with_write(&source, now + SAMPLE_CYCLES, 0, 1, cal, 1);
+    test_check(latest_valid() == 0x3 && gqm_refill(1) == 1, "CAL write one cycle before sample 0");
+    test_check(gqm_error()[0] == 0, "no API misuse in the write break test");
+}
+
+/* BANK PORT COMMANDS AT A SWAP */
+
+/* The swap to bank 1 could take effect at the edge that ends cycle 200. The command's access
+   phase runs from access to done, and the swap is reported at the edge given. */
+static int order_case(long long access, long long done, uint32_t command, long long edge, uint32_t *digest)
+{
+    int refused;
+
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    apb(GQ_R_CAV_EN, 0x3);
+    apb(GQ_R_BANK_DATA0, 0x12345678u);
+    apb(GQ_R_BANK_ADDR, 1u << GQ_BANK_ADDR_BANK | 5u << GQ_BANK_ADDR_ROW_LSB);
+    *digest = (uint32_t)gqm_digest(1);
+    apb(GQ_R_DIGEST, *digest);
+    apb(GQ_R_DISARM_CAUSE, 0x3F);
+    apb(GQ_R_SWAP, 1);
+    if (edge < access)
+        gqm_swap_effect(edge + 1);
+    gqm_bank_access(access, (int)command);
+    if (edge >= access && edge < done)
+        gqm_swap_effect(edge + 1);
+    refused = gqm_apb_write(GQ_R_BANK_CMD, (int)command, done);
+    if (edge >= done)
+        gqm_swap_effect(edge + 1);
+    now = (edge > done ? edge : done) + 2;
+    return refused;
+}
+
+static void test_bank_order(void)
+{
+    uint32_t before;
+    int data;
+    int mask;
+
+    /* write completing two cycles before the edge */
+    order_case(194, 198, 1, 201, &before);
+    test_check(gqm_error()[0] == 0 && (uint32_t)gqm_digest(1) != before, "write two cycles before the edge is stored");
+    test_check(apb_read(GQ_R_CRC_RESULT) == (uint32_t)gqm_digest(1) && !(apb_read(GQ_R_ARM_STATUS) & 1u << 8),
+               "the swap's digest describes the bank with the write");
+    order_case(194, 198, 1, 200, &before);
+    test_check(gqm_error()[0] != 0, "swap two edges after the write's edge is refused");
+    order_case(195, 199, 1, 200, &before);
+    test_check(gqm_error()[0] != 0, "swap one edge after the write's edge is refused");
+
+    /* ARM_STATUS bit 4 in the two cycles after the write's edge */
+    now = 0;
+    gqm_reset(2, 16, 4, now);
+    apb(GQ_R_BANK_ADDR, 1u << GQ_BANK_ADDR_BANK);
+    apb(GQ_R_SWAP, 1);
+    gqm_bank_access(194, 1);
+    gqm_apb_write(GQ_R_BANK_CMD, 1, 198);
+    gqm_apb_read(GQ_R_ARM_STATUS, 200, &data, &mask);
+    test_check(((uint32_t)mask >> GQ_ARM_READY & 1u) && !((uint32_t)data >> GQ_ARM_READY & 1u),
+               "walk not finished two cycles after the write's edge");
+    gqm_apb_read(GQ_R_ARM_STATUS, 201, &data, &mask);
+    test_check(!((uint32_t)mask >> GQ_ARM_READY & 1u), "walk free from the third cycle");
+
+    /* edge inside the access phase, the write completing in the edge's cycle or later */
+    order_case(197, 200, 1, 200, &before);
+    test_check(gqm_error()[0] != 0, "swap at the edge of the write's completion is refused");
+    order_case(197, 203, 1, 200, &before);
+    test_check(gqm_error()[0] != 0, "swap inside the access phase is refused");
+    test_check(order_case(197, 203, 1, 206, &before) == 0 && gqm_error()[0] == 0,
+               "swap after the restarted walk");
+
+    /* access phase from the cycle after the edge */
+    test_check(order_case(201, 205, 1, 200, &before) == 1 && gqm_error()[0] == 0, "write after the edge refused");
+    test_check(apb_read(GQ_R_CRC_RESULT) == before && (apb_read(GQ_R_ARM_STATUS) & 1u << 8) &&
+                   apb_read(GQ_R_BANK_STATUS) == 1 && apb_read(GQ_R_DISARM_CAUSE) == 1u << GQ_CAUSE_PROT_BIT,
+               "refused write leaves the digest and sets PROT");
+    gqm_apb_read(GQ_R_CRC_RESULT, now + 2, &data, &mask);
+    test_check(mask == -1, "no walk restarted with no swap pending");
+
+    /* reads compare the bank in the second cycle of the access phase */
+    test_check(order_case(200, 204, 2, 200, &before) == 1, "read sees a swap at the end of its first access cycle");
+    test_check(order_case(199, 204, 2, 200, &before) == 0 && gqm_error()[0] == 0,
+               "read sees the bank of its second access cycle");
+}
+
 /* EDGES OF STREAM AND PROTECTED WRITE EVENTS */
 
 /* STATUS.armed, ARM_STATUS bit 0, IRQ_RAW bit 5 and IRQ_STATUS.DISARM as bits 0 to 3 */
@@ -1583,6 +1745,8 @@ void test_block(void)
     test_arming();
     test_trip_push();
     test_review_rules();
+    test_write_breaks();
+    test_bank_order();
     test_event_edges();
     test_last_triggered();
     test_stall();
