@@ -557,6 +557,65 @@ Top-level tests
        that the network does not use, so the scores stay the same. Armed
        events swap to that bank, and disarmed events are same-bank swaps in
        the refill wait.
+   * - ``norm_queued``
+     - default
+     - With the block armed and every cavity refilled, window W goes out at
+       the normal rate and W + 1 at the full AXI rate after a pause, so
+       that the trigger of W + 1 comes about 100 cycles before the
+       evaluation of W ends and waits in the sequencer's queue. A ``NORM``
+       write of one cavity and a ``CAL`` write of another complete while
+       it waits, each writing back the value it read, and ``EVAL_COUNT``
+       read after them must still show W running. ``SCORE`` of every cavity
+       read right after each of the two evaluations ends matches the
+       model, no deadline miss is counted, and both written ``REFILL``
+       counts read 0 once no trigger or restart is within ``DEADLINE``.
+       Then, at the normal rate, where the acceptance cycles follow from the
+       driver's schedule, a ``CAL`` write completes in the cycle in which
+       its cavity's sample 0 of window X is accepted and a ``NORM`` write in
+       the trigger reference cycle of X. Both windows of X must be invalid
+       in the model, and both counts read 1 after X + 1. A same-bank swap
+       is then placed so that the model's count of both written cavities is
+       ``RF`` - 1 at its boundary. It must not arm, with ``ARM_STATUS`` bit
+       9 clear, and a swap after the full refill arms. The swap tells a
+       counted evaluation apart only when both written cavities have one,
+       so the ``REFILL`` reads are the check of each cavity.
+   * - ``bank_swap_order``
+     - default
+     - Both banks hold the image. With the stream paused, a same-bank swap
+       arms the block and measures where a swap requested with its walk
+       finished takes effect after the stream resumes. Four bank-changing
+       swaps follow, each with a bank port write to the target bank of a
+       word of the head row with a bit changed that the network does not
+       use: completing two cycles before the cycle ``s`` whose ending edge
+       the swap was due at (the block still armed), with its access phase
+       starting in ``s + 1``, completing in ``s - 1``, completing in ``s``
+       and with its access phase starting in ``s``. The access cycles of
+       such a write are measured beforehand and must not vary. ``ARM_STATUS``, ``STATUS``, ``DISARM_CAUSE``,
+       ``CRC_RESULT`` and ``BANK_STATUS`` are read back to back from the
+       second cycle after the write's completion, and again after the swap,
+       all against the model with no settle time. The model rejects a swap
+       at an edge inside the access phase of the write or within two edges
+       after its completion. A stored write must leave the swap later, with
+       ``CRC_RESULT`` the digest of the bank with the write and
+       ``DISARM_CAUSE.SWAP``, and a write after the swap is refused with
+       ``BANK_STATUS.REFUSED`` and ``DISARM_CAUSE.PROT``, the swap taking
+       effect in the cycle predicted with the digest of the bank as it was.
+   * - ``init_done``
+     - default
+     - ``STATUS`` is read every second cycle from the fourth cycle after
+       reset to the 1,100th, once from even and once from odd cycles after
+       two resets. ``INIT_DONE`` must read 1 from 1,024 cycles after reset
+       (the model's exact bound), must not fall once it has read 1, and
+       must rise in the same cycle after both resets, which gives its rise
+       to the cycle. After a third reset a bank port read of the inactive
+       bank set up in the first cycles waits for that bank's pass, and
+       ``INIT_DONE`` must not have risen more than 40 cycles before the
+       read completed. The test cannot tell the order in which the passes
+       of the history rings, the weight banks and the post-mortem memories
+       end, because only the bank pass shows at the ports. If the
+       post-mortem pass ends together with or before the bank pass, a
+       block whose ``INIT_DONE`` ignored the post-mortem pass would pass
+       the test.
 
 Upset tests
 -----------

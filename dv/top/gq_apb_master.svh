@@ -46,6 +46,8 @@ class gq_apb_master;
     vif.pprot <= 3'($urandom());
     @(negedge vif.clk);
     start = vif.cycle;
+    if (checked && write && strb == 4'hF && (addr & 'hFFC) == gq_regs::BANK_CMD)
+      sb.post_bank_access(start + 1, data);
 
     // ACCESS PHASE
     @(posedge vif.clk);

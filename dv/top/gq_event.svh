@@ -1,12 +1,13 @@
 typedef enum int {  // the order the model takes events of one cycle in
   EV_READ   = 0,
   EV_SWAP   = 1,
-  EV_TICK   = 2,
-  EV_WRITE  = 3,
-  EV_SAMPLE = 4,
-  EV_FRAME  = 5,
-  EV_ERROR  = 6,
-  EV_MISS   = 7
+  EV_BANK   = 2,
+  EV_TICK   = 3,
+  EV_WRITE  = 4,
+  EV_SAMPLE = 5,
+  EV_FRAME  = 6,
+  EV_ERROR  = 7,
+  EV_MISS   = 8
 } gq_event_kind_e;
 
 class gq_event;

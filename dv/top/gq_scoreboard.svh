@@ -210,6 +210,13 @@ class gq_scoreboard;
     post(ev);
   endfunction
 
+  // The first access cycle of a BANK_CMD write, in which the command is known.
+  function void post_bank_access(longint cycle, int command);
+    gq_event ev = new(EV_BANK, cycle);
+    ev.data = command;
+    post(ev);
+  endfunction
+
   function void post_sample(longint cycle, int cav, int seq, int iq[6]);
     gq_event ev = new(EV_SAMPLE, cycle);
     ev.cav = cav;
@@ -395,6 +402,7 @@ class gq_scoreboard;
     case (ev.kind)
       EV_READ:  check_read(ev);
       EV_WRITE: apply_write(ev);
+      EV_BANK:  gqm_bank_access(ev.cycle, ev.data);
       EV_SAMPLE: begin
         int hit = gqm_sample(
             ev.cycle, ev.cav, ev.seq, ev.iq[0], ev.iq[1], ev.iq[2], ev.iq[3], ev.iq[4], ev.iq[5]

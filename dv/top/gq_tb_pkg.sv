@@ -50,6 +50,7 @@ package gq_tb_pkg;
   `include "gq_tests_review.svh"
   `include "gq_tests_edges.svh"
   `include "gq_tests_seu_single.svh"
+  `include "gq_tests_breaks.svh"
 endpackage
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */

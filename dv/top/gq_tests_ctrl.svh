@@ -1879,6 +1879,8 @@ class gq_tests_ctrl extends gq_tests_feature;
     vif.pstrb <= step.write ? 4'hF : 4'h0;
     @(negedge vif.clk);
     step.setup = vif.cycle;
+    if (step.write && step.addr == gq_regs::BANK_CMD)
+      env.sb.post_bank_access(step.setup + 1, step.data);
     @(posedge vif.clk);
     vif.penable <= 1;
     forever begin
