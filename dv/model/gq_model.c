@@ -8,7 +8,8 @@
 #include "gqm_regs.h"
 
 #define TICK_CYCLES 1332
-#define INIT_CYCLES 1024
+#define INIT_BANK_WORDS 512
+#define INIT_RING_LIMIT 1024
 #define CLEAR_KEY 0xC1EA5AFEu
 #define CLEAR_WINDOW 64
 #define TRIP_FIFO_DEPTH 16
@@ -16,6 +17,7 @@
 #define RECENT_TICKS 64
 #define WITHHOLD_LIMIT 32
 #define NEVER (-(1LL << 62))
+#define WRITE_SPAN 33 /* cycles after a closing sample in which a NORM or CAL write zeroes its window */
 
 /* trip causes, as in REC0 6:4 */
 #define TRIP_NET 0x1
@@ -58,6 +60,13 @@ struct stream {
     uint16_t pending_window;
     int pending_invalid;
     int8_t pending_features[GQ_N_FEAT];
+
+    /* latest closed window, for the writes up to WRITE_SPAN cycles after it */
+    long long sample0_cycle;
+    long long close_cycle;
+    int close_saturations;
+    int closed_eval; /* evaluation that took it, or -1 */
+    int zeroed;
 };
 
 /* status bits and counts waiting for the edge that sets them */
@@ -100,6 +109,8 @@ struct evaluation {
     uint8_t withheld;                /* cavities whose decision never came */
     int8_t decided[GQ_MAX_CAV];      /* SCORE after the evaluation's decisions */
     long long miss_cycle;            /* cycle of its deadline miss, or 0 */
+    uint32_t net_index;              /* t of the network */
+    int bank;
 };
 
 struct withhold {
@@ -286,6 +297,16 @@ struct model {
 static struct model *model;
 
 /* HELPERS */
+
+/* the longest init pass: a bank, a post-mortem memory or the largest history ring */
+static long long init_cycles(void)
+{
+    long long ring = (long long)model->config.n_cav << model->config.n_layers;
+
+    if (ring > INIT_RING_LIMIT)
+        ring = INIT_RING_LIMIT;
+    return ring > INIT_BANK_WORDS ? ring : INIT_BANK_WORDS;
+}
 
 static void note_error(const char *message)
 {
@@ -1040,6 +1061,8 @@ static void evaluate(long long cycle)
     eval = &model->evals[model->eval_count];
     memset(eval, 0, sizeof(*eval));
     eval->ref_cycle = cycle;
+    eval->net_index = model->eval_index;
+    eval->bank = model->active_bank;
     for (c = 0; c < model->withhold_count;) {
         if (model->withholds[c].index == model->eval_count) {
             eval->withheld |= (uint8_t)(1u << model->withholds[c].cav);
@@ -1056,6 +1079,8 @@ static void evaluate(long long cycle)
         int j;
 
         memset(features, 0, sizeof(features));
+        if (stream->pending && stream->pending_window == model->open_window)
+            stream->closed_eval = model->eval_count;
         if (valid) {
             memcpy(features, stream->pending_features, sizeof(features));
             eval->valid_mask |= (uint8_t)(1u << c);
@@ -1173,6 +1198,9 @@ static void close_window(int cav, uint16_t window, long long cycle)
         return;
     }
 
+    stream->close_cycle = cycle;
+    stream->closed_eval = -1;
+    stream->zeroed = model->write_break[cav] >= stream->sample0_cycle;
     gq_window_features(stream->window, raw);
     for (j = 0; j < GQ_N_FEAT; j++) {
         int saturated = 0;
@@ -1183,6 +1211,11 @@ static void close_window(int cav, uint16_t window, long long cycle)
                                                              &saturated);
         saturations += saturated;
     }
+    if (stream->zeroed) {
+        memset(stream->pending_features, 0, sizeof(stream->pending_features));
+        saturations = 0;
+    }
+    stream->close_saturations = saturations;
     if (saturations)
         counter_add(&model->sat_cav[cav], (uint32_t)saturations, cycle);
     stream->pending = 1;
@@ -1272,6 +1305,9 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
         model->sat_cav[c].cycle = NEVER;
         model->refill_restart_cycle[c] = NEVER;
         model->write_break[c] = NEVER;
+        model->stream[c].sample0_cycle = NEVER;
+        model->stream[c].close_cycle = NEVER;
+        model->stream[c].closed_eval = -1;
         model->decision[c].latch = 1;
         model->decision[c].record = -1;
         model->decision[c].cleared_cycle = NEVER;
@@ -1281,6 +1317,52 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
         for (j = 0; j < 3; j++)
             model->bs[c][j] = 0x7FFFFFFFu;
     }
+}
+
+/* A NORM or CAL write up to WRITE_SPAN cycles after a window's closing sample zeroes its
+   features and takes back its saturations. An evaluation that has already taken the window is
+   run again for the cavity with zero features. It rewrites only slot t of the history, so it
+   must be the latest evaluation, and its decision becomes free because it was taken with the
+   first score. */
+static void zero_closed_window(int cav, long long cycle)
+{
+    struct stream *stream = &model->stream[cav];
+    struct evaluation *eval;
+    int8_t zero[GQ_N_FEAT];
+    int k;
+
+    if (stream->zeroed || stream->close_cycle == NEVER || cycle > stream->close_cycle + WRITE_SPAN)
+        return;
+    stream->zeroed = 1;
+    if (model->sat_cav[cav].value >= (uint32_t)stream->close_saturations)
+        model->sat_cav[cav].value -= (uint32_t)stream->close_saturations;
+    stream->close_saturations = 0;
+    memset(stream->pending_features, 0, sizeof(stream->pending_features));
+    if (stream->closed_eval < 0)
+        return;
+
+    eval = &model->evals[stream->closed_eval];
+    if (eval->features[cav] == 0)
+        return;
+    if (stream->closed_eval != model->eval_count - 1 || eval->bank != model->active_bank) {
+        note_error("NORM or CAL write zeroes a window after a later evaluation or swap");
+        return;
+    }
+    memset(zero, 0, sizeof(zero));
+    load_weights();
+    eval->features[cav] = 0;
+    eval->scores[cav] = (int8_t)gq_net_eval(&model->config, &model->weights, &model->history[cav], eval->net_index,
+                                            zero, NULL);
+    if (!((eval->withheld >> cav) & 1)) {
+        model->score[cav] = eval->scores[cav];
+        eval->decided[cav] = (int8_t)model->score[cav];
+    }
+    eval->flags |= GQM_FLAG_DECISION_FREE;
+    k = 4 + cav / 4;
+    eval->tick[k] = (eval->tick[k] & ~(0xFFu << (8 * (cav % 4)))) | (uint32_t)(uint8_t)eval->scores[cav]
+                                                                         << (8 * (cav % 4));
+    eval->tick[8 + 2 * cav] = 0;
+    eval->tick[9 + 2 * cav] = 0;
 }
 
 static int is_protected(int addr)
@@ -1521,6 +1603,7 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
                 refill_restart(cav, cycle);
                 invalidate_windows(cav);
                 model->write_break[cav] = cycle;
+                zero_closed_window(cav, cycle);
             }
             break;
         }
@@ -1752,6 +1835,7 @@ int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq
     if ((number & 7) == 0) {
         stream->in_window = 1;
         stream->current_invalid = model->write_break[cav] == cycle;
+        stream->sample0_cycle = cycle;
     }
     stream->window[number & 7] = values;
     stream->accept_cycle = cycle;
@@ -2193,8 +2277,11 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             error = 1;
         else if (addr < GQ_R_SAT_CAV0)
             data = model->fault_cav[cav].value;
-        else if (addr < GQ_R_FAULT_CAUSE0)
+        else if (addr < GQ_R_FAULT_CAUSE0) {
             data = model->sat_cav[cav].value;
+            if (model->stream[cav].close_saturations && cycle <= model->stream[cav].close_cycle + WRITE_SPAN)
+                mask = 0;
+        }
         else if (addr < GQ_R_REFILL0)
             data = model->fault_cause[cav].value;
         else if (addr < GQ_R_SCORE0) {
@@ -2219,8 +2306,8 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             data = model->scratch;
             break;
         case GQ_R_STATUS:
-            data = (uint32_t)armed_in(cycle) << 1 | 1u;
-            mask = cycle - model->reset_cycle > INIT_CYCLES ? ~0xCu : ~0xDu;
+            data = (uint32_t)armed_in(cycle) << 1 | (uint32_t)(cycle >= model->reset_cycle + init_cycles() + 1);
+            mask = ~0xCu;
             break;
         case GQ_R_CAV_EN:
             data = model->cav_en;

@@ -1114,6 +1114,34 @@ static void test_write_breaks(void)
     test_check(latest_valid() == 0x1 && gqm_refill(1) == 0, "CAL write in the cycle of sample 0 breaks its window");
     window_with_write(&source, now + SAMPLE_CYCLES, 0, 1, cal, 1);
     test_check(latest_valid() == 0x3 && gqm_refill(1) == 1, "CAL write one cycle before sample 0");
+
+    /* a write up to 33 cycles after the closing sample zeroes the window, also after its trigger */
+    {
+        long long ref_cycle;
+        long long features[8];
+        int scores[8];
+        int words[24];
+        int masks[24];
+        int valid;
+        int flags;
+        uint32_t saturated = read_at(GQ_R_SAT_CAV0, now + 2);
+
+        last = window_with_write(&source, now + SAMPLE_CYCLES, -1, 0, 0, 0);
+        gqm_eval_get(gqm_eval_count() - 1, &ref_cycle, &valid, features, scores, &flags);
+        test_check(features[0] != 0 && gqm_error()[0] == 0, "window with features before the write");
+        gqm_apb_write(norm, 0, last - 2 + 33);
+        gqm_eval_get(gqm_eval_count() - 1, &ref_cycle, &valid, features, scores, &flags);
+        gqm_tick_record(gqm_eval_count() - 1, words, masks);
+        test_check(valid == 0x3 && features[0] == 0 && features[1] != 0 && (flags & GQM_FLAG_DECISION_FREE) &&
+                       words[8] == 0 && words[9] == 0,
+                   "write 33 cycles after the closing sample zeroes a valid window");
+        test_check(read_at(GQ_R_SAT_CAV0, last + 40) == saturated, "the zeroed window counts no saturation");
+        last = window_with_write(&source, last + 60, -1, 0, 0, 0);
+        gqm_apb_write(norm, 0, last - 2 + 34);
+        gqm_eval_get(gqm_eval_count() - 1, &ref_cycle, &valid, features, scores, &flags);
+        test_check(features[0] != 0 && read_at(GQ_R_SAT_CAV0, last + 40) > saturated,
+                   "write 34 cycles after the closing sample leaves the window");
+    }
     test_check(gqm_error()[0] == 0, "no API misuse in the write break test");
 }
 
@@ -1144,6 +1172,22 @@ static int order_case(long long access, long long done, uint32_t command, long l
         gqm_swap_effect(edge + 1);
     now = (edge > done ? edge : done) + 2;
     return refused;
+}
+
+static void test_init_done(void)
+{
+    static const int builds[3][4] = {{8, 32, 6, 514}, {1, 16, 4, 514}, {8, 32, 8, 1026}};
+    int k;
+
+    for (k = 0; k < 3; k++) {
+        now = 100;
+        gqm_reset(builds[k][0], builds[k][1], builds[k][2], now);
+        snprintf(text, sizeof(text), "INIT_DONE from cycle %d of build %d/%d/%d", builds[k][3], builds[k][0],
+                 builds[k][1], builds[k][2]);
+        test_check((read_at(GQ_R_STATUS, now + builds[k][3] - 2) & 1u) == 0 &&
+                       (read_at(GQ_R_STATUS, now + builds[k][3] - 1) & 1u) == 1,
+                   text);
+    }
 }
 
 static void test_bank_order(void)
@@ -1747,6 +1791,7 @@ void test_block(void)
     test_review_rules();
     test_write_breaks();
     test_bank_order();
+    test_init_done();
     test_event_edges();
     test_last_triggered();
     test_stall();
