@@ -604,18 +604,18 @@ Top-level tests
      - default
      - ``STATUS`` is read every second cycle from the fourth cycle after
        reset to the 1,100th, once from even and once from odd cycles after
-       two resets. ``INIT_DONE`` must read 1 from 1,024 cycles after reset
-       (the model's exact bound), must not fall once it has read 1, and
-       must rise in the same cycle after both resets, which gives its rise
-       to the cycle. After a third reset a bank port read of the inactive
-       bank set up in the first cycles waits for that bank's pass, and
-       ``INIT_DONE`` must not have risen more than 40 cycles before the
-       read completed. The test cannot tell the order in which the passes
-       of the history rings, the weight banks and the post-mortem memories
-       end, because only the bank pass shows at the ports. If the
-       post-mortem pass ends together with or before the bank pass, a
-       block whose ``INIT_DONE`` ignored the post-mortem pass would pass
-       the test.
+       two resets, each read against the model, which gives ``INIT_DONE``
+       from cycle ``P + 2`` (514 in this build). ``INIT_DONE`` must not fall
+       once it has read 1 and must rise in the same cycle after both resets.
+       After a third reset a bank port read of the inactive bank set up in
+       the first cycles waits for the pass of the banks, and ``INIT_DONE``
+       must not have risen more than 40 cycles before the read completed.
+       In this build the passes of the weight banks, the post-mortem
+       memories and the history rings all take 512 cycles, so the test
+       cannot tell which of them ``INIT_DONE`` waits for. A block that
+       ignored the post-mortem pass would pass it, and only a build whose
+       longest pass is the history rings (large, c3_16_8) would show a
+       block that ignored them.
 
 Upset tests
 -----------

@@ -308,7 +308,12 @@ class gq_tests_breaks extends gq_tests_seu_single;
   function longint accepted_cycle(int k, int c);
     int position = 0;
     foreach (env.stream.cavity_order[n]) if (env.stream.cavity_order[n] == c) position = n;
-    return env.stream.target(k, c) + 2 * position + 1;
+    return env.stream.target(k, c) + 2 * position + 1 + acceptance_delay();
+  endfunction
+
+  // Cycles from the transfer of beat 1 at the port to the sample's acceptance.
+  function int acceptance_delay();
+    return 0;
   endfunction
 
   task same_cycle_writes(int norm_cav, int norm_value, int cal_cav, int cal_value);
@@ -338,8 +343,8 @@ class gq_tests_breaks extends gq_tests_seu_single;
                  env.stream.accepted_at[key_trigger],
                  norm_done
                  ));
-    if (env.stream.accepted_at[key_trigger] != norm_done ||
-        env.stream.accepted_at[key_sample0] != cal_done) begin
+    if (env.stream.accepted_at[key_trigger] + acceptance_delay() != norm_done ||
+        env.stream.accepted_at[key_sample0] + acceptance_delay() != cal_done) begin
       gq_log::error("the writes missed the cycles of the trigger and of sample 0");
       return;
     end
