@@ -9,7 +9,8 @@ model with configurable backpressure and error responses. A scoreboard
 compares every evaluation's features, scores and decisions with the C
 reference model over DPI-C, and a permit monitor measures every permit drop
 against its latency budget. A ready monitor compares ``s_axis_tready`` in
-every cycle with the model's stall rule. An uncorrectable error goes to the
+every cycle with the model, which keeps its own input slice and applies the
+stall rule and the stall bound at its output. An uncorrectable error goes to the
 model at its edge, and from the first planted one the model's armed flag is
 compared with the block's in every cycle. The bound checkers of ``dv/checkers`` carry the
 concurrent assertions and are compiled into every build. The hardest units
@@ -194,8 +195,8 @@ Top-level tests
    * - ``stream_overrun``
      - default
      - Twelve windows back to back at the full AXI rate. ``s_axis_tready``
-       falls, only ever on a closing beat 0, and beats wait longer than
-       ``STALE_LIMIT``. The idle and completion timers hold while a beat
+       falls while a closing beat 0 waits at the slice output, and beats
+       wait longer than ``STALE_LIMIT``. The idle and completion timers hold while a beat
        waits, so no fault of any kind is counted and every window of the
        burst has one evaluation with all cavities valid. ``EVAL_COUNT`` and
        the drained tick records hold every evaluation against the model.
@@ -219,8 +220,8 @@ Top-level tests
    * - ``stale_stall``
      - default
      - Six windows at the full AXI rate with ``STALE_LIMIT`` at 240, so
-       closing beats 0 wait with ``s_axis_tready`` low for longer than the
-       limit. The idle and completion timers hold in every such cycle, so
+       closing beats 0 wait at the slice output, with ``s_axis_tready`` low,
+       for longer than the limit. The idle and completion timers hold in every such cycle, so
        the model declares no stale fault, the fault counters and causes read
        zero, every evaluation from the burst on has all cavities valid, and
        the counters, causes, ``DISARM_CAUSE`` and the drained tick records
@@ -264,10 +265,11 @@ Top-level tests
      - default
      - Case 17. Windows at the full AXI rate, with the sequence skipping
        three windows after the second, so the third (W + 5) has the parity
-       of W + 1. Its closing beat 0 must wait on ``s_axis_tready`` until
-       after the evaluation of W has ended, although W + 3 was never held,
-       and no other beat may wait. ``DEADLINE`` is raised for the burst, so
-       the queued evaluations raise no miss.
+       of W + 1. Its closing beat 0 must wait at the slice output until
+       after the evaluation of W has ended, although W + 3 was never held.
+       The test takes the cycles it stood there and left from the model,
+       which finds them from ``s_axis_tready``. ``DEADLINE`` is raised for
+       the burst, so the queued evaluations raise no miss.
    * - ``order_lag``
      - default
      - The source of one cavity runs two windows behind the others, then
@@ -299,8 +301,9 @@ Top-level tests
        show the trigger taken in its cycle, ``DISARM_CAUSE`` changes at the
        edge that ends the cycle after it, ``FAULT_STALE``, ``FAULT_CAV``,
        ``FAULT_CAUSE`` and ``IRQ_STATUS`` read in its cycle and two cycles
-       later match the model, the beat is taken the same number of cycles
-       after the trigger every time, and no other beat waits.
+       later match the model, the beat leaves the slice the same number of
+       cycles after the trigger every time, and the beat behind it waits at
+       the port as long as it waits at the slice output.
    * - ``stall_edges``
      - default
      - After a pause that lets the network finish, three windows at the
@@ -318,11 +321,34 @@ Top-level tests
        once: a well-formed sample of a disabled cavity, a beat 0 with
        ``TLAST`` set, a packet with a cavity index past the build and a
        packet whose beat 1 lacks ``TLAST``. Each is taken as beat 0 and
-       waits exactly as long as the well-formed one, and no other beat
-       waits. The misframed ones raise their framing fault when accepted.
+       waits at the slice output exactly as long as the well-formed one, and
+       the beat behind a misframed one waits at the port as long. The
+       misframed ones raise their framing fault when accepted.
        ``FAULT_FRAME`` read in the cycle of the fault and three cycles
        later, ``DISARM_CAUSE`` read on either side of the edge of the event,
        ``MODULE_FAULT`` and ``DROPPED`` match the model.
+   * - ``stall_stuck``
+     - default
+     - Two copies of the history unit's voted release are upset in the cycle
+       of the release of window V, so the ingest keeps V's buffer. At the
+       closing instant of W = V + 1 a disabled cavity follows the first
+       cavity with a closing beat 0 numbered for V + 2, which waits at the
+       slice output for good. The other cavities' closes of W wait behind it,
+       so no evaluation runs and ``s_axis_tready`` stays 0 until the stall
+       bound. In the first stall ``SKEW_LIMIT`` lies beyond the bound and the
+       block is armed. In the second the skew declaration of the other
+       cavities triggers W 20 cycles before the bound cycle. The ready
+       monitor holds ``s_axis_tready`` to the model in every cycle, so the
+       bound cycle and the resumption (0 in the cycle after it, 1 in the
+       next) are exact. ``STATUS``, ``FAULT_STALE`` and ``DISARM_CAUSE`` read
+       in the cycle after the bound cycle and two cycles later, and
+       ``FAULT_STALE``, ``FAULT_CAV``, ``FAULT_CAUSE``, ``IRQ_STATUS``,
+       ``DISARM_CAUSE`` and ``DROPPED`` read after the stall, match the
+       model. W gets no evaluation in the first stall. Every score matches
+       the model, which gives W's evaluation in the second stall zero
+       features because it takes them after the bound cycle. The block must
+       refuse to arm before the refill after the first stall and arm after
+       it.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and

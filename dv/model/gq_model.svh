@@ -115,9 +115,22 @@ import "DPI-C" function int gqm_beat(
   longint cycle,
   int valid,
   int seq,
+  int cav,
   int last,
   int ready
 );
+import "DPI-C" function void gqm_port_sample(
+  longint cycle,
+  int cav,
+  int seq,
+  int pi,
+  int pq,
+  int fi,
+  int fq,
+  int ri,
+  int rq
+);
+import "DPI-C" function void gqm_hold_release(int index);
 
 // BLOCK MODEL RESULTS
 import "DPI-C" function int gqm_apb_read(
@@ -167,6 +180,12 @@ import "DPI-C" function int gqm_backstop_status();
 import "DPI-C" function int gqm_refill(int cav);
 import "DPI-C" function int gqm_digest(int bank);
 import "DPI-C" function int gqm_image_rows();
+import "DPI-C" function longint gqm_slice_exit(
+  longint port_cycle,
+  output longint head_cycle
+);
+import "DPI-C" function longint gqm_bound_due();
+import "DPI-C" function longint gqm_recovery_cycle();
 import "DPI-C" function string gqm_error();
 
 // S_AXIS_TREADY, AS GQM_TREADY RETURNS IT
@@ -185,4 +204,6 @@ localparam int GQM_BEAT_SAME_WINDOW = 4;
 localparam int GQM_BEAT_HELD = 5;
 localparam int GQM_BEAT_READING = 6;
 localparam int GQM_BEAT_OVERDUE = 7;
+localparam int GQM_BEAT_ROOM = 8;
+localparam int GQM_BEAT_BOUND = 9;
 /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,4 @@
-class gq_tests_breaks extends gq_tests_seu_single;
+class gq_tests_breaks extends gq_tests_stall;
   longint paused_distance;  // trigger reference cycle to the swap cycle of a paused swap
   int bank_waits;  // access cycles of a bank port write to the inactive bank, or -1
   int image_digest;
@@ -311,9 +311,12 @@ class gq_tests_breaks extends gq_tests_seu_single;
     return env.stream.target(k, c) + 2 * position + 1 + acceptance_delay();
   endfunction
 
-  // Cycles from the transfer of beat 1 at the port to the sample's acceptance.
+  // Cycles from the transfer of beat 1 at the port to the sample's acceptance at the input
+  // slice's output, as the model has it for the latest sample.
   function int acceptance_delay();
-    return 0;
+    longint head;
+    longint taken = gqm_slice_exit(env.stream.last_sample, head);
+    return taken < 0 ? 1 : int'(taken - env.stream.last_sample);
   endfunction
 
   task same_cycle_writes(int norm_cav, int norm_value, int cal_cav, int cal_value);
