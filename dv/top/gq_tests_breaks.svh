@@ -238,6 +238,8 @@ class gq_tests_breaks extends gq_tests_stall;
     while (env.stream.accepted_at[key_next] < 0 && vif.cycle < limit) @(negedge vif.clk);
     ref_w = env.stream.accepted_at[key_w];
     ref_next = env.stream.accepted_at[key_next];
+    if (ref_w >= 0) ref_w += acceptance_delay();
+    if (ref_next >= 0) ref_next += acceptance_delay();
     while ((env.sb.evals_seen == 0 || reference_cycle(
         env.sb.evals_seen - 1
     ) < ref_next) && vif.cycle < limit)
