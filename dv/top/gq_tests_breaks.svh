@@ -87,6 +87,7 @@ class gq_tests_breaks extends gq_tests_stall;
     longint done, limit;
     index = -1;
     env.stop_stream_at_window();
+    env.wait_cycles(8);  // the model takes the last window's trigger at the slice's output
     wait_after_decisions();
     env.write(gq_regs::IRQ_STATUS, 'h7FF);
     env.write(gq_regs::SWAP, bank);
@@ -238,8 +239,8 @@ class gq_tests_breaks extends gq_tests_stall;
     while (env.stream.accepted_at[key_next] < 0 && vif.cycle < limit) @(negedge vif.clk);
     ref_w = env.stream.accepted_at[key_w];
     ref_next = env.stream.accepted_at[key_next];
-    if (ref_w >= 0) ref_w += acceptance_delay();
-    if (ref_next >= 0) ref_next += acceptance_delay();
+    if (ref_w >= 0) ref_w += port_delay();
+    if (ref_next >= 0) ref_next += port_delay();
     while ((env.sb.evals_seen == 0 || reference_cycle(
         env.sb.evals_seen - 1
     ) < ref_next) && vif.cycle < limit)
@@ -310,16 +311,9 @@ class gq_tests_breaks extends gq_tests_stall;
   function longint accepted_cycle(int k, int c);
     int position = 0;
     foreach (env.stream.cavity_order[n]) if (env.stream.cavity_order[n] == c) position = n;
-    return env.stream.target(k, c) + 2 * position + 1 + acceptance_delay();
+    return env.stream.target(k, c) + 2 * position + 1 + port_delay();
   endfunction
 
-  // Cycles from the transfer of beat 1 at the port to the sample's acceptance at the input
-  // slice's output, as the model has it for the latest sample.
-  function int acceptance_delay();
-    longint head;
-    longint taken = gqm_slice_exit(env.stream.last_sample, head);
-    return taken < 0 ? 1 : int'(taken - env.stream.last_sample);
-  endfunction
 
   task same_cycle_writes(int norm_cav, int norm_value, int cal_cav, int cal_value);
     int last = env.stream.cavity_order[n_cav-1];
@@ -348,8 +342,8 @@ class gq_tests_breaks extends gq_tests_stall;
                  env.stream.accepted_at[key_trigger],
                  norm_done
                  ));
-    if (env.stream.accepted_at[key_trigger] + acceptance_delay() != norm_done ||
-        env.stream.accepted_at[key_sample0] + acceptance_delay() != cal_done) begin
+    if (env.stream.accepted_at[key_trigger] + port_delay() != norm_done ||
+        env.stream.accepted_at[key_sample0] + port_delay() != cal_done) begin
       gq_log::error("the writes missed the cycles of the trigger and of sample 0");
       return;
     end

@@ -238,7 +238,7 @@ class gq_tests_review extends gq_tests_cover;
                     swap_cycle - ref_cycle,
                     distance
                     ));
-    if (env.stream.frame_fault_at != wanted)
+    if (env.stream.frame_fault_at + port_delay() != wanted)
       gq_log::error($sformatf(
                     "%s: framing fault accepted in cycle %0d, wanted %0d",
                     what,
@@ -273,6 +273,14 @@ class gq_tests_review extends gq_tests_cover;
     expect_model(gq_regs::IRQ_STATUS, what);
   endtask
 
+  // Cycles from the transfer of a beat at the port to its acceptance at the input slice's
+  // output, as the model has it for the latest sample.
+  function int port_delay();
+    longint head;
+    longint taken = gqm_slice_exit(env.stream.last_sample, head);
+    return taken < 0 ? 1 : int'(taken - env.stream.last_sample);
+  endfunction
+
   // A lone beat 0 of the last cavity in the driver's order, accepted in the wanted cycle. The
   // cavity's sample follows it, and it is delayed by 16 to 182 cycles, so that the samples of
   // the other cavities keep their instant and those of the next one are at most 18 cycles late.
@@ -284,7 +292,7 @@ class gq_tests_review extends gq_tests_cover;
       gq_log::error($sformatf("no sample instant before cycle %0d for a framing fault", wanted));
       return 0;
     end
-    env.stream.delay_at[8*k+c] = int'(wanted - env.stream.target(k, c));
+    env.stream.delay_at[8*k+c] = int'(wanted - port_delay() - env.stream.target(k, c));
     env.stream.lone_beat0_at[8*k+c] = 1;
     return 1;
   endfunction
@@ -298,7 +306,7 @@ class gq_tests_review extends gq_tests_cover;
     wanted = vif.cycle + 300;
     if (!place_frame_fault(wanted)) return;
     read_at(gq_regs::STATUS, wanted + 2, value, done);
-    if (env.stream.frame_fault_at != wanted)
+    if (env.stream.frame_fault_at + port_delay() != wanted)
       gq_log::error(
           $sformatf(
           "framing fault accepted in cycle %0d, wanted %0d", env.stream.frame_fault_at, wanted));
