@@ -591,7 +591,10 @@ Top-level tests
        evaluation of W ends and waits in the sequencer's queue. A ``NORM``
        write of one cavity and a ``CAL`` write of another complete while
        it waits, each writing back the value it read, and ``EVAL_COUNT``
-       read after them must still show W running. ``SCORE`` of every cavity
+       read after them must still show W running. Both writes complete
+       within 33 cycles of their cavities' closing samples of W + 1, so the
+       features of those windows are zero although the windows stay valid.
+       ``SCORE`` of every cavity
        read right after each of the two evaluations ends matches the
        model, no deadline miss is counted, and both written ``REFILL``
        counts read 0 once no trigger or restart is within ``DEADLINE``.
