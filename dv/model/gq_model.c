@@ -8,7 +8,8 @@
 #include "gqm_regs.h"
 
 #define TICK_CYCLES 1332
-#define INIT_CYCLES 1024
+#define INIT_BANK_WORDS 512
+#define INIT_RING_LIMIT 1024
 #define CLEAR_KEY 0xC1EA5AFEu
 #define CLEAR_WINDOW 64
 #define TRIP_FIFO_DEPTH 16
@@ -16,6 +17,7 @@
 #define RECENT_TICKS 64
 #define WITHHOLD_LIMIT 32
 #define NEVER (-(1LL << 62))
+#define WRITE_SPAN 33 /* cycles after a closing sample in which a NORM or CAL write zeroes its window */
 
 /* input slice and stall bound */
 #define SLICE_ENTRIES 2
@@ -65,6 +67,13 @@ struct stream {
     uint16_t pending_window;
     int pending_invalid;
     int8_t pending_features[GQ_N_FEAT];
+
+    /* latest closed window, for the writes up to WRITE_SPAN cycles after it */
+    long long sample0_cycle;
+    long long close_cycle;
+    int close_saturations;
+    int closed_eval; /* evaluation that took it, or -1 */
+    int zeroed;
 };
 
 /* status bits and counts waiting for the edge that sets them */
@@ -109,6 +118,7 @@ struct evaluation {
     long long miss_cycle;            /* cycle of its deadline miss, or 0 */
     uint32_t index;                  /* t of the network */
     int flushed;                     /* recovered at the stall bound before its read ended */
+    int bank;
 };
 
 struct withhold {
@@ -230,6 +240,7 @@ struct model {
     long long last_refill_restart;
     long long refill_restart_cycle[GQ_MAX_CAV];
     uint32_t refill_before[GQ_MAX_CAV]; /* count before that restart */
+    long long write_break[GQ_MAX_CAV]; /* latest NORM or CAL write */
     int refill_free; /* ARM_STATUS bit 9 of the latest swap is free */
 
     /* arm monitor */
@@ -245,6 +256,10 @@ struct model {
     int swap_count;
     uint32_t swap_outcome; /* ARM_STATUS 12:8 */
     long long swap_cycle;
+    long long bank_restart; /* latest walk restart by a bank port write */
+    long long access_cycle; /* first access cycle of the open BANK_CMD, or NEVER */
+    uint32_t access_command;
+    int access_active; /* active bank as the open command compares it */
     int crc_known;
     uint32_t crc_result;
     long long ecc_cycle[3];
@@ -335,6 +350,16 @@ struct model {
 static struct model *model;
 
 /* HELPERS */
+
+/* the longest init pass: a bank, a post-mortem memory or the largest history ring */
+static long long init_cycles(void)
+{
+    long long ring = (long long)model->config.n_cav << model->config.n_layers;
+
+    if (ring > INIT_RING_LIMIT)
+        ring = INIT_RING_LIMIT;
+    return ring > INIT_BANK_WORDS ? ring : INIT_BANK_WORDS;
+}
 
 static void note_error(const char *message)
 {
@@ -747,9 +772,11 @@ static uint32_t compute_digest(int bank)
     return gq_net_digest(&model->config, (const uint8_t(*)[GQ_ROW_BYTES])model->bank[bank], registers, count);
 }
 
+/* Only a pending swap has a walk to restart. */
 static void walk_restart(void)
 {
-    model->crc_known = 0;
+    if (model->swap_pending)
+        model->crc_known = 0;
 }
 
 /* TIME AND STREAM */
@@ -1104,6 +1131,7 @@ static void evaluate(long long cycle)
     memset(eval, 0, sizeof(*eval));
     eval->ref_cycle = cycle;
     eval->index = model->eval_index;
+    eval->bank = model->active_bank;
     for (c = 0; c < model->withhold_count;) {
         if (model->withholds[c].index == model->eval_count) {
             eval->withheld |= (uint8_t)(1u << model->withholds[c].cav);
@@ -1120,6 +1148,8 @@ static void evaluate(long long cycle)
         int j;
 
         memset(features, 0, sizeof(features));
+        if (stream->pending && stream->pending_window == model->open_window)
+            stream->closed_eval = model->eval_count;
         if (valid) {
             memcpy(features, stream->pending_features, sizeof(features));
             eval->valid_mask |= (uint8_t)(1u << c);
@@ -1237,6 +1267,9 @@ static void close_window(int cav, uint16_t window, long long cycle)
         return;
     }
 
+    stream->close_cycle = cycle;
+    stream->closed_eval = -1;
+    stream->zeroed = model->write_break[cav] >= stream->sample0_cycle;
     gq_window_features(stream->window, raw);
     for (j = 0; j < GQ_N_FEAT; j++) {
         int saturated = 0;
@@ -1247,6 +1280,11 @@ static void close_window(int cav, uint16_t window, long long cycle)
                                                              &saturated);
         saturations += saturated;
     }
+    if (stream->zeroed) {
+        memset(stream->pending_features, 0, sizeof(stream->pending_features));
+        saturations = 0;
+    }
+    stream->close_saturations = saturations;
     if (saturations)
         counter_add(&model->sat_cav[cav], (uint32_t)saturations, cycle);
     stream->pending = 1;
@@ -1308,6 +1346,8 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
     model->pm_post = 64;
     model->weights_bank = -1;
     model->swap_cycle = NEVER;
+    model->bank_restart = NEVER;
+    model->access_cycle = NEVER;
     model->clear_cycle = NEVER;
     model->digest_cycle = NEVER;
     model->fell_cycle = NEVER;
@@ -1339,6 +1379,10 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
         model->fault_cav[c].cycle = NEVER;
         model->sat_cav[c].cycle = NEVER;
         model->refill_restart_cycle[c] = NEVER;
+        model->write_break[c] = NEVER;
+        model->stream[c].sample0_cycle = NEVER;
+        model->stream[c].close_cycle = NEVER;
+        model->stream[c].closed_eval = -1;
         model->decision[c].latch = 1;
         model->decision[c].record = -1;
         model->decision[c].cleared_cycle = NEVER;
@@ -1348,6 +1392,52 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
         for (j = 0; j < 3; j++)
             model->bs[c][j] = 0x7FFFFFFFu;
     }
+}
+
+/* A NORM or CAL write up to WRITE_SPAN cycles after a window's closing sample zeroes its
+   features and takes back its saturations. An evaluation that has already taken the window is
+   run again for the cavity with zero features. It rewrites only slot t of the history, so it
+   must be the latest evaluation, and its decision becomes free because it was taken with the
+   first score. */
+static void zero_closed_window(int cav, long long cycle)
+{
+    struct stream *stream = &model->stream[cav];
+    struct evaluation *eval;
+    int8_t zero[GQ_N_FEAT];
+    int k;
+
+    if (stream->zeroed || stream->close_cycle == NEVER || cycle > stream->close_cycle + WRITE_SPAN)
+        return;
+    stream->zeroed = 1;
+    if (model->sat_cav[cav].value >= (uint32_t)stream->close_saturations)
+        model->sat_cav[cav].value -= (uint32_t)stream->close_saturations;
+    stream->close_saturations = 0;
+    memset(stream->pending_features, 0, sizeof(stream->pending_features));
+    if (stream->closed_eval < 0)
+        return;
+
+    eval = &model->evals[stream->closed_eval];
+    if (eval->features[cav] == 0)
+        return;
+    if (stream->closed_eval != model->eval_count - 1 || eval->bank != model->active_bank) {
+        note_error("NORM or CAL write zeroes a window after a later evaluation or swap");
+        return;
+    }
+    memset(zero, 0, sizeof(zero));
+    load_weights();
+    eval->features[cav] = 0;
+    eval->scores[cav] = (int8_t)gq_net_eval(&model->config, &model->weights, &model->history[cav], eval->index,
+                                            zero, NULL);
+    if (!((eval->withheld >> cav) & 1)) {
+        model->score[cav] = eval->scores[cav];
+        eval->decided[cav] = (int8_t)model->score[cav];
+    }
+    eval->flags |= GQM_FLAG_DECISION_FREE;
+    k = 4 + cav / 4;
+    eval->tick[k] = (eval->tick[k] & ~(0xFFu << (8 * (cav % 4)))) | (uint32_t)(uint8_t)eval->scores[cav]
+                                                                         << (8 * (cav % 4));
+    eval->tick[8 + 2 * cav] = 0;
+    eval->tick[9 + 2 * cav] = 0;
 }
 
 static int is_protected(int addr)
@@ -1451,11 +1541,17 @@ static int bank_command(uint32_t command, long long cycle)
     int half = model->bank_addr & 1;
     int write = (command >> GQ_BANK_CMD_WRITE) & 1;
     int read = (command >> GQ_BANK_CMD_READ) & 1;
+    int active = model->active_bank;
     int k;
 
-    if (write == read || bank == model->active_bank) {
+    /* the bank is compared in the second cycle of the access phase */
+    if (model->access_cycle != NEVER)
+        active = model->access_active;
+    model->access_cycle = NEVER;
+
+    if (write == read || bank == active) {
         model->bank_status = 1;
-        if (write && !read && bank == model->active_bank) {
+        if (write && !read && bank == active) {
             disarm_at(GQ_CAUSE_PROT_BIT, cycle, cycle);
             walk_restart();
         }
@@ -1472,8 +1568,10 @@ static int bank_command(uint32_t command, long long cycle)
         }
         if (bank == model->weights_bank)
             model->weights_bank = -1;
-        if (model->swap_pending && bank == model->swap_target)
+        if (model->swap_pending && bank == model->swap_target) {
             walk_restart();
+            model->bank_restart = cycle;
+        }
     } else {
         for (k = 0; k < 8; k++) {
             const uint8_t *bytes = &model->bank[bank][row][32 * half + 4 * k];
@@ -1579,6 +1677,8 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
             if (norm_or_cal) {
                 refill_restart(cav, cycle);
                 invalidate_windows(cav);
+                model->write_break[cav] = cycle;
+                zero_closed_window(cav, cycle);
             }
             break;
         }
@@ -1722,6 +1822,17 @@ int gqm_bank_write(int bank, int row, int half, const int *data)
     return 0;
 }
 
+/* A bank command compares its bank in the second cycle of its access phase, so a swap at the
+   edge that ends the first one is seen by it. */
+void gqm_bank_access(long long cycle, int command)
+{
+    if (!enter(cycle))
+        return;
+    model->access_cycle = cycle;
+    model->access_command = (uint32_t)command;
+    model->access_active = model->active_bank;
+}
+
 static int take_sample(long long cycle, int cav, int seq, const int16_t *iq);
 
 int gqm_sample(long long cycle, int cav, int seq, int pi, int pq, int fi, int fq, int ri, int rq)
@@ -1803,9 +1914,11 @@ static int take_sample(long long cycle, int cav, int seq, const int16_t *iq)
         return hit;
     }
 
+    /* A NORM or CAL write completing in the cycle of sample 0 breaks the window too. */
     if ((number & 7) == 0) {
         stream->in_window = 1;
-        stream->current_invalid = 0;
+        stream->current_invalid = model->write_break[cav] == cycle;
+        stream->sample0_cycle = cycle;
     }
     stream->window[number & 7] = values;
     stream->accept_cycle = cycle;
@@ -1893,6 +2006,24 @@ int gqm_swap_effect(long long cycle)
         note_error("swap effect with no swap pending");
         return model->armed;
     }
+    if (model->access_cycle != NEVER && edge >= model->access_cycle &&
+        (model->access_command & 3u) == 1u << GQ_BANK_CMD_WRITE &&
+        (int)((model->bank_addr >> GQ_BANK_ADDR_BANK) & 1) == model->swap_target) {
+        char message[160];
+
+        snprintf(message, sizeof(message),
+                 "swap at the edge ending cycle %lld, in the access phase from %lld of a write to its target", edge,
+                 model->access_cycle);
+        note_error(message);
+    }
+    if (model->bank_restart != NEVER && edge >= model->bank_restart && edge <= model->bank_restart + 2) {
+        char message[160];
+
+        snprintf(message, sizeof(message),
+                 "swap at the edge ending cycle %lld, %lld edges after a bank port write restarted its walk", edge,
+                 edge - model->bank_restart);
+        note_error(message);
+    }
     computed = compute_digest(model->swap_target);
     changed = model->swap_target != model->active_bank;
     any_enabled = model->cav_en != 0;
@@ -1911,6 +2042,8 @@ int gqm_swap_effect(long long cycle)
 
     model->active_bank = model->swap_target;
     model->swap_pending = 0;
+    if (model->access_cycle != NEVER && edge <= model->access_cycle)
+        model->access_active = model->active_bank;
     model->crc_result = computed;
     model->crc_known = 1;
     if (changed)
@@ -2646,8 +2779,11 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             error = 1;
         else if (addr < GQ_R_SAT_CAV0)
             data = model->fault_cav[cav].value;
-        else if (addr < GQ_R_FAULT_CAUSE0)
+        else if (addr < GQ_R_FAULT_CAUSE0) {
             data = model->sat_cav[cav].value;
+            if (model->stream[cav].close_saturations && cycle <= model->stream[cav].close_cycle + WRITE_SPAN)
+                mask = 0;
+        }
         else if (addr < GQ_R_REFILL0)
             data = model->fault_cause[cav].value;
         else if (addr < GQ_R_SCORE0) {
@@ -2672,8 +2808,8 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             data = model->scratch;
             break;
         case GQ_R_STATUS:
-            data = (uint32_t)armed_in(cycle) << 1 | 1u;
-            mask = cycle - model->reset_cycle > INIT_CYCLES ? ~0xCu : ~0xDu;
+            data = (uint32_t)armed_in(cycle) << 1 | (uint32_t)(cycle >= model->reset_cycle + init_cycles() + 1);
+            mask = ~0xCu;
             break;
         case GQ_R_CAV_EN:
             data = model->cav_en;
@@ -2705,6 +2841,9 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
                    (uint32_t)model->swap_pending << 2 | (uint32_t)(model->swap_pending && model->swap_target) << 5 |
                    model->swap_outcome << 8 | (uint32_t)model->swap_count << 16;
             mask = ~(0x18u | (model->swap_pending ? 0u : 0x20u) | (model->refill_free ? 1u << 9 : 0u));
+            /* the walk a bank port write restarted is still running two cycles later */
+            if (model->swap_pending && cycle > model->bank_restart && cycle <= model->bank_restart + 2)
+                mask |= 1u << GQ_ARM_READY;
             break;
         case GQ_R_CRC_RESULT:
             data = model->crc_result;

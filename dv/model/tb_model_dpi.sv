@@ -93,6 +93,8 @@ module tb_model_dpi;
     gqm_hold_release(5);
     gqm_advance(now + 3);
     check(gqm_recovery_cycle() == -1 && gqm_bound_due() == -1, "no stall bound reached");
+    gqm_bank_access(now + 6, 2);
+    check(gqm_apb_write(32'h084, 2, now + 9) == 1, "read command to the active bank");
     check(gqm_error() == "", "no API misuse");
 
     if (failures == 0) $display("PASS model_dpi");

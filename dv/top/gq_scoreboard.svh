@@ -210,6 +210,13 @@ class gq_scoreboard;
     post(ev);
   endfunction
 
+  // The first access cycle of a BANK_CMD write, in which the command is known.
+  function void post_bank_access(longint cycle, int command);
+    gq_event ev = new(EV_BANK, cycle);
+    ev.data = command;
+    post(ev);
+  endfunction
+
   function void post_sample(longint cycle, int cav, int seq, int iq[6]);
     gq_event ev = new(EV_SAMPLE, cycle);
     ev.cav = cav;
@@ -403,6 +410,7 @@ class gq_scoreboard;
     case (ev.kind)
       EV_READ:  check_read(ev);
       EV_WRITE: apply_write(ev);
+      EV_BANK:  gqm_bank_access(ev.cycle, ev.data);
       // Samples go to the model by the cycle of their beat 1 at the port, and the model passes
       // them through its own input slice. It sees framing faults from the beats at the port.
       EV_SAMPLE: begin

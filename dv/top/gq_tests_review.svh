@@ -273,6 +273,14 @@ class gq_tests_review extends gq_tests_cover;
     expect_model(gq_regs::IRQ_STATUS, what);
   endtask
 
+  // Cycles from the transfer of a beat at the port to its acceptance at the input slice's
+  // output, as the model has it for the latest sample.
+  function int port_delay();
+    longint head;
+    longint taken = gqm_slice_exit(env.stream.last_sample, head);
+    return taken < 0 ? 1 : int'(taken - env.stream.last_sample);
+  endfunction
+
   // A lone beat 0 of the last cavity in the driver's order, accepted in the wanted cycle, so it
   // is presented at the port a cycle earlier and taken from the input slice in that cycle. The
   // driver's frame_fault_at is the port cycle. The cavity's sample follows it, and it is delayed
