@@ -1304,7 +1304,10 @@ trip by up to ``PERSIST`` evaluations.
      - a raised event disarms. A lost event needs the upset in the cycle of
        the event, so it takes two faults
    * - APB request registers (address, write data, strobes)
-     - the register or the value of one write in progress
+     - the register or the value of one write in progress. An address flip
+       that moves a write onto a normalization or calibration register
+       stores the data of the latest access to those registers, not the
+       write's own data
      - a protected write disarms and its changed value fails the digest at
        the next swap. A changed ``CLEAR_MASK`` value inside an open window
        can clear another cavity whose conditions are gone, which is not

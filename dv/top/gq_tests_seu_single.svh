@@ -492,7 +492,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     int index = choice == 2 ? APB_ADDRESS : APB_DATA;
     int addr = choice == 1 ? gq_regs::PERSIST : gq_regs::SCRATCH;
     int data, bitpos, taken_addr, taken_data, original, value, model, mask;
-    bit was_armed, armed;
+    bit was_armed, armed, cavity_target;
     string what;
 
     if (choice == 2) begin
@@ -537,7 +537,12 @@ class gq_tests_seu_single extends gq_tests_edges;
     gq_log::info($sformatf("%s: taken as 0x%08x to 0x%03x", what, taken_data, taken_addr));
     env.wait_cycles(4);
 
-    // The register written and the one meant must both read as the model has them.
+    // The register written and the one meant must both read as the model has them. The
+    // calibration and normalization registers take their data from a register of their own,
+    // so an address flip into them stores data the model cannot know, and that one register is
+    // not compared until the restore below rewrites it.
+    cavity_target = choice == 2 && taken_addr >= gq_regs::norm_off(0, 0);
+    if (cavity_target) free(taken_addr);
     env.read(taken_addr, value);
     if (taken_addr != addr) env.read(addr, value);
     sweep_state(what);
@@ -569,6 +574,7 @@ class gq_tests_seu_single extends gq_tests_edges;
     end
     if (protected_offset(taken_addr)) begin
       env.write(taken_addr, original);
+      if (cavity_target) unfree(taken_addr);
       if (taken_addr >= gq_regs::norm_off(0, 0)) env.wait_refill(all_cav);
     end
     env.wait_cycles(4);
