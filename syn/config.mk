@@ -61,9 +61,9 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = syn/cts_macro.tcl
 endif
 
-# The deepest ring came out of detailed routing 5.4 ps short of BC hold at its
-# macro write-data pins, so its hold repairs aim 20 ps past zero to leave room
-# for the routed parasitics.
-ifeq ($(GQ_UNIT),gq_hist_ring)
+# The deepest ring and the weight bank came out of detailed routing 5.4 ps and
+# 2.0 ps short of BC hold at their macro write-data pins, so their hold repairs
+# aim 20 ps past zero to leave room for the routed parasitics.
+ifneq ($(filter $(GQ_UNIT),gq_hist_ring gq_wstore_bank),)
 export HOLD_SLACK_MARGIN = 20
 endif

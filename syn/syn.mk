@@ -243,7 +243,12 @@ gl-e2e: $(GL_DIR)/Vtb_top
 # file and include folder, and both sides take the parameters of the default
 # build. eqy stops with an error on a partition it cannot prove.
 EQY_RENAME := gq_decide:rtl/ctrl/gq_decide.v:0730579 gq_permit:rtl/ctrl/gq_permit.v:a2a0f6a \
-  gq_trip_fifo:rtl/ctrl/gq_trip_fifo.v:0730579 gq_backstop:rtl/feature/gq_backstop.v:7d3830c
+  gq_trip_fifo:rtl/ctrl/gq_trip_fifo.v:0730579 gq_backstop:rtl/feature/gq_backstop.v:7d3830c \
+  gq_outsched:rtl/net/gq_outsched.v:0730579 gq_sample_calc:rtl/feature/gq_sample_calc.v:1aab576 \
+  gq_decimate:rtl/feature/gq_decimate.v:7d3830c
+# Submodules that a module instantiates, taken from the same commit on the gold side
+EQY_EXTRA_gq_outsched := rtl/prim/gq_tmr_reg.v rtl/prim/gq_tmr_copy.v rtl/prim/gq_vote3.v
+EQY_EXTRA_gq_sample_calc := rtl/feature/gq_cordic.v
 EQY_JOBS ?= 2
 eqy_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(EQY_RENAME))))
 
@@ -255,6 +260,7 @@ eqy-rename-%: syn/eqy/%.eqy rtl/build_default.f FORCE
 	@mkdir -p build/eqy/$*/gold/include
 	grep '^-G' rtl/build_default.f > build/eqy/$*/default.f
 	git show $(call eqy_field,$*,3):$(call eqy_field,$*,2) > build/eqy/$*/gold/$*.v
+	$(foreach file,$(EQY_EXTRA_$*),git show $(call eqy_field,$*,3):$(file) > build/eqy/$*/gold/$(notdir $(file));)
 	git archive $(call eqy_field,$*,3) rtl/include | tar -x --strip-components=2 -C build/eqy/$*/gold/include
 	eqy -f -j $(EQY_JOBS) -d build/eqy/$*/work syn/eqy/$*.eqy > build/eqy/$*/eqy.log 2>&1 \
 	  && grep -q 'DONE (PASS' build/eqy/$*/eqy.log \
