@@ -279,8 +279,8 @@ increments the cause counter and the cavity's ``FAULT_CAV`` counter, sets
 ``IRQ_STATUS.STREAM``, disarms the block (cause ``STREAM``), and makes the
 cavity wait. The sample that revealed a gap or order fault is not used to
 synchronize, even if its ``seq[2:0]`` is 0. A waiting cavity raises no
-further fault until it synchronizes again. Several cavities can fault in one
-cycle, and each counts.
+further fault until it synchronizes again, except at the stall bound (see
+Stall bound). Several cavities can fault in one cycle, and each counts.
 
 Samples of a disabled cavity are dropped with no check and no fault, and
 counted in ``DROPPED``.
@@ -347,8 +347,9 @@ is made again in the timer's next advancing cycle. A new ``STALE_LIMIT`` or
 completes, so a timer that is already at or above its new limit declares in
 that cycle, or in its first later advancing cycle.
 
-Because the skew timer runs through a stall, the open window always
-triggers and every stall of a legal stream ends. A well-formed stream loses
+Because the skew timer runs through a stall, the open window of a stall
+shorter than the stall bound always triggers and every stall of a legal
+stream ends. A well-formed stream loses
 nothing to this, because between the first and the last closing sample of a
 window it carries only closing samples of that window, and those never wait. The stall bounds
 the waiting triggers to two, so no trigger is lost however fast the stream
@@ -1163,7 +1164,7 @@ and probe I/Q kept from beat 0 until its beat 1, and the sequence number,
 data and flags of the sample handed to the feature front end and the
 backstop. The fault and drop pulses are single too. A stall that still does
 not end, for example after a release lost to two upset copies, ends at the
-stall bound (see Trigger).
+stall bound (see Stall bound).
 
 The sequencer's window, load and flip strobes, the window's layer and cavity
 and the load layer are decoded from the voted schedule in the same cycle and
