@@ -461,3 +461,152 @@ the last triggered window only.
      - The sample sees the open window as it stood at the start of its cycle
        and is an order fault, as the RTL and the model already did.
      - unit test ``overrun``
+
+Input slice, stall bound and control fixes
+------------------------------------------
+
+The ingest's control state was voted, a two-entry input slice was put ahead
+of the stream checks so that ``s_axis_tready`` comes from flops, and a stall
+bound was added so that a buffer that is never released cannot stop the
+stream for good. In the same change a ``NORM`` or ``CAL`` write was made to
+break a cavity's history like a stream fault, ``STATUS.INIT_DONE`` was made
+to wait for the post-mortem pass, and a bank port write was ordered against
+a swap. The specification text of all three parts was reviewed before the
+RTL landed, by a reviewer who read no RTL. Rows with severity "none" are
+cases that were worked through and held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 42 11 24 18
+
+   * - row
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - 42
+     - A release is lost to two upset copies, and the controller stops between
+       the two beats of the closing sample that waits for it. The slice holds
+       one beat, so ``s_axis_tready`` stays 1 and a bound that counts cycles
+       with ``s_axis_tready`` 0 never comes. The idle and completion timers
+       hold in every stall cycle, so the outage raises no fault.
+     - medium
+     - STALL_ROW_FIX
+     - STALL_ROW_COVER
+   * - 43
+     - During a legal wait the controller pauses between beat 0 and beat 1 of
+       the waiting sample. The idle timers of the other cavities hold until
+       the wait ends, and the port does not show that cycle.
+     - low
+     - Not fixed. The read schedule gives the release of an evaluation that
+       starts on a free network, but the model learns the end of a wait from
+       ``s_axis_tready`` and keeps the beat waiting until then.
+     - known issue, no test
+   * - 44
+     - An evaluation is part way through its read at the stall bound. The
+       flush kept the features it had taken, while the Windows rule, the tick
+       record and Refill gave three different answers.
+     - medium
+     - Validity follows the take. Cavities taken up to the bound cycle keep
+       their features and valid windows, the others use zero features and
+       have none. Refill names the flush as the exception.
+     - unit test ``hist`` (12 recovery cases), proof ``seq``, model self-test
+   * - 45
+     - A ``NORM`` write completes in the cycle after a window's trigger
+       reference cycle. Whether its closing sample and INT8 mapping use the
+       old or the new value was not given.
+     - medium
+     - A write from the window's sample 0 up to 33 cycles after its closing
+       sample stores the window as zeros and counts no saturation.
+     - unit test ``front`` (writes 1, 33 and 34 cycles after the closing
+       sample), ``default.norm_queued``
+   * - 46
+     - Four sentences contradicted the bound: a waiting cavity raising no
+       further fault, the open window always triggering, a release in
+       ``R + 1``, and a cross-reference to the wrong section.
+     - low
+     - All four name the stall bound as the exception.
+     - reading
+   * - 47
+     - A trigger arrives during the init pass, whose length was given only as
+       at most 1,024 cycles, so the start of its evaluation and its deadline
+       outcome could not be predicted.
+     - low
+     - Every pass has its length, ``STATUS.INIT_DONE`` reads 1 from cycle
+       ``P + 2``, and a held trigger starts after that cycle.
+     - ``default.init_done`` (the ``INIT_DONE`` cycle only)
+   * - 48
+     - A trigger whose reference cycle is 474 or 475 in the default build
+       starts in cycle 513 or 514 by the read schedule but after cycle 514 by
+       the init-pass text.
+     - low
+     - Open. The two texts differ by one cycle for these two reference
+       cycles.
+     - known issue, no test
+   * - 49
+     - A ``BANK_CMD`` write with partial strobes both had no effect and held
+       a pending swap.
+     - low
+     - The hold applies only to a ``BANK_CMD`` write with ``pstrb`` of 0xF.
+     - reading
+   * - 50
+     - A ``SWAP`` write completes during the init pass, and its walk reads
+       words that the pass then overwrites.
+     - low
+     - A walk starts and restarts only once the pass of its bank has
+       finished.
+     - reading
+   * - 51
+     - The latency targets count from the slice take, one cycle after the
+       transfer of beat 1 at the port.
+     - low
+     - The specification counts from acceptance at the slice output. The
+       backstop figures are also given from the port transfer.
+     - ``default.pd_residual``, ``default.dr_gap_backstop``,
+       ``default.trip_retrip``
+   * - 52
+     - A release arrives one cycle before the bound cycle, in it, or one cycle
+       after it.
+     - none
+     - The buffer is free from the cycle after its release, a release in the
+       bound cycle has no further effect, and one in ``R + 1`` frees nothing.
+     - unit test ``overrun`` (releases 4,093, 4,094 and 4,095 cycles into the
+       stall)
+   * - 53
+     - A skew declaration falls in the bound cycle.
+     - none
+     - It is the same stale fault, and the open window is dropped with no
+       trigger.
+     - unit test ``overrun``
+   * - 54
+     - Reset asserts with beat 0 in the slice and beat 1 at the port.
+     - none
+     - The slice is emptied by reset, and ``s_axis_tready`` is 0 until the
+       first cycle after reset.
+     - ``default.reset_mid_packet`` (a reset in mid-packet, not placed on
+       this exact beat pair)
+   * - 55
+     - A ``NORM`` write in the cycle of a trigger reference cycle, and in the
+       cycles either side, with a second window queued.
+     - none
+     - The Windows and Refill rules give the same outcome.
+     - ``default.norm_queued``
+   * - 56
+     - A bank port write to the target bank two cycles before, one before, at
+       and one after a swap.
+     - none
+     - The first three hold the swap until a new walk has finished. The last
+       is refused as a write to the active bank.
+     - ``default.bank_swap_order``, unit test ``ctrl``
+   * - 57
+     - A ``CAV_EN`` write completes in the bound cycle.
+     - none
+     - A cavity it disables still takes the bound fault, and the buffers
+       recover either way.
+     - reading
+   * - 58
+     - A stall bound during the init pass.
+     - none
+     - The earliest bound cycle is 4,097 cycles after reset, and the init pass
+       takes at most 1,024.
+     - reading

@@ -88,57 +88,50 @@ Upsets and error counting
   taken while still armed, because the disarm follows the failing cycle (see
   "Single upsets" in doc/interface.rst).
 - Counters, sticky status bits, the APB request registers, the sequencer's
-  latency counter, the ingest state, the backstop compare stage and the
-  digest walk's accumulator are single flops. ``seu_single`` upsets them one
-  bit at a time while armed and holds each outcome against "Single upsets" in
-  doc/interface.rst. The default build draws 6 of the 22 ingest flops, and
-  the small build flips all of them.
-- The APB request's valid and write flags and the beat-0 probe data have no
-  row in "Single upsets", so for them ``seu_single`` checks only the permits
-  and the armed state.
+  latency counter, the ingest's beat and sample data, the backstop compare
+  stage and the digest walk's accumulator are single flops. ``seu_single``
+  upsets them one bit at a time while armed and holds each outcome against
+  "Single upsets" in doc/interface.rst. The small build flips all 15 single
+  ingest flops while they hold a value in use, and the default build draws
+  some of them.
+- The skid entry of the input slice never holds a beat in a clean stream, so
+  ``seu_single`` always flips it while it is empty.
+- The APB request's valid and write flags have no row in "Single upsets", so
+  for them ``seu_single`` checks only the permits and the armed state.
+- An address flip that moves a write onto a normalization or calibration
+  register stores the data of the latest access to those registers, because
+  they are written from a data register of their own. "Single upsets" allows
+  it, and ``seu_single`` then leaves that register out of the comparison
+  until its restore.
 - ``seu_single`` turns assertions off for 8 cycles after a flip of the APB
   valid flag, because the flip raises ``pready`` with ``psel`` low, which
   ``gq_apb_chk`` forbids. Assertions are also off from a latency flip until
   ``MAX_LATENCY`` is cleared, and from an ingest flip until the block agrees
   with the model again.
 - The APB command and error flops were not upset.
-- ``small.seu_single`` fails and is listed in ``KNOWN_FAIL``, because three
-  single ingest flops do more than the ingest row of "Single upsets" allows
-  (one stream fault or one wrong window). The three flops are these:
-
-  - An upset of ``ing_held_q`` stalls the stream for good. ``s_axis_tready``
-    stays low, no evaluation follows, and no fault, miss or disarm is raised,
-    so an armed block keeps its permits up while the network and the backstop
-    see no data. This is the most serious weakness known.
-  - An upset of ``ing_open_q`` triggers the last window again. The result is
-    one evaluation too many, a refill restart and a failing
-    ``a_one_trigger_per_window``.
-  - An upset of ``ing_have_q`` changes the features of a valid window.
-
-- A probe of the default build, outside the suite, found two more ingest
-  flops outside "Single upsets". An upset of ``ing_trig_win_q`` makes every
-  cavity's next closing sample an order fault and loses that window. An upset
-  of ``ing_b0_cav_q`` moves a sample to another cavity, with a gap fault on
-  one and an order fault on the other.
-- The ingest's trigger flops (``ing_trig``, ``ing_trig_slot``,
-  ``ing_trig_valid``) and its open-window state are single. One upset there
-  can drop an evaluation, add one that repeats the last window, or run one on
-  the other window buffer. No deadline miss follows, the refill counts stay
-  full and the block stays armed, so the rings take a missing or repeated
-  window as consecutive (see "Single upsets" in doc/interface.rst). A
-  simulation probe of ``gq_ingest``, ``gq_seq`` and ``gq_refill`` with two
-  cavities, not kept, showed all three cases. Triplicating the ingest's
-  control state is a change that has not been made.
-- The release strobe ``hs_feat_release`` of ``gq_hist`` is single too. By
-  reading, a false release frees a waiting window buffer early when the
-  stream runs ahead of the network.
+- By reading only, a flip of a sample's slot bit could change a second
+  window in a stream that runs ahead of the network. No test places it.
+- A release lost to two upset copies leaves every later window buffer
+  released one evaluation late, because releases free the buffers in trigger
+  order. At 2 MS/s nothing stalls, so this lasts until reset, as the
+  specification states.
+- ``seu_voted`` sends one register draw in sixteen to the history unit's
+  release group, so that group takes far more single-copy upsets than any
+  other and the other units fewer than before.
+- The features handed to the post-mortem buffer (``hs_feat_vld``,
+  ``hs_feat_use_cav``, ``hs_feat_use``) are single flops. One upset changes
+  one cavity's features in one tick record, as "Single upsets" states.
+- The swap hold of a bank port write comes from the APB access-phase flops of
+  ``gq_regs``, which are single. An upset there at a boundary can drop the
+  hold for one cycle, and the bank-changing swap it lets through never arms.
+- The write flags of ``gq_feature`` that zero a window across a ``NORM`` or
+  ``CAL`` write are single flops, listed in "Single upsets" with the other
+  front-end data.
 - A trigger dropped from the voted queue (two upset copies) raises its miss
   at once. The rings then take the windows either side of it as consecutive
   while every refill count stays full, so the host can re-arm on a receptive
   field with a missing window. The case is open in section "Decisions,
   deadline monitor and order check" of doc/design_review.rst.
-- After such a dropped trigger the ingest releases each window buffer one
-  evaluation late until reset. This was found by reading only.
 - Each ``gq_tmr_reg`` has one voter, which feeds the repair of all three
   copies, and one ``gq_vote`` serves the three decision copies. A glitch on a
   voter output at the clock edge therefore loads every copy. This is outside
@@ -153,11 +146,26 @@ Upsets and error counting
 Stream and ingest
 -----------------
 
-- A ``NORM`` or ``CAL`` write restarts the refill of its cavity but does not
-  exclude evaluations triggered before it, as the specification does for
-  stream faults. With a second window queued, the first armed receptive field
-  can therefore hold one window normalized before the write. This was found
-  by reading.
+- A ``CAV_EN`` write that enables a cavity again while an evaluation
+  triggered before it is queued, with a valid window from before the
+  disable, lets that evaluation count toward the refill once. This was found
+  by reading and is not tested.
+- A window zeroed by a ``NORM`` or ``CAL`` write after its trigger reference
+  cycle keeps its valid bit in the tick record, so a record can show a valid
+  window with zero features.
+- The cycle in which the backstop's dissipated power takes ``KF``, ``KR`` and
+  ``KU`` relative to a sample's acceptance is not specified.
+- A protected register write in the cycle in which a swap takes effect lets
+  the swap record a digest of the old register values. The flag stays clear,
+  so the block is safe, but ``CRC_RESULT`` does not describe the registers.
+- A ``SKEW_LIMIT`` above about 1,400 cycles lets a stall behind an open window
+  whose cavity stopped reach the stall bound, which then treats it as a stale
+  stream. This is fail-safe.
+- The stall bound has no cavity to fault when no cavity is enabled. It then
+  recovers the buffers with no fault and no disarm, as specified.
+- The read schedule and the init-pass text give starts one cycle apart for a
+  trigger whose reference cycle is 474 or 475 in the default build (row 48
+  of doc/design_review.rst).
 - A pause of two windows is longer than the completion limit at the reset
   ``SKEW_LIMIT`` (1,332 + 192 cycles), so every cavity faults stale, as the
   specification requires. ``burst_catchup`` therefore raises ``SKEW_LIMIT``
@@ -167,13 +175,16 @@ Stream and ingest
   ahead by the modular window compare, so its closing sample opens a new
   window. The healthy cavities take order faults for as long as that source
   runs.
-- ``s_axis_tready`` depends combinationally on ``s_axis_tdata``, because the
-  stall rule compares the sequence number of a closing beat 0 with the held
-  window buffers. The path from a stream input to its ready is combinational.
-- The ingest's window-buffer sequence registers (``ing_held_win_q``) and the
-  sequence and cavity registers of beat 0 (``ing_b0_seq_q``,
-  ``ing_b0_cav_q``) have no reset. They are data registers, written before
-  they are read.
+- ``s_axis_tready`` is the AND of the reset synchronizer's port copy and the
+  vote of the three copies of the slice's full flag, so it comes from flops
+  through two gate levels rather than from a single flop. No stream input
+  reaches it (``make synth SYN_UNIT=gq_ingest``).
+- The input slice's beat words, the sequence number and probe data of beat 0
+  and the sample outputs have no reset. They are data registers, written
+  before they are read.
+- The history unit's flush strobe ``sq_flush`` is combinational from the
+  recovery pulse into the feature mux and the release vote. It was timed only
+  inside the units laid out alone.
 
 Checkers and proofs
 -------------------
@@ -220,9 +231,9 @@ Checkers and proofs
 - The sequencer's saturating age and latency counters saturate only while no
   trigger waits, and their value is then discarded, so no test can see the
   saturation.
-- The sequencer's trigger ages and latency counters and the deadline timers
-  take their width from ``GQ_OFS_W``, the name of the trip record's cycle
-  offset width, rather than a width of their own.
+- The flush is proved only at the ``seq`` proof's size (2 cavities, 16
+  channels, 4 layers). The history unit's use of the flush mark is checked by
+  the ``hist`` unit test, not proved.
 - The schedule checkers follow a withheld decision, a lost trigger and a pass
   flip only when the testbench reports them. From a reported pass flip to the
   end of that evaluation they excuse the datapath's tags and constant halves,
@@ -250,6 +261,41 @@ Reference model and testbench
   disabled cavity or a misframed packet, never from an enabled cavity.
 - The ``overrun`` unit test checks the pin against its own stream reference,
   which was written alongside the RTL and is not independent of it.
+- Where a waiting beat's read may end while the slice has room behind it, the
+  port does not show when the beat left the slice. The model keeps it waiting
+  until the port decides, so the idle and completion timers of such a stream
+  could fire later in the model than in the block. Only the well-formed case
+  of ``stall_misframe`` has such a beat, and no timer is near its limit there.
+- At the stall bound the model takes every evaluation to have started at
+  latency 39 on a free network. A flushed evaluation that waited could keep
+  features in the model that the block zeroes. The flushed evaluation of
+  ``stall_stuck`` starts on a free network.
+- No top-level test reaches the stall bound while an evaluation is part way
+  through its read. The partial flush is checked by the ``hist`` unit test and
+  the model's self-test only.
+- The specification fixes the release of an evaluation that starts on a free
+  network, but the model leaves every read free to end up to latency
+  ``DEADLINE`` + 64 and learns its end from ``s_axis_tready``. A block that
+  released late within that bound passes the ready monitor.
+- A testbench that holds the model behind the port (``model_lag`` in the
+  ``edges`` tests) gets ``s_axis_tready`` predicted with every unprocessed
+  beat leaving the slice, or either value where the stall rule could stop one.
+- The model reports a swap inside the access phase of a bank port write to its
+  target, or within two edges after it, through ``gqm_error``, so the
+  scoreboard prints it as a model misuse rather than a register mismatch.
+- ``SAT_CAV`` is not compared for 33 cycles after a closing sample with
+  saturations, because the specification does not say when the block counts
+  and the model takes the count back when a write zeroes the window.
+- A ``NORM`` or ``CAL`` write that zeroes a window already used by a later
+  evaluation (possible only with windows less than 33 cycles apart) is
+  reported by the model as an error, not modelled.
+- The model does not check that a protected or ``SWAP`` write one or two
+  cycles before a boundary holds the swap.
+- The arming swap of ``norm_queued`` tells a wrongly counted evaluation apart
+  only if both written cavities have one. The ``REFILL`` reads are the
+  per-cavity check.
+- ``norm_queued``, ``bank_swap_order``, ``init_done`` and ``stall_stuck`` run
+  on the default build only.
 - The stall tests take the trigger reference cycle from the drained tick
   records and assume a fixed distance from it to the end of a plain
   evaluation.
@@ -307,24 +353,18 @@ Reference model and testbench
 RTL, by reading
 ---------------
 
-- ``STATUS.INIT_DONE`` is built from the history and weight-store init passes
-  only, not the post-mortem pass that the specification also counts. The
-  passes are all 512 cycles long, so no test can tell.
-- A bank-port write to the target bank granted in the cycle of a swap or the
-  cycle before takes effect without restarting the walk. ``CRC_RESULT`` and
-  ``ARM_STATUS`` bit 8 then describe contents that the bank no longer holds.
-  A bank-changing swap never arms, so the block stays safe.
-- Naming does not follow the house style everywhere. ``gq_decide``,
-  ``gq_permit``, ``gq_trip_fifo`` and ``gq_arm`` have state without the unit
-  prefix, and ``gq_backstop`` uses the stage suffix ``_b1``. The release
-  logic of ``gq_ingest`` and some sequencer registers use abbreviations.
-- Constants do not follow the house style everywhere. The schedule constants
-  ``P0``, ``PN`` and ``AGE_NEW`` are repeated in ``gq_seq``, ``gq_outsched``
-  and ``gq_deadline``, and a few widths are bare numbers (the sequencer's
-  ``C_PRE_WAIT`` and the top's trip-count width).
+- ``default.init_done`` cannot tell which init pass ``STATUS.INIT_DONE``
+  waits for, because the bank, post-mortem and history passes all take 512
+  cycles in the default build.
+- A few widths in ``gq_top`` are still bare numbers (the 32-bit register
+  words, the 64-bit ports, ``fe_sat_cnt``, ``pm_rd_word``, ``pm_header`` and
+  ``permit_sum``), and ``gq_pm`` and ``gq_regs`` define the trip-record and
+  count widths locally.
+- Instance names inside ``gq_arm`` (such as ``u_prev_bank``) and some unit
+  ports keep their abbreviations, because the upset agent and the tests reach
+  them by name.
 - Two testbench tasks (``tb_preset`` in ``gq_regs_cnt``, ``tb_upset`` in
-  ``gq_tmr_copy``) and the ``arm_swap_done`` flop, read by the checkers only,
-  sit in the RTL.
+  ``gq_tmr_copy``) sit in the RTL, inside ``ifndef SYNTHESIS``.
 - ``ing_smp_cav`` in ``gq_ingest`` has no reset. It is qualified by its valid
   bit.
 
@@ -338,6 +378,6 @@ Tools
   (``-fno-dfg``), because its one-hot tables for the SECDED syndromes made
   g++ 12 take about 4 GB and over half a minute for each of two files of the
   small build. Without the optimizer the trip FIFO's rank chain
-  (``rise_rank`` in ``gq_trip_fifo``) is reported as a combinational loop
+  (``tf_rise_rank`` in ``gq_trip_fifo``) is reported as a combinational loop
   (UNOPTFLAT), which ``dv/top/top.vlt`` waives for the simulation builds
   only. ``make lint`` and the unit and mutant builds keep the optimizer.
