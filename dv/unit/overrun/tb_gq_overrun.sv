@@ -888,9 +888,9 @@ module tb_gq_overrun;
       guard++;
       if (guard > 100000) $fatal(1, "dropped trigger: three triggers never came");
     end
-    if (!u_seq.sq_tq1_q) $fatal(1, "dropped trigger: the third trigger is not waiting second");
-    u_seq.u_tq1.u_copy_a.tb_upset($bits(u_seq.u_tq1.u_copy_a.state_q) - 1);
-    u_seq.u_tq1.u_copy_b.tb_upset($bits(u_seq.u_tq1.u_copy_b.state_q) - 1);
+    if (!u_seq.sq_queue1_q) $fatal(1, "dropped trigger: the third trigger is not waiting second");
+    u_seq.u_queue1.u_copy_a.tb_upset($bits(u_seq.u_queue1.u_copy_a.state_q) - 1);
+    u_seq.u_queue1.u_copy_b.tb_upset($bits(u_seq.u_queue1.u_copy_b.state_q) - 1);
     drop_cycle = cycle;
     ref_cycle = closes_sent[2];
     guard = 0;
