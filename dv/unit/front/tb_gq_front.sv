@@ -654,7 +654,7 @@ module tb_gq_front;
   longint tb_span_close[2][N_CAV];
   int zeroed_windows;
   int touch_cav;  // cavity of the planned touch, -1 for none
-  int touch_sample0;  // 0 with beat 0 of sample 0, 1 with its beat 1, -1 neither
+  int touch_sample0;  // cycles after beat 0 of sample 0 is sent, -1 for none
   bit touch_on_close;  // touch_offset cycles after the closing sample
   int touch_offset;
   int touch_due_cav;
@@ -1372,10 +1372,12 @@ module tb_gq_front;
     drain(200);
 
     // NORM and CAL writes one cycle before sample 0, at it, and 1, 33 and 34
-    // cycles after the closing sample, each on its own window
+    // cycles after the closing sample, each on its own window. Sample 0 is
+    // accepted when its beat 1 leaves the input slice, two cycles after its
+    // beat 0 is sent.
     begin
       automatic int from_close[5] = '{0, 0, 1, 1, 1};
-      automatic int offsets[5] = '{0, 1, 1, FEAT_WRITE, FEAT_WRITE + 1};
+      automatic int offsets[5] = '{1, 2, 1, FEAT_WRITE, FEAT_WRITE + 1};
       int zeroed_before;
       zeroed_before = zeroed_windows;
       while ((seq & 7) != 0) begin
