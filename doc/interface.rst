@@ -202,8 +202,7 @@ the next cycle is ``n + a - t``, where ``a`` is 1 when a beat is transferred at
 the port in the cycle (``s_axis_tvalid`` and ``s_axis_tready`` both 1) and
 ``t`` is 1 when the beat at the slice output is taken. The beat at the slice
 output is the oldest beat held. It is taken in every cycle in which ``n`` is
-at least 1, unless it waits under the stall rule (see Trigger) or the cycle is
-the bound cycle of a stall (see Stall bound).
+at least 1, unless it waits under the stall rule (see Trigger).
 
 Everywhere else in this document, a beat is accepted in the cycle in which it
 is taken from the slice, and the stream checks, timers, stall cycles and
@@ -383,16 +382,16 @@ ahead of the waiting beat at the large build's latency of up to about 780
 cycles each, and the 64-cycle read of the window buffer. A stall that lasts
 much longer means that a buffer will not be released, for example after a
 lost release, and it would stop the stream for good. The block therefore
-bounds it at ``GQ_STALL_LIMIT`` = 4,096 cycles, the next power of two above
-the legal stall.
+bounds it at ``GQ_STALL_LIMIT`` = 4,096 stall cycles, the next power of two
+above the legal stall.
 
-We number the consecutive cycles after reset in which ``s_axis_tready`` is 0,
-from 1 in the first cycle of a run. The number restarts at 1 after a cycle
-with ``s_axis_tready`` 1 and after the bound cycle. The bound cycle is the
+We number the consecutive stall cycles after reset (see Trigger), from 1 in
+the first stall cycle of a run. The number restarts at 1 after a cycle that
+is not a stall cycle and after the bound cycle. The bound cycle is the stall
 cycle numbered 4,096. In it:
 
-* the beat at the slice output waits whatever the stall rule says, so no beat
-  is accepted,
+* the beat at the slice output waits, as in every stall cycle, so no beat is
+  accepted,
 * every enabled cavity is declared stale, synchronized or waiting, and takes
   one stale fault with all of its effects (the ``FAULT_CAUSE[c]`` stale bit,
   ``FAULT_STALE``, ``FAULT_CAV[c]``, ``IRQ_STATUS.STREAM``, a disarm of cause
@@ -431,9 +430,17 @@ already free. Every enabled cavity takes its stale fault in ``R``, so every
 evaluation triggered before ``R`` leaves its refill count at 0 whatever its
 valid windows (see Refill).
 
+The count looks at the waiting beat and not at ``s_axis_tready``, because
+a controller that stops after the beat leaves it alone in the slice.
+``s_axis_tready`` follows the slice fill in every cycle of a stall, the bound
+cycle included. It is 1 while the slice holds only the waiting beat and 0
+once a second beat has been transferred, so a stall behind a lone beat 0
+reaches the bound with ``s_axis_tready`` at 1 throughout.
+
 In the cycle after the bound cycle the waiting beat meets free buffers and is
-taken, so ``s_axis_tready`` is 0 in that cycle (numbered 1 of a new run) and 1
-in the next. The cavities synchronize again on the stream's next opening
+taken, and that cycle is not a stall cycle. ``s_axis_tready`` is 0 in it when
+the slice holds two beats and 1 when it holds one, and it is 1 in the next
+cycle. The cavities synchronize again on the stream's next opening
 samples, the refill counts start from 0, and the block can be armed again
 once every enabled cavity has refilled, as after any stale fault.
 
@@ -1534,5 +1541,6 @@ stall bound and a stale declaration of the same cavity      one stale fault
 stall bound and a release of a window buffer                the buffers recover, the release has no further
                                                             effect
 stall bound and the last expected cavity's declaration      no trigger, the open window is dropped
-stall bound and a beat that need not wait                   the beat waits and is taken in the next cycle
+release of the waiting beat's buffer in stall cycle 4,095   the beat is taken in the next cycle, and no bound
+                                                            cycle follows
 ==========================================================  ====================================================
