@@ -766,7 +766,13 @@ Unit tests
        a closing beat with a corrupt sequence number and a silent cavity,
        both released by the skew timer in a stall, idle limits reached as a
        stall starts and one cycle before, ``STALE_LIMIT`` lowered below the
-       count outside and inside a stall, and misframed closing beats. A
+       count outside and inside a stall, and misframed closing beats. The
+       stall bound cases number the stall cycles of a closing beat 0 that
+       waits for good. A release two or one cycles before the 4,096th stall
+       cycle ends the stall with no bound. A release in that cycle, no
+       release, a skew declaration in it, and a lone waiting beat whose
+       beat 1 is held back, so that ``s_axis_tready`` stays 1, all reach
+       the bound in exactly that cycle. A
        random stream of four cavities with bursts, pauses, lost, repeated
        and corrupted samples, framing errors and limit writes must produce
        every kind of stale declaration, a skew declaration in a stall and a

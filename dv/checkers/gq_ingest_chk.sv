@@ -53,13 +53,10 @@ module gq_ingest_chk #(
     if (!rst_n && settled) a_ready_in_reset : assert (!s_axis_tready);
   end
 
-  a_wait_two_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) stall && !stall_bound |-> in_beat0 &&
-                   head_pos == 3'd7 && held[head_win[0]] && slot_win != head_win);
-
   // INPUT SLICE
   // The slice is followed from the port alone: every transferred beat comes
-  // out unchanged and in order, and ready is low exactly while two are held.
+  // out unchanged and in order, ready is low exactly while two are held, and
+  // the beat at the output waits exactly when the stall rule says so.
   logic [64:0] slice_beats[$];
 
   always @(posedge clk or negedge rst_n) begin
@@ -81,24 +78,28 @@ module gq_ingest_chk #(
     if (rst_n) begin
       a_ready_from_count : assert (s_axis_tready == (slice_beats.size() < 2));
       a_taken_when_free : assert (beat_taken == (slice_beats.size() > 0 && !stall));
+      a_wait_by_rule :
+      assert (stall == (slice_beats.size() > 0 && in_beat0 && head_pos == 3'd7 &&
+                        held[head_win[0]] && slot_win != head_win));
     end
   end
 
   // STALL BOUND
-  // Cycles of ready low are counted from the port. The recovery pulse follows
-  // the last of STALL_LIMIT such cycles by one cycle, with every enabled
-  // cavity stale, no trigger and both buffers free.
-  int               low_run;
+  // Consecutive waiting cycles are counted whatever the slice fill, because a
+  // lone waiting beat leaves ready high. The recovery pulse follows the last
+  // of STALL_LIMIT such cycles by one cycle, with every enabled cavity stale,
+  // no trigger and both buffers free.
+  int               stall_run;
   logic             bound_q;
   logic [N_CAV-1:0] enabled_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      low_run <= 0;
-      bound_q <= 1'b0;
+      stall_run <= 0;
+      bound_q   <= 1'b0;
     end else begin
-      bound_q <= !s_axis_tready && low_run == STALL_LIMIT - 1;
-      low_run <= (!s_axis_tready && low_run < STALL_LIMIT - 1) ? low_run + 1 : 0;
+      bound_q   <= stall && stall_run == STALL_LIMIT - 1;
+      stall_run <= (stall && stall_run < STALL_LIMIT - 1) ? stall_run + 1 : 0;
     end
   end
 
@@ -107,9 +108,9 @@ module gq_ingest_chk #(
   a_recover_at_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ing_recover == bound_q);
 
-  a_bound_cycle_from_port :
-  assert property (@(posedge clk) disable iff (!rst_n) stall_bound ==
-                   (!s_axis_tready && low_run == STALL_LIMIT - 1));
+  a_bound_cycle_from_run :
+  assert property (
+      @(posedge clk) disable iff (!rst_n) stall_bound == (stall && stall_run == STALL_LIMIT - 1));
 
   a_recover_stales_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) ing_recover |-> ing_flt_stale == enabled_q);
@@ -139,8 +140,8 @@ module gq_ingest_chk #(
   // closing beat of the other window of its parity too. A window that has
   // just triggered is counted one cycle after its trigger pulse.
   a_stall_needs_held_window :
-  assert property (@(posedge clk) disable iff (!rst_n) stall &&
-                   !stall_bound |-> outstanding > 0 || open || ing_trig);
+  assert
+      property (@(posedge clk) disable iff (!rst_n) stall |-> outstanding > 0 || open || ing_trig);
 
   // STALE TIMERS
   // The per-cavity timers sit in generate blocks of the bound module, so they

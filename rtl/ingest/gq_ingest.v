@@ -134,10 +134,11 @@ module gq_ingest (
   assign s_axis_tready = rst_port_n && !ing_skid_valid_q;
   assign port_take = s_axis_tvalid && s_axis_tready;
 
-  // The bound is reached in the last of GQ_STALL_LIMIT cycles with ready low.
-  assign stall_bound = ing_skid_valid_q && ing_stall_count_q == STALL_LAST;
-  assign ing_stall_count_d = (ing_skid_valid_q && !stall_bound) ?
-      ing_stall_count_q + 1'b1 : {GQ_STALL_W{1'b0}};
+  // Count waiting cycles rather than cycles with ready low, because a lone
+  // beat 0 can wait with the skid entry empty and ready high.
+  assign stall_bound = stall && ing_stall_count_q == STALL_LAST;
+  assign
+      ing_stall_count_d = (stall && !stall_bound) ? ing_stall_count_q + 1'b1 : {GQ_STALL_W{1'b0}};
 
   assign beat_taken = ing_head_valid_q && !stall;
   assign head_load = !ing_head_valid_q || beat_taken;
@@ -218,10 +219,9 @@ module gq_ingest (
   assign in_beat1 = ing_state_q == ST_BEAT1;
 
   // A closing beat 0 waits while its slot holds another window, and the idle
-  // and completion timers hold meanwhile. In the bound cycle the beat waits
-  // too, so the recovery meets no sample.
-  assign stall = (ing_head_valid_q && in_beat0 && head_pos == POS_CLOSE && ing_held_q[head_slot] &&
-                  ing_held_win_q[head_slot] != head_win) || stall_bound;
+  // and completion timers hold meanwhile.
+  assign stall = ing_head_valid_q && in_beat0 && head_pos == POS_CLOSE && ing_held_q[head_slot] &&
+      ing_held_win_q[head_slot] != head_win;
 
   // FRAMING
   reg [GQ_SEQ_W-1:0] ing_b0_seq_q;

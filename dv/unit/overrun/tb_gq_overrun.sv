@@ -16,7 +16,7 @@ module tb_gq_overrun;
   localparam int TICK = 1332;
   localparam int SAMPLE_GAP = TICK / 8;
   localparam int REFILL_W = N_LAYERS + 1;
-  localparam int STALL_LIMIT = 4096;  // cycles of ready low that end a stall
+  localparam int STALL_LIMIT = 4096;  // consecutive stall cycles that end a stall
 
   // CLOCK, RESET AND WATCHDOG
   logic   clk;
@@ -373,9 +373,9 @@ module tb_gq_overrun;
   bit want_slot;
   bit ref_stall;  // the cycle just stepped was a stall cycle
   beat_t ref_slice[$];  // beats in the input slice, the output first
-  int ref_low_run;  // consecutive cycles of ready low, restarted by the bound
-  int ref_low_max;
-  longint ref_low_start;  // first cycle of the latest run of ready low
+  int ref_stall_run;  // consecutive stall cycles, restarted by the bound
+  int ref_stall_max;
+  longint ref_stall_start;  // first cycle of the latest run of stall cycles
   longint ref_bound_cycles[$];
   int ref_bound_faults;
   int ref_skew_at_bound;  // skew declarations that fell in a bound cycle
@@ -423,8 +423,8 @@ module tb_gq_overrun;
     want_slot = 0;
     ref_stall = 0;
     ref_slice.delete();
-    ref_low_run  = 0;
-    want_recover = 0;
+    ref_stall_run = 0;
+    want_recover  = 0;
   endtask
 
   task automatic ref_compare();
@@ -462,7 +462,6 @@ module tb_gq_overrun;
   task automatic ref_step();
     beat_t             head;
     bit                head_valid;
-    bit                low;
     bit                bound;
     bit                take;
     logic  [     15:0] bus_seq;
@@ -493,7 +492,7 @@ module tb_gq_overrun;
 
     ref_compare();
 
-    // Input slice and stall bound
+    // Input slice
     if (s_axis_tready !== (ref_slice.size() < 2))
       $fatal(
           1,
@@ -504,25 +503,26 @@ module tb_gq_overrun;
       );
     head_valid = ref_slice.size() > 0;
     head = head_valid ? ref_slice[0] : '{default: 0};
-    low = ref_slice.size() == 2;
-    ref_low_run = low ? ref_low_run + 1 : 0;
-    if (ref_low_run == 1) ref_low_start = cycle;
-    if (ref_low_run > ref_low_max) ref_low_max = ref_low_run;
-    bound = ref_low_run == STALL_LIMIT;
-    if (bound) begin
-      ref_low_run = 0;
-      ref_bound_cycles.push_back(cycle);
-    end
 
-    // Stall and framing
+    // Stall rule and stall bound
     bus_seq = head.data[63:48];
     bus_cav = int'(head.data[47:40]);
     bus_win = bus_seq[15:3];
-    stall = head_valid && (bound || (ref_frame_state == 0 && bus_seq[2:0] == 3'd7 &&
-                                     ref_held[bus_win[0]] && ref_held_win[bus_win[0]] != bus_win));
+    stall = head_valid && ref_frame_state == 0 && bus_seq[2:0] == 3'd7 && ref_held[bus_win[0]] &&
+        ref_held_win[bus_win[0]] != bus_win;
     ref_stall = stall;
     take = head_valid && !stall;
 
+    ref_stall_run = stall ? ref_stall_run + 1 : 0;
+    if (ref_stall_run == 1) ref_stall_start = cycle;
+    if (ref_stall_run > ref_stall_max) ref_stall_max = ref_stall_run;
+    bound = ref_stall_run == STALL_LIMIT;
+    if (bound) begin
+      ref_stall_run = 0;
+      ref_bound_cycles.push_back(cycle);
+    end
+
+    // Watched beats and framing
     if (head_valid && head.tag != 0) begin
       if (!tag_seen.exists(head.tag)) begin
         tag_seen[head.tag]   = cycle;
@@ -888,9 +888,9 @@ module tb_gq_overrun;
       guard++;
       if (guard > 100000) $fatal(1, "dropped trigger: three triggers never came");
     end
-    if (!u_seq.sq_tq1_q) $fatal(1, "dropped trigger: the third trigger is not waiting second");
-    u_seq.u_tq1.u_copy_a.tb_upset($bits(u_seq.u_tq1.u_copy_a.state_q) - 1);
-    u_seq.u_tq1.u_copy_b.tb_upset($bits(u_seq.u_tq1.u_copy_b.state_q) - 1);
+    if (!u_seq.sq_queue1_q) $fatal(1, "dropped trigger: the third trigger is not waiting second");
+    u_seq.u_queue1.u_copy_a.tb_upset($bits(u_seq.u_queue1.u_copy_a.state_q) - 1);
+    u_seq.u_queue1.u_copy_b.tb_upset($bits(u_seq.u_queue1.u_copy_b.state_q) - 1);
     drop_cycle = cycle;
     ref_cycle = closes_sent[2];
     guard = 0;
@@ -1060,8 +1060,8 @@ module tb_gq_overrun;
     frame_cycles.delete();
     recover_cycles.delete();
     ready_low.delete();
-    ref_low_start = -1;
-    ref_low_max   = 0;
+    ref_stall_start = -1;
+    ref_stall_max   = 0;
     ref_bound_cycles.delete();
     ref_bound_faults = 0;
     ref_skew_at_bound = 0;
@@ -1523,21 +1523,25 @@ module tb_gq_overrun;
 
   // STALL BOUND
   // Cavities 0 and 1 at full rate, with the releases of windows 10 and 11 lost,
-  // so the closing beat 0 of window 12 waits for good. Two releases are
-  // injected at offset and offset + 1 from the first cycle of ready low, or
-  // none when offset is negative. Ready is low in cycles S to R + 1 for a
-  // release in cycle R, so an offset of 4093 ends the stall one cycle short of
-  // the bound, and 4094, 4095 and none reach it. With skew set, cavity 1
-  // leaves window 11 open and SKEW_LIMIT is written so that its declaration
-  // falls in the bound cycle.
-  task automatic run_stall_bound(int offset, bit skew);
+  // so cavity 0's closing beat 0 of window 12 waits for good from cycle S.
+  // Two releases are injected at offset and offset + 1 from S, or none when
+  // offset is negative. A release in cycle S + k frees the beat in the next
+  // cycle, so offsets of 4093 and 4094 end the stall two and one cycles short
+  // of the bound, and 4095 and none reach it in cycle S + 4095. With skew set,
+  // cavity 1 leaves window 11 open and SKEW_LIMIT is written so that its
+  // declaration falls in the bound cycle. With lone set, beat 1 is held back
+  // until after the recovery, so the beat waits alone with ready high.
+  task automatic run_stall_bound(int offset, bit skew, bit lone);
     string name;
-    longint low_start;
+    longint stall_start;
     longint bound_cycle;
     longint opened;
     int want_triggers;
+    int want_low;
+    longint low_cycles[$];
     bit reached;
-    name = skew ? "stall bound with a skew declaration in its cycle" :
+    name = lone ? "stall bound with a lone waiting beat" :
+        skew ? "stall bound with a skew declaration in its cycle" :
         offset < 0 ? "stall bound without a release" :
         $sformatf("stall bound with the release %0d cycles into the stall", offset);
     do_reset();
@@ -1550,31 +1554,48 @@ module tb_gq_overrun;
     for (int seq = 10 * 8; seq < 15 * 8; seq++) begin
       for (int c = 0; c < 2; c++) begin
         if (skew && c == 1 && seq >= 11 * 8 + 7 && seq < 13 * 8) continue;
-        add_sample(c, 16'(seq), 0, (c == 0 && seq == 11 * 8 + 7) ? 1 : 0);
+        if (c == 0 && seq == 12 * 8 + 7) begin
+          add_beat({16'(seq), 8'(c), 8'h00, 32'(seq)}, 1'b0, 0, 3);
+          add_beat({16'(seq), 16'(c), 32'(seq)}, 1'b1, lone ? NEVER : 0, 4);
+        end else begin
+          add_sample(c, 16'(seq), 0, (c == 0 && seq == 11 * 8 + 7) ? 1 : 0);
+        end
       end
     end
-    while (ref_low_start < 0) @(negedge clk);
-    low_start   = ref_low_start;
-    bound_cycle = low_start + STALL_LIMIT - 1;
+    while (ref_stall_start < 0) @(negedge clk);
+    stall_start = ref_stall_start;
+    bound_cycle = stall_start + STALL_LIMIT - 1;
+    if (tag_seen[3] != stall_start)
+      $fatal(
+          1,
+          "%s: stall from cycle %0d, closing beat waiting from %0d",
+          name,
+          stall_start,
+          tag_seen[3]
+      );
     if (offset >= 0) begin
-      release_inject.push_back(low_start + offset);
-      release_inject.push_back(low_start + offset + 1);
+      release_inject.push_back(stall_start + offset);
+      release_inject.push_back(stall_start + offset + 1);
     end
     if (skew) begin
       opened = tag_accepted[2];
       skew_limit = 16'(bound_cycle - opened);
     end
+    if (lone) release_tag(4, bound_cycle + 20);
     wait_drained(200000);
 
-    reached = offset < 0 || offset >= STALL_LIMIT - 2;
+    reached = offset < 0 || offset >= STALL_LIMIT - 1;
     if (reached) begin
-      if (ref_bound_cycles.size() != 1 || ref_bound_cycles[0] != bound_cycle)
+      if (ref_bound_cycles.size() != 1 || ref_bound_cycles[0] != bound_cycle ||
+          tag_accepted[3] != bound_cycle + 1)
         $fatal(
             1,
-            "%s: %0d bound cycles, the first %0d, expected one in cycle %0d",
+            "%s: %0d bound cycles, the first %0d, beat taken in %0d, expected one bound in cycle %0d"
+                ,
             name,
             ref_bound_cycles.size(),
             ref_bound_cycles.size() > 0 ? ref_bound_cycles[0] : -1,
+            tag_accepted[3],
             bound_cycle
         );
       if (stale_cycles.size() != 1 || stale_cycles[0] != bound_cycle || stale_masks[0] != 8'h03)
@@ -1596,18 +1617,6 @@ module tb_gq_overrun;
             recover_cycles.size() > 0 ? recover_cycles[0] : -1,
             bound_cycle + 1
         );
-      if (ready_low.size() != STALL_LIMIT + 1 || ready_low[0] != low_start ||
-          ready_low[STALL_LIMIT] != bound_cycle + 1)
-        $fatal(
-            1,
-            "%s: ready low in %0d cycles from %0d, expected %0d from %0d to %0d",
-            name,
-            ready_low.size(),
-            ready_low.size() > 0 ? ready_low[0] : -1,
-            STALL_LIMIT + 1,
-            low_start,
-            bound_cycle + 1
-        );
       if (skew && ref_skew_at_bound != 1)
         $fatal(
             1, "%s: %0d skew declarations in the bound cycle, expected 1", name, ref_skew_at_bound
@@ -1622,9 +1631,40 @@ module tb_gq_overrun;
             stale_cycles.size(),
             recover_cycles.size()
         );
-      if (ref_low_max != offset + 2)
-        $fatal(1, "%s: ready low for %0d cycles, expected %0d", name, ref_low_max, offset + 2);
+      if (ref_stall_max != offset + 1 || tag_accepted[3] != stall_start + offset + 1)
+        $fatal(
+            1,
+            "%s: %0d stall cycles, beat taken in %0d, expected %0d and %0d",
+            name,
+            ref_stall_max,
+            tag_accepted[3],
+            offset + 1,
+            stall_start + offset + 1
+        );
     end
+
+    // With the stream back to back beat 1 enters the skid entry in cycle S,
+    // so ready is low from S + 1 until the beat leaves and high in the cycle
+    // after. A lone beat leaves ready high throughout.
+    low_cycles.delete();
+    foreach (ready_low[i])
+      if (ready_low[i] >= stall_start && ready_low[i] <= tag_accepted[3] + 1)
+        low_cycles.push_back(ready_low[i]);
+    want_low = lone ? 0 : int'(tag_accepted[3] - stall_start);
+    if (low_cycles.size() != want_low ||
+        (want_low > 0 && (low_cycles[0] != stall_start + 1 || low_cycles[$] != tag_accepted[3])))
+      $fatal(
+          1,
+          "%s: ready low in %0d cycles from %0d to %0d, expected %0d from %0d to %0d",
+          name,
+          low_cycles.size(),
+          low_cycles.size() > 0 ? low_cycles[0] : -1,
+          low_cycles.size() > 0 ? low_cycles[$] : -1,
+          want_low,
+          stall_start + 1,
+          tag_accepted[3]
+      );
+
     // The bound drops window 12, and the cavities synchronize again on window 13.
     want_triggers = !reached ? 5 : skew ? 3 : 4;
     if (triggers != want_triggers || starts != want_triggers)
@@ -1637,8 +1677,8 @@ module tb_gq_overrun;
           want_triggers
       );
     skew_limit = 16'hFFFF;
-    $display("%s: ready low for %0d cycles, %0d bound cycles, %0d triggers", name, ref_low_max,
-             ref_bound_cycles.size(), triggers);
+    $display("%s: %0d stall cycles, ready low in %0d of them, %0d bound cycles, %0d triggers",
+             name, ref_stall_max, low_cycles.size(), ref_bound_cycles.size(), triggers);
   endtask
 
   // Random stream of four enabled cavities with bursts, pauses, silent
@@ -1864,11 +1904,12 @@ module tb_gq_overrun;
     run_lag_limit(4096);
     run_lag_after_outage();
     run_close_at_release();
-    run_stall_bound(STALL_LIMIT - 3, 0);
-    run_stall_bound(STALL_LIMIT - 2, 0);
-    run_stall_bound(STALL_LIMIT - 1, 0);
-    run_stall_bound(-1, 0);
-    run_stall_bound(-1, 1);
+    run_stall_bound(STALL_LIMIT - 3, 0, 0);
+    run_stall_bound(STALL_LIMIT - 2, 0, 0);
+    run_stall_bound(STALL_LIMIT - 1, 0, 0);
+    run_stall_bound(-1, 0, 0);
+    run_stall_bound(-1, 1, 0);
+    run_stall_bound(-1, 0, 1);
     run_random_stream(2000);
     $display("PASS overrun");
     $finish;
