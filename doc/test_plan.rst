@@ -351,7 +351,15 @@ Top-level tests
        the model, which gives W's evaluation in the second stall zero
        features because it takes them after the bound cycle. The block must
        refuse to arm before the refill after the first stall and arm after
-       it.
+       it. A third stall comes between the two. The controller stops after
+       the disabled cavity's closing beat 0 and sends its beat 1 only 100
+       cycles after the bound cycle, so the beat waits alone in the slice and
+       ``s_axis_tready`` must stay 1. The bound must still fall in the
+       4,096th stall cycle. ``STATUS`` is read in the cycle before the bound
+       cycle and two cycles after it, ``FAULT_STALE`` in the cycle after it
+       and ``DISARM_CAUSE`` four cycles after it, each against the model.
+       The block must refuse to arm before the following refill and arm
+       after it.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and

@@ -278,6 +278,7 @@ struct model {
     long long open_cycle;
     long long stalls; /* stall cycles since reset */
     long long last_stall;
+    int stall_run; /* consecutive stall cycles reported by gqm_stall */
     int have_triggered;
     uint16_t last_triggered;
     long long trigger_cycle;
@@ -300,7 +301,7 @@ struct model {
     long long seen_cycle[PORT_LOG];
     int seen_ready[PORT_LOG];
     long long out_next; /* first cycle of the slice output not yet processed */
-    int run;            /* consecutive cycles with s_axis_tready 0 */
+    int run;            /* consecutive stall cycles */
     int pair_bad;       /* beat 0 named a cavity out of range, so its beat 1 is dropped */
     struct output_step last_step;
     int reads_ended;
@@ -784,6 +785,7 @@ static void walk_restart(void)
 static void check_trigger(long long cycle);
 static long long output_due(long long last);
 static void output_cycle(long long cycle);
+static void recover(long long cycle);
 
 static int any_synced(void)
 {
@@ -1945,7 +1947,7 @@ void gqm_advance(long long cycle)
 }
 
 /* An idle or completion timer due in the stall cycle declares in the next cycle without a
-   stall. */
+   stall. The 4,096th consecutive stall is the bound cycle. */
 void gqm_stall(long long cycle)
 {
     if (!model) {
@@ -1965,8 +1967,13 @@ void gqm_stall(long long cycle)
         return;
     }
     advance_to(cycle, 0);
+    model->stall_run = cycle == model->last_stall + 1 ? model->stall_run + 1 : 1;
     model->stalls++;
     model->last_stall = cycle;
+    if (model->stall_run == STALL_LIMIT) {
+        recover(cycle);
+        model->stall_run = 0;
+    }
 }
 
 void gqm_tick(long long cycle, long long tm_time)
@@ -2471,16 +2478,7 @@ static void output_cycle(long long cycle)
     step->reason = GQM_BEAT_ROOM;
     for (k = 0; k < 5; k++)
         step->detail[k] = -1;
-    model->run = count < SLICE_ENTRIES ? 0 : model->run + 1;
-    if (count == 0)
-        return;
-
-    if (model->run == STALL_LIMIT) {
-        step->rule = GQM_READY_WAIT;
-        step->reason = GQM_BEAT_BOUND;
-        step->detail[0] = GQM_BEAT_BOUND;
-        stall_cycle(cycle);
-        recover(cycle);
+    if (count == 0) {
         model->run = 0;
         return;
     }
@@ -2501,8 +2499,16 @@ static void output_cycle(long long cycle)
     }
     if (!step->taken) {
         stall_cycle(cycle);
+        if (++model->run == STALL_LIMIT) {
+            step->rule = GQM_READY_WAIT;
+            step->reason = GQM_BEAT_BOUND;
+            step->detail[0] = GQM_BEAT_BOUND;
+            recover(cycle);
+            model->run = 0;
+        }
         return;
     }
+    model->run = 0;
     k = model->exit_next;
     model->exit_port[k] = slice_beat(0)->cycle;
     model->exit_head[k] = slice_beat(0)->cycle + 1 > model->last_take + 1 ? slice_beat(0)->cycle + 1
@@ -2677,8 +2683,8 @@ long long gqm_slice_exit(long long port_cycle, long long *head_cycle)
     return -1;
 }
 
-/* bound cycle of the run of cycles with s_axis_tready 0 that holds in the latest cycle taken,
-   if it lasts, or -1 */
+/* bound cycle of the run of stall cycles that holds in the latest cycle taken, if it lasts,
+   or -1 */
 long long gqm_bound_due(void)
 {
     if (!model || !model->port_mode || model->run == 0)

@@ -1636,6 +1636,27 @@ static void test_stall(void)
     test_check(stale_after(last + 301) == 7, "idle fault in the cycle after the limit write");
     test_check(gqm_error()[0] == 0, "no API misuse in the stall test");
 
+    /* the 4,096th consecutive reported stall cycle is the bound cycle */
+    now = 0;
+    gqm_reset(8, 32, 6, now);
+    apb(GQ_R_CAV_EN, 0x03);
+    send_window(&source, 0x03, -1, -1);
+    for (k = 0; k < 3; k++) {
+        for (c = 0; c < 2; c++)
+            sample_at(now + 2, c, source.seq);
+        source.seq++;
+        now += 40;
+    }
+    last = now;
+    stall_cycles(last, 4095);
+    stall_cycles(last + 4096, 4095);
+    test_check(gqm_recovery_cycle() < 0, "no bound in runs of 4,095 stall cycles with a cycle between");
+    stall_cycles(last + 8191, 1);
+    test_check(gqm_recovery_cycle() == last + 8191, "bound in the 4,096th stall cycle of a run");
+    test_check(stale_after(last + 8191) == 2 && apb_read(GQ_R_FAULT_CAV0) == 1 && apb_read(GQ_R_FAULT_CAV0 + 4) == 1,
+               "one stale fault of every enabled cavity");
+    test_check(gqm_error()[0] == 0, "no API misuse in the reported bound");
+
     gqm_stall(now - 1);
     test_check(gqm_error()[0] != 0, "a stall reported out of order is a misuse");
 }
@@ -1643,7 +1664,7 @@ static void test_stall(void)
 /* INPUT SLICE AND S_AXIS_TREADY */
 
 /* The block side of the port: a two-entry slice whose closing beat 0 numbered wait_seq waits
-   up to free_from, and the stall bound. The model sees only the port. */
+   up to free_from, and the stall bound on consecutive waits. The model sees only the port. */
 #define PORT_BOUND 4096
 
 struct port_beat_tb {
@@ -1662,6 +1683,7 @@ static struct {
     int wait_seq;
     long long free_from;
     long long miss; /* a deadline miss read in this cycle */
+    long long bound;
     int pending;
     long long pending_cycle;
     int pending_cav;
@@ -1681,6 +1703,7 @@ static void port_reset(int n_cav, long long cycle)
     port.first = cycle;
     port.wait_seq = -1;
     port.miss = -1;
+    port.bound = -1;
     gqm_reset(n_cav, 32, 6, cycle);
     now = cycle;
 }
@@ -1691,7 +1714,6 @@ static int port_cycle(int valid, int seq, int cav, int last)
     long long t = port.cycle;
     int ready = port.count < 2;
 
-    port.run = ready ? 0 : port.run + 1;
     port.ended += gqm_beat(t, valid, seq, cav, last, ready);
     if (port.pending) {
         gqm_port_sample(port.pending_cycle, port.pending_cav, port.pending_seq, 12000, 300, 11000, 200, 4000,
@@ -1719,15 +1741,18 @@ static int port_cycle(int valid, int seq, int cav, int last)
         const struct port_beat_tb *head = &port.queue[0];
         int waits = head->place == 0 && head->seq == port.wait_seq && t < port.free_from;
 
+        port.run = waits ? port.run + 1 : 0;
         if (port.run == PORT_BOUND) {
-            waits = 1;
             port.run = 0;
             port.wait_seq = -1;
+            port.bound = t;
         }
         if (!waits) {
             memmove(&port.queue[0], &port.queue[1], sizeof(port.queue[0]) * 3);
             port.count--;
         }
+    } else {
+        port.run = 0;
     }
     if (valid && ready) {
         port.queue[port.count].seq = seq;
@@ -1804,9 +1829,10 @@ static long long port_window(int base, int close)
 }
 
 /* Window 0 triggers and its release is suppressed. Cavity 0 then opens window 1, and cavity 1
-   sends the closing beat 0 of window 2, which waits for good. SKEW_LIMIT declares cavity 1 stale
-   the given number of cycles before the bound cycle, which is returned. */
-static long long bound_stall(int before, int *index, long long *start)
+   sends the closing beat 0 of window 2, which waits for good. Its beat 1 follows unless lone is
+   set. SKEW_LIMIT declares cavity 1 stale the given number of cycles before the bound cycle, and
+   start returns the first stall cycle. Returns the recovery cycle. */
+static long long bound_stall(int before, int lone, int *index, long long *start)
 {
     long long recovery;
 
@@ -1823,8 +1849,13 @@ static long long bound_stall(int before, int *index, long long *start)
     *index = gqm_eval_count();
     port.wait_seq = 23;
     port.free_from = 1LL << 40;
-    *start = port_sample(1, 23) + 1;
-    test_check(gqm_apb_write(GQ_R_SKEW_LIMIT, PORT_BOUND + 1 - before, port.cycle - 1) == 0, "SKEW_LIMIT write");
+    if (lone)
+        *start = port_send(23, 1, 0) + 1;
+    else
+        *start = port_sample(1, 23);
+
+    /* the window opened in the cycle before the first stall */
+    test_check(gqm_apb_write(GQ_R_SKEW_LIMIT, PORT_BOUND - before, port.cycle - 1) == 0, "SKEW_LIMIT write");
     port_idle(2);
     test_check(gqm_bound_due() == *start + PORT_BOUND - 1, "bound cycle due");
     while (port.cycle < *start + PORT_BOUND + 3 && gqm_recovery_cycle() < 0)
@@ -1960,9 +1991,9 @@ static void test_ready(void)
     test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse after a lost release");
 
     /* a suppressed release holds the stream up to the bound, which recovers it */
-    recovery = bound_stall(20, &index, &start);
-    test_check(recovery == start + PORT_BOUND - 1 && port.waits + port.eithers >= PORT_BOUND,
-               "bound cycle the 4,096th with s_axis_tready 0");
+    recovery = bound_stall(20, 0, &index, &start);
+    test_check(recovery == start + PORT_BOUND - 1 && recovery == port.bound && port.waits + port.eithers >= PORT_BOUND - 1,
+               "bound cycle the 4,096th stall cycle");
     test_check(port.cycle == recovery + 2 && port.rule == GQM_READY_WAIT && port.detail[0] == GQM_BEAT_BOUND,
                "s_axis_tready 0 in the cycle after the bound cycle");
     test_check(port_cycle(0, 0, 0, 0) == 1 && port.rule == GQM_READY_TAKE, "and 1 in the next");
@@ -1987,12 +2018,66 @@ static void test_ready(void)
     test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse in the slice test");
 
     /* an evaluation that takes cavity 0 before the bound cycle and cavity 1 after it */
-    recovery = bound_stall(43, &index, &start);
+    recovery = bound_stall(43, 0, &index, &start);
     gqm_eval_get(index, &ref, &valid, features, scores, &flags);
     test_check(recovery == start + PORT_BOUND - 1 && ref == recovery - 43 && valid == 0x01 && features[0] != 0 &&
                    features[1] == 0,
                "flushed evaluation keeps the features and window it took up to the bound cycle");
     test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse in the second bound case");
+
+    /* a lone closing beat 0 waits with s_axis_tready 1 and the bound still ends the stall */
+    port.waits = 0;
+    recovery = bound_stall(-100, 1, &index, &start);
+    transfer = start - 1;
+    test_check(recovery == start + PORT_BOUND - 1 && recovery == port.bound && port.waits == 0,
+               "bound cycle the 4,096th stall cycle behind a lone beat, s_axis_tready 1 throughout");
+    test_check(port.rule == GQM_READY_TAKE && port.detail[0] == GQM_BEAT_ROOM, "s_axis_tready 1 after the bound cycle");
+    test_check(port_read(GQ_R_FAULT_STALE, recovery + 1) == 0 && port_read(GQ_R_FAULT_STALE, recovery + 2) == 2,
+               "stale fault of both enabled cavities at the bound");
+    test_check(port_read(GQ_R_FAULT_CAV0, recovery + 2) == 1 && port_read(GQ_R_FAULT_CAV0 + 4, recovery + 2) == 1,
+               "one fault per cavity");
+    test_check(port_read(GQ_R_DISARM_CAUSE, recovery + 2) & (1u << GQ_CAUSE_STREAM_BIT), "disarm of cause STREAM");
+    test_check(gqm_eval_count() == index, "the open window dropped without a trigger");
+    test_check(gqm_slice_exit(transfer, &head) == recovery + 1 && head == start, "the lone beat taken after the bound");
+
+    /* the controller comes back with its beat 1 and the cavities synchronize again */
+    port_idle(50);
+    port.pending_cycle = port_send(0x1234, 0, 1);
+    port.pending = 1;
+    port.pending_cav = 1;
+    port.pending_seq = 23;
+    port_idle(3);
+    test_check(port_read(GQ_R_FAULT_STALE, port.cycle) == 2 && port_read(GQ_R_FAULT_GAP, port.cycle) == 0 &&
+                   port_read(GQ_R_FAULT_ORDER, port.cycle) == 0,
+               "its sample raises no fault on the waiting cavity");
+    port_window(24, 1);
+    port_idle(3);
+    test_check(gqm_eval_count() == index + 1, "a window after the recovery triggers");
+    gqm_eval_get(index, &ref, &valid, features, scores, &flags);
+    test_check(valid == 0x03 && ref > recovery, "and is valid");
+    test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse in the lone beat bound case");
+
+    /* a release in stall cycle 4,095 frees the beat in the next cycle, and no bound follows */
+    port_reset(2, 0);
+    port_idle(1);
+    gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
+    port_idle(4);
+    port_window(0, 1);
+    port_idle(3);
+    gqm_hold_release(0);
+    port_idle(150);
+    port_window(8, 0);
+    port.wait_seq = 23;
+    port.free_from = 1LL << 40;
+    start = port_sample(1, 23);
+    gqm_apb_write(GQ_R_SKEW_LIMIT, PORT_BOUND - 60, port.cycle - 1);
+    port.free_from = start + PORT_BOUND - 1;
+    while (port.cycle < start + PORT_BOUND + 4)
+        port_idle(1);
+    test_check(gqm_recovery_cycle() < 0 && port.bound < 0, "no bound cycle after a release in stall cycle 4,095");
+    test_check(gqm_slice_exit(start - 1, &head) == start + PORT_BOUND - 1, "the beat taken in the next cycle");
+    test_check(port_read(GQ_R_FAULT_STALE, port.cycle) == 1, "only the skew declaration faults");
+    test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse in the broken run");
 
     gqm_beat(port.cycle - 1, 0, 0, 0, 0, 1);
     test_check(gqm_error()[0] != 0, "a beat reported out of order is a misuse");

@@ -33,6 +33,7 @@ class gq_stream_driver;
   int jump_at[int];  // sequence numbers skipped before instant k, keyed by k
   int delay_at[int];  // extra cycles before one sample
   int seq_at[int];  // sequence number of every beat 0 of one sample, its misframed beats too
+  bit stop_after_beat0_at[int];  // pause set once the sample's beat 0 is transferred
   int lag[8];  // samples a cavity's source runs behind the others
   longint accepted_at[int];  // beat 1 acceptance of watched samples
   longint presented_at[int];  // first beat 0 of watched samples, presented
@@ -50,6 +51,7 @@ class gq_stream_driver;
   int ready_waits;  // cycles a beat waited for s_axis_tready
   int ready_waits_other;  // of those, cycles on a beat other than a closing beat 0
   int key_now;  // 8 * k + cavity of the beats being sent
+  longint stopped_at;  // transfer of the beat 0 that set pause
 
   function new(virtual gq_tb_if vif, gq_scoreboard sb, int n_cav);
     this.vif = vif;
@@ -178,6 +180,11 @@ class gq_stream_driver;
     int s = k % rec.samples;
     send_beat(beat0(seq, index, k, c), 0, accepted, aborted, 1);
     if (aborted) return;
+    if (stop_after_beat0_at.exists(8 * k + c)) begin
+      stop_after_beat0_at.delete(8 * k + c);
+      stopped_at = accepted;
+      pause = 1;
+    end
     send_beat(beat1(k, c), 1, accepted, aborted, 0);
     if (aborted) return;
     for (int j = 0; j < 6; j++) iq[j] = 32'(signed'(16'(rec.value(s, c % rec.cavities, j))));

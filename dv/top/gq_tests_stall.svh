@@ -1,9 +1,10 @@
 class gq_tests_stall extends gq_tests_seu_single;
   // SKEW_LIMIT that puts the skew declaration of an open window 20 cycles before the bound
-  // cycle of a stall starting two cycles after the window opened, and one beyond the bound
-  localparam int STUCK_SKEW = 4077;
+  // cycle of a stall starting one cycle after the window opened, and one beyond the bound
+  localparam int STUCK_SKEW = 4076;
   localparam int LONG_SKEW = 8000;
   localparam int RELEASE_WAIT = 400;  // cycles after the trigger to find the release
+  localparam int STOP_AFTER_BOUND = 100;  // cycles the controller stays away after the bound cycle
 
   int stalls_seen;
 
@@ -29,6 +30,8 @@ class gq_tests_stall extends gq_tests_seu_single;
   // the skew declaration of the others triggers W 20 cycles before the bound. Releases free the
   // buffers in trigger order, so W's evaluation would free V's buffer, but it takes its
   // features after the bound, so it releases nothing and must use zeros.
+  // Between the two, the controller stops after the staller's beat 0, so that beat waits alone
+  // in the slice with s_axis_tready at 1. The bound counts its stall cycles all the same.
   task stall_stuck();
     gq_record rec = env.load_record(record_name("steady"));
     int staller, enabled;
@@ -46,22 +49,34 @@ class gq_tests_stall extends gq_tests_seu_single;
     env.arm(armed);
     expect_armed(1, "arming before the first stall");
 
-    stuck_stall(staller, 0, "stall that only the bound ends");
+    stuck_stall(staller, 0, 0, "stall that only the bound ends");
+    rearm(enabled, "the bound");
+
+    stuck_stall(staller, 0, 1, "stall behind a lone beat 0");
+    rearm(enabled, "the bound behind a lone beat");
+
+    env.write(gq_regs::SKEW_LIMIT, STUCK_SKEW);
+    stuck_stall(staller, 1, 0, "stall with a skew trigger before the bound");
+    env.wait_evals(env.sb.evals_seen + 4);
+    if (stalls_seen != 3)
+      gq_log::error($sformatf("%0d of 3 stalls reached the bound", stalls_seen));
+    env.finish();
+  endtask
+
+  // A swap before the refill is refused and one after it arms, each as the model gives it.
+  task rearm(int enabled, string after);
+    bit armed;
     env.wait_evals(env.sb.evals_seen + 4);
     wait_after_decisions();
     env.arm(armed);
-    expect_armed(0, "swap before the refill after the bound");
+    expect_armed(gqm_armed() != 0, {"swap before the refill after ", after});
+    if (gqm_armed() != 0) gq_log::error({"the model armed before the refill after ", after});
     env.wait_refill(enabled);
     wait_after_decisions();
     env.arm(armed);
-    expect_armed(1, "arming after the refill that followed the bound");
-
-    env.write(gq_regs::SKEW_LIMIT, STUCK_SKEW);
-    stuck_stall(staller, 1, "stall with a skew trigger before the bound");
-    env.wait_evals(env.sb.evals_seen + 4);
-    if (stalls_seen != 2)
-      gq_log::error($sformatf("%0d of 2 stalls reached the bound", stalls_seen));
-    env.finish();
+    expect_armed(gqm_armed() != 0, {"arming after the refill that followed ", after});
+    if (gqm_armed() == 0)
+      gq_log::error({"the model did not arm after the refill that followed ", after});
   endtask
 
   // Cavities in the driver's order, the staller at the place given. The order changes just
@@ -116,7 +131,7 @@ class gq_tests_stall extends gq_tests_seu_single;
                  ));
   endtask
 
-  task stuck_stall(int staller, bit skew, string what);
+  task stuck_stall(int staller, bit skew, bit lone, string what);
     int k0 = window_start_after(env.stream.next_k + 16) + 7;
     int k1 = k0 + 8;
     int index_v, index_w, valid, flags, evals_in_stall;
@@ -126,10 +141,12 @@ class gq_tests_stall extends gq_tests_seu_single;
     int addrs[$];
     longint cycles[$];
     longint features[8];
-    longint due, recovery, ref_w, limit;
+    longint due, recovery, ref_w, limit, taken, head;
+    int ready_low;
 
     place_staller(staller, 1);
     env.stream.seq_at[8*k1+staller] = env.stream.sequence_of(k1 + 8);
+    if (lone) env.stream.stop_after_beat0_at[8*k1+staller] = 1;
     stale_before = model_value(gq_regs::FAULT_STALE);
     for (int c = 0; c < n_cav; c++) counts_before[c] = model_value(gq_regs::fault_cav(c));
 
@@ -148,33 +165,58 @@ class gq_tests_stall extends gq_tests_seu_single;
       return;
     end
     evals_in_stall = gqm_eval_count();
-    gq_log::info(
-        $sformatf(
-        "%s: s_axis_tready low from cycle %0d, bound cycle due %0d", what, vif.cycle - 1, due));
+    gq_log::info($sformatf("%s: stalled by cycle %0d, bound cycle due %0d", what, vif.cycle - 1, due
+                 ));
     if (skew) begin
       while (vif.cycle < due - 16) @(negedge vif.clk);
       env.write(gq_regs::DISARM_CAUSE, 'h3F);
-      addrs = '{gq_regs::FAULT_STALE, gq_regs::DISARM_CAUSE};
+      addrs  = '{gq_regs::FAULT_STALE, gq_regs::DISARM_CAUSE};
+      cycles = '{due + 1, due + 3};
+    end else if (lone) begin
+      // the other side of the edge from the first stall's reads
+      addrs  = '{gq_regs::STATUS, gq_regs::FAULT_STALE, gq_regs::STATUS, gq_regs::DISARM_CAUSE};
+      cycles = '{due - 1, due + 1, due + 3, due + 5};
     end else begin
-      addrs = '{gq_regs::STATUS, gq_regs::FAULT_STALE};
+      addrs  = '{gq_regs::STATUS, gq_regs::FAULT_STALE};
+      cycles = '{due + 1, due + 3};
     end
-    cycles = '{due + 1, due + 3};
-    while (vif.cycle < due - 8) @(negedge vif.clk);
+    ready_low = 0;
+    while (vif.cycle < cycles[0] - 8) begin
+      @(negedge vif.clk);
+      if (vif.s_axis_tready !== 1'b1) ready_low++;
+    end
     reads_at(addrs, cycles, values);
-    while (vif.cycle < due + 4) @(negedge vif.clk);
+    while (vif.cycle < due + 6) @(negedge vif.clk);
     recovery = gqm_recovery_cycle();
     if (recovery != due)
       gq_log::error($sformatf("%s: model recovery in cycle %0d, due %0d", what, recovery, due));
     else stalls_seen++;
-    if (values.size() == 2)
+    foreach (values[n])
       gq_log::info($sformatf(
-                   "%s: reads in %0d and %0d gave 0x%0h and 0x%0h",
+                   "%s: read of 0x%03x in %0d gave 0x%0h", what, addrs[n], cycles[n], values[n]));
+
+    // LONE BEAT 0 TAKEN, CONTROLLER BACK
+    // The ready monitor holds s_axis_tready against the model in every cycle, so the count of
+    // low cycles is only logged.
+    if (lone) begin
+      taken = gqm_slice_exit(env.stream.stopped_at, head);
+      gq_log::info($sformatf(
+                   "%s: beat 0 transferred in %0d, at the output from %0d, taken in %0d, s_axis_tready 0 in %0d cycles before the bound"
+                       ,
                    what,
-                   cycles[0],
-                   cycles[1],
-                   values[0],
-                   values[1]
+                   env.stream.stopped_at,
+                   head,
+                   taken,
+                   ready_low
                    ));
+      if (!env.stream.pause || taken != due + 1)
+        gq_log::error(
+            $sformatf(
+            "%s: not a lone stall (paused %0d, beat 0 taken in %0d)", what, env.stream.pause, taken
+            ));
+      while (vif.cycle < due + STOP_AFTER_BOUND) @(negedge vif.clk);
+      env.stream.pause = 0;
+    end
 
     // W DROPPED OR FLUSHED
     if (!skew && gqm_eval_count() != evals_in_stall)
