@@ -491,8 +491,10 @@ cases that were worked through and held.
        with ``s_axis_tready`` 0 never comes. The idle and completion timers
        hold in every stall cycle, so the outage raises no fault.
      - medium
-     - STALL_ROW_FIX
-     - STALL_ROW_COVER
+     - The bound counts consecutive stall cycles, whatever ``s_axis_tready``
+       shows, so a lone waiting beat reaches it at its 4,096th stall cycle.
+     - ``default.stall_stuck`` (a lone closing beat 0 with its beat 1 held
+       back), unit test ``overrun``
    * - 43
      - During a legal wait the controller pauses between beat 0 and beat 1 of
        the waiting sample. The idle timers of the other cavities hold until
