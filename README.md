@@ -55,9 +55,14 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
 - Builds of 1 to 8 cavities, 16 or 32 channels and 4 to 8 layers, each
   selected by its file list `rtl/build_<name>.f`. Ten builds are tested
   (see Builds).
+- A two-entry input slice ahead of the stream checks, so that
+  `s_axis_tready` comes from flops with no path from any stream input.
 - Per-cavity stream checks for gap, order and stale data with per-cavity
   timers, resynchronization on the next window, and disabled cavities
-  dropped.
+  dropped. The ingest's control state is voted, and a stall bound of 4,096
+  stall cycles faults every enabled cavity stale, recovers the window buffers
+  and lets the stream resume, so a buffer that is never released cannot stop
+  the stream for good.
 - A pipelined vectoring CORDIC shared by probe and forward signals,
   per-sample powers and an energy-balance dissipated-power residual with
   u12.20 calibration gains, decimation by 8, and INT8 mapping with round half
@@ -71,8 +76,8 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
 - A triplicated decision path and arm monitor voted 2-of-3, each copy in its
   own preserved instance, and toggling permits with an 8-cycle period. The
   disarm causes, the digest result, the swap outcome, the refill counts, the
-  clear-key window and the sequencer's queue, schedule and deadline timers
-  are voted too.
+  clear-key window, the sequencer's queue, schedule and deadline timers and
+  the history unit's buffer release are voted too.
 - Decisions and layer-output writes follow the voted schedule. The layer and
   cavity tags that travel with each MAC pass are only checked against it. A
   mismatch is a schedule error, which counts in `SCHED_ERR` and disarms like
