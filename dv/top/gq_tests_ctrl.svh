@@ -1224,7 +1224,8 @@ class gq_tests_ctrl extends gq_tests_feature;
 
     // DISARM BY A FRAMING FAULT, POP IN THE TRIP CYCLE, THE PUSH CYCLE AND ONE CYCLE LATER
     // The block is armed with POLICY.DROP set. The fault is in cycle n and the flag is cleared
-    // in cycle n + 1, so every latch is set in cycle n + 2.
+    // in cycle n + 1, so every latch is set in cycle n + 2. The lone beat is transferred at the
+    // port in cycle n - 1 and accepted from the input slice in cycle n.
     for (int offset = 2; offset <= 4; offset++) begin
       string what = $sformatf("pop %0d cycles after a framing fault", offset);
       env.write(gq_regs::POLICY, 0);
@@ -1236,7 +1237,7 @@ class gq_tests_ctrl extends gq_tests_feature;
       env.clear_trips(all_cav);
       expect_trips(0, {what, ", cleared while armed"});
       wait_after_decisions();
-      frame_fault_with_write(gq_regs::TRIP_POP, 0, offset);
+      frame_fault_with_write(gq_regs::TRIP_POP, 0, offset + 1);
       env.write(gq_regs::MODULE_FAULT, gq_regs::field("MODULE_FAULT_FRAME"));
       check_full_outcome(what, offset <= 3);
     end

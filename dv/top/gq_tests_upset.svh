@@ -1280,7 +1280,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     int valid_bit = up.vif.tmr_width[unit] - 1;
     int misses, value, evals_before, evals_after;
     logic [511:0] word;
-    logic [127:0] empty, held;
+    logic [127:0] held;
     longint limit;
 
     env.sb.enter_reset();
@@ -1288,10 +1288,9 @@ class gq_tests_upset extends gq_tests_ctrl;
     env.stream.start(vif.cycle + 20);
     env.wait_cycles(3 * env.TICK);
 
-    // Position 7 of a window is its closing instant, and position 0 comes after it.
+    // Position 7 of a window is its closing instant, and position 0 comes after it. The head's
+    // age counts in every cycle, so only its valid bit tells that a trigger arrived.
     while ((env.stream.seq_base + env.stream.next_k) % 8 != 7) @(negedge vif.clk);
-    up.peek(gq_upset::KIND_TMR, unit, 0, 0, word);
-    empty = word[383:256];
     env.apb.read_value(gq_regs::DEADLINE_MISS, misses);
     env.apb.read_value(gq_regs::EVAL_COUNT, evals_before);
     while ((env.stream.seq_base + env.stream.next_k) % 8 != 0) @(negedge vif.clk);
@@ -1300,8 +1299,8 @@ class gq_tests_upset extends gq_tests_ctrl;
       @(negedge vif.clk);
       up.peek(gq_upset::KIND_TMR, unit, 0, 0, word);
       held = word[383:256];
-    end while (held == empty && vif.cycle < limit);
-    if (held == empty || !held[valid_bit]) begin
+    end while (!held[valid_bit] && vif.cycle < limit);
+    if (!held[valid_bit]) begin
       gq_log::error($sformatf("no trigger waiting by 100 cycles, queue head 0x%0h", held));
       return;
     end
