@@ -10,7 +10,8 @@ Voted copies in the netlist
 ---------------------------
 
 The copy check of ``syn/sta.tcl`` (in ``make synth``) finds three flops for
-every voted bit. The default netlist has 239 ``gq_tmr_reg`` instances (6,000
+every voted bit. The default netlist of commit 1aab576 has 239 ``gq_tmr_reg``
+instances (6,000
 bits). Among them are the deadline timers (78 bits), the two trigger queue
 entries (34 bits each), the sequencer's and the output schedule's voted state
 (30 and 22 bits) and the history unit's window events and feed (21 and 23
@@ -54,6 +55,17 @@ The RTL column names the commit the layout ran on. The RTL of every one of
 these modules on main differs from it in comments at most, except where the
 row says otherwise. Every row was measured by the command in its last column.
 
+A module whose change since its layout is a rename only is not laid out
+again. ``make eqy-rename`` takes the module's file and include folder at the
+commit of its layout and proves them equal to the file on main with eqy, at
+the parameters of the default build, and its row names both commits. This
+covers the renames in ``gq_decide``, ``gq_permit``, ``gq_trip_fifo``,
+``gq_backstop`` and ``gq_outsched``, and the shared include of the cavity
+index width in ``gq_sample_calc`` and ``gq_decimate``. The target fails on a
+partition it cannot prove, and it did fail on copies with a planted fault
+(mutants ``m55`` and ``m02``). ``gq_arm``, ``gq_regs_bank``, ``gq_seq`` and
+``gq_ingest`` changed behaviour and were laid out again on the landed RTL.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 8 8 6 8 7 5 12 10 12 22
@@ -78,7 +90,7 @@ row says otherwise. Every row was measured by the command in its last column.
      - 0
      - +2,210 / +2,307
      - +113 / +142
-     - a2a0f6a
+     - a2a0f6a, equal by ``make eqy-rename`` to the file of 4a19824, which main equals
      - ``make pnr PNR_UNIT=gq_permit``
    * - ``gq_vote`` (utilization 15 % for 396 pins)
      - default
@@ -104,14 +116,14 @@ row says otherwise. Every row was measured by the command in its last column.
      - ``make pnr PNR_UNIT=gq_timebase``
    * - ``gq_arm``
      - default
-     - 1,357
+     - 1,332
      - 0
-     - 154.0
+     - 152.9
      - 0
      - 0
-     - +1,371 / +1,594
-     - +53 / +42
-     - 99b782e
+     - +1,394 / +1,601
+     - +58 / +42
+     - 041eaa8, equal to main
      - ``make pnr PNR_UNIT=gq_arm``
    * - ``gq_decide``
      - default
@@ -122,7 +134,7 @@ row says otherwise. Every row was measured by the command in its last column.
      - 0
      - +1,692 / +2,064
      - +80 / +123
-     - 0730579
+     - 0730579, equal by ``make eqy-rename`` to the file of 4a19824, which main equals
      - ``make pnr PNR_UNIT=gq_decide``
    * - ``gq_outsched``
      - default
@@ -133,18 +145,18 @@ row says otherwise. Every row was measured by the command in its last column.
      - 0
      - +1,577 / +1,686
      - +82 / +37
-     - 0730579
+     - 0730579, equal by ``make eqy-rename`` to the file of a956385, which main equals
      - ``make pnr PNR_UNIT=gq_outsched``
    * - ``gq_regs_bank``
      - default
-     - 34
+     - 37
      - 0
-     - 3.3
+     - 3.5
      - 0
      - 0
-     - +1,636 / +1,712
-     - +110 / +50
-     - 0730579
+     - +1,637 / +1,713
+     - +97 / +43
+     - 041eaa8, equal to main
      - ``make pnr PNR_UNIT=gq_regs_bank``
    * - ``gq_regs_cnt``
      - default
@@ -159,25 +171,25 @@ row says otherwise. Every row was measured by the command in its last column.
      - ``make pnr PNR_UNIT=gq_regs_cnt``
    * - ``gq_ingest``
      - default
-     - 5,013
+     - 14,206
      - 0
-     - 687.4
+     - 1,795.4
      - 0
      - 0
-     - +1,077 / +1,463
-     - +32 / +40
-     - a2a0f6a
+     - +1,294 / +1,740
+     - +46 / +52
+     - a751bc7, equal to main
      - ``make pnr PNR_UNIT=gq_ingest``
    * - ``gq_seq``
      - default
-     - 5,130
+     - 5,217
      - 0
-     - 624.6
+     - 636.3
      - 0
      - 0
-     - +1,553 / +1,676
-     - +27 / +42
-     - 8b2ba2d
+     - +1,632 / +1,712
+     - +32 / +48
+     - 041eaa8, equal to main
      - ``make pnr PNR_UNIT=gq_seq``
    * - ``gq_head``
      - default
@@ -255,7 +267,7 @@ row says otherwise. Every row was measured by the command in its last column.
      - 0
      - +929 / +1,395
      - +27 / +50
-     - 0730579
+     - 0730579, equal by ``make eqy-rename`` to the file of 4a19824, which main equals
      - ``make pnr PNR_UNIT=gq_trip_fifo``
    * - ``gq_sample_calc``
      - default
@@ -266,7 +278,7 @@ row says otherwise. Every row was measured by the command in its last column.
      - 0
      - +517 / +1,692
      - +52 / +23
-     - 1aab576
+     - 1aab576, equal by ``make eqy-rename`` to the file of a956385, which main equals
      - ``make pnr PNR_UNIT=gq_sample_calc``
    * - ``gq_regs_cfg``
      - small
@@ -299,7 +311,7 @@ row says otherwise. Every row was measured by the command in its last column.
      - 0
      - +1,348 / +1,937
      - +106 / +56
-     - before b287707
+     - 7d3830c (before b287707), equal by ``make eqy-rename`` to the file of 4a19824, which main equals
      - ``make pnr PNR_UNIT=gq_backstop``
    * - ``gq_refill``
      - default
@@ -354,7 +366,7 @@ row says otherwise. Every row was measured by the command in its last column.
      - 0
      - +1,556 / +2,028
      - +35 / +45
-     - before b287707
+     - 7d3830c (before b287707), equal by ``make eqy-rename`` to the file of a956385, which main equals
      - ``make pnr PNR_UNIT=gq_decimate``
    * - ``gq_featmap``
      - default
@@ -396,11 +408,13 @@ Notes on the rows:
 - ``gq_trip_fifo`` and ``gq_regs_cfg`` resumed detailed routing from the
   global route of a run on the same RTL and SDC that had been stopped for
   time.
+- ``gq_ingest`` took 37 minutes of detailed routing with two threads at a
+  4.6 GB peak, while the tests shared the machine.
 - ``gq_regs_cfg`` at the default build has 113,364 cells, about 34 GB by the
   observed memory rate, so ``PNR_UNITS`` takes its one-cavity small build
   (7.6 GB peak).
 
-Two units of ``PNR_UNITS`` are not laid out. Their attempts were these:
+Two units of ``PNR_UNITS`` have no clean layout. Their attempts were these:
 
 .. list-table::
    :header-rows: 1
@@ -410,23 +424,37 @@ Two units of ``PNR_UNITS`` are not laid out. Their attempts were these:
      - attempts
      - outcome
    * - ``gq_wstore_bank``
-     - 2
-     - Both stopped in detailed routing for memory, with no routed figure. The
-       first ran the machine out of memory at a 9.3 GB peak beside other
-       builds. The second was stopped at 10.4 GB, 60 % into the first routing
-       pass with 2,054 violations, when the machine had 0.4 GB left
+     - 3
+     - The first two stopped in detailed routing for memory, with no routed
+       figure. The first ran the machine out of memory at a 9.3 GB peak beside
+       other builds. The second was stopped at 10.4 GB, 60 % into the first
+       routing pass with 2,054 violations, when the machine had 0.4 GB left.
+       The third ran with two routing threads and no other layout in detailed
+       routing beside it, on the RTL of ddfefd5, which main's weight bank equals. It routed every net with no
+       DRC violation in 1 h 41 min of detailed routing at a 12.8 GB peak
+       (16,550 cells, 20 macros, 16,107.5 um2). Setup is met at both corners
+       (+837 ps WC, +1,410 ps BC) and hold at WC (+39 ps), but BC hold misses
+       by 2.0 ps at a macro write-data pin fed by the scrubber's write-back
+       register (``ws_sc_wb_data_q``), the same kind of endpoint as the
+       deepest ring's miss. This is the best figure. A fourth run with the
+       20 ps hold margin that ``syn/config.mk`` now gives this unit was
+       stopped for time in clock tree synthesis, so no figure of it exists
    * - ``gq_hist`` (small)
-     - 1
-     - 37,246 instances and no macros at the small build. Stopped for time in
-       the pin access of detailed routing, 52 minutes after it started, with
-       placement, clock tree and global routing done. By the rate of
-       ``gq_sample_calc`` it needs about two more hours
+     - 2
+     - 37,109 instances and no macros at the small build. The first run was
+       stopped for time in the pin access of detailed routing. The second ran
+       on the RTL of c781531, which main's history unit equals, with three
+       routing threads. Placement, clock tree and global routing finished, and
+       the first detailed routing pass ended with 9,958 violations. It was
+       stopped for time at the start of the second pass, so no routed figure
+       exists
 
 Gate-level checks
 -----------------
 
 The gate-level checks ran on the small build's netlist of commit 1aab576,
-whose RTL main equals, with the testbench of that commit. The ready monitor
+before the ingest change, with the testbench of that commit. The landed RTL
+has not been run as a netlist. The ready monitor
 and the armed-flag comparison came later and have not run on a netlist. Both
 targets take an existing netlist as it is, so ``make synth SYN_BUILD=small``
 comes first after an RTL change.

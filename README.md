@@ -180,30 +180,35 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 ## Measured results
 
 Every figure names the make target that measured it, and the targets are the
-requirements' figures. Every test named here passed in the `.ci/run` of
-commit 271fa47, the landed RTL. The figures of the latency, SRAM upset,
-proof, coverage and mutant rows were read from that run. The other figures
-were read from earlier runs of the same tests, before commit 2081727, and
-were not read again.
+requirements' figures. The latency, upset and stall figures were read from a
+`.ci/run` of the landed RTL (commit a751bc7), whose `make test` passed every
+top-level test of the default and large builds that it reached, with two test
+fixes made after it (`trip_fifo_full` and `deadline_lost_decision`, both run
+again and passing on main). That run did not finish its other builds, the
+coverage merge, the mutants or the `seq` proof before the RTL landed, so the
+figures of those rows are from the `.ci/run` of commit 251543a, before the
+ingest change, as each row says.
 
 ### Targets
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors | at most 800 cycles after the trigger reference cycle | default 582 (over 24 network drops in the run), large (8, 32, 8) 775 | `make test-default.seu_sram`, `make test-large.seu_sram` (`LATENCY` line) |
-| the same, worst over every test of a build | at most 800 | default 582, large 775, small 117, c3_16_8 203, c5_32_5 326, c2_16_7 177, c8_16_6 204, c4_32_4 245, c6_16_5 155, c7_32_7 603 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
+| network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors | at most 800 cycles after the trigger reference cycle | large (8, 32, 8) 774 on the landed RTL. Default 582 before the ingest change | `make test-large.seu_sram`, `make test-default.seu_sram` (`LATENCY` line) |
+| the same, worst over every test of a build | at most 800 | landed RTL: default 583, large 774. Before the ingest change: small 117, c3_16_8 203, c5_32_5 326, c2_16_7 177, c8_16_6 204, c4_32_4 245, c6_16_5 155, c7_32_7 603 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
 | network decision latency, small build, unit level | at most 800 at the pins | 115 to the decision strobe | `make test-hist_small` |
-| backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 27 to 31, 27 on a quench collapse | `make test` (`default.pd_residual`, `default.dr_gap_backstop`, `default.dr_permit_rule`, `default.policy_trip`) |
+| backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 27 to 31 from the beat's acceptance at the input slice's output, so 28 to 32 from its transfer at the port. 27 on a quench collapse | `make test` (`default.pd_residual`, `default.dr_gap_backstop`, `default.dr_permit_rule`, `default.trip_retrip`) |
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
 | scores within 2 LSB of the float64 model | 99 % of ticks | worst record per weight set, over all twenty scenario records: default 100 %, small 100 %, large 99.56 %, c3_16_8 99.56 %, c5_32_5 99.11 %, c2_16_7 100 %, c8_16_6 99.17 %, c4_32_4 100 %, c6_16_5 100 %, c7_32_7 100 % | `make model-float` |
 | network against onnxruntime | within 1 LSB | every score of the ten weight sets on the twenty scenario records | `make model-onnx` |
-| single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 63, 120 and 60 (large 66, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of each build |
-| double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
-| one upset copy of any voted register | no score, permit or record changes | default: 922 register upsets drawn from every voted register (among them the sequencer's six groups, and 38, 38, 36 and 38 on the walk's bank and done, the previous bank and the walk start), 544 decision-copy and 360 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state and raise one deadline miss. Large: 3,429 register, 2,022 decision-copy and 1,352 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
-| proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 42 of 42 cover points reached (arm 11, vote 9, seq 11 and 11), `seq` through a second evaluation at step 245 | `make formal` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.5 %, branches 99.5 %, 40 of 40 cover points, from 79 runs (the unit tests and the default build) | `make coverage` |
-| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived | `make mutants` |
-| CI command, eight cores | half an hour | 1,268 s | `.ci/run` |
+| single-bit errors in SRAM | no score or permit changes | before the ingest change, default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 63, 120 and 60 (large 66, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of each build |
+| double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | before the ingest change, flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
+| one upset copy of any voted register | no score, permit or record changes | default: 964 register upsets drawn from every voted register (101 in the sequencer and history feed, 67 of them on the buffer release, 35 in the ingest, and 38, 37, 37 and 38 on the walk's bank and done, the previous bank and the walk start), 514 decision-copy and 357 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,400 register (149 in the ingest), 1,961 decision-copy and 1,393 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
+| a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 each time, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it | `make test-default.stall_stuck` |
+| no path from a stream input to `s_axis_tready` | none | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
+| proofs | pass, every cover point reached | before the ingest change: `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 42 of 42 cover points reached (arm 11, vote 9, seq 11 and 11), `seq` through a second evaluation at step 245. With the flush (commit c781531, whose sequencer main equals): `seq` also proves the flush marks and the running evaluation's mask under a free recovery pulse, 44 of 44 cover points (seq 13 and 11) | `make formal` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | before the ingest change: lines 99.5 %, branches 99.5 %, 40 of 40 cover points, from 79 runs (the unit tests and the default build) | `make coverage` |
+| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | before the ingest change: the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived | `make mutants` |
+| CI command, eight cores | half an hour | 1,268 s before the ingest change, with nothing else running | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
 measured figures under Specified cases in
@@ -214,11 +219,10 @@ measured figures under Specified cases in
 Sign-off runs on ASAP7 with the stock OpenROAD flow (`FLOW_HOME`), outside
 CI, from one configuration and SDC in `syn/`.
 
-The default and small builds were synthesized at 3.0 ns on the RTL of commit
-1aab576, which the RTL on main equals. The large build was last synthesized
-on the RTL of commit 3bc9706, before the weight register set was split into
-column modules and the arm monitor's disarm pulse became combinational. Hold
-figures are with an ideal clock.
+The default and small builds were last synthesized whole at 3.0 ns on the RTL
+of commit 1aab576, before the ingest change, and the large build on the RTL
+of commit 3bc9706. The whole builds have not been synthesized on the landed
+RTL. Hold figures are with an ideal clock.
 
 | build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing endpoints | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -226,37 +230,41 @@ figures are with an ideal clock.
 | small | 1aab576 | 541,848 | 120,079 | 53,207 | 70 | +1,384 / +1,646 | +67 / +30 | none | 43 min, 3.2 GB | `make synth SYN_BUILD=small` |
 | large | 3bc9706 | 960,784 | 231,441 | 117,615 | 166 | +1,162 / +1,564 | +67 / +25 | none | | `make synth SYN_BUILD=large` |
 
-The copy check of `make synth` finds three flops for every voted bit, and
-the voted copies of each netlist are counted in
-[doc/signoff.rst](doc/signoff.rst).
+The units changed by the ingest change were synthesized alone on the landed
+RTL as the first step of their layouts (see Layout). The voted ingest with its
+input slice has 5,258 cells (1,801.8 um2) against 5,013 before. The copy
+check of `make synth` finds three flops for every voted bit, and the voted
+copies of each netlist are counted in [doc/signoff.rst](doc/signoff.rst).
 
 ### Layout
 
 Every build is far past 40,000 cells, so `make pnr-all` lays out the units of
 the default build one at a time, and a unit past 40,000 cells as its
-sub-units. The 28 units of `PNR_UNITS` that are laid out each have every net
-routed, no router DRC violation and no negative slack at WC or BC.
-`gq_wstore_bank` missed its layout in two attempts, both stopped in detailed
-routing for memory, and `gq_hist` (small) was stopped for time. The glue
-outside the laid-out units is in no layout. The figures, commands and RTL of
-every unit, the notes on the rows and the attempts are in
+sub-units. 28 units of `PNR_UNITS` each have every net routed, no router
+DRC violation and no negative slack at WC or BC. `gq_arm`, `gq_regs_bank`,
+`gq_seq` and `gq_ingest` were laid out again on the landed RTL, and the
+rename-only changes of seven units were shown equal to their laid-out RTL with
+`make eqy-rename`. `gq_wstore_bank` routed cleanly in its third attempt but
+misses BC hold by 2.0 ps at a macro write-data pin, which is its best figure.
+`gq_hist` (small) was stopped for time after the first pass of detailed
+routing. The glue outside the laid-out units is in no layout. The figures,
+commands and RTL of every unit, the notes on the rows and the attempts are in
 [doc/signoff.rst](doc/signoff.rst).
 
 ### Gate-level checks
 
-The small build's netlist of commit 1aab576, whose RTL main equals, passes
+The small build's netlist of commit 1aab576, before the ingest change, passes
 `make gl-reset`, `make gl-smoke` and `make gl-e2e`. Single-copy upsets of
-voted flops in the netlist leave every output pin as it was, and the
-two-copy controls change the pins and fail the test. The ready monitor and the armed-flag
-comparison came later and have not run on a netlist. The figures are in
-[doc/signoff.rst](doc/signoff.rst).
+voted flops in the netlist leave every output pin as it was, and the two-copy
+controls change the pins and fail the test. The landed RTL has not been run
+as a netlist. The figures are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Release state
 
-Release 1.0 is not claimed. `gq_wstore_bank` missed its layout, `gq_hist`
-(small) has not been laid out, and the glue outside the laid-out units is in
-no layout. The default and small netlists and the gate-level checks are of
-the landed RTL.
+Release 1.0 is not claimed. `gq_wstore_bank` misses BC hold by 2.0 ps,
+`gq_hist` (small) has no routed layout, the glue outside the laid-out units is
+in no layout, and the whole-build syntheses and the gate-level checks are of
+the RTL before the ingest change.
 
 ## Known issues
 
