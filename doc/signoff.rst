@@ -10,9 +10,8 @@ Voted copies in the netlist
 ---------------------------
 
 The copy check of ``syn/sta.tcl`` (in ``make synth``) finds three flops for
-every voted bit. The default netlist of commit 1aab576 has 239 ``gq_tmr_reg``
-instances (6,000
-bits). Among them are the deadline timers (78 bits), the two trigger queue
+every voted bit. The default netlist of commit 1aab576 has 239
+``gq_tmr_reg`` instances (6,000 bits). Among them are the deadline timers (78 bits), the two trigger queue
 entries (34 bits each), the sequencer's and the output schedule's voted state
 (30 and 22 bits) and the history unit's window events and feed (21 and 23
 bits). The default netlist also has 96 decision and 12 permit bits, each in
