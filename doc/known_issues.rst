@@ -150,7 +150,7 @@ Upsets and error counting
   upsets in one evaluation count once, as the specification states.
 - A word with a single-bit error is counted at every read until it is
   rewritten, as the specification states, so ``ECC_CORR_*`` counts reads, not
-  upsets. ``ECC_CORR_WBANK`` read 63 for 60 planted errors in
+  upsets. ``ECC_CORR_WBANK`` read 67 for 60 planted errors in
   ``default.seu_sram``.
 
 Stream and ingest

@@ -180,35 +180,33 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 ## Measured results
 
 Every figure names the make target that measured it, and the targets are the
-requirements' figures. The latency, upset and stall figures were read from a
-`.ci/run` of the landed RTL (commit a751bc7), whose `make test` passed every
-top-level test of the default and large builds that it reached, with two test
-fixes made after it (`trip_fifo_full` and `deadline_lost_decision`, both run
-again and passing on main). That run did not finish its other builds, the
-coverage merge, the mutants or the `seq` proof before the RTL landed, so the
-figures of those rows are from the `.ci/run` of commit 251543a, before the
-ingest change, as each row says.
+requirements' figures. The figures of the landed RTL were read from a
+`.ci/run` of commit a751bc7, whose RTL main equals. Every check of that run
+passed except two top-level tests whose stimulus still assumed the timing
+before the input slice (`trip_fifo_full` and `deadline_lost_decision`). Their
+test code was fixed afterwards, and both pass on main. Rows marked "before the
+ingest change" were not measured again.
 
 ### Targets
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors | at most 800 cycles after the trigger reference cycle | large (8, 32, 8) 774 on the landed RTL. Default 582 before the ingest change | `make test-large.seu_sram`, `make test-default.seu_sram` (`LATENCY` line) |
-| the same, worst over every test of a build | at most 800 | landed RTL: default 583, large 774. Before the ingest change: small 117, c3_16_8 203, c5_32_5 326, c2_16_7 177, c8_16_6 204, c4_32_4 245, c6_16_5 155, c7_32_7 603 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
+| network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors | at most 800 cycles after the trigger reference cycle | default 581, large (8, 32, 8) 774 | `make test-default.seu_sram`, `make test-large.seu_sram` (`LATENCY` line) |
+| the same, worst over every test of a build | at most 800 | default 583, large 774, small 117, c3_16_8 202, c5_32_5 326, c2_16_7 177, c8_16_6 203, c4_32_4 244, c6_16_5 155, c7_32_7 602 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
 | network decision latency, small build, unit level | at most 800 at the pins | 115 to the decision strobe | `make test-hist_small` |
 | backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 27 to 31 from the beat's acceptance at the input slice's output, so 28 to 32 from its transfer at the port. 27 on a quench collapse | `make test` (`default.pd_residual`, `default.dr_gap_backstop`, `default.dr_permit_rule`, `default.trip_retrip`) |
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
 | scores within 2 LSB of the float64 model | 99 % of ticks | worst record per weight set, over all twenty scenario records: default 100 %, small 100 %, large 99.56 %, c3_16_8 99.56 %, c5_32_5 99.11 %, c2_16_7 100 %, c8_16_6 99.17 %, c4_32_4 100 %, c6_16_5 100 %, c7_32_7 100 % | `make model-float` |
 | network against onnxruntime | within 1 LSB | every score of the ten weight sets on the twenty scenario records | `make model-onnx` |
-| single-bit errors in SRAM | no score or permit changes | before the ingest change, default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 63, 120 and 60 (large 66, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of each build |
-| double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | before the ingest change, flag 55 cycles after planting a word read as x[t-2d], 97 for x[t-d], 461 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
+| single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 67, 120 and 60 (large 68, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of each build |
+| double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 54 cycles after planting a word read as x[t-2d], 96 for x[t-d], 460 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | one upset copy of any voted register | no score, permit or record changes | default: 964 register upsets drawn from every voted register (101 in the sequencer and history feed, 67 of them on the buffer release, 35 in the ingest, and 38, 37, 37 and 38 on the walk's bank and done, the previous bank and the walk start), 514 decision-copy and 357 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,400 register (149 in the ingest), 1,961 decision-copy and 1,393 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
 | a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 each time, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it | `make test-default.stall_stuck` |
 | no path from a stream input to `s_axis_tready` | none | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
-| proofs | pass, every cover point reached | before the ingest change: `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 42 of 42 cover points reached (arm 11, vote 9, seq 11 and 11), `seq` through a second evaluation at step 245. With the flush (commit c781531, whose sequencer main equals): `seq` also proves the flush marks and the running evaluation's mask under a free recovery pulse, 44 of 44 cover points (seq 13 and 11) | `make formal` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | before the ingest change: lines 99.5 %, branches 99.5 %, 40 of 40 cover points, from 79 runs (the unit tests and the default build) | `make coverage` |
-| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | before the ingest change: the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived | `make mutants` |
-| CI command, eight cores | half an hour | 1,268 s before the ingest change, with nothing else running | `.ci/run` |
+| proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.7 %, branches 99.8 %, 40 of 40 cover points, from 81 runs (the unit tests and the default build, without the two tests fixed after the run) | `make coverage` |
+| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived. 14 rows were applied at the new line of their statement | `make mutants` |
+| CI command, eight cores | half an hour | 1,268 s before the ingest change, with nothing else running. Not measured on an idle machine for the landed RTL | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
 measured figures under Specified cases in
