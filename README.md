@@ -184,8 +184,9 @@ requirements' figures. The figures of the landed RTL were read from a
 `.ci/run` of commit a751bc7, whose RTL main equals. Every check of that run
 passed except two top-level tests whose stimulus still assumed the timing
 before the input slice (`trip_fifo_full` and `deadline_lost_decision`). Their
-test code was fixed afterwards, and both pass on main. Rows marked "before the
-ingest change" were not measured again.
+test code was fixed afterwards. A later `.ci/run` of main passed its `make
+test coverage` group (every test, in 1,077 s) and its `make mutants` group
+(1,146 s). Rows marked "before the ingest change" were not measured again.
 
 ### Targets
 
@@ -204,7 +205,7 @@ ingest change" were not measured again.
 | a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 each time, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it | `make test-default.stall_stuck` |
 | no path from a stream input to `s_axis_tready` | no combinational path at the block edge | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.7 %, branches 99.8 %, 40 of 40 cover points, from 81 runs (the unit tests and the default build, without the two tests fixed after the run) | `make coverage` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.7 %, branches 99.8 %, 40 of 40 cover points, from 83 runs (the unit tests and the default build) | `make coverage` |
 | mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived. 14 rows were applied at the new line of their statement | `make mutants` |
 | CI command, eight cores | half an hour | 1,268 s before the ingest change, with nothing else running. Not measured on an idle machine for the landed RTL | `.ci/run` |
 
