@@ -48,7 +48,7 @@ The glue outside the laid-out units is in no layout. It consists of
 ``gq_regs`` and ``gq_wregs`` outside their sub-units, the slice counter of
 ``gq_mac_array`` and the wiring of ``gq_top``.
 
-The table holds the 28 units of ``PNR_UNITS`` that are laid out, each with
+The table holds the 30 units of ``PNR_UNITS``, each with
 every net routed, no router DRC violation and no negative slack at WC or BC.
 The RTL column names the commit the layout ran on. The RTL of every one of
 these modules on main differs from it in comments at most, except where the
@@ -389,6 +389,28 @@ partition it cannot prove, and it did fail on copies with a planted fault
      - +54 / +12
      - before b287707
      - ``make pnr PNR_UNIT=gq_hist_ring``
+   * - ``gq_wstore_bank``
+     - default
+     - 18,476
+     - 20
+     - 16,248.4
+     - 0
+     - 0
+     - +851 / +1,421
+     - +54 / +14
+     - d9e573f
+     - ``make pnr PNR_UNIT=gq_wstore_bank``
+   * - ``gq_hist`` (no macros at this build)
+     - small
+     - 35,748
+     - 0
+     - 5,545.5
+     - 0
+     - 0
+     - +1,170 / +1,650
+     - +63 / +27
+     - c781531
+     - ``make pnr PNR_UNIT=gq_hist PNR_BUILD=small``
 
 Notes on the rows:
 
@@ -413,7 +435,7 @@ Notes on the rows:
   observed memory rate, so ``PNR_UNITS`` takes its one-cavity small build
   (7.6 GB peak).
 
-Two units of ``PNR_UNITS`` have no clean layout. Their attempts were these:
+The weight bank and the history unit took more than one attempt:
 
 .. list-table::
    :header-rows: 1
@@ -423,30 +445,26 @@ Two units of ``PNR_UNITS`` have no clean layout. Their attempts were these:
      - attempts
      - outcome
    * - ``gq_wstore_bank``
-     - 3
+     - 4
      - The first two stopped in detailed routing for memory, with no routed
-       figure. The first ran the machine out of memory at a 9.3 GB peak beside
-       other builds. The second was stopped at 10.4 GB, 60 % into the first
-       routing pass with 2,054 violations, when the machine had 0.4 GB left.
-       The third ran with two routing threads and no other layout in detailed
-       routing beside it, on the RTL of ddfefd5, which main's weight bank equals. It routed every net with no
-       DRC violation in 1 h 41 min of detailed routing at a 12.8 GB peak
-       (16,550 cells, 20 macros, 16,107.5 um2). Setup is met at both corners
-       (+837 ps WC, +1,410 ps BC) and hold at WC (+39 ps), but BC hold misses
-       by 2.0 ps at a macro write-data pin fed by the scrubber's write-back
-       register (``ws_sc_wb_data_q``), the same kind of endpoint as the
-       deepest ring's miss. This is the best figure. A fourth run with the
-       20 ps hold margin that ``syn/config.mk`` now gives this unit was
-       stopped for time in clock tree synthesis, so no figure of it exists
+       figure (9.3 GB and 10.4 GB peaks beside other builds). The third, on
+       the RTL of ddfefd5, routed every net with no DRC violation but missed
+       BC hold by 2.0 ps at a macro write-data pin fed by the scrubber's
+       write-back register (``ws_sc_wb_data_q``). The fourth, the row above,
+       takes the 20 ps hold margin of ``syn/config.mk`` in its post-CTS and
+       post-global-route repairs, which placed 3,827 and 990 hold buffers.
+       BC hold is then met by 14.2 ps. Detailed routing took 73 min with
+       three threads at a 12.8 GB peak
    * - ``gq_hist`` (small)
      - 2
-     - 37,109 instances and no macros at the small build. The first run was
-       stopped for time in the pin access of detailed routing. The second ran
-       on the RTL of c781531, which main's history unit equals, with three
-       routing threads. Placement, clock tree and global routing finished, and
-       the first detailed routing pass ended with 9,958 violations. It was
-       stopped for time at the start of the second pass, so no routed figure
-       exists
+     - The first run was stopped for time in the pin access of detailed
+       routing. The second, the row above, was stopped for time after its
+       first detailed routing pass, and its detailed routing was run again
+       from its global route. It took 83 min with three threads at an
+       11.7 GB peak, and every violation was gone after the fifth pass
+
+Both were routed side by side, with swap space on the disk taking what the
+two routers held beyond the machine's memory.
 
 Gate-level checks
 -----------------

@@ -239,16 +239,15 @@ copies of each netlist are counted in [doc/signoff.rst](doc/signoff.rst).
 
 Every build is far past 40,000 cells, so `make pnr-all` lays out the units of
 the default build one at a time, and a unit past 40,000 cells as its
-sub-units. 28 units of `PNR_UNITS` each have every net routed, no router
-DRC violation and no negative slack at WC or BC. `gq_arm`, `gq_regs_bank`,
-`gq_seq` and `gq_ingest` were laid out again on the landed RTL, and the
-rename-only changes of seven units were shown equal to their laid-out RTL with
-`make eqy-rename`. `gq_wstore_bank` routed cleanly in its third attempt but
-misses BC hold by 2.0 ps at a macro write-data pin, which is its best figure.
-`gq_hist` (small) was stopped for time after the first pass of detailed
-routing. The glue outside the laid-out units is in no layout. The figures,
-commands and RTL of every unit, the notes on the rows and the attempts are in
-[doc/signoff.rst](doc/signoff.rst).
+sub-units. All 30 units of `PNR_UNITS` have every net routed, no router DRC
+violation and no negative slack at WC or BC at 3.0 ns. `gq_arm`,
+`gq_regs_bank`, `gq_seq`, `gq_ingest`, `gq_wstore_bank` and `gq_hist` (small)
+were laid out on RTL that main's modules equal, and the rename-only changes of
+seven units were shown equal to their laid-out RTL with `make eqy-rename`.
+`gq_wstore_bank` met BC hold (+14.2 ps) in its fourth attempt, with a 20 ps
+hold margin in its repairs. The glue outside the laid-out units is in no
+layout. The figures, commands and RTL of every unit, the notes on the rows and
+the attempts are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Gate-level checks
 
