@@ -1,17 +1,17 @@
 Design review
 =============
 
-The plan was reviewed before the RTL was written, by reviewers who had no
-part in it and were given only the requirements and the plan. They worked
-concrete cases through it, and every finding changed the plan. The later
-changes to the architecture were reviewed in the same way, from the
-requirements, the plan and the specification. Their findings were decided
-and their rules written into the specification, except row 35, which is open.
+The plan was reviewed before any RTL was written. The reviewers had no part
+in the plan and were given only the requirements and the plan. They worked
+concrete cases through it, and every finding changed the plan. Later changes
+to the architecture were reviewed in the same way, from the requirements, the
+plan and the specification. Their findings were decided and their rules
+written into the specification, except row 35, which is open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names
-are ``make test`` entries, with ``build.test`` for top-level tests. An open
-rule is a case that the specification did not settle.
+are ``make test`` entries, and top-level tests are named ``build.test``. An
+open rule is a case that the specification did not settle.
 
 Plan, first review
 ------------------
@@ -44,7 +44,7 @@ Plan, first review
        closing one cycle either side of the strobe raises a false fault, and
        one lost sample locks the cavity into faults.
      - high
-     - Staleness is timed per cavity from its own last completion or
+     - Staleness is timed per cavity from its last completion or
        synchronization, with a limit of 1332 + ``SKEW_LIMIT`` cycles. The
        strobe only stamps records.
      - ``default.dr_window_edge``, ``default.dr_lost_sample``
@@ -60,8 +60,8 @@ Plan, first review
        weight word a cycle into one requantizer lane and takes about 888 cycles
        against 800.
      - high
-     - Banks are read 512 bits a cycle, the requantizer has eight lanes and the
-       head is folded onto the last layer's output.
+     - Banks are read 512 bits a cycle and the requantizer has eight lanes.
+       The head is folded onto the last layer's output.
      - ``large.dr_large_latency``, unit test ``hist8``
    * - 6
      - The tick record does not fit its words once the armed bit, flags and
@@ -74,8 +74,9 @@ Plan, first review
        and the buffer has no init pass. One port cannot scrub 5,120 words in a
        tick.
      - high
-     - Three 512-word SECDED memories, one per record word, are each scrubbed
-       every tick, initialized after reset and disarm like every SRAM.
+     - Three 512-word SECDED memories hold one record word each. Each is
+       scrubbed every tick and initialized after reset, and disarms like every
+       SRAM.
      - unit tests ``pm`` and ``ctrl``, ``default.dbe_postmortem``,
        ``large.dbe_postmortem``
    * - 8
@@ -83,7 +84,7 @@ Plan, first review
        and the 2,048-word ring of the 8-layer build needs 1.6 ticks a pass.
        Rows of the active bank beyond the image are never read.
      - medium
-     - Passes run back to back, no scrubbed memory has more than 1,024 words
+     - Passes run back to back. No scrubbed memory has more than 1,024 words
        behind one port, and the scrubber covers both whole banks.
      - unit tests ``wstore`` and ``hist8``
    * - 9
@@ -114,13 +115,13 @@ Plan, second review
      - fix, or reason for none
      - covered by
    * - 11
-     - Synthesis merges the three copies of a voted flop, because they have the
-       same inputs, and the voter becomes a wire. One upset then trips a cavity
-       or clears a trip, and no RTL check notices.
+     - Synthesis merges the three copies of a voted flop, which have the same
+       inputs, and the voter becomes a wire. One upset then trips a cavity or
+       clears a trip, and no RTL check notices.
      - high
-     - Each copy's state and next-state logic sit in their own instance, kept
-       through synthesis by ``keep_hierarchy`` on the instances and ``keep`` on
-       the flops.
+     - The state and next-state logic of each copy sit in a separate
+       instance. ``keep_hierarchy`` on the instances and ``keep`` on the flops
+       hold them through synthesis.
      - proof ``vote``, unit tests ``ctrl`` and ``tmr``, ``default.seu_voted``,
        the copy check of ``make synth``, ``make gl-smoke``
    * - 12
@@ -134,8 +135,8 @@ Plan, second review
      - A normalization write disarms the block but does not restart the refill,
        so a same-bank swap re-arms on history made with two scales.
      - high
-     - Normalization and calibration writes restart the cavity's refill, and
-       the window in progress and any window waiting for its evaluation are
+     - Normalization and calibration writes restart the cavity's refill. The
+       window in progress and any window waiting for its evaluation are
        invalid.
      - ``default.dr_norm_write``
    * - 14
@@ -165,12 +166,15 @@ Plan, second review
 Later changes
 -------------
 
-Four changes made after the plan's reviews alter the architecture. The
-layer-0 ring moved from flops into two SECDED memories, every trip edge
-pushes its own record, more state is held in three voted copies, and the
-stream stalls when two window buffers are held. We reviewed them at the sizes
-of the default build (8 cavities, 32 channels, 6 layers) and the large build
-(8, 32, 8).
+Four changes made after the plan's reviews alter the architecture:
+
+- the layer-0 ring moved from flops into two SECDED memories;
+- every trip edge pushes its own record;
+- more state is held in three voted copies;
+- the stream stalls when two window buffers are held.
+
+We reviewed them at the sizes of the default build (8 cavities, 32 channels,
+6 layers) and the large build (8, 32, 8).
 
 .. list-table::
    :header-rows: 1
@@ -183,13 +187,13 @@ of the default build (8 cavities, 32 channels, 6 layers) and the large build
      - covered by
    * - 17
      - Default build at the full AXI rate. While evaluation 9 runs, windows 10
-       and 11 hold both buffers. The cavities resynchronize on window 14 after
-       a gap, and its closing beat 0 is checked against the free buffer of
-       window 12, so window 14 needs a third buffer.
+       and 11 hold both buffers. After a gap the cavities resynchronize on
+       window 14, whose closing beat 0 is checked against the free buffer of
+       window 12. Window 14 then needs a third buffer.
      - medium
-     - The specification's ``w - 2`` wording was wrong. The rule now stalls a
-       closing beat 0 while the buffer of its parity holds another window, as
-       the RTL already did, so window 14 waits for window 10.
+     - The ``w - 2`` wording of the specification was wrong. A closing beat 0
+       now stalls while the buffer of its parity holds another window, as the
+       RTL already did. Window 14 waits for window 10.
      - unit test ``overrun``, ``default.parity_stall``
    * - 18
      - Small build, armed with a full refill. A lost sample of window 12 makes
@@ -199,8 +203,8 @@ of the default build (8 cavities, 32 channels, 6 layers) and the large build
        The default build does the same when every cavity faults in one window.
      - high
      - A stream fault restarts the count at the edge that sets ``FAULT_CAUSE``.
-       A complete window of the cavity not yet triggered becomes invalid, and
-       every evaluation triggered before the fault that ends after it leaves
+       A complete window of the cavity not yet triggered becomes invalid.
+       Every evaluation triggered before the fault that ends after it leaves
        the count at 0.
      - unit test ``overrun``, ``default.fault_refill``
    * - 19
@@ -215,8 +219,8 @@ of the default build (8 cavities, 32 channels, 6 layers) and the large build
    * - 20
      - Disarmed with a full refill, the host writes ``SWAP`` to the active bank
        and then a new ``BS_PD[0]`` with no new digest. An upset clears the
-       single pulse by which the protected write restarts the walk, so the walk
-       matches ``DIGEST`` on the old value and the swap arms with a threshold
+       single pulse with which the protected write restarts the walk. The walk
+       matches ``DIGEST`` on the old value, and the swap arms with a threshold
        that no digest covers.
      - medium
      - The walk start request is held in three voted copies. A done pulse in
@@ -226,23 +230,24 @@ of the default build (8 cavities, 32 channels, 6 layers) and the large build
        top level.
    * - 21
      - A same-bank swap with every check met takes effect in the cycle in which
-       the layer-0 scrubber finds a double-bit error, and Meeting requests
-       settled this only for a protected write. If the swap wins, the block
-       stays armed with ``ECC`` set and the cavity at zero refill. A deadline
-       miss or a stream fault in the swap cycle meets the same gap.
+       the layer-0 scrubber finds a double-bit error. The specification's
+       Meeting requests section settled this only for a protected write. If
+       the swap wins, the block stays armed with ``ECC`` set and the cavity at
+       zero refill. A deadline miss or a stream fault in the swap cycle meets
+       the same gap.
      - high if the swap wins, open rule
-     - The rule gives the edge at which the cause bit sets and the flag clears,
-       which is how the RTL already resolves every disarm event.
+     - The rule gives the edge at which the cause bit sets and the flag
+       clears. The RTL already resolved every disarm event this way.
      - unit test ``ctrl``, ``default.swap_edge_event``
    * - 22
      - An upset in the trigger queue drops a waiting trigger or leaves the
-       sequencer waiting for one. With no decision no miss is raised, so the
-       block stays armed with the network blind. Whether a late decision of an
-       armed block can still trip is open as well.
+       sequencer waiting for one. With no decision no miss is raised, and the
+       block stays armed with the network blind. It is also open whether a
+       late decision of an armed block can still trip.
      - medium, open rule
-     - One miss per evaluation is raised at latency ``DEADLINE + 1`` if its
-       decisions are not all in, from timers kept apart from the trigger queue.
-       Decisions from latency ``DEADLINE + 2`` on find the block disarmed.
+     - Timers kept apart from the trigger queue raise one miss per evaluation
+       at latency ``DEADLINE + 1`` if its decisions are not all in. Decisions
+       from latency ``DEADLINE + 2`` on find the block disarmed.
      - unit test ``overrun``, ``default.deadline_miss``,
        ``default.stream_overrun``
    * - 23
@@ -255,35 +260,56 @@ of the default build (8 cavities, 32 channels, 6 layers) and the large build
      - unit test ``overrun``, ``default.cav_en_release``
    * - 24
      - A ``TRIP_POP`` of the empty FIFO completes in a push cycle. Meeting
-       requests let both happen with the pop freeing its entry first, which can
-       be read as popping the record just pushed, a loss with no ``OVF``.
+       requests let both happen, with the pop freeing its entry first. This
+       can be read as popping the record just pushed, which is a loss with no
+       ``OVF``.
      - low, open rule
      - The rule is written as the RTL already behaves.
      - unit test ``ctrl``. Not run at the top level.
    * - 25
-     - Eight trip edges in one cycle add 8 to ``TRIP_COUNT``, while Meeting
-       requests gave a clear in the same cycle with the increment of 1.
+     - Eight trip edges in one cycle add 8 to ``TRIP_COUNT``. Meeting requests
+       gave a clear in the same cycle with the increment of 1.
      - low, open rule
      - The rule is written as the RTL already behaves.
      - unit test ``regs``. Not run at the top level.
    * - 26
-     - In the small build word 1 of each layer-0 memory belongs to no cavity,
-       so a double-bit error found there has no owner whose refill can restart.
+     - In the small build word 1 of each layer-0 memory belongs to no cavity.
+       A double-bit error found there has no owner whose refill can restart.
      - low, open rule
      - The rule is written as the RTL already behaves.
      - unit test ``hist_small``
 
-We also recomputed the budgets by arithmetic. The plan's schedule puts the
-decision at most 580 cycles after the trigger reference in the default build
-and 772 in the large one. A trip reaches the pins at most 6 cycles after its
-decision (2 to the pins and up to 4 to the next high phase), which gives 586
-and 778 against 800, and a decision at ``DEADLINE`` (784) reaches the pins by
-790. The layer-0 taps do not depend on the new window, so their read and
-decode fit inside the 40 cycles of the front end. Even 3 cycles of read and
-decode in series would leave the large build 19 cycles at the pins. The init
-pass of the largest memory behind one port (1,024 words) takes 1,024 cycles,
-and at 2 MS/s no window can close within about 1,165 cycles of reset. The
-image rows (283, 57, 389), the 6,160 drain beats in 385 bursts, the
+We also recomputed the budgets by arithmetic. A trip reaches the pins at most
+6 cycles after its decision (2 to the pins and up to 4 to the next high
+phase).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - budget
+     - computed
+     - limit
+   * - decision after the trigger reference, by the plan's schedule
+     - 580 (default), 772 (large)
+     -
+   * - trip at the pins after the trigger reference
+     - 586 (default), 778 (large)
+     - 800
+   * - trip at the pins for a decision at ``DEADLINE`` (784)
+     - 790
+     - 800
+   * - layer-0 tap read and decode, which do not depend on the new window
+     - inside the 40 cycles of the front end
+     - 40
+   * - large build at the pins with 3 cycles of tap read and decode in series
+     - 19 cycles to spare
+     - 800
+   * - init pass of the largest memory behind one port (1,024 words)
+     - 1,024 cycles
+     - about 1,165 cycles, the earliest window close after reset at 2 MS/s
+
+The image rows (283, 57, 389), the 6,160 drain beats in 385 bursts, the
 ``23 * N_CAV + 3`` digest registers, the 72-bit layer-0 words and the widths
 of the refill count, the clear window and the FIFO count all check.
 
@@ -306,23 +332,23 @@ timers. Rows 27 to 31 changed that rule.
      - fix, or reason for none
      - covered by
    * - 27
-     - Armed at 2 MS/s, window 10 is open when cavity 3's closing beat 0
-       arrives with a flipped sequence bit that reads as window 8. The beat
-       waits for the even buffer that window 10 holds, and only the frozen skew
-       timer could release it. The stall never ends, and the block stays armed
-       while neither the network nor the backstop sees a sample. A disabled
-       cavity 16 samples off, a resent old sample and a cavity index of
-       ``N_CAV`` or more do the same.
+     - Armed at 2 MS/s with window 10 open, cavity 3 sends a closing beat 0
+       whose flipped sequence bit reads as window 8. The beat waits for the
+       even buffer that window 10 holds, which only the frozen skew timer could
+       release. The stall never ends, and the block stays armed while neither
+       the network nor the backstop sees a sample. A disabled cavity 16
+       samples off, a resent old sample and a cavity index of ``N_CAV`` or
+       more do the same.
      - high
-     - The skew timer always advances, so the open window always triggers and
-       every stall ends. Only the idle and completion timers hold in a stall
-       cycle.
+     - The skew timer always advances. The open window therefore always
+       triggers and every stall ends. Only the idle and completion timers hold
+       in a stall cycle.
      - unit test ``overrun``, ``default.stall_skew``
    * - 28
      - At the full rate a silent cavity keeps window 10 open while a closing
-       beat of window 11 waits for window 9's buffer. With the skew timer
-       frozen the beat is accepted with window 10 still open, so seven healthy
-       cavities get order faults for one silent one.
+       beat of window 11 waits for the buffer of window 9. With the skew timer
+       frozen the beat is accepted with window 10 still open. Seven healthy
+       cavities then get order faults for one silent one.
      - medium
      - As row 27.
      - unit test ``overrun``, ``default.stall_edges``. The order faults of
@@ -344,19 +370,19 @@ timers. Rows 27 to 31 changed that rule.
        which evaluations count toward the refill.
      - low
      - A timer declares in the first advancing cycle at or above the limit in
-       effect, and a new limit is in effect for all three timers from the cycle
+       effect. A new limit is in effect for all three timers from the cycle
        after its write. The RTL was changed so that the completion timer
        compares with the register directly.
      - unit test ``overrun``, the ingest checker, ``default.stall_skew``,
        ``default.stall_edges``, ``default.stale_stall``. The idle limit at a
        stall start and limit writes in a stall are run in the unit test only.
    * - 31
-     - It is unclear which misframed beats wait, such as a beat 0 with
-       ``TLAST`` and ``seq[2:0] = 7`` or the beats dropped after a beat 1
-       without ``TLAST``.
+     - It is unclear which misframed beats wait (for example a beat 0 with
+       ``TLAST`` and ``seq[2:0] = 7``, or the beats dropped after a beat 1
+       without ``TLAST``).
      - low
-     - Every beat taken as beat 0 with ``seq[2:0] = 7`` waits, and a beat 1 or
-       a dropped beat never waits, as the RTL already did.
+     - Every beat taken as beat 0 with ``seq[2:0] = 7`` waits. A beat 1 or a
+       dropped beat never waits. The RTL already did this.
      - unit test ``overrun``, ``default.stall_misframe``
 
 Decisions, deadline monitor and order check
@@ -385,7 +411,7 @@ the last triggered window only.
        pause with every cavity disabled does the same.
      - high
      - T is forgotten at reset and in every cycle with no synchronized enabled
-       cavity and no trigger. While it is forgotten, a closing sample with no
+       cavity and no trigger. While T is forgotten, a closing sample with no
        window open opens its window.
      - unit test ``overrun``, ``default.order_lag``
    * - 33
@@ -395,8 +421,8 @@ the last triggered window only.
        record.
      - high
      - A protected write clears the flag at the edge that completes it, as the
-       RTL does, and the specification names the edge of every event. The model
-       cleared it one edge later and was fixed.
+       RTL does. The specification names the edge of every event. The model
+       cleared the flag one edge later and was fixed.
      - model self-test, ``default.policy_trip``, ``default.trip_fifo_full``
    * - 34
      - At the full rate a two-copy upset drops a queued trigger while another
@@ -412,8 +438,8 @@ the last triggered window only.
        re-arm on a receptive field with a missing window.
      - medium
      - None, because the case needs two upsets in one voted register. The miss
-       disarms, and the missing refill restart is listed in
-       doc/known_issues.rst.
+       disarms. The missing refill restart is listed among the known
+       issues.
      - none
    * - 36
      - A tag flip ahead of the requantizer's four group outputs fails in four
@@ -428,7 +454,7 @@ the last triggered window only.
      - A flip of one slice's accumulate enable corrupts a 12-slice pass while
        its tags stay right, so no check sees it and the block stays armed.
      - medium
-     - The array strobes a pass only after exactly its layer's slice count. The
+     - The array strobes a pass only after the slice count of its layer. The
        window events and the MAC feed control are voted, because a lost slice
        strobe would misrotate the weights of every later pass.
      - ``default.seu_tags``, unit tests ``mac32`` and ``hist``
@@ -437,8 +463,8 @@ the last triggered window only.
        for two cavities, and between evaluations no cavity is scheduled. The
        refill count that a schedule error restarts is undefined.
      - low
-     - The count of the cavity expected at the failing check restarts, and none
-       when that check expects no output.
+     - The count of the cavity expected at the failing check restarts. No
+       count restarts when that check expects no output.
      - ``default.seu_tags``
    * - 39
      - A head-check error at the last cavity's decision restarts its count on
@@ -448,8 +474,8 @@ the last triggered window only.
        end of the evaluation, so it reads 0.
      - ``default.seu_tags``
    * - 40
-     - The error table of Memories and errors has lost its rows, while the
-       schedule error is defined by reference to it.
+     - The error table of the Memories and errors section has lost its rows,
+       while the schedule error is defined by reference to it.
      - low
      - The table is restored, with a schedule-error row.
      - reading
@@ -465,15 +491,20 @@ the last triggered window only.
 Input slice, stall bound and control fixes
 ------------------------------------------
 
-The ingest's control state was voted, a two-entry input slice was put ahead
-of the stream checks so that ``s_axis_tready`` comes from flops, and a stall
-bound was added so that a buffer that is never released cannot stop the
-stream for good. In the same change a ``NORM`` or ``CAL`` write was made to
-break a cavity's history like a stream fault, ``STATUS.INIT_DONE`` was made
-to wait for the post-mortem pass, and a bank port write was ordered against
-a swap. The specification text of all three parts was reviewed before the
-RTL landed, by a reviewer who read no RTL. Rows with severity "none" are
-cases that were worked through and held.
+The change did the following:
+
+- the control state of the ingest is voted;
+- a two-entry input slice ahead of the stream checks drives
+  ``s_axis_tready`` from flops;
+- a stall bound keeps a buffer that is never released from stopping the
+  stream for good.
+
+In the same change a ``NORM`` or ``CAL`` write was made to break the history
+of a cavity like a stream fault, ``STATUS.INIT_DONE`` was made to wait for
+the post-mortem pass, and a bank port write was ordered against a swap. The
+specification text of all three parts was reviewed before the RTL landed, by
+a reviewer who read no RTL. Rows with severity "none" are cases that were
+worked through and held.
 
 .. list-table::
    :header-rows: 1
@@ -487,12 +518,12 @@ cases that were worked through and held.
    * - 42
      - A release is lost to two upset copies, and the controller stops between
        the two beats of the closing sample that waits for it. The slice holds
-       one beat, so ``s_axis_tready`` stays 1 and a bound that counts cycles
-       with ``s_axis_tready`` 0 never comes. The idle and completion timers
-       hold in every stall cycle, so the outage raises no fault.
+       one beat, so ``s_axis_tready`` stays 1. A bound that counts cycles with
+       ``s_axis_tready`` at 0 never comes. The idle and completion timers hold
+       in every stall cycle, and the outage raises no fault.
      - medium
      - The bound counts consecutive stall cycles, whatever ``s_axis_tready``
-       shows, so a lone waiting beat reaches it at its 4,096th stall cycle.
+       shows. A lone waiting beat reaches it at its 4,096th stall cycle.
      - ``default.stall_stuck`` (a lone closing beat 0 with its beat 1 held
        back), unit test ``overrun``
    * - 43
@@ -501,22 +532,22 @@ cases that were worked through and held.
        the wait ends, and the port does not show that cycle.
      - low
      - Not fixed. The read schedule gives the release of an evaluation that
-       starts on a free network, but the model learns the end of a wait from
+       starts on a free network. The model learns the end of a wait from
        ``s_axis_tready`` and keeps the beat waiting until then.
      - known issue, no test
    * - 44
      - An evaluation is part way through its read at the stall bound. The
-       flush kept the features it had taken, while the Windows rule, the tick
-       record and Refill gave three different answers.
+       flush kept the features it had taken. The Windows rule, the tick record
+       and Refill gave three different answers.
      - medium
      - Validity follows the take. Cavities taken up to the bound cycle keep
-       their features and valid windows, the others use zero features and
-       have none. Refill names the flush as the exception.
+       their features and valid windows. The others use zero features and
+       have no valid window. Refill names the flush as the exception.
      - unit test ``hist`` (12 recovery cases), proof ``seq``, model self-test
    * - 45
-     - A ``NORM`` write completes in the cycle after a window's trigger
-       reference cycle. Whether its closing sample and INT8 mapping use the
-       old or the new value was not given.
+     - A ``NORM`` write completes in the cycle after the trigger reference
+       cycle of a window. The specification did not say whether its closing
+       sample and INT8 mapping use the old or the new value.
      - medium
      - A write from the window's sample 0 up to 33 cycles after its closing
        sample stores the window as zeros and counts no saturation.
@@ -531,11 +562,12 @@ cases that were worked through and held.
      - reading
    * - 47
      - A trigger arrives during the init pass, whose length was given only as
-       at most 1,024 cycles, so the start of its evaluation and its deadline
+       at most 1,024 cycles. The start of its evaluation and its deadline
        outcome could not be predicted.
      - low
-     - Every pass has its length, ``STATUS.INIT_DONE`` reads 1 from cycle
-       ``P + 2``, and a held trigger starts after that cycle.
+     - The specification gives the length of every pass. ``STATUS.INIT_DONE``
+       reads 1 from cycle ``P + 2``, and a held trigger starts after that
+       cycle.
      - ``default.init_done`` (the ``INIT_DONE`` cycle only)
    * - 48
      - A trigger whose reference cycle is 474 or 475 in the default build
@@ -562,22 +594,22 @@ cases that were worked through and held.
      - The latency targets count from the slice take, one cycle after the
        transfer of beat 1 at the port.
      - low
-     - The specification counts from acceptance at the slice output. The
-       backstop figures are also given from the port transfer.
+     - The specification counts from acceptance at the slice output, and
+       gives the backstop figures from the port transfer as well.
      - ``default.pd_residual``, ``default.dr_gap_backstop``,
        ``default.trip_retrip``
    * - 52
      - A release arrives one cycle before the bound cycle, in it, or one cycle
        after it.
      - none
-     - The buffer is free from the cycle after its release, a release in the
+     - The buffer is free from the cycle after its release. A release in the
        bound cycle has no further effect, and one in ``R + 1`` frees nothing.
      - unit test ``overrun`` (releases 4,093, 4,094 and 4,095 cycles into the
        stall)
    * - 53
      - A skew declaration falls in the bound cycle.
      - none
-     - It is the same stale fault, and the open window is dropped with no
+     - It gives the same stale fault. The open window is dropped with no
        trigger.
      - unit test ``overrun``
    * - 54
@@ -603,8 +635,8 @@ cases that were worked through and held.
    * - 57
      - A ``CAV_EN`` write completes in the bound cycle.
      - none
-     - A cavity it disables still takes the bound fault, and the buffers
-       recover either way.
+     - A cavity that the write disables still takes the bound fault. The
+       buffers recover either way.
      - reading
    * - 58
      - A stall bound during the init pass.
