@@ -3,29 +3,32 @@ Test plan
 
 ``make test`` runs the simulation tests of the block at two levels, with
 assertions on and random initial state. The top-level testbench drives
-``gq_top`` through its ports only: an LLRF stream driver fed by records from
-the cavity envelope model, an APB master, a timing receiver and an AXI memory
-model with configurable backpressure and error responses. A scoreboard
-compares every evaluation's features, scores and decisions with the C
-reference model over DPI-C, and a permit monitor measures every permit drop
-against its latency budget. A ready monitor compares ``s_axis_tready`` in
-every cycle with the model, which keeps its own input slice and applies the
-stall rule and the stall bound at its output. An uncorrectable error goes to the
-model at its edge, and from the first planted one the model's armed flag is
-compared with the block's in every cycle. The bound checkers of ``dv/checkers`` carry the
-concurrent assertions and are compiled into every build. The hardest units
-also have testbenches of their own, each against a model written from the
-specification. The proofs (``make formal``), the mutants (``make mutants``)
-and the checks of the network against float64 and onnxruntime (``make
-model-float``, ``make model-onnx``) run apart from ``make test``, and their
-notes are in ``dv/formal``, ``dv/mutants`` and ``dv/model``.
+``gq_top`` through its ports only. It contains an LLRF stream driver fed by
+records from the cavity envelope model, an APB master, a timing receiver and an
+AXI memory model with configurable backpressure and error responses.
+
+A scoreboard compares the features, scores and decisions of every evaluation
+with the C reference model over DPI-C. A permit monitor measures every permit
+drop against its latency budget. A ready monitor compares ``s_axis_tready``
+with the model in every cycle. The model keeps an input slice of its own and
+applies the stall rule and the stall bound at its output. An uncorrectable
+error goes to the model at its edge, and from the first planted one the armed
+flag of the model is compared with that of the block in every cycle.
+
+The bound checkers of ``dv/checkers`` carry the concurrent assertions and are
+compiled into every build. The hardest units also have testbenches of their
+own, each against a model written from the specification. The proofs (``make
+formal``), the mutants (``make mutants``) and the checks of the network
+against float64 and onnxruntime (``make model-float``, ``make model-onnx``)
+run apart from ``make test``. Their notes are in ``dv/formal``,
+``dv/mutants`` and ``dv/model``.
 
 Every test is a ``make test`` entry. Top-level tests are named
-``build.test`` and run with seed 1. They run on the ten builds that have
-file lists in ``rtl/``. In the builds column, matrix stands for the seven
-builds c3_16_8, c5_32_5, c2_16_7, c8_16_6, c4_32_4, c6_16_5 and c7_32_7,
-which run ``smoke``, ``e2e_quench``, ``stream_faults``, ``swap_inflight``,
-``seu_sram`` and ``dbe_deep_history``.
+``build.test`` and run with seed 1. They run on the ten builds that have file
+lists in ``rtl/``. In the builds column, matrix stands for the seven builds
+c3_16_8, c5_32_5, c2_16_7, c8_16_6, c4_32_4, c6_16_5 and c7_32_7. These run
+``smoke``, ``e2e_quench``, ``stream_faults``, ``swap_inflight``, ``seu_sram``
+and ``dbe_deep_history``.
 
 Top-level tests
 ---------------
@@ -47,10 +50,10 @@ Top-level tests
      - default, small, large, matrix
      - A quench record with the weight set's own ``TRIP_HI``, ``TRIP_LO``
        and ``PERSIST``, which the generator chose from its training records.
-       The block arms after the refill and before the precursor, and exactly
-       one network trip follows before the collapse, of the quench cavity, on
-       a decision inside its precursor, with cause, armed bit and score in
-       its record.
+       The block arms after the refill and before the precursor. Exactly one
+       network trip follows before the collapse. It trips the quench cavity
+       on a decision inside its precursor, and its record carries the cause,
+       the armed bit and the score.
    * - ``reset_traffic``
      - default
      - Reset during a drain under backpressure, background APB accesses and
@@ -133,34 +136,37 @@ Top-level tests
      - A repeated sample, a lone beat 0, a beat 1 without ``TLAST``, a
        cavity index past the build and 700 idle cycles of the whole stream,
        each followed by recovery. ``FAULT_ORDER`` reads 1, ``FAULT_FRAME`` 3
-       and ``FAULT_STALE`` one per cavity, ``MODULE_FAULT`` shows the framing
-       fault and the repeating cavity's ``FAULT_CAUSE`` the order fault.
+       and ``FAULT_STALE`` one per cavity. ``MODULE_FAULT`` shows the framing
+       fault, and ``FAULT_CAUSE`` of the repeating cavity shows the order
+       fault.
    * - ``pd_residual``
      - default
      - The energy balance on the quench record with the envelope model's
        calibration. Every 128-sample mean of the model's ``Pd`` of a steady
        cavity stays within the specification's bound and the collapse lifts
        it above four times the forward term. With ``BS_PD`` of each steady
-       cavity at its largest ``Pd`` the block must not trip it, and with the
-       quench cavity's ``BS_PD`` at three times its largest steady ``Pd`` the
-       first sample above it must drop the permit within the backstop budget.
+       cavity at its largest ``Pd`` the block must not trip it. With
+       ``BS_PD`` of the quench cavity at three times its largest steady
+       ``Pd``, the first sample above it must drop the permit within the
+       backstop budget.
    * - ``trip_retrip``
      - default
      - Every cavity is cleared and tripped again, by the policy 2 to 12 cycles
        after the clear (2 is two back-to-back APB writes), by a policy trip,
        clear and re-trip in one burst of writes (the two trips 6 to 16 cycles
        apart), and by a backstop hit on a sample accepted 0 to 12 cycles after
-       the clear. Each trip edge gives
-       exactly one record, checked against the model's record for cause,
-       armed bit, digest (rewritten before every trip) and time.
+       the clear. Each trip edge gives exactly one record. It is checked
+       against the record of the model for cause, armed bit, digest
+       (rewritten before every trip) and time.
    * - ``clear_auth``
      - default
      - Key then mask, a wrong key, a wrong key after the right one, a mask
        with no key, masks 64 and 65 cycles after the key, a second mask after
        a clear, clears refused while the backstop level or the policy holds,
        clears of a cavity that is not tripped or not enabled. Trip latches,
-       ``TRIP_COUNT`` and ``IRQ_STATUS.TRIP`` against the model. The refusal
-       while the network alarm holds is in ``disarm_causes``.
+       ``TRIP_COUNT`` and ``IRQ_STATUS.TRIP`` are compared with the model.
+       The refusal while the network alarm holds is tested in
+       ``disarm_causes``.
    * - ``policy_trip``
      - default
      - ``POLICY.DROP`` written 300 cycles into an evaluation while disarmed
@@ -195,11 +201,11 @@ Top-level tests
    * - ``stream_overrun``
      - default
      - Twelve windows back to back at the full AXI rate. ``s_axis_tready``
-       falls while a closing beat 0 waits at the slice output, and beats
-       wait longer than ``STALE_LIMIT``. The idle and completion timers hold while a beat
-       waits, so no fault of any kind is counted and every window of the
-       burst has one evaluation with all cavities valid. ``EVAL_COUNT`` and
-       the drained tick records hold every evaluation against the model.
+       falls while a closing beat 0 waits at the slice output, and beats wait
+       longer than ``STALE_LIMIT``. The idle and completion timers hold while a
+       beat waits. No fault of any kind is counted, and every window of the
+       burst has one evaluation with all cavities valid. ``EVAL_COUNT`` and the
+       drained tick records hold every evaluation against the model.
        Evaluations that end more than 40 cycles past ``DEADLINE`` must have
        counted misses, and none may be counted for evaluations that ended in
        time.
@@ -207,8 +213,9 @@ Top-level tests
      - default
      - A policy trip of every cavity in one cycle gives records in cavity
        order. Three such trips fill the FIFO, lose eight records and set
-       ``OVF`` and ``IRQ_STATUS.FIFO_OVF``. Pops while empty, and pops 2 to
-       11 cycles after a trip of every cavity into a half-full FIFO.
+       ``OVF`` and ``IRQ_STATUS.FIFO_OVF``. The FIFO is also popped while
+       empty, and 2 to 11 cycles after a trip of every cavity into a
+       half-full FIFO.
    * - ``trip_fifo_full``
      - default
      - A policy trip of every cavity into a full FIFO, with a pop in the
@@ -221,11 +228,12 @@ Top-level tests
      - default
      - Six windows at the full AXI rate with ``STALE_LIMIT`` at 240, so
        closing beats 0 wait at the slice output, with ``s_axis_tready`` low,
-       for longer than the limit. The idle and completion timers hold in every such cycle, so
-       the model declares no stale fault, the fault counters and causes read
-       zero, every evaluation from the burst on has all cavities valid, and
-       the counters, causes, ``DISARM_CAUSE`` and the drained tick records
-       (scores and features of the burst) match the model.
+       for longer than the limit. The idle and completion timers hold in
+       every such cycle, and the model declares no stale fault. The fault
+       counters and causes read zero, and every evaluation from the burst on
+       has all cavities valid. The counters, causes, ``DISARM_CAUSE`` and the
+       drained tick records (scores and features of the burst) match the
+       model.
    * - ``burst_catchup``
      - default
      - The disarmed block with every cavity enabled gets no beat for two
@@ -277,17 +285,17 @@ Top-level tests
        samples comes when no window is open and closes a window that has
        triggered, so each one is an order fault and the cavity synchronizes
        again on its next sample 0. ``FAULT_ORDER``, ``FAULT_CAV`` and
-       ``FAULT_CAUSE`` count exactly these closes, no other cavity faults,
-       ``EVAL_COUNT`` matches the model and every evaluation meanwhile has
-       only the lagging cavity invalid.
+       ``FAULT_CAUSE`` count exactly these closes, and no other cavity
+       faults. ``EVAL_COUNT`` matches the model, and every evaluation
+       meanwhile has only the lagging cavity invalid.
    * - ``cav_en_release``
      - default
      - A ``CAV_EN`` write disables the last cavity still expected for the
        open window, whose close comes 120 cycles late. The write completes
-       57 and 97 cycles after the last of the others closed it. The
-       model's trigger reference is the cycle after the write. The block's
-       ``MAX_LATENCY`` for the released evaluation equals that of a plain
-       one, and the drained tick records show it ending as long after that
+       57 and 97 cycles after the last of the others closed it. The trigger
+       reference of the model is the cycle after the write. ``MAX_LATENCY``
+       of the block for the released evaluation equals that of a plain one,
+       and the drained tick records show it ending as long after that
        reference as every plain evaluation after its own. The write
        disarms, so no network trip can follow.
    * - ``stall_skew``
@@ -296,25 +304,25 @@ Top-level tests
        while V holds its buffer, and the cavity behind it in the driver's
        order is declared stale by the skew timer, which ends the stall. The
        declaration falls about 180 cycles into the stall, in its second and
-       first cycle, and in the cycle before it. Each time it is
-       ``SKEW_LIMIT`` cycles after the first close, the drained tick records
-       show the trigger taken in its cycle, ``DISARM_CAUSE`` changes at the
-       edge that ends the cycle after it, ``FAULT_STALE``, ``FAULT_CAV``,
-       ``FAULT_CAUSE`` and ``IRQ_STATUS`` read in its cycle and two cycles
-       later match the model, the beat leaves the slice the same number of
-       cycles after the trigger every time, and the beat behind it waits at
-       the port as long as it waits at the slice output.
+       first cycle, and in the cycle before it. Each time the declaration is
+       ``SKEW_LIMIT`` cycles after the first close, and the drained tick
+       records show the trigger taken in its cycle. ``DISARM_CAUSE`` changes
+       at the edge that ends the cycle after it. ``FAULT_STALE``,
+       ``FAULT_CAV``, ``FAULT_CAUSE`` and ``IRQ_STATUS`` read in its cycle and
+       two cycles later match the model. The beat leaves the slice the same
+       number of cycles after the trigger every time, and the beat behind it
+       waits at the port as long as it waits at the slice output.
    * - ``stall_edges``
      - default
-     - After a pause that lets the network finish, three windows at the
-       full AXI rate, so window V - 1 waits for the evaluation of V - 2 and
-       holds the odd buffer while V is open. A disabled cavity's closing beat 0 numbered for V + 1 waits until the
-       network reads V - 1. A first burst measures the wait, and
-       ``SKEW_LIMIT`` is then set so that the cavity behind the staller is
-       declared stale in the last cycle of the stall and in the cycle the
-       beat is taken. The wait repeats to the cycle, and the declaration
-       cycle, the trigger reference, ``DISARM_CAUSE`` on either side of the
-       edge of the event and ``FAULT_STALE`` match the model.
+     - After a pause that lets the network finish, three windows at the full
+       AXI rate, so window V - 1 waits for the evaluation of V - 2 and holds
+       the odd buffer while V is open. A closing beat 0 of a disabled cavity,
+       numbered for V + 1, waits until the network reads V - 1. A first burst
+       measures the wait. ``SKEW_LIMIT`` is then set so that the cavity behind
+       the staller is declared stale in the last cycle of the stall and in the
+       cycle the beat is taken. The wait repeats to the cycle, and the
+       declaration cycle, the trigger reference, ``DISARM_CAUSE`` on either
+       side of the edge of the event and ``FAULT_STALE`` match the model.
    * - ``stall_misframe``
      - default
      - Closing beats 0 numbered for window V + 2 follow the trigger of V at
@@ -329,29 +337,29 @@ Top-level tests
        ``MODULE_FAULT`` and ``DROPPED`` match the model.
    * - ``stall_stuck``
      - default
-     - Two copies of the history unit's voted release are upset in the cycle
-       of the release of window V, so the ingest keeps V's buffer. At the
-       closing instant of W = V + 1 a disabled cavity follows the first
-       cavity with a closing beat 0 numbered for V + 2, which waits at the
-       slice output for good. The other cavities' closes of W wait behind it,
-       so no evaluation runs and ``s_axis_tready`` stays 0 until the stall
-       bound. In the first stall ``SKEW_LIMIT`` lies beyond the bound and the
-       block is armed. In the second the skew declaration of the other
-       cavities triggers W 20 cycles before the bound cycle. W's evaluation
-       would free V's buffer, because releases free the buffers in trigger
-       order, but it takes its features after the bound cycle and so
-       releases nothing. The ready
+     - Two copies of the history unit's voted release are upset in the cycle of
+       the release of window V, so the ingest keeps V's buffer. At the closing
+       instant of W = V + 1 a disabled cavity follows the first cavity with a
+       closing beat 0 numbered for V + 2, which waits at the slice output for
+       good. The other cavities' closes of W wait behind it, so no evaluation
+       runs and ``s_axis_tready`` stays 0 until the stall bound. In the first
+       stall ``SKEW_LIMIT`` lies beyond the bound and the block is armed. In
+       the second the skew declaration of the other cavities triggers W 20
+       cycles before the bound cycle. W's evaluation would free V's buffer,
+       because releases free the buffers in trigger order, but it takes its
+       features after the bound cycle and so releases nothing. The ready
        monitor holds ``s_axis_tready`` to the model in every cycle, so the
-       bound cycle and the resumption (0 in the cycle after it, 1 in the
-       next) are exact. ``STATUS``, ``FAULT_STALE`` and ``DISARM_CAUSE`` read
-       in the cycle after the bound cycle and two cycles later, and
-       ``FAULT_STALE``, ``FAULT_CAV``, ``FAULT_CAUSE``, ``IRQ_STATUS``,
-       ``DISARM_CAUSE`` and ``DROPPED`` read after the stall, match the
-       model. W gets no evaluation in the first stall. Every score matches
-       the model, which gives W's evaluation in the second stall zero
-       features because it takes them after the bound cycle. The block must
-       refuse to arm before the refill after the first stall and arm after
-       it. A third stall comes between the two. The controller stops after
+       bound cycle and the resumption (0 in the cycle after it, 1 in the next)
+       are exact. ``STATUS``, ``FAULT_STALE`` and ``DISARM_CAUSE`` read in the
+       cycle after the bound cycle and two cycles later, and ``FAULT_STALE``,
+       ``FAULT_CAV``, ``FAULT_CAUSE``, ``IRQ_STATUS``, ``DISARM_CAUSE`` and
+       ``DROPPED`` read after the stall, match the model. W gets no evaluation
+       in the first stall. Every score matches the model, which gives W's
+       evaluation in the second stall zero features because it takes them after
+       the bound cycle. The block must refuse to arm before the refill after
+       the first stall and arm after it.
+
+       A third stall comes between the two. The controller stops after
        the disabled cavity's closing beat 0 and sends its beat 1 only 100
        cycles after the bound cycle, so the beat waits alone in the slice and
        ``s_axis_tready`` must stay 1. The bound must still fall in the
@@ -425,11 +433,11 @@ Top-level tests
        the model.
    * - ``seu_bank``
      - default
-     - The weight bank part of ``seu_sram`` alone: 60 single-bit errors in
-       both banks, one outstanding at a time, with the same checks, during
-       three rounds of arming swaps (each walks the active bank), network
-       trips of every cavity and clears. The block must stay armed through
-       the trips of each round, and no error may be counted as
+     - The weight bank part of ``seu_sram`` alone, with the same checks. It
+       plants 60 single-bit errors in both banks, one outstanding at a time,
+       during three rounds of arming swaps (each walks the active bank),
+       network trips of every cavity and clears. The block must stay armed
+       through the trips of each round, and no error may be counted as
        uncorrectable or disarm.
    * - ``seu_voted``
      - default, large
@@ -445,18 +453,19 @@ Top-level tests
        be upset at least once.
        ``gq_vote_chk`` asserts in every cycle that two agreeing decision or
        phase copies give the voted value, so a vote that follows the upset
-       copy fails the run in that cycle. As a control, after the stream has
-       stopped, two copies of the previous bank, then of one
-       trip latch, then of the armed flag, then of the first deadline
-       timer's valid bit are upset. Every refill count must fall from
-       ``RF`` to 0 with the active bank and ``FAULT_CAV`` unchanged, the
-       latch must set and drop the permit, the block must read disarmed,
-       and ``DEADLINE_MISS`` must rise from 0 within ``DEADLINE`` + 16
-       cycles. The walk start has no control. With no swap pending a walk
-       shows nothing at the ports (a probe outside the suite read the same
-       ``ARM_STATUS`` and ``CRC_RESULT`` for 20,000 cycles after two copies
-       were upset), and with a swap pending it would only restart the walk,
-       which delays the swap by an amount the specification leaves open.
+       copy fails the run in that cycle.
+
+       As a control, after the stream has stopped, two copies of each of these
+       are upset in turn: the previous bank, one trip latch, the armed flag and
+       the valid bit of the first deadline timer. Every refill count must fall
+       from ``RF`` to 0 with the active bank and ``FAULT_CAV`` unchanged. The
+       latch must set and drop the permit, the block must read disarmed, and
+       ``DEADLINE_MISS`` must rise from 0 within ``DEADLINE`` + 16 cycles. The
+       walk start has no control. With no swap pending a walk shows nothing at
+       the ports (a probe outside the suite read the same ``ARM_STATUS`` and
+       ``CRC_RESULT`` for 20,000 cycles after two copies were upset). With a
+       swap pending it would only restart the walk, which delays the swap by an
+       amount the specification leaves open.
    * - ``seu_layer0``
      - default
      - Single-bit errors in the layer-0 history ring between evaluations,
@@ -520,34 +529,34 @@ Top-level tests
    * - ``seu_single``
      - default, small
      - Single flops with no copy, upset one bit at a time at seeded random
-       cycles while the block is armed and runs the steady record with
-       levels that never trip, each outcome held against "Single upsets" in
-       the interface specification. A counter must read off by the flipped
-       bit and count on from there, and the swap count in ``ARM_STATUS``
-       likewise. A sticky status bit (fault cause, ``MODULE_FAULT``, FIFO
-       overflow, ``DMA_STATUS`` and ``IRQ_STATUS``) must read set with the
-       ``IRQ_RAW`` bit derived from it, and ``irq`` must rise in the next
-       cycle for an interrupt status bit only. The address or data of an APB
-       write is flipped in its access cycle and the model told of the write
-       as changed: a SCRATCH value or register changes, a protected write
-       disarms, and a changed ``PERSIST`` value fails the digest at the next
-       swap. The sequencer's latency counter, flipped before the first
-       decision, must move ``MAX_LATENCY`` by the flipped bit or leave it
-       clean, with no miss and no disarm, and the next evaluation must read
-       clean. A backstop stage flip may trip one cavity by the backstop,
-       with its record, count and permit drop within 48 cycles, and nothing
-       else. A flip of the walk's CRC accumulator must fail the arming swap
-       (``DISARM_CAUSE.SWAP``, ``ARM_STATUS`` bits 8 and 12 clear, a
-       ``CRC_RESULT`` other than ``DIGEST``). An ingest flip may raise one
-       stream fault, a framing fault with its gap, or one wrong window, and
-       nothing else: the evaluation, miss, drop, trip and schedule error
-       counts, ``s_axis_tready`` and the other cavities' scores must stay the
-       model's. Every other register is read against the model after each
-       flip, and the block must stay armed unless the specification names a
-       disarm. The APB request's valid and write flags and the beat-0 probe
-       data have no row in the specification, so for them only the permits
-       and the armed state are checked. The default build draws six ingest
-       flops, the small build flips every one.
+       cycles while the block is armed and runs the steady record with levels
+       that never trip, each outcome held against "Single upsets" in the
+       interface specification. A counter must read off by the flipped bit and
+       count on from there, and so must the swap count in ``ARM_STATUS``. A
+       sticky status bit (fault cause, ``MODULE_FAULT``, FIFO overflow,
+       ``DMA_STATUS`` and ``IRQ_STATUS``) must read set with the ``IRQ_RAW``
+       bit derived from it, and ``irq`` must rise in the next cycle for an
+       interrupt status bit only. The address or data of an APB write is
+       flipped in its access cycle, and the model is told of the write as
+       changed. A SCRATCH value or register changes, a protected write disarms,
+       and a changed ``PERSIST`` value fails the digest at the next swap. The
+       sequencer's latency counter, flipped before the first decision, must
+       move ``MAX_LATENCY`` by the flipped bit or leave it clean, with no miss
+       and no disarm, and the next evaluation must read clean. A backstop stage
+       flip may trip one cavity by the backstop, with its record, count and
+       permit drop within 48 cycles, and nothing else. A flip of the walk's CRC
+       accumulator must fail the arming swap (``DISARM_CAUSE.SWAP``,
+       ``ARM_STATUS`` bits 8 and 12 clear, a ``CRC_RESULT`` other than
+       ``DIGEST``). An ingest flip may raise one stream fault, a framing fault
+       with its gap, or one wrong window, and nothing else. The evaluation,
+       miss, drop, trip and schedule error counts, ``s_axis_tready`` and the
+       scores of the other cavities must stay equal to the model. Every other
+       register is read against the model after each flip, and the block must
+       stay armed unless the specification names a disarm. The valid and write
+       flags of the APB request and the beat-0 probe data have no row in the
+       specification, so for them only the permits and the armed state are
+       checked. The default build draws six ingest flops, and the small build
+       flips every one.
    * - ``edges``
      - default, small
      - The edges of the disarm events that the stream, a planted error and
@@ -560,28 +569,28 @@ Top-level tests
        three ``ECC_UNCORR`` counters are each read, for every kind of
        event, in the cycle before the cycle that the edge ends, in that
        cycle and in the cycle after. Every read is held against the model
-       with no settle time, and each read next to an edge also against the
-       value the specification gives from the registers read before the
-       event. The flag registers are read at events of an armed block. The
-       others are also read at stream faults of a disarmed block, which
+       with no settle time. Each read next to an edge is also held against
+       the value that the specification gives from the registers read before
+       the event. The flag registers are read at events of an armed block.
+       The others are also read at stream faults of a disarmed block, which
        change them at the same edge, so that fewer refills are needed.
 
        The scrubber's read cannot be placed, so the edge of an error is
-       taken as two cycles before ``irq`` rises, and errors are planted
-       until every register has been read on every side of one. With
-       ``DEADLINE`` at 200 every evaluation misses, so the block is armed
-       by a same-bank swap at the end of an evaluation whose miss has been
-       cleared from ``DISARM_CAUSE``, and the next evaluation's miss is the
+       taken as two cycles before ``irq`` rises. Errors are planted until
+       every register has been read on every side of one. With ``DEADLINE``
+       at 200 every evaluation misses. The block is therefore armed by a
+       same-bank swap at the end of an evaluation whose miss has been cleared
+       from ``DISARM_CAUSE``, and the miss of the next evaluation is the
        event. A protected write is left out, because the APB port completes
        no other transfer in the cycle before, in or after the write.
        ``SCHED_ERR`` is read around every event.
    * - ``edges_ecc``
      - default, small
      - The same reads around double-bit errors in a history ring and in the
-       post-mortem buffer. A ring error goes into the deepest slot the last
-       evaluation wrote, so the scrubber finds it before the network reads
-       it, and in the default build into the words of a disabled cavity, so
-       the block can re-arm at once. A post-mortem error goes 200 to 299
+       post-mortem buffer. A ring error goes into the deepest slot that the
+       last evaluation wrote, so the scrubber finds it before the network reads
+       it. In the default build it goes into the words of a disabled cavity, so
+       that the block can re-arm at once. A post-mortem error goes 200 to 299
        slots ahead of the next tick record.
    * - ``edges_schedule``
      - default, small
@@ -591,7 +600,7 @@ Top-level tests
        ``irq`` rises.
    * - ``edges_swap``
      - default, small
-     - The same reads around swaps whose digest does not match: the other
+     - The same reads around swaps whose digest does not match. The other
        bank holds the image with one bit changed in a byte of the head row
        that the network does not use, so the scores stay the same. Armed
        events swap to that bank, and disarmed events are same-bank swaps in
@@ -607,10 +616,10 @@ Top-level tests
        read after them must still show W running. Both writes complete
        within 33 cycles of their cavities' closing samples of W + 1, so the
        features of those windows are zero although the windows stay valid.
-       ``SCORE`` of every cavity
-       read right after each of the two evaluations ends matches the
-       model, no deadline miss is counted, and both written ``REFILL``
-       counts read 0 once no trigger or restart is within ``DEADLINE``.
+       ``SCORE`` of every cavity, read right after each of the two
+       evaluations ends, matches the model. No deadline miss is counted, and
+       both written ``REFILL`` counts read 0 once no trigger or restart is
+       within ``DEADLINE``.
        Then, at the normal rate, where the acceptance cycles follow from the
        driver's schedule, a ``CAL`` write completes in the cycle in which
        its cavity's sample 0 of window X is accepted and a ``NORM`` write in
@@ -619,29 +628,33 @@ Top-level tests
        is then placed so that the model's count of both written cavities is
        ``RF`` - 1 at its boundary. It must not arm, with ``ARM_STATUS`` bit
        9 clear, and a swap after the full refill arms. The swap tells a
-       counted evaluation apart only when both written cavities have one,
-       so the ``REFILL`` reads are the check of each cavity.
+       counted evaluation apart only when both written cavities have one.
+       The ``REFILL`` reads are therefore the check of each cavity.
    * - ``bank_swap_order``
      - default
      - Both banks hold the image. With the stream paused, a same-bank swap
        arms the block and measures where a swap requested with its walk
        finished takes effect after the stream resumes. Four bank-changing
-       swaps follow, each with a bank port write to the target bank of a
-       word of the head row with a bit changed that the network does not
-       use: completing two cycles before the cycle ``s`` whose ending edge
-       the swap was due at (the block still armed), with its access phase
-       starting in ``s + 1``, completing in ``s - 1``, completing in ``s``
-       and with its access phase starting in ``s``. The access cycles of
-       such a write are measured beforehand and must not vary. ``ARM_STATUS``, ``STATUS``, ``DISARM_CAUSE``,
-       ``CRC_RESULT`` and ``BANK_STATUS`` are read back to back from the
-       second cycle after the write's completion, and again after the swap,
-       all against the model with no settle time. The model rejects a swap
-       at an edge inside the access phase of the write or within two edges
-       after its completion. A stored write must leave the swap later, with
+       swaps follow, each with a bank port write to the target bank. The
+       write changes a bit of a word of the head row that the network does
+       not use. With ``s`` the cycle whose ending edge the swap was due at,
+       the writes are placed as follows: completing two cycles before ``s``
+       (the block still armed), with the access phase starting in ``s + 1``,
+       completing in ``s - 1``, completing in ``s``, and with the access
+       phase starting in ``s``. The access cycles of such a write are
+       measured beforehand and must not vary.
+
+       ``ARM_STATUS``, ``STATUS``, ``DISARM_CAUSE``, ``CRC_RESULT`` and
+       ``BANK_STATUS`` are read back to back from the second cycle after the
+       completion of the write, and again after the swap. All are held
+       against the model with no settle time. The model rejects a swap at an
+       edge inside the access phase of the write or within two edges after
+       its completion. A stored write must leave the swap later, with
        ``CRC_RESULT`` the digest of the bank with the write and
-       ``DISARM_CAUSE.SWAP``, and a write after the swap is refused with
-       ``BANK_STATUS.REFUSED`` and ``DISARM_CAUSE.PROT``, the swap taking
-       effect in the cycle predicted with the digest of the bank as it was.
+       ``DISARM_CAUSE.SWAP``. A write after the swap is refused with
+       ``BANK_STATUS.REFUSED`` and ``DISARM_CAUSE.PROT``, and the swap takes
+       effect in the cycle predicted with the digest of the bank as it
+       was.
    * - ``init_done``
      - default
      - ``STATUS`` is read every second cycle from the fourth cycle after
@@ -755,45 +768,43 @@ Unit tests
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
-     - Ingest, sequencer and refill counts with a model of the rings and
-       head, fed back to back windows at full AXI rate for one, two and eight
-       cavities. No trigger may be lost, and a trigger whose last decision
-       has not come by ``DEADLINE`` after its reference, taken from the
-       stream, must raise one miss at ``DEADLINE + 1``, also when an upset
-       drops it from the queue, and a closing sample of a window up to
-       4,095 windows behind the last triggered one must fault, across the
-       wrap and after an outage that forgets the last trigger. Gap faults
-       while a window is evaluated and
-       while it waits for a late cavity, with the refill count after every
-       evaluation and every trigger's valid mask, and a ``CAV_EN`` write
-       that releases the trigger. A stream reference in the testbench,
-       written from the specification, predicts ``s_axis_tready``, every
-       fault output and every trigger with its slot and valid mask, and is
-       compared in every cycle. Cases with the reset limits check the stale
-       timers in a stall: bursts with no stale fault while the stream runs,
-       a closing beat with a corrupt sequence number and a silent cavity,
-       both released by the skew timer in a stall, idle limits reached as a
-       stall starts and one cycle before, ``STALE_LIMIT`` lowered below the
-       count outside and inside a stall, and misframed closing beats. The
-       stall bound cases number the stall cycles of a closing beat 0 that
-       waits for good. A release two or one cycles before the 4,096th stall
-       cycle ends the stall with no bound. A release in that cycle, no
-       release, a skew declaration in it, and a lone waiting beat whose
-       beat 1 is held back, so that ``s_axis_tready`` stays 1, all reach
-       the bound in exactly that cycle. A
-       random stream of four cavities with bursts, pauses, lost, repeated
-       and corrupted samples, framing errors and limit writes must produce
-       every kind of stale declaration, a skew declaration in a stall and a
-       stall that holds a timer back from its limit.
+     - Ingest, sequencer and refill counts with a model of the rings and head,
+       fed back to back windows at full AXI rate for one, two and eight
+       cavities. No trigger may be lost. A trigger whose last decision has not
+       come by ``DEADLINE`` after its reference, taken from the stream, must
+       raise one miss at ``DEADLINE + 1``, also when an upset drops it from the
+       queue. A closing sample of a window up to 4,095 windows behind the last
+       triggered one must fault, across the wrap and after an outage that
+       forgets the last trigger. Further cases are gap faults while a window is
+       evaluated and while it waits for a late cavity, with the refill count
+       after every evaluation and the valid mask of every trigger, and a
+       ``CAV_EN`` write that releases the trigger. A stream reference in the
+       testbench, written from the specification, predicts ``s_axis_tready``,
+       every fault output and every trigger with its slot and valid mask, and
+       is compared in every cycle. Cases with the reset limits check the stale
+       timers in a stall: bursts with no stale fault while the stream runs, a
+       closing beat with a corrupt sequence number and a silent cavity, both
+       released by the skew timer in a stall, idle limits reached as a stall
+       starts and one cycle before, ``STALE_LIMIT`` lowered below the count
+       outside and inside a stall, and misframed closing beats. The stall bound
+       cases number the stall cycles of a closing beat 0 that waits for good. A
+       release two or one cycles before the 4,096th stall cycle ends the stall
+       with no bound. A release in that cycle, no release, a skew declaration
+       in it, and a lone waiting beat whose beat 1 is held back, so that
+       ``s_axis_tready`` stays 1, all reach the bound in exactly that cycle. A
+       random stream of four cavities with bursts, pauses, lost, repeated and
+       corrupted samples, framing errors and limit writes must produce every
+       kind of stale declaration, a skew declaration in a stall and a stall
+       that holds a timer back from its limit.
    * - ``deadline``
-     - The deadline monitor inside the sequencer, with the testbench's own
-       reference written from the Latency section: a withheld decision of
-       the last cavity and then of another cavity each raise exactly one
-       miss and none in the seven evaluations after, a trigger dropped from
-       the queue by two upset copies raises one miss in the next cycle,
-       late evaluations back to back raise one miss each, and ``DEADLINE``
-       writes during an evaluation raise the miss in the second cycle after
-       the write. A trigger that finds two others waiting is lost with one
+     - The deadline monitor inside the sequencer, against a reference of
+       the testbench written from the Latency section. A withheld decision
+       of the last cavity and then of another cavity each raise exactly one
+       miss and none in the seven evaluations after. A trigger dropped from
+       the queue by two upset copies raises one miss in the next cycle. Late
+       evaluations back to back raise one miss each, and ``DEADLINE`` writes
+       during an evaluation raise the miss in the second cycle after the
+       write. A trigger that finds two others waiting is lost with one
        miss in the next cycle when it comes during an evaluation, during one
        whose own miss has already freed its timer, and during the preload
        between two evaluations. One that comes in the cycle in which an
@@ -910,10 +921,19 @@ and each of its copies ``u_copy_a``, ``u_copy_b`` and ``u_copy_c`` has the task
 written directly. Paths below are relative to ``tb_top.dut``, and ``c`` is a
 cavity.
 
-In a memory word the data bits are the low bits and the check bits sit above
-them: bits 63:0 and 71:64 in a 72-bit word, 127:0 and 136:128 in a 137-bit
-word, 255:0 and 265:256 in a 266-bit word. Ring words use 266 bits in the
-builds with 32 channels and 137 bits in the small build.
+In a memory word the data bits are the low bits, and the check bits sit
+above them.
+
+=========  =========  ==========
+word       data bits  check bits
+=========  =========  ==========
+72 bits    63:0       71:64
+137 bits   127:0      136:128
+266 bits   255:0      265:256
+=========  =========  ==========
+
+Ring words use 266 bits in the builds with 32 channels and 137 bits in the
+small build.
 
 .. list-table:: Memories
    :header-rows: 1
@@ -953,8 +973,8 @@ Layers 1 to 6 of the large build have one port each, like every layer of the
 default and small builds. A ring word of slot ``s`` in layer ``l`` (layer 0
 included) holds the layer input of the latest evaluation ``t`` with ``t`` mod
 2^(l+1) equal to ``s``, where ``t`` counts evaluations since reset. It is read
-by the evaluations ``t`` + 2^l and ``t`` + 2^(l+1) and then overwritten, so a
-flip in a live word reaches a score within 2^(l+1) evaluations unless the
+by the evaluations ``t`` + 2^l and ``t`` + 2^(l+1) and then overwritten. A flip
+in a live word therefore reaches a score within 2^(l+1) evaluations unless the
 scrubber corrects it first. Every memory is also read by its scrubber, so a
 flip in a word that the schedule never reads is still counted.
 
@@ -1259,9 +1279,9 @@ signal column names the ``gq_top`` signal that each one observes.
      - ``net_deadline_miss``
 
 Reset itself always disarms, so the reset cause is covered by
-``c_reset_traffic`` rather than by a point of its own. ``make coverage``
-fails when any point is not hit (``dv/coverage/README.rst``), and the README's
-measured results give the figures of its last run.
+``c_reset_traffic`` rather than by a point of its own. ``make coverage`` fails
+when any point is not hit (see the Coverage notes in ``dv/coverage``). The
+measured results in the README give the figures of its last run.
 
 Specified cases
 ---------------
@@ -1292,10 +1312,11 @@ tests, before commit 2081727, and were not read again.
    * - windows back to back at the full AXI rate
      - no trigger lost, one deadline miss at latency ``DEADLINE`` + 1 for
        every evaluation whose decisions are late
-     - unit test: 150 windows, 150 evaluations, 1,200 late decisions, 150
-       misses, and a trigger dropped from the queue raises its miss in the
-       next cycle. Top level: a burst of 12 windows, no window lost, 14
-       evaluations, 13 of them late and 13 misses
+     - In the unit test 150 windows gave 150 evaluations, 1,200 late
+       decisions and 150 misses, and a trigger dropped from the queue raised
+       its miss in the next cycle. At the top level a burst of 12 windows
+       lost no window and gave 14 evaluations, 13 of them late, and 13
+       misses
      - ``make test-overrun``, ``make test-default.stream_overrun``
    * - three windows at the full AXI rate after a pause of two windows, every
        cavity enabled (``SKEW_LIMIT`` 2,000 for the pause)
@@ -1336,11 +1357,12 @@ tests, before commit 2081727, and were not read again.
        request, latency counter, backstop stage, walk accumulator, ingest)
        while armed
      - only the effect that "Single upsets" names
-     - default: 41 flips, all as specified (2 backstop hits raised, 4 latency
-       figures moved, 3 walk swaps failed the digest, 2 protected writes
-       failed the digest), 465,155 cycles. Small: 57 flips including all 22
-       ingest flops, three of them outside the specification (see
-       doc/known_issues.rst), 599,869 cycles
+     - The default build took 41 flips in 465,155 cycles, all as specified
+       (2 backstop hits raised, 4 latency figures moved, 3 walk swaps failed
+       the digest, 2 protected writes failed the digest). The small build
+       took 57 flips in 599,869 cycles, including all 22 ingest flops. Three
+       of them were outside the specification and are listed among the known
+       issues
      - ``make test-default.seu_single``, ``make test-small.seu_single``
    * - stream fault of an armed block
      - refill restarts, a window completed before the fault is invalid, no
@@ -1353,15 +1375,15 @@ tests, before commit 2081727, and were not read again.
      - ``make test-default.parity_stall``
    * - stale timers while a beat waits on ``s_axis_tready``
      - idle and completion timers hold, the skew timer runs
-     - unit test: ready, faults and triggers equal to the testbench's own
-       stream reference in every cycle, over directed cases (a corrupt closing
-       beat and a silent cavity released by the skew timer in a stall, idle
-       limits reached as a stall starts, limit writes in and out of a stall,
-       misframed closing beats) and a random stream of 2,000 sample instants
-       (11 skew declarations in stall cycles, 60 stall cycles that held a
-       timer back from its limit). Top level: no stale fault over 1,814 stall
-       cycles, the longest 496, with counters, causes and ``DISARM_CAUSE``
-       equal to the model
+     - In the unit test, ready, faults and triggers were equal to the stream
+       reference of the testbench in every cycle, over directed cases (a
+       corrupt closing beat and a silent cavity released by the skew timer in a
+       stall, idle limits reached as a stall starts, limit writes in and out of
+       a stall, misframed closing beats) and a random stream of 2,000 sample
+       instants (11 skew declarations in stall cycles, 60 stall cycles that
+       held a timer back from its limit). At the top level there was no stale
+       fault over 1,814 stall cycles, the longest 496, and counters, causes and
+       ``DISARM_CAUSE`` were equal to the model
      - ``make test-overrun``, ``make test-default.stale_stall``
    * - skew declarations in a stall and at its edges, and misframed closing
        beats that wait
@@ -1409,9 +1431,10 @@ tests, before commit 2081727, and were not read again.
      - ``make test-default.regs_access``
    * - network trip on a quench record with thresholds fixed per weight set
      - one trip, of the quench cavity, inside its precursor
-     - default: evaluation 182 of 150 to 199, permit drop 523 cycles after the
-       reference. Small: 76 of 50 to 99, 117 cycles. c2_16_7: 307 of 280 to
-       329, 177 cycles
+     - Evaluation 182 of 150 to 199 in the default build, with the permit
+       drop 523 cycles after the reference. Evaluation 76 of 50 to 99 and
+       117 cycles in the small build, and 307 of 280 to 329 and 177 cycles in
+       c2_16_7
      - ``make test-default.e2e_quench``, ``make test-small.e2e_quench``,
        ``make test-c2_16_7.e2e_quench``
    * - post-mortem drain, memory always ready
