@@ -6,7 +6,7 @@ in the plan and were given only the requirements and the plan. They worked
 concrete cases through it, and every finding changed the plan. Later changes
 to the architecture were reviewed in the same way, from the requirements, the
 plan and the specification. Their findings were decided and their rules
-written into the specification, except row 35, which is open.
+written into the specification, except rows 35 and 48, which are open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names

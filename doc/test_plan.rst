@@ -634,7 +634,7 @@ Top-level tests
      - default
      - Both banks hold the image. With the stream paused, a same-bank swap
        arms the block and measures where a swap requested with its walk
-       finished takes effect after the stream resumes. Four bank-changing
+       finished takes effect after the stream resumes. Five bank-changing
        swaps follow, each with a bank port write to the target bank. The
        write changes a bit of a word of the head row that the network does
        not use. With ``s`` the cycle whose ending edge the swap was due at,

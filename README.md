@@ -268,5 +268,5 @@ the RTL before the ingest change.
 
 Every failing check, missed target, feature not built yet and weakness found
 by a test, a probe or by reading is listed with its reason in
-[doc/known_issues.rst](doc/known_issues.rst). That list also explains
-`small.seu_single`, the test named in `KNOWN_FAIL` of the Makefile.
+[doc/known_issues.rst](doc/known_issues.rst). A test expected to fail would
+be named in `KNOWN_FAIL` of the Makefile and listed there too. None is.
