@@ -151,9 +151,17 @@ Stream and ingest
 -----------------
 
 - A ``CAV_EN`` write that enables a cavity again while an evaluation
-  triggered before it is queued, with a valid window from before the
-  disable, lets that evaluation count toward the refill once. This was found
-  by reading and is not tested.
+  triggered before it is queued or running, with a valid window from before
+  the disable, lets that evaluation count toward the refill once. The Refill
+  section restarts the count at the enable, and unlike a fault or a ``NORM``
+  or ``CAL`` write the enable is not a break, so the evaluation adds one when
+  it ends. ``cav_reenable`` places the enable 100 and 227 cycles after the
+  trigger of a running evaluation, and the block reads 1 at its end, as
+  specified. With the enable before the cavity's next sample 0 the count
+  then stays one above the windows taken since the enable (2 and 3 after the
+  next two evaluations), so by the Swap rule a swap can arm after ``RF`` - 1
+  of them. An enable while the evaluation waits in the sequencer's queue is
+  not placed.
 - A window zeroed by a ``NORM`` or ``CAL`` write after its trigger reference
   cycle keeps its valid bit in the tick record, so a record can show a valid
   window with zero features.
@@ -298,8 +306,18 @@ Reference model and testbench
 - The arming swap of ``norm_queued`` tells a wrongly counted evaluation apart
   only if both written cavities have one. The ``REFILL`` reads are the
   per-cavity check.
-- ``norm_queued``, ``bank_swap_order``, ``init_done`` and ``stall_stuck`` run
-  on the default build only.
+- ``norm_queued``, ``bank_swap_order``, ``init_done``, ``stall_stuck`` and
+  ``cav_reenable`` run on the default build only.
+- ``default.cav_reenable`` is in ``KNOWN_FAIL`` because the model, not the
+  block, disagrees with the specification. The model takes the refill step
+  of an evaluation at its trigger reference cycle, so a ``CAV_EN`` enable
+  that lands while that evaluation runs restarts the count after the model
+  has already counted it. The model gives 0 at the end of the evaluation
+  where the Refill section and the block give 1, and with the enable before
+  the cavity's next sample 0 it stays one lower (1 and 2 against 2 and 3).
+  The specification does not time the end of an evaluation, so the model
+  cannot tell by itself whether an enable came before it. The other checks
+  of the test pass.
 - The stall tests take the trigger reference cycle from the drained tick
   records and assume a fixed distance from it to the end of a plain
   evaluation.

@@ -658,6 +658,25 @@ Top-level tests
        ignored the post-mortem pass would pass it, and only a build whose
        longest pass is the history rings (large, c3_16_8) would show a
        block that ignored them.
+   * - ``cav_reenable``
+     - default
+     - With the block armed, a ``CAV_EN`` write disables one cavity while its
+       source keeps streaming. The flag falls with ``DISARM_CAUSE.PROT`` and
+       ``IRQ_STATUS.DISARM``, and ``REFILL`` of the cavity still reads ``RF``
+       after the write. Three windows later it reads 0, the three
+       evaluations have the cavity's window invalid in the model, ``DROPPED``
+       has risen by at least two windows of samples and no fault is counted.
+       An enable between evaluations restarts the count, which reads 0, 1
+       and 2 after the next three evaluations. Twice more the cavity is
+       disabled 60 cycles after the trigger of a window W that it completed
+       and enabled while the evaluation of W runs, as ``EVAL_COUNT`` read
+       after the enable shows, once before the cavity's sample 0 of W + 1
+       and once 60 cycles after that instant. ``REFILL`` must read 0 right
+       after the enable and 1 at the end of W, because an enable is not a
+       break, then 2 and 3 or 0 and 1 after W + 1 and W + 2. The block then
+       refills, arms with a same-bank swap and runs eight windows armed. The
+       model takes the refill step at the trigger, so the test fails on the
+       model (see doc/known_issues.rst).
 
 Upset tests
 -----------

@@ -269,4 +269,4 @@ the RTL before the ingest change.
 Every failing check, missed target, feature not built yet and weakness found
 by a test, a probe or by reading is listed with its reason in
 [doc/known_issues.rst](doc/known_issues.rst). That list also explains
-`small.seu_single`, the test named in `KNOWN_FAIL` of the Makefile.
+`default.cav_reenable`, the test named in `KNOWN_FAIL` of the Makefile.
