@@ -147,6 +147,25 @@ Upsets and error counting
   upsets. ``ECC_CORR_WBANK`` read 67 for 60 planted errors in
   ``default.seu_sram``.
 
+- The backstop condition of each cavity (``bs_level`` in ``gq_backstop``) is
+  a single flop, as the "Single upsets" table gives for the backstop compare
+  stage. A flip that hides a holding condition lets an authorized clear
+  through until the cavity's next sample trips the latch again, so the
+  cavity's permit can toggle for up to one sample period (about 190 cycles
+  at 2 MS/s). This was shown with a unit-level probe and is not in the suite.
+  No test upsets ``bs_level`` or ``bs_hit``.
+- The per-sample tag of the feature front end (``fe_tag_q`` in
+  ``gq_sample_calc``) is single. A flip of its cavity bits sends one sample
+  to another cavity's backstop, previous-sample registers and window, which
+  touches two cavities where the "Single upsets" table names one. Found by
+  reading and not tested.
+- The trip edge detector of the trip FIFO (``tf_trip_d1``) is single. A flip
+  of a set latch's bit pushes a record with no latch edge, adds one to
+  ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a post-mortem
+  capture. A flip in the trip cycle loses a real record. This affects
+  reporting only, but it goes beyond the record content and timestamp that
+  the table allows. Shown with a unit-level probe, not in the suite.
+
 Stream and ingest
 -----------------
 
@@ -165,6 +184,18 @@ Stream and ingest
 - A window zeroed by a ``NORM`` or ``CAL`` write after its trigger reference
   cycle keeps its valid bit in the tick record, so a record can show a valid
   window with zero features.
+- The specification does not give the cycle in which a sample's backstop hit
+  and condition take effect. The block takes them 25 cycles after the
+  sample's acceptance in every build, and the model at the acceptance. A
+  ``CLEAR_MASK`` write within about 25 cycles of a sample can therefore be
+  accepted by one and refused by the other. No test places one there. The
+  scoreboard lets the fields of a backstop trip record taken in the trip
+  cycle differ by up to 48 cycles, a freedom the specification does not
+  state.
+- A ``CLEAR_MASK`` of 0xFF also clears the latches of disabled cavities,
+  which have no condition. A later ``CAV_EN`` write then lets those permits
+  toggle before the backstop has seen a sample of theirs. The block follows
+  the specification here.
 - The cycle in which the backstop's dissipated power takes ``KF``, ``KR`` and
   ``KU`` relative to a sample's acceptance is not specified.
 - A protected register write in the cycle in which a swap takes effect lets
@@ -217,6 +248,9 @@ Checkers and proofs
   together.
 - ``gq_vote_chk`` takes its clock from the sibling instance ``u_decide0`` by
   an upward name, because the voter has no clock.
+- ``gq_trip_fifo_chk`` checks the count, overflow and the push edges, but not
+  that records leave in push order with their content unchanged. The order
+  is checked by the top-level tests' record reads only.
 - ``default.seu_voted`` reaches a single copy lacking a held trip (the
   masking case) in only 2 cycles, because its decision-copy upsets are drawn
   at random times.
@@ -389,6 +423,17 @@ RTL, by reading
   ``gq_tmr_copy``) sit in the RTL, inside ``ifndef SYNTHESIS``.
 - ``ing_smp_cav`` in ``gq_ingest`` has no reset. It is qualified by its valid
   bit.
+- ``bs_hit`` and ``bs_level`` in ``gq_backstop`` and ``pmt_cav`` and
+  ``pmt_sum`` in ``gq_permit`` are flops without a stage suffix, and
+  ``tf_trip_d1`` uses ``_d1`` for a delayed copy where other units use ``_d``
+  for next state. The walk signals keep the abbreviation ``wk``.
+- The checkers of the trip FIFO, the permits and the decision spell some
+  widths as numbers rather than taking them from the include files.
+- ``gq_top`` forms the stream disarm event again from the three fault vectors,
+  where ``ing_flt_cav`` already holds their OR.
+- The specification does not say which persistence rule wins when
+  ``TRIP_LO`` is above ``TRIP_HI`` and a score falls between them. The block,
+  its checker and the model all let the increase win.
 
 Tools
 -----
