@@ -6,7 +6,7 @@ in the plan and were given only the requirements and the plan. They worked
 concrete cases through it, and every finding changed the plan. Later changes
 to the architecture were reviewed in the same way, from the requirements, the
 plan and the specification. Their findings were decided and their rules
-written into the specification, except rows 35 and 48, which are open.
+written into the specification, except row 35, which is open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names
@@ -566,17 +566,18 @@ worked through and held.
        outcome could not be predicted.
      - low
      - The specification gives the length of every pass. ``STATUS.INIT_DONE``
-       reads 1 from cycle ``P + 2``, and a held trigger starts after that
-       cycle.
+       reads 1 from cycle ``P + 2``. A held trigger starts after the weight
+       load that follows the pass, which ends in cycle ``P + 87`` in the
+       default and large builds.
      - ``default.init_done`` (the ``INIT_DONE`` cycle only)
    * - 48
      - A trigger whose reference cycle is 474 or 475 in the default build
        starts in cycle 513 or 514 by the read schedule but after cycle 514 by
        the init-pass text.
      - low
-     - Open. The two texts differ by one cycle for these two reference
-       cycles.
-     - known issue, no test
+     - Both texts now include the weight load that follows the init pass.
+       Both triggers start in cycle 599.
+     - probe runs outside the suite
    * - 49
      - A ``BANK_CMD`` write with partial strobes both had no effect and held
        a pending swap.

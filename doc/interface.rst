@@ -156,9 +156,11 @@ cycle 1, ``STATUS.INIT_DONE`` reads 1 from cycle ``P + 2``, where ``P`` is the
 longest of these passes (cycle 514 in the default build, 1,026 in the large
 build), and it stays 1 until the next reset. During the pass the stream is
 accepted and windows are tracked. A bank port command waits, with ``pready``
-low, until the pass of the banks has finished. A trigger that arrives before
-``STATUS.INIT_DONE`` reads 1 is held, and its evaluation starts after that
-cycle. The history rings and post-mortem memories read as zero until written,
+low, until the pass of the banks has finished. When the pass ends, the
+sequencer loads the weights of the first layers, as it does after every
+evaluation. This load ends in cycle ``P + 87`` in the default and large
+builds. A trigger that arrives before then is held, and its evaluation starts
+once the load has ended. The history rings and post-mortem memories read as zero until written,
 so the first evaluations after reset see zero history.
 
 The block has one reset domain. There is no partial reset.
@@ -369,16 +371,17 @@ of ``ceil(24 / N_LANE)`` and ``N_CH / 8``, 4 in the default build). It takes
 the features of cavity 0 two cycles after it starts and releases the buffer
 in the cycle after it takes those of the last cavity. An evaluation starts
 at latency 39 when the network is free by then, that is when the init pass
-has ended, no earlier evaluation runs or waits, and the weight load that
-follows the previous evaluation is done. It then takes the features of
+and the weight load that follows it have ended, no earlier evaluation runs or
+waits, and the weight load that follows the previous evaluation is done. It then takes the features of
 cavity ``c`` at latency ``41 + c * P0``. A later start is not shown at the
 ports.
 
 Stall bound
 ~~~~~~~~~~~
 
-The longest stall of a legal stream is about 2,650 cycles: a window whose
-trigger is held over the init pass (up to 1,024 cycles), two evaluations
+The longest stall of a legal stream is about 2,740 cycles: a window whose
+trigger is held over the init pass and the weight load after it (up to 1,111
+cycles), two evaluations
 ahead of the waiting beat at the large build's latency of up to about 780
 cycles each, and the 64-cycle read of the window buffer. A stall that lasts
 much longer means that a buffer will not be released, for example after a
@@ -1163,7 +1166,7 @@ already fails the digest and the flip turns that wrong result into exactly
 ``DIGEST``. The walk's start request and the bank-change restart come from
 voted state, so one flip can neither drop nor raise them.
 
-One upset in the ingest therefore cannot stall the stream, cannot drop, add
+One upset in the ingest's voted state therefore cannot stall the stream, cannot drop, add
 or repeat an evaluation or move it to the other window buffer, and cannot
 move a sample to another cavity. The data that travel with a beat or a sample
 stay single: the rest of each beat in the input slice, the sequence number
@@ -1247,7 +1250,9 @@ trip by up to ``PERSIST`` evaluations.
    * - feature front end: CORDIC, per-sample values, window accumulators,
        INT8 mappers, flags of ``NORM`` and ``CAL`` writes, window buffer
      - the features of one window of one cavity (a flag upset zeroes them
-       or keeps them). They are stored in the
+       or keeps them). A flip of the cavity in a sample's tag moves that
+       sample to another cavity's backstop and window and changes the next
+       sample of both cavities. They are stored in the
        layer-0 ring, so the cavity's scores can change for up to ``RF``
        evaluations
      - not covered, persistence in part
@@ -1285,17 +1290,22 @@ trip by up to ``PERSIST`` evaluations.
        the bank decoders
      - one layer of every cavity in one evaluation, the set being reloaded
        for every layer of every evaluation. Errors below the last layer are
-       stored in the rings
-     - not covered. The digest covers the banks, not the register set
+       stored in the rings. A flip of the load's busy flag delays the next
+       load by up to 127 cycles, which can delay an evaluation into a
+       deadline miss
+     - not covered. The digest covers the banks, not the register set. A
+       deadline miss disarms, which is fail-safe
    * - sequencer latency counter
      - the latency of one evaluation in ``MAX_LATENCY`` and the tick record
      - reporting only, no effect on scores, permits or arming
    * - ingest beat data: the sequence number and data of a beat in the input
        slice, and the sequence number and probe I/Q kept from beat 0
      - one sample of its own cavity. It raises one gap or order fault, or it
-       goes with wrong data to the backstop and into one window's features.
+       goes with wrong data to the backstop and into one window's features
        and saturation count. A changed closing beat 0 can wait under the
-       stall rule
+       stall rule. If it waits for a buffer that another window holds, the
+       stream stalls until the skew limit of the open window, and every
+       cavity that has not completed that window faults stale
      - a raised fault disarms and a raised backstop hit trips, which is
        fail-safe. Wrong features and a lost hit are not covered, as for the
        feature front end and the backstop
@@ -1320,12 +1330,19 @@ trip by up to ``PERSIST`` evaluations.
        the next swap. A changed ``CLEAR_MASK`` value inside an open window
        can clear another cavity whose conditions are gone, which is not
        covered
+   * - the last two stages of the reset synchronizer
+     - a reset of the whole block. Every trip latch sets, the armed flag and
+       every refill count clear, and the beats in the input slice are lost
+     - every permit drops, which is fail-safe
    * - counters, sticky status bits, interrupt status, swap count
      - a count, a status bit or one interrupt
      - reporting only, no effect on scores, permits or arming
    * - trip record capture and FIFO, timebase, post-mortem capture
        registers, DMA
-     - the content or timestamp of a trip or tick record, or the drain
+     - the content or timestamp of a trip or tick record, or the drain. A
+       flip of the trip edge detector pushes a record with no latch edge,
+       counts it in ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a
+       capture, or loses the record of a real edge
      - reporting only, no effect on scores, permits or arming
 
 Registers

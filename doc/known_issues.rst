@@ -159,6 +159,13 @@ Upsets and error counting
   to another cavity's backstop, previous-sample registers and window, which
   touches two cavities where the "Single upsets" table names one. Found by
   reading and not tested.
+- The last two stages of the reset synchronizer are single flops. One upset
+  there resets the whole block, which sets every trip latch and drops every
+  permit. This is fail-safe and is listed in "Single upsets". Found by
+  reading.
+- The weight store's load-busy flag (``ws_ld_q``) is single. A flip delays
+  the next weight load by up to 127 cycles, and an evaluation waiting behind
+  it can raise a deadline miss, which disarms. Found by reading.
 - The trip edge detector of the trip FIFO (``tf_trip_d1``) is single. A flip
   of a set latch's bit pushes a record with no latch edge, adds one to
   ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a post-mortem
@@ -206,9 +213,28 @@ Stream and ingest
   stream. This is fail-safe.
 - The stall bound has no cavity to fault when no cavity is enabled. It then
   recovers the buffers with no fault and no disarm, as specified.
-- The read schedule and the init-pass text give starts one cycle apart for a
-  trigger whose reference cycle is 474 or 475 in the default build (row 48
-  of doc/design_review.rst).
+- The first evaluation after reset starts only when the weight load that
+  follows the init pass ends (cycle 599 in the default build, 1,111 in the
+  large). A stream faster than 2 MS/s right after reset can therefore
+  trigger an evaluation that misses ``DEADLINE`` (reference cycles up to 352
+  in the default build and up to 1,058 in the large). In the large build the
+  last decision of a trigger with reference cycle 1,027 to 1,042 comes 801
+  or more cycles after it, past the 800-cycle target. The block cannot be
+  armed then, because the refill needs ``RF`` evaluations, so no permit
+  depends on these decisions. At 2 MS/s the first closing sample comes at
+  about cycle 1,166. This was found by probe runs and no test of the suite
+  places such a trigger.
+- One flipped bit of the sequence number of a closing beat 0 in the input
+  slice can make the beat wait for a buffer that another window holds. The
+  stream then stalls until the open window's skew limit, and every cavity
+  behind the beat faults stale (seven in a probe run, with a 262-cycle
+  stall). This is fail-safe and is now stated in "Single upsets", but one
+  data upset disarms the block and zeroes a window of several cavities. The
+  sequence number is not voted.
+- A beat 0 whose cavity index is ``N_CAV`` or more in a build whose
+  cavity count is not a power of two indexes past the per-cavity vectors in
+  ``gq_ingest``, so four single sample flags take X in simulation. The bad
+  beat commits nothing, so the netlist is unaffected. Found by reading.
 - A pause of two windows is longer than the completion limit at the reset
   ``SKEW_LIMIT`` (1,332 + 192 cycles), so every cavity faults stale, as the
   specification requires. ``burst_catchup`` therefore raises ``SKEW_LIMIT``
@@ -421,6 +447,12 @@ RTL, by reading
   them by name.
 - Two testbench tasks (``tb_preset`` in ``gq_regs_cnt``, ``tb_upset`` in
   ``gq_tmr_copy``) sit in the RTL, inside ``ifndef SYNTHESIS``.
+- ``gq_ingest`` and ``gq_seq`` still have bare widths for their two- and
+  three-bit states and buffer vectors and for the field counts of some voted
+  groups, short names without the unit prefix for combinational terms
+  (``stall``, ``commit``, ``first``), abbreviations (``smp``, ``flt``,
+  ``b0``) and voted outputs without a stage suffix (``ing_trig``,
+  ``sq_init_done``, ``sq_dec_vld``).
 - ``ing_smp_cav`` in ``gq_ingest`` has no reset. It is qualified by its valid
   bit.
 - ``bs_hit`` and ``bs_level`` in ``gq_backstop`` and ``pmt_cav`` and
