@@ -536,7 +536,8 @@ cases that were worked through and held.
      - low
      - Every pass has its length, ``STATUS.INIT_DONE`` reads 1 from cycle
        ``P + 2``, and a held trigger starts after that cycle.
-     - ``default.init_done`` (the ``INIT_DONE`` cycle only)
+     - ``default.init_done``, ``small.init_done`` (the ``INIT_DONE`` cycle
+       only)
    * - 48
      - A trigger whose reference cycle is 474 or 475 in the default build
        starts in cycle 513 or 514 by the read schedule but after cycle 514 by

@@ -261,8 +261,10 @@ Reference model and testbench
 - A buffer released late is seen only where a closing beat 0 of its parity
   comes before that bound, which never happens at 2 MS/s.
 - Only ``stall_skew`` presents a beat that must wait before the holding
-  window triggers. The waiting beat of the stall tests always comes from a
-  disabled cavity or a misframed packet, never from an enabled cavity.
+  window triggers. The waiting beat of the stall tests comes from a disabled
+  cavity or a misframed packet, except in ``small.stall_stuck``, where it is
+  the closing sample of the build's one cavity, numbered for the window after
+  next.
 - The ``overrun`` unit test checks the pin against its own stream reference,
   which was written alongside the RTL and is not independent of it.
 - Where a waiting beat's read may end while the slice has room behind it, the
@@ -299,7 +301,19 @@ Reference model and testbench
   only if both written cavities have one. The ``REFILL`` reads are the
   per-cavity check.
 - ``norm_queued``, ``bank_swap_order``, ``init_done`` and ``stall_stuck`` run
-  on the default build only.
+  on the default and small builds only.
+- ``small.stall_stuck`` makes two of the three stalls. With one cavity no
+  disabled cavity is left, so the staller is that cavity's own close of W.
+  W then never opens, and no skew declaration can trigger it before the
+  bound. The flush of an
+  evaluation triggered before the bound is therefore seen in the default
+  build only.
+- In ``small.norm_queued`` the ``NORM`` and ``CAL`` writes both go to cavity
+  0, so each placement runs twice with one write, and no run has two written
+  cavities for the arming swap to tell apart. W + 1 is triggered about 60
+  cycles before the end of W there, not about 100, because an evaluation of
+  that build ends 117 cycles after its trigger (``make
+  test-small.norm_queued``).
 - The stall tests take the trigger reference cycle from the drained tick
   records and assume a fixed distance from it to the end of a plain
   evaluation.
@@ -357,9 +371,12 @@ Reference model and testbench
 RTL, by reading
 ---------------
 
-- ``default.init_done`` cannot tell which init pass ``STATUS.INIT_DONE``
-  waits for, because the bank, post-mortem and history passes all take 512
-  cycles in the default build.
+- ``init_done`` cannot tell the pass of the weight banks from that of the
+  post-mortem memories, because both take 512 cycles in every build. In the
+  default build the history pass takes 512 cycles too. In the small build it
+  takes 16, so ``small.init_done`` fails a block whose ``STATUS.INIT_DONE``
+  waits for the history pass alone, but a block that ignored the history
+  pass would pass both builds.
 - A few widths in ``gq_top`` are still bare numbers (the 32-bit register
   words, the 64-bit ports, ``fe_sat_cnt``, ``pm_rd_word``, ``pm_header`` and
   ``permit_sum``), and ``gq_pm`` and ``gq_regs`` define the trip-record and

@@ -328,7 +328,7 @@ Top-level tests
        later, ``DISARM_CAUSE`` read on either side of the edge of the event,
        ``MODULE_FAULT`` and ``DROPPED`` match the model.
    * - ``stall_stuck``
-     - default
+     - default, small
      - Two copies of the history unit's voted release are upset in the cycle
        of the release of window V, so the ingest keeps V's buffer. At the
        closing instant of W = V + 1 a disabled cavity follows the first
@@ -360,6 +360,14 @@ Top-level tests
        and ``DISARM_CAUSE`` four cycles after it, each against the model.
        The block must refuse to arm before the following refill and arm
        after it.
+
+       With fewer than three cavities no disabled cavity can stall while
+       another keeps W open, so the staller is the last cavity in the
+       driver's order, enabled, and its own closing sample of W is numbered
+       for V + 2. In the small build W then never opens and no skew timer
+       runs, so only the first two stalls are made. In the first stall the
+       controller stays away until about 200 cycles after the bound, so
+       that no sample of W + 1 waits behind the staller.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and
@@ -597,11 +605,14 @@ Top-level tests
        events swap to that bank, and disarmed events are same-bank swaps in
        the refill wait.
    * - ``norm_queued``
-     - default
+     - default, small
      - With the block armed and every cavity refilled, window W goes out at
        the normal rate and W + 1 at the full AXI rate after a pause, so
        that the trigger of W + 1 comes about 100 cycles before the
-       evaluation of W ends and waits in the sequencer's queue. A ``NORM``
+       evaluation of W ends and waits in the sequencer's queue. The lead is
+       cut to the evaluation's length less the burst (16 cycles per cavity
+       and 2) and 40 cycles where that is shorter, as in the small build,
+       and must be at least 30. A ``NORM``
        write of one cavity and a ``CAL`` write of another complete while
        it waits, each writing back the value it read, and ``EVAL_COUNT``
        read after them must still show W running. Both writes complete
@@ -621,8 +632,14 @@ Top-level tests
        9 clear, and a swap after the full refill arms. The swap tells a
        counted evaluation apart only when both written cavities have one,
        so the ``REFILL`` reads are the check of each cavity.
+
+       In the small build both writes go to cavity 0, where either write
+       alone restarts the count. The queued case and the case of the trigger
+       and sample 0 are therefore each run twice, once with the ``NORM``
+       write alone and once with the ``CAL`` write alone, each checked as
+       above.
    * - ``bank_swap_order``
-     - default
+     - default, small
      - Both banks hold the image. With the stream paused, a same-bank swap
        arms the block and measures where a swap requested with its walk
        finished takes effect after the stream resumes. Four bank-changing
@@ -643,21 +660,28 @@ Top-level tests
        ``BANK_STATUS.REFUSED`` and ``DISARM_CAUSE.PROT``, the swap taking
        effect in the cycle predicted with the digest of the bank as it was.
    * - ``init_done``
-     - default
+     - default, small
      - ``STATUS`` is read every second cycle from the fourth cycle after
        reset to the 1,100th, once from even and once from odd cycles after
        two resets, each read against the model, which gives ``INIT_DONE``
-       from cycle ``P + 2`` (514 in this build). ``INIT_DONE`` must not fall
-       once it has read 1 and must rise in the same cycle after both resets.
-       After a third reset a bank port read of the inactive bank set up in
-       the first cycles waits for the pass of the banks, and ``INIT_DONE``
-       must not have risen more than 40 cycles before the read completed.
-       In this build the passes of the weight banks, the post-mortem
-       memories and the history rings all take 512 cycles, so the test
-       cannot tell which of them ``INIT_DONE`` waits for. A block that
-       ignored the post-mortem pass would pass it, and only a build whose
-       longest pass is the history rings (large, c3_16_8) would show a
-       block that ignored them.
+       from cycle ``P + 2`` (514 in both builds). ``INIT_DONE`` must not
+       fall once it has read 1 and must rise in the same cycle after both
+       resets. After a third reset a bank port read of the inactive bank set
+       up in the first cycles waits for the pass of the banks, and
+       ``INIT_DONE`` must not have risen more than 40 cycles before the read
+       completed.
+
+       The passes of the weight banks and the post-mortem memories take 512
+       cycles in every build. The history pass takes 512 cycles in the
+       default build, so there the test cannot tell which pass
+       ``INIT_DONE`` waits for. In the small build it takes 16 cycles (one
+       cavity of 2^4 words), so the test also requires the first 1 exactly
+       ``P + 1`` = 513 cycles after the first cycle after reset, computed
+       from the pass lengths, which fails a block that waits for the history
+       pass alone (a rise after 17 cycles). A block that ignored the bank
+       pass or the post-mortem pass but not both, or one that ignored the
+       history pass, would still pass both builds. Only a build whose longest pass is the history rings
+       (large, c3_16_8) would show a block that ignored them.
 
 Upset tests
 -----------

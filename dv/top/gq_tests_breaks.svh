@@ -4,8 +4,11 @@ class gq_tests_breaks extends gq_tests_stall;
   int image_digest;
 
   localparam int QUEUE_LEAD = 100;  // cycles the queued trigger comes before the end of W
-  localparam int BURST_CYCLES = 130;  // one window of every cavity at the full AXI rate
+  localparam int SHORT_LEAD = 30;  // least lead that leaves room for the writes and a read
   localparam int INIT_READS_TO = 1100;
+  localparam int BANK_PASS = 512;  // init pass of a weight bank
+  localparam int PM_PASS = 512;  // init pass of a post-mortem memory
+  localparam int RING_WORDS_MAX = 1024;
 
   function new(gq_env env);
     super.new(env);
@@ -134,12 +137,14 @@ class gq_tests_breaks extends gq_tests_stall;
   // the windows can change. Both evaluations were triggered before the writes and end after
   // them, so both written counts must read 0 after W + 1, and the block must not arm one
   // evaluation before the model's count reaches RF.
+  // With one cavity both writes go to cavity 0, where either would hide the other, so each
+  // placement is run twice with one write at a time.
   task norm_queued();
     gq_record rec = env.load_record(record_name("steady"));
     int norm_cav = 2 % n_cav;
     int cal_cav = n_cav > 1 ? 5 % n_cav : 0;
     int other = n_cav > 2 ? 7 % n_cav : -1;
-    int norm_value, cal_value, value, mask, index;
+    int norm_value, cal_value, value, mask, index, lead;
     bit armed;
     longint ended, duration;
     if (rec == null) return;
@@ -157,13 +162,28 @@ class gq_tests_breaks extends gq_tests_stall;
     env.wait_evals(index + 1);
     end_after(index, vif.cycle + 2 * env.TICK, ended);
     duration = ended - reference_cycle(index);
-    gq_log::info($sformatf("evaluation %0d ended %0d cycles after its trigger", index, duration));
-    if (ended < 0 || duration < QUEUE_LEAD + BURST_CYCLES + 40 || duration > 700) begin
+    lead = int'(duration) - burst_cycles() - 40;
+    if (lead > QUEUE_LEAD) lead = QUEUE_LEAD;
+    gq_log::info($sformatf(
+                 "evaluation %0d ended %0d cycles after its trigger, W + 1 to trigger %0d cycles before the end of W"
+                     ,
+                 index,
+                 duration,
+                 lead
+                 ));
+    if (ended < 0 || lead < SHORT_LEAD || duration > 700) begin
       gq_log::error($sformatf("an evaluation of %0d cycles leaves no room to queue one", duration));
       return;
     end
-    queued_writes(norm_cav, norm_value, cal_cav, cal_value, duration);
-    same_cycle_writes(norm_cav, norm_value, cal_cav, cal_value);
+    if (norm_cav != cal_cav) begin
+      queued_writes(norm_cav, norm_value, cal_cav, cal_value, duration, lead, 1, 1);
+      same_cycle_writes(norm_cav, norm_value, cal_cav, cal_value, 1, 1);
+    end else begin
+      queued_writes(norm_cav, norm_value, cal_cav, cal_value, duration, lead, 1, 0);
+      queued_writes(norm_cav, norm_value, cal_cav, cal_value, duration, lead, 0, 1);
+      same_cycle_writes(norm_cav, norm_value, cal_cav, cal_value, 1, 0);
+      same_cycle_writes(norm_cav, norm_value, cal_cav, cal_value, 0, 1);
+    end
 
     // REFILL AFTER THE BREAK
     expect_register(gq_regs::DISARM_CAUSE, gq_regs::field("CAUSE_PROT"), gq_regs::field("CAUSE_PROT"
@@ -217,7 +237,13 @@ class gq_tests_breaks extends gq_tests_stall;
     env.finish();
   endtask
 
-  task queued_writes(int norm_cav, int norm_value, int cal_cav, int cal_value, longint duration);
+  // One window of every cavity at the full AXI rate
+  function int burst_cycles();
+    return 16 * n_cav + 2;
+  endfunction
+
+  task queued_writes(int norm_cav, int norm_value, int cal_cav, int cal_value, longint duration,
+                     int lead, bit do_norm, bit do_cal);
     int first, key_w, key_next, index, value;
     longint ref_w, ref_next, done, norm_done, cal_done, ended_w, ended_next, limit;
     int last = env.stream.cavity_order[n_cav-1];
@@ -229,7 +255,7 @@ class gq_tests_breaks extends gq_tests_stall;
     key_next = 8 * (first + 15) + last;
     env.stream.accepted_at[key_w] = -1;
     env.stream.accepted_at[key_next] = -1;
-    env.stream.stall_at[first+8] = int'(duration) - QUEUE_LEAD - BURST_CYCLES;
+    env.stream.stall_at[first+8] = int'(duration) - lead - burst_cycles();
     env.stream.burst_from = first + 8;
     env.stream.burst_to = first + 16;
     env.stream.stall_at[first+16] = 200;  // the next sample 0 comes well after the writes
@@ -256,8 +282,12 @@ class gq_tests_breaks extends gq_tests_stall;
       scores_on();
       return;
     end
-    write_at(gq_regs::norm_off(norm_cav, 3), norm_value, ref_next + 6, norm_done);
-    write_at(gq_regs::cal_kr(cal_cav), cal_value, norm_done + 4, cal_done);
+    norm_done = -1;
+    cal_done  = -1;
+    if (do_norm) write_at(gq_regs::norm_off(norm_cav, 3), norm_value, ref_next + 6, norm_done);
+    if (do_cal)
+      write_at(gq_regs::cal_kr(cal_cav), cal_value, do_norm ? norm_done + 4 : ref_next + 6,
+               cal_done);
     env.apb.read_unchecked(gq_regs::EVAL_COUNT, value, done);
     gq_log::info($sformatf(
                  "W triggered at %0d, W + 1 at %0d, NORM write at %0d, CAL write at %0d, EVAL_COUNT %0d in %0d"
@@ -293,9 +323,9 @@ class gq_tests_breaks extends gq_tests_stall;
     expect_register(gq_regs::DEADLINE_MISS, -1, 0, "W + 1 decided within DEADLINE");
 
     // Both counts read where no trigger and no restart is within DEADLINE.
-    while (vif.cycle <= cal_done + env.sb.deadline + 2) @(negedge vif.clk);
-    expect_refill(norm_cav, 0, "NORM write with W + 1 queued");
-    expect_refill(cal_cav, 0, "CAL write with W + 1 queued");
+    while (vif.cycle <= (do_cal ? cal_done : norm_done) + env.sb.deadline + 2) @(negedge vif.clk);
+    if (do_norm) expect_refill(norm_cav, 0, "NORM write with W + 1 queued");
+    if (do_cal) expect_refill(cal_cav, 0, "CAL write with W + 1 queued");
     while (env.stream.next_k < first + 24) @(negedge vif.clk);
     scores_on();
   endtask
@@ -315,10 +345,15 @@ class gq_tests_breaks extends gq_tests_stall;
   endfunction
 
 
-  task same_cycle_writes(int norm_cav, int norm_value, int cal_cav, int cal_value);
+  // A write left out keeps its planned cycle, which must still be the acceptance cycle.
+  task same_cycle_writes(int norm_cav, int norm_value, int cal_cav, int cal_value, bit do_norm,
+                         bit do_cal);
     int last = env.stream.cavity_order[n_cav-1];
     int first, key_trigger, key_sample0, index, valid;
     longint trigger, sample0, norm_done, cal_done, limit;
+    string norm_note, cal_note;
+    if (!do_norm) norm_note = " left out";
+    if (!do_cal) cal_note = " left out";
     wait_after_decisions();
     first = window_start_after(env.stream.next_k + 1);
     key_trigger = 8 * (first + 7) + last;
@@ -327,19 +362,23 @@ class gq_tests_breaks extends gq_tests_stall;
     env.stream.accepted_at[key_sample0] = -1;
     trigger = accepted_cycle(first + 7, last);
     sample0 = accepted_cycle(first, cal_cav);
+    cal_done = sample0;
+    norm_done = trigger;
     while (vif.cycle < sample0 - 30) @(negedge vif.clk);
-    write_at(gq_regs::cal_kr(cal_cav), cal_value, sample0, cal_done);
+    if (do_cal) write_at(gq_regs::cal_kr(cal_cav), cal_value, sample0, cal_done);
     while (vif.cycle < trigger - 30) @(negedge vif.clk);
-    write_at(gq_regs::norm_off(norm_cav, 3), norm_value, trigger, norm_done);
+    if (do_norm) write_at(gq_regs::norm_off(norm_cav, 3), norm_value, trigger, norm_done);
     limit = vif.cycle + 2 * env.TICK;
     while (env.stream.accepted_at[key_trigger] < 0 && vif.cycle < limit) @(negedge vif.clk);
     env.wait_cycles(3);
     gq_log::info($sformatf(
-                 "sample 0 of X accepted in %0d, CAL write in %0d, trigger of X accepted in %0d, NORM write in %0d"
+                 "sample 0 of X accepted in %0d, CAL write%s in %0d, trigger of X accepted in %0d, NORM write%s in %0d"
                      ,
                  env.stream.accepted_at[key_sample0],
+                 cal_note,
                  cal_done,
                  env.stream.accepted_at[key_trigger],
+                 norm_note,
                  norm_done
                  ));
     if (env.stream.accepted_at[key_trigger] + port_delay() != norm_done ||
@@ -372,8 +411,8 @@ class gq_tests_breaks extends gq_tests_stall;
                       ));
     end
     wait_after_decisions();
-    expect_refill(norm_cav, 1, "NORM write in the trigger reference cycle");
-    expect_refill(cal_cav, 1, "CAL write in the cycle of sample 0");
+    if (do_norm) expect_refill(norm_cav, 1, "NORM write in the trigger reference cycle");
+    if (do_cal) expect_refill(cal_cav, 1, "CAL write in the cycle of sample 0");
   endtask
 
   // BANK PORT WRITES AT A SWAP
@@ -656,11 +695,23 @@ class gq_tests_breaks extends gq_tests_stall;
   // Two resets read STATUS every second cycle, one from an even and one from an odd cycle
   // after reset, so together they see every cycle. A third reset sets up a bank port read of
   // the inactive bank in the first cycles, which waits for the pass of that bank.
+  // Where the history pass is not as long as the others, the rise also tells the history pass
+  // from the bank and post-mortem passes, which always take the same time.
   task init_done();
     longint rise[2];
-    longint bank_done, first, after_bank;
+    longint bank_done, first, after_bank, earliest;
+    int ring_pass = n_cav << env.n_layers;
+    int longest;
     int value;
     bit error, aborted;
+    if (ring_pass > RING_WORDS_MAX) ring_pass = RING_WORDS_MAX;
+    longest = ring_pass > BANK_PASS ? ring_pass : BANK_PASS;
+    gq_log::info($sformatf(
+                 "init passes: banks %0d, post-mortem %0d, history rings %0d cycles",
+                 BANK_PASS,
+                 PM_PASS,
+                 ring_pass
+                 ));
     for (int pass = 0; pass < 2; pass++) begin
       int addrs[$];
       longint cycles[$];
@@ -699,6 +750,36 @@ class gq_tests_breaks extends gq_tests_stall;
                    "INIT_DONE reads 1 from %0d cycles after the first cycle after reset",
                    rise[0] < rise[1] ? rise[0] : rise[1]
                    ));
+    earliest = rise[0] < rise[1] ? rise[0] : rise[1];
+
+    // WHICH PASS
+    // Counting the first cycle after reset as cycle 1, INIT_DONE reads 1 from cycle P + 2,
+    // that is P + 1 cycles after the first cycle.
+    if (ring_pass == BANK_PASS)
+      gq_log::info("every init pass takes as long, so the rise cannot tell which one it waits for");
+    else begin
+      string passes = "a bank or a post-mortem memory";
+      string shorter = "the history rings";
+      if (ring_pass > BANK_PASS) begin
+        passes  = "the history rings";
+        shorter = "a bank or a post-mortem memory";
+      end
+      if (rise[0] < 0 || rise[1] < 0) gq_log::info("no rise to tell the passes apart");
+      else if (earliest != longest + 1)
+        gq_log::error($sformatf(
+                      "INIT_DONE first read 1 %0d cycles after the first cycle, the pass of %s gives %0d and that of %s %0d"
+                          ,
+                      earliest,
+                      passes,
+                      longest + 1,
+                      shorter,
+                      (ring_pass > BANK_PASS ? BANK_PASS : ring_pass) + 1
+                      ));
+      else
+        gq_log::info($sformatf(
+                     "INIT_DONE waits for the pass of %s, not only for that of %s", passes, shorter
+                     ));
+    end
 
     // BANK PASS
     env.reset();

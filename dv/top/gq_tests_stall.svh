@@ -5,8 +5,10 @@ class gq_tests_stall extends gq_tests_seu_single;
   localparam int LONG_SKEW = 8000;
   localparam int RELEASE_WAIT = 400;  // cycles after the trigger to find the release
   localparam int STOP_AFTER_BOUND = 100;  // cycles the controller stays away after the bound cycle
+  localparam int STALL_LIMIT = 4096;  // GQ_STALL_LIMIT
 
   int stalls_seen;
+  bit staller_enabled;  // the staller is an enabled cavity whose own close of W is renumbered
 
   function new(gq_env env);
     super.new(env);
@@ -32,17 +34,19 @@ class gq_tests_stall extends gq_tests_seu_single;
   // features after the bound, so it releases nothing and must use zeros.
   // Between the two, the controller stops after the staller's beat 0, so that beat waits alone
   // in the slice with s_axis_tready at 1. The bound counts its stall cycles all the same.
+  // With fewer than three cavities no disabled cavity is left to stall while another keeps W
+  // open, so the last cavity in the driver's order stalls with its own close of W, renumbered
+  // for V + 2. With one cavity W then never opens, and no skew declaration can trigger it, so
+  // that build runs the first two stalls only.
   task stall_stuck();
     gq_record rec = env.load_record(record_name("steady"));
-    int staller, enabled;
+    int staller, enabled, stalls;
     bit armed;
-    if (n_cav < 3) begin
-      gq_log::error("stall_stuck needs three cavities");
-      return;
-    end
     if (rec == null) return;
-    staller = env.stream.cavity_order[1];
-    enabled = all_cav & ~(1 << staller);
+    staller_enabled = n_cav < 3;
+    staller = env.stream.cavity_order[staller_position()];
+    enabled = enabled_of(staller);
+    stalls = n_cav > 1 ? 3 : 2;
     bring_up(rec, enabled);
     env.write(gq_regs::SKEW_LIMIT, LONG_SKEW);
     env.wait_refill(enabled);
@@ -55,11 +59,13 @@ class gq_tests_stall extends gq_tests_seu_single;
     stuck_stall(staller, 0, 1, "stall behind a lone beat 0");
     rearm(enabled, "the bound behind a lone beat");
 
-    env.write(gq_regs::SKEW_LIMIT, STUCK_SKEW);
-    stuck_stall(staller, 1, 0, "stall with a skew trigger before the bound");
+    if (n_cav > 1) begin
+      env.write(gq_regs::SKEW_LIMIT, STUCK_SKEW);
+      stuck_stall(staller, 1, 0, "stall with a skew trigger before the bound");
+    end else gq_log::info("one cavity: no skew declaration can trigger W, so no third stall");
     env.wait_evals(env.sb.evals_seen + 4);
-    if (stalls_seen != 3)
-      gq_log::error($sformatf("%0d of 3 stalls reached the bound", stalls_seen));
+    if (stalls_seen != stalls)
+      gq_log::error($sformatf("%0d of %0d stalls reached the bound", stalls_seen, stalls));
     env.finish();
   endtask
 
@@ -88,7 +94,8 @@ class gq_tests_stall extends gq_tests_seu_single;
     while (env.stream.next_k == k) @(negedge vif.clk);
     foreach (env.stream.cavity_order[n])
       if (env.stream.cavity_order[n] != staller) order.push_back(env.stream.cavity_order[n]);
-    order.insert(position, staller);
+    if (position < order.size()) order.insert(position, staller);
+    else order.push_back(staller);
     env.stream.cavity_order = order;
   endtask
 
@@ -144,9 +151,14 @@ class gq_tests_stall extends gq_tests_seu_single;
     longint due, recovery, ref_w, limit, taken, head;
     int ready_low;
 
-    place_staller(staller, 1);
+    place_staller(staller, staller_position());
     env.stream.seq_at[8*k1+staller] = env.stream.sequence_of(k1 + 8);
+    // An enabled staller is the last beat of its instant, so the driver would next present the
+    // sample 0 of W + 1, which would resynchronize the cavity just after the recovery, and the
+    // late samples it then leaves out would be a gap. The controller stays away past the bound
+    // instead.
     if (lone) env.stream.stop_after_beat0_at[8*k1+staller] = 1;
+    else if (staller_enabled) env.stream.stall_at[k1+1] = STALL_LIMIT + 200;
     stale_before = model_value(gq_regs::FAULT_STALE);
     for (int c = 0; c < n_cav; c++) counts_before[c] = model_value(gq_regs::fault_cav(c));
 
@@ -289,7 +301,11 @@ class gq_tests_stall extends gq_tests_seu_single;
     for (int c = 0; c < n_cav; c++) env.write(gq_regs::fault_cause(c), 7);
   endtask
 
+  function int staller_position();
+    return staller_enabled ? n_cav - 1 : 1;
+  endfunction
+
   function int enabled_of(int staller);
-    return all_cav & ~(1 << staller);
+    return staller_enabled ? all_cav : all_cav & ~(1 << staller);
   endfunction
 endclass
