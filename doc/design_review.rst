@@ -569,7 +569,8 @@ worked through and held.
        reads 1 from cycle ``P + 2``. A held trigger starts after the weight
        load that follows the pass, which ends in cycle ``P + 87`` in the
        default and large builds.
-     - ``default.init_done`` (the ``INIT_DONE`` cycle only)
+     - ``default.init_done``, ``small.init_done`` (the ``INIT_DONE`` cycle
+       only)
    * - 48
      - A trigger whose reference cycle is 474 or 475 in the default build
        starts in cycle 513 or 514 by the read schedule but after cycle 514 by
