@@ -512,7 +512,8 @@ cases that were worked through and held.
      - Validity follows the take. Cavities taken up to the bound cycle keep
        their features and valid windows, the others use zero features and
        have none. Refill names the flush as the exception.
-     - unit test ``hist`` (12 recovery cases), proof ``seq``, model self-test
+     - unit test ``hist`` (12 recovery cases), proof ``seq``, model self-test,
+       ``default.stall_partial``
    * - 45
      - A ``NORM`` write completes in the cycle after a window's trigger
        reference cycle. Whether its closing sample and INT8 mapping use the

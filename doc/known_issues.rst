@@ -261,8 +261,10 @@ Reference model and testbench
 - A buffer released late is seen only where a closing beat 0 of its parity
   comes before that bound, which never happens at 2 MS/s.
 - Only ``stall_skew`` presents a beat that must wait before the holding
-  window triggers. The waiting beat of the stall tests always comes from a
-  disabled cavity or a misframed packet, never from an enabled cavity.
+  window triggers. The waiting beat comes from an enabled cavity only in
+  ``stall_partial``, where it is a synchronized cavity's own close of the
+  open window. In the other stall tests it comes from a disabled cavity or a
+  misframed packet.
 - The ``overrun`` unit test checks the pin against its own stream reference,
   which was written alongside the RTL and is not independent of it.
 - Where a waiting beat's read may end while the slice has room behind it, the
@@ -272,11 +274,21 @@ Reference model and testbench
   of ``stall_misframe`` has such a beat, and no timer is near its limit there.
 - At the stall bound the model takes every evaluation to have started at
   latency 39 on a free network. A flushed evaluation that waited could keep
-  features in the model that the block zeroes. The flushed evaluation of
-  ``stall_stuck`` starts on a free network.
-- No top-level test reaches the stall bound while an evaluation is part way
-  through its read. The partial flush is checked by the ``hist`` unit test and
-  the model's self-test only.
+  features in the model that the block zeroes. The flushed evaluations of
+  ``stall_stuck`` and ``stall_partial`` start on a free network.
+- ``stall_partial`` reaches the stall bound while an evaluation is part way
+  through its read, with the read of cavity 4 due two cycles after the bound
+  cycle, in it and one cycle after it. The evaluation always starts on a free
+  network. The scores of the steady record hardly move with one window's
+  features (the flush changed no score of the flushed evaluation in two of
+  the three stalls and two in the third), so the flush is checked in the
+  drained tick records.
+  After a freeze the test finds the records by the slot that ``PM_STATUS``
+  gives at the unfreeze.
+- From the trigger of the flushed evaluation of ``stall_partial`` up to the
+  bound cycle the model leaves its read free to end, so the ready monitor
+  alone would accept a release there. The test checks that the waiting beat
+  left the slice in the cycle after the bound cycle.
 - The specification fixes the release of an evaluation that starts on a free
   network, but the model leaves every read free to end up to latency
   ``DEADLINE`` + 64 and learns its end from ``s_axis_tready``. A block that
@@ -298,8 +310,8 @@ Reference model and testbench
 - The arming swap of ``norm_queued`` tells a wrongly counted evaluation apart
   only if both written cavities have one. The ``REFILL`` reads are the
   per-cavity check.
-- ``norm_queued``, ``bank_swap_order``, ``init_done`` and ``stall_stuck`` run
-  on the default build only.
+- ``norm_queued``, ``bank_swap_order``, ``init_done``, ``stall_stuck`` and
+  ``stall_partial`` run on the default build only.
 - The stall tests take the trigger reference cycle from the drained tick
   records and assume a fixed distance from it to the end of a plain
   evaluation.

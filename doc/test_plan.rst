@@ -360,6 +360,32 @@ Top-level tests
        and ``DISARM_CAUSE`` four cycles after it, each against the model.
        The block must refuse to arm before the following refill and arm
        after it.
+   * - ``stall_partial``
+     - default
+     - The stall of ``stall_stuck`` with V's release upset away, but the
+       waiting beat is cavity 7's own close of W, and cavity 7 is enabled
+       and synchronized inside W. Cavities 0, 3, 4 and 5 close W ahead of
+       it. Once the stall runs, ``SKEW_LIMIT`` is set so that the skew
+       declaration triggers W with the read of cavity 4 due 2 cycles after
+       the bound cycle, then in the bound cycle, then 1 cycle after it, so
+       W's evaluation is part way through its read at the bound. Cavities
+       read up to the bound cycle must keep their features and valid
+       windows, and the others must use zero features with no valid
+       window, as the model gives them. The drained tick records written
+       since the latest unfreeze, W's included, and every score must match
+       the model. W releases nothing, so the waiting beat must be taken in
+       the cycle after the bound cycle, and the ready monitor holds
+       ``s_axis_tready`` to the model in every cycle. Reads in chosen
+       cycles, each against the model, follow a ``DISARM_CAUSE`` clear 16
+       cycles before the bound cycle. ``FAULT_STALE`` must rise by eight
+       from the cycle before the bound cycle to seven cycles after it,
+       ``DISARM_CAUSE.STREAM`` must read 0 one cycle after it and 1 five
+       cycles after it, and ``FAULT_CAUSE[4]`` must show its stale bit
+       three cycles after it. ``REFILL``, ``FAULT_CAV``, ``FAULT_CAUSE``,
+       ``IRQ_STATUS``, ``DISARM_CAUSE`` and ``STATUS`` must match the model
+       after the stall, with every ``REFILL`` at most the number of
+       evaluations since W. Every stall starts armed and refilled, and the
+       block must refuse to arm before the next refill and arm after it.
    * - ``pm_errors``
      - default
      - A drain start while not frozen (``REFUSED``), a trip while counting and

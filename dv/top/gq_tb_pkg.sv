@@ -52,6 +52,7 @@ package gq_tb_pkg;
   `include "gq_tests_seu_single.svh"
   `include "gq_tests_stall.svh"
   `include "gq_tests_breaks.svh"
+  `include "gq_tests_stall_partial.svh"
 endpackage
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */

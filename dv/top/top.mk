@@ -43,7 +43,7 @@ TOP_TESTS += default:edges default:edges_ecc default:edges_schedule default:edge
 TOP_TESTS += small:edges small:edges_ecc small:edges_schedule small:edges_swap
 TOP_TESTS += default:seu_single small:seu_single
 TOP_TESTS += default:norm_queued default:bank_swap_order default:init_done
-TOP_TESTS += default:stall_stuck
+TOP_TESTS += default:stall_stuck default:stall_partial
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
   dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
