@@ -543,7 +543,8 @@ worked through and held.
      - Validity follows the take. Cavities taken up to the bound cycle keep
        their features and valid windows. The others use zero features and
        have no valid window. Refill names the flush as the exception.
-     - unit test ``hist`` (12 recovery cases), proof ``seq``, model self-test
+     - unit test ``hist`` (12 recovery cases), proof ``seq``, model self-test,
+       ``default.stall_partial``
    * - 45
      - A ``NORM`` write completes in the cycle after the trigger reference
        cycle of a window. The specification did not say whether its closing

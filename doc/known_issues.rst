@@ -329,10 +329,11 @@ Reference model and testbench
 - A buffer released late is seen only where a closing beat 0 of its parity
   comes before that bound, which never happens at 2 MS/s.
 - Only ``stall_skew`` presents a beat that must wait before the holding
-  window triggers. The waiting beat of the stall tests comes from a disabled
-  cavity or a misframed packet, except in ``small.stall_stuck``, where it is
-  the closing sample of the build's one cavity, numbered for the window after
-  next.
+  window triggers. The waiting beat comes from an enabled cavity only in
+  ``stall_partial``, where it is a synchronized cavity's own close of the
+  open window, and in ``small.stall_stuck``, where it is the closing sample
+  of the build's one cavity, numbered for the window after next. In the
+  other stall tests it comes from a disabled cavity or a misframed packet.
 - The ``overrun`` unit test checks the pin against its own stream reference,
   which was written alongside the RTL and is not independent of it.
 - Where a waiting beat's read may end while the slice has room behind it, the
@@ -342,11 +343,21 @@ Reference model and testbench
   of ``stall_misframe`` has such a beat, and no timer is near its limit there.
 - At the stall bound the model takes every evaluation to have started at
   latency 39 on a free network. A flushed evaluation that waited could keep
-  features in the model that the block zeroes. The flushed evaluation of
-  ``stall_stuck`` starts on a free network.
-- No top-level test reaches the stall bound while an evaluation is part way
-  through its read. The partial flush is checked by the ``hist`` unit test and
-  the model's self-test only.
+  features in the model that the block zeroes. The flushed evaluations of
+  ``stall_stuck`` and ``stall_partial`` start on a free network.
+- ``stall_partial`` reaches the stall bound while an evaluation is part way
+  through its read, with the read of cavity 4 due two cycles after the bound
+  cycle, in it and one cycle after it. The evaluation always starts on a free
+  network. The scores of the steady record hardly move with one window's
+  features (the flush changed no score of the flushed evaluation in two of
+  the three stalls and two in the third), so the flush is checked in the
+  drained tick records.
+  After a freeze the test finds the records by the slot that ``PM_STATUS``
+  gives at the unfreeze.
+- From the trigger of the flushed evaluation of ``stall_partial`` up to the
+  bound cycle the model leaves its read free to end, so the ready monitor
+  alone would accept a release there. The test checks that the waiting beat
+  left the slice in the cycle after the bound cycle.
 - The specification fixes the release of an evaluation that starts on a free
   network, but the model leaves every read free to end up to latency
   ``DEADLINE`` + 64 and learns its end from ``s_axis_tready``. A block that
@@ -369,8 +380,8 @@ Reference model and testbench
   only if both written cavities have one. The ``REFILL`` reads are the
   per-cavity check.
 - ``norm_queued``, ``bank_swap_order``, ``init_done`` and ``stall_stuck`` run
-  on the default and small builds only, and ``cav_reenable`` on the default
-  build only.
+  on the default and small builds only, and ``cav_reenable`` and
+  ``stall_partial`` on the default build only.
 - ``small.stall_stuck`` makes two of the three stalls. With one cavity no
   disabled cavity is left, so the staller is that cavity's own close of W.
   W then never opens, and no skew declaration can trigger it before the

@@ -43,7 +43,7 @@ TOP_TESTS += default:edges default:edges_ecc default:edges_schedule default:edge
 TOP_TESTS += small:edges small:edges_ecc small:edges_schedule small:edges_swap
 TOP_TESTS += default:seu_single small:seu_single
 TOP_TESTS += default:norm_queued default:bank_swap_order default:init_done
-TOP_TESTS += default:stall_stuck
+TOP_TESTS += default:stall_stuck default:stall_partial
 TOP_TESTS += default:cav_reenable
 TOP_TESTS += small:norm_queued small:bank_swap_order small:init_done small:stall_stuck
 
