@@ -420,7 +420,7 @@ class gq_tests_breaks extends gq_tests_stall;
   // the swap of a paused stream lands. Each case then swaps to the other bank with a write to
   // that bank placed against the edge the swap would take: completing two cycles and one
   // cycle before it, completing in the cycle the edge ends, and with its access phase starting
-  // in the cycle after. The written word changes a byte of the head row that the network does
+  // in that cycle or in the cycle after. The written word changes a byte of the head row that the network does
   // not use, so the digest differs while the scores stay the same.
   task bank_swap_order();
     gq_record rec = env.load_record(record_name("steady"));
