@@ -248,9 +248,15 @@ Checkers and proofs
   together.
 - ``gq_vote_chk`` takes its clock from the sibling instance ``u_decide0`` by
   an upward name, because the voter has no clock.
-- ``gq_trip_fifo_chk`` checks the count, overflow and the push edges, but not
-  that records leave in push order with their content unchanged. The order
-  is checked by the top-level tests' record reads only.
+- ``gq_trip_fifo_chk`` keeps a reference queue that it fills from the Trip
+  records section of the specification, and asserts that the FIFO count
+  equals the queue size and that the oldest record equals the queue head.
+  It builds its records from the ports of ``gq_trip_fifo``, so a wrong cause,
+  score, digest or time at those ports is left to the top-level record
+  reads. It has no cavity enable and relies on the decision
+  copies never to set the latch of a disabled cavity.
+- The order and content of trip records are asserted in simulation only. No
+  proof covers the trip FIFO.
 - ``default.seu_voted`` reaches a single copy lacking a held trip (the
   masking case) in only 2 cycles, because its decision-copy upsets are drawn
   at random times.
@@ -427,8 +433,9 @@ RTL, by reading
   ``pmt_sum`` in ``gq_permit`` are flops without a stage suffix, and
   ``tf_trip_d1`` uses ``_d1`` for a delayed copy where other units use ``_d``
   for next state. The walk signals keep the abbreviation ``wk``.
-- The checkers of the trip FIFO, the permits and the decision spell some
-  widths as numbers rather than taking them from the include files.
+- The field positions of a trip record and its 32-bit words are given again
+  in ``gq_trip_fifo`` and in its checker, because the include files name only
+  the record width.
 - ``gq_top`` forms the stream disarm event again from the three fault vectors,
   where ``ing_flt_cav`` already holds their OR.
 - The specification does not say which persistence rule wins when

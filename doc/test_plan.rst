@@ -929,6 +929,43 @@ fault number from a plusarg, so that one build served every row.
    * - a new timer is attached at once
      - ``a_attach_at_start``, ``a_trigger_takes_timer``
 
+Trip FIFO checker
+-----------------
+
+The checker ``gq_trip_fifo_chk`` is bound to ``gq_trip_fifo`` in the
+``ctrl`` unit test and in every top-level build. It keeps a queue of the
+records expected by the Trip records section of the specification. At every
+edge a pop of a non-empty queue removes the head first, and then the latches
+that rose in the cycle append their records in cavity order while the queue
+holds fewer than ``GQ_TRIP_FIFO_DEPTH``. A record is built from the cavity
+number, its cause, the cavity's latest score up to the trip cycle, and the
+armed flag, digest, timestamp and cycle offset of the trip cycle. The checker
+asserts the following:
+
+* ``tf_count`` equals the queue size in every cycle,
+* ``tf_rec`` equals the queue head while the count is not zero, and is zero
+  otherwise,
+* ``tf_push_rec`` is the record of the lowest cavity whose latch rose,
+* the count steps by the records pushed less the pop, and ``tf_overflow`` is
+  set exactly when the edges of a cycle find too few free entries.
+
+The queue assertions were seen to fail in the ``ctrl`` unit test on copies
+of the checker with one of the faults below planted in its queue, and the
+first fault failed ``default.trip_fifo`` as well. The copies were not kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - planted fault
+     - assertion that failed
+   * - the edges of a cycle are appended from the highest cavity down
+     - ``a_head_is_reference``
+   * - bit 0 of the score is flipped in every appended record
+     - ``a_head_is_reference``
+   * - the queue holds up to 17 records
+     - ``a_count_is_reference``
+
 Upset injection points
 ----------------------
 

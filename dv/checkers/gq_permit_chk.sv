@@ -1,15 +1,32 @@
-module gq_permit_chk #(
-    parameter int N_CAV = 8
-) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [N_CAV-1:0] vt_trip,
-    input logic [      2:0] vt_phase,
-    input logic [N_CAV-1:0] cfg_cav_en,
-    input logic [      2:0] pmt_phase,
-    input logic [N_CAV-1:0] pmt_cav,
-    input logic             pmt_sum
+module gq_permit_chk (
+    clk,
+    rst_n,
+    vt_trip,
+    vt_phase,
+    cfg_cav_en,
+    pmt_phase,
+    pmt_cav,
+    pmt_sum
 );
+
+  parameter int N_CAV = 8;
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most are not used here
+  `include "gq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam logic [GQ_PHASE_W-1:0] PHASE_ONE = GQ_PHASE_W'(1);
+  localparam logic [GQ_PHASE_W-1:0] PHASE_HALF = GQ_PHASE_W'(GQ_PERMIT_HALF);
+  localparam logic [GQ_PHASE_W-1:0] PHASE_LAST = GQ_PHASE_W'(2 * GQ_PERMIT_HALF - 1);
+
+  input logic clk;
+  input logic rst_n;
+  input logic [N_CAV-1:0] vt_trip;
+  input logic [GQ_PHASE_W-1:0] vt_phase;
+  input logic [N_CAV-1:0] cfg_cav_en;
+  input logic [GQ_PHASE_W-1:0] pmt_phase;
+  input logic [N_CAV-1:0] pmt_cav;
+  input logic pmt_sum;
 
   // UPSET WINDOW
   // A testbench that flips a state flop on purpose sets this for the edge
@@ -20,14 +37,14 @@ module gq_permit_chk #(
   a_phase_steps :
   assert property (@(posedge clk) disable iff (!rst_n || upset_active) 1'b1 |=> pmt_phase == $past(
       vt_phase
-  ) + 3'd1);
+  ) + PHASE_ONE);
 
   // PINS
   // A pin is high only in the high half, and only if the cavity was enabled and
   // its voted trip clear in the cycle before.
   a_pin_high_half :
   assert property (
-      @(posedge clk) disable iff (!rst_n || upset_active) pmt_cav != '0 |-> vt_phase < 3'd4);
+      @(posedge clk) disable iff (!rst_n || upset_active) pmt_cav != '0 |-> vt_phase < PHASE_HALF);
 
   a_pin_drop :
   assert property (@(posedge clk) disable iff (!rst_n || upset_active) 1'b1 |=> (pmt_cav & $past(
@@ -35,15 +52,15 @@ module gq_permit_chk #(
   )) == '0);
 
   a_pin_toggle :
-  assert property (
-      @(posedge clk) disable iff (!rst_n || upset_active) vt_phase == 3'd7 |=> pmt_cav == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || upset_active) vt_phase ==
+                   PHASE_LAST |=> pmt_cav == $past(
       cfg_cav_en & ~vt_trip
   ));
 
   a_sum :
   assert property (@(posedge clk) disable iff (!rst_n || upset_active) 1'b1 |=> pmt_sum == ($past(
       vt_phase
-  ) + 3'd1 < 3'd4 && $past(
+  ) + PHASE_ONE < PHASE_HALF && $past(
       cfg_cav_en
   ) != '0 && $past(
       cfg_cav_en & vt_trip
