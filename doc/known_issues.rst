@@ -18,8 +18,9 @@ Sign-off
   landed RTL, and the gate-level checks ran on the small netlist of the RTL
   before the ingest change. A whole-build synthesis of the small build on the
   voted ingest was stopped for time.
-- Whole-block synthesis took 43 to 63 minutes per build here, because ABC
-  runs once for every kept module instance.
+- Whole-block synthesis took 22 to 32 minutes per build here, with the three
+  builds run at once on eight cores. Most of it is ABC, which runs once for
+  every kept module instance.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement. Its slew
   of 35.7 ns otherwise ran through the ``s_axis_tready`` gate into the ingest
@@ -33,7 +34,7 @@ Sign-off
   (3,492 buffers after clock tree synthesis in ``gq_wstore_bank``). This is
   an artifact of unit-by-unit layout, not of the block.
 - The gate-level checks run on the small netlist only. Icarus needed 5.8 GB
-  for it, so the default netlist (931,683 cells) would need about 10 GB for
+  for it, so the default netlist (948,036 cells) would need about 10 GB for
   ``make gl-reset GL_BUILD=default``, which this machine cannot spare beside
   other runs.
 - ``make gl-smoke`` verilates each large instance of ``gq_top`` alone into a

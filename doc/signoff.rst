@@ -10,13 +10,17 @@ Voted copies in the netlist
 ---------------------------
 
 The copy check of ``syn/sta.tcl`` (in ``make synth``) finds three flops for
-every voted bit. The default netlist of commit 1aab576 has 239
-``gq_tmr_reg`` instances (6,000 bits). Among them are the deadline timers (78 bits), the two trigger queue
-entries (34 bits each), the sequencer's and the output schedule's voted state
-(30 and 22 bits) and the history unit's window events and feed (21 and 23
-bits). The default netlist also has 96 decision and 12 permit bits, each in
-three copies, and each of its 27 permit pins is driven from its own copy. The
-small netlist has 71 instances (1,368 bits).
+every voted bit. The default netlist of commit 2915acc has 256
+``gq_tmr_reg`` instances (6,570 bits), and 96 decision and 12 permit bits,
+each in three copies. Each of its 27 permit pins is driven from its own
+copy. The voted state of the ingest takes 560 bits: 53 for each cavity, 52
+for the open window, 31 for the window buffers, 18 for the trigger tags, 14
+for the input slice, 11 for the trigger outputs, 6 for the framing state and
+4 for the sample strobe. Among the rest are the deadline timers (78 bits),
+the two trigger queue entries (35 bits each), the sequencer's and the output
+schedule's voted state (30 and 22 bits) and the history unit's window events
+and feed (21 and 23 bits). The large netlist has 256 instances (6,588 bits)
+and the small netlist 81 (1,547 bits).
 
 Layout
 ------

@@ -218,16 +218,15 @@ measured figures under Specified cases in
 Sign-off runs on ASAP7 with the stock OpenROAD flow (`FLOW_HOME`), outside
 CI, from one configuration and SDC in `syn/`.
 
-The default and small builds were last synthesized whole at 3.0 ns on the RTL
-of commit 1aab576, before the ingest change, and the large build on the RTL
-of commit 3bc9706. The whole builds have not been synthesized on the landed
-RTL. Hold figures are with an ideal clock.
+The default, small and large builds were synthesized whole at 3.0 ns on the
+RTL of commit 2915acc, which main's RTL equals. The three ran at once on
+eight cores. Hold figures are with an ideal clock.
 
 | build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing endpoints | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| default | 1aab576 | 931,683 | 186,373 | 116,034 | 106 | +1,178 / +1,535 | +67 / +25 | none at WC or BC | 63 min, 5.4 GB | `make synth` |
-| small | 1aab576 | 541,848 | 120,079 | 53,207 | 70 | +1,384 / +1,646 | +67 / +30 | none | 43 min, 3.2 GB | `make synth SYN_BUILD=small` |
-| large | 3bc9706 | 960,784 | 231,441 | 117,615 | 166 | +1,162 / +1,564 | +67 / +25 | none | | `make synth SYN_BUILD=large` |
+| default | 2915acc | 948,036 | 187,697 | 117,360 | 106 | +1,227 / +1,846 | +67 / +25 | none at WC or BC | 31 min, 2.7 GB | `make synth` |
+| small | 2915acc | 545,145 | 120,488 | 53,718 | 70 | +1,357 / +1,950 | +67 / +30 | none | 22 min, 1.7 GB | `make synth SYN_BUILD=small` |
+| large | 2915acc | 972,439 | 232,868 | 119,243 | 166 | +1,177 / +1,836 | +67 / +25 | none | 32 min, 2.8 GB | `make synth SYN_BUILD=large` |
 
 The units changed by the ingest change were synthesized alone on the landed
 RTL as the first step of their layouts (see Layout). The voted ingest with its
