@@ -14,10 +14,9 @@ Sign-off
 - ``gq_wstore_bank`` and ``gq_hist`` (small) need 12.8 GB and 11.7 GB in
   detailed routing. Routed side by side they needed swap space on the disk
   beyond the machine's 24 GB.
-- The whole default, small and large builds have not been synthesized on the
-  landed RTL, and the gate-level checks ran on the small netlist of the RTL
-  before the ingest change. A whole-build synthesis of the small build on the
-  voted ingest was stopped for time.
+- The gate-level checks run the ``smoke`` and ``e2e_quench`` tests only, on
+  seed 1, and the random initial state of the block libraries was probed on
+  an older netlist (commit 3bc9706).
 - Whole-block synthesis took 22 to 32 minutes per build here, with the three
   builds run at once on eight cores. Most of it is ABC, which runs once for
   every kept module instance.

@@ -473,12 +473,11 @@ two routers held beyond the machine's memory.
 Gate-level checks
 -----------------
 
-The gate-level checks ran on the small build's netlist of commit 1aab576,
-before the ingest change, with the testbench of that commit. The landed RTL
-has not been run as a netlist. The ready monitor
-and the armed-flag comparison came later and have not run on a netlist. Both
-targets take an existing netlist as it is, so ``make synth SYN_BUILD=small``
-comes first after an RTL change.
+The gate-level checks ran on the small build's netlist of commit 2915acc,
+whose RTL main equals, with the testbench of that commit. Both targets take
+an existing netlist as it is, so ``make synth SYN_BUILD=small`` comes first
+after an RTL change. The checkers bind to RTL modules and are left out of the
+netlist build, while the scoreboard and the ready monitor run.
 
 .. list-table::
    :header-rows: 1
@@ -490,27 +489,28 @@ comes first after an RTL change.
      - make target
    * - netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 541,848 cells. 15 min, 5.8 GB peak
+     - pass, 3,000 cycles after reset, 545,145 cells. 8 min
      - ``make gl-reset``
    * - netlist running the smoke test against the reference model
      - pass
-     - 38,349 cycles, 25 of 25 scores equal to the model, 0 errors
+     - 37,544 cycles, 24 of 24 scores equal to the model, ``s_axis_tready``
+       equal to the model in every cycle, 0 errors
      - ``make gl-smoke``
    * - single-copy upsets of voted flops in the netlist
      - no output pin changes
      - 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1).
-       Smoke passes and the trace of every output pin (10,736 changes) equals
+       Smoke passes and the trace of every output pin (10,556 changes) equals
        the clean run. The two-copy control (25 upsets) changes the trace and
        fails the smoke test with 12 errors
      - ``make gl-smoke``
    * - netlist running the armed end-to-end test against the reference model
      - pass, and a single-copy upset of the armed flag leaves every pin as it
        was
-     - ``e2e_quench`` over 144,803 cycles, armed at cycle 48,193, 105 of 105
-       scores equal to the model, permit drop 117 cycles after the model's
-       trip at cycle 106,549. Copy b of the armed flag flipped 100 cycles
-       after arming leaves the voted flag at 1, the test passes and the pin
-       trace (28,090 changes) equals the clean run. With copies b and c
+     - ``e2e_quench`` over 144,666 cycles, read armed in cycle 48,194, 105 of
+       105 scores equal to the model, permit drop 117 cycles after the
+       model's trip in cycle 106,550. Copy b of the armed flag flipped in
+       cycle 48,294 leaves the voted flag at 1, the test passes and the pin
+       trace (28,015 changes) equals the clean run. With copies b and c
        flipped the flag clears and the permit stays up through the model's
        trip, so the test fails with 16 errors
      - ``make gl-e2e`` (also the last step of ``make gl-smoke``)
@@ -521,5 +521,5 @@ comes first after an RTL change.
        seed and change with it for ``+2``. Only seed 1 is run
      - probe outside the suite, on the netlist of commit 3bc9706
 
-``make gl-smoke`` with ``gl-e2e`` took 85 min here, most of it the 35 block
-libraries, with a 1.7 GB peak.
+``make gl-smoke`` with ``gl-e2e`` took 21 min here with three block libraries
+built at once (``GL_BLOCK_LANES=3``), most of it the 36 block libraries.

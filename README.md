@@ -202,7 +202,7 @@ test coverage` group (every test, in 1,077 s) and its `make mutants` group
 | single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 67, 120 and 60 (large 68, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of each build |
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 54 cycles after planting a word read as x[t-2d], 96 for x[t-d], 460 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | one upset copy of any voted register | no score, permit or record changes | default: 964 register upsets drawn from every voted register (101 in the sequencer and history feed, 67 of them on the buffer release, 35 in the ingest, and 38, 37, 37 and 38 on the walk's bank and done, the previous bank and the walk start), 514 decision-copy and 357 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,400 register (149 in the ingest), 1,961 decision-copy and 1,393 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
-| a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 each time, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it. Small: the first two stalls, the staller being the one cavity's own close numbered two windows ahead, each ended in its 4,096th stall cycle with `FAULT_STALE` up by 1 and the same checks | `make test-default.stall_stuck`, `make test-small.stall_stuck` |
+| a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 each time, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it. With the bound in the middle of a read, the cavities read up to the bound cycle kept their features and the others took zeros, as the model gives, in three stalls. Small: the first two stalls, the staller being the one cavity's own close numbered two windows ahead, each ended in its 4,096th stall cycle with `FAULT_STALE` up by 1 and the same checks | `make test-default.stall_stuck`, `make test-default.stall_partial`, `make test-small.stall_stuck` |
 | no path from a stream input to `s_axis_tready` | no combinational path at the block edge | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.7 %, branches 99.8 %, 40 of 40 cover points, from 83 runs (the unit tests and the default build) | `make coverage` |
@@ -250,18 +250,23 @@ the attempts are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Gate-level checks
 
-The small build's netlist of commit 1aab576, before the ingest change, passes
-`make gl-reset`, `make gl-smoke` and `make gl-e2e`. Single-copy upsets of
-voted flops in the netlist leave every output pin as it was, and the two-copy
-controls change the pins and fail the test. The landed RTL has not been run
-as a netlist. The figures are in [doc/signoff.rst](doc/signoff.rst).
+The small build's netlist of commit 2915acc, whose RTL main equals, passes
+`make gl-reset`, `make gl-smoke` and `make gl-e2e`. The smoke and armed
+end-to-end tests run against the reference model with the ready monitor on.
+Single-copy upsets of voted flops in the netlist leave every output pin as it
+was, and the two-copy controls change the pins and fail the test. The figures
+are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Release state
 
-Release 1.0 is not claimed. `gq_wstore_bank` misses BC hold by 2.0 ps,
-`gq_hist` (small) has no routed layout, the glue outside the laid-out units is
-in no layout, and the whole-build syntheses and the gate-level checks are of
-the RTL before the ingest change.
+This is release 1.0. Every unit of `PNR_UNITS` is laid out clean on RTL
+that main's modules equal, the default, small and large builds synthesize
+whole at 3.0 ns with no failing endpoint, and the small netlist passes the
+gate-level checks, both on the RTL that main holds. The voted ingest, with
+its bounded stall and an `s_axis_tready` driven from flops, and the
+decision-path fixes have landed with their tests. The glue outside the
+laid-out units is timed by whole-block synthesis only, and the weaknesses
+that remain are listed in the known issues.
 
 ## Known issues
 
