@@ -173,6 +173,17 @@ Upsets and error counting
   reporting only, but it goes beyond the record content and timestamp that
   the table allows. Shown with a unit-level probe, not in the suite.
 
+- A digest walk that restarts often keeps the scrubber off its bank, because
+  the walk takes the bank's port ahead of the scrubber and starts again from
+  row 0 at every restart. This happens while the host loads a bank that a
+  pending swap targets, about nine ticks for a full default image. A probe
+  that restarted the walk every 40 cycles saw 41 scrub reads of that bank in
+  four ticks against 5,329 without restarts. A double-bit error in that bank
+  is then not flagged within one tick, as the requirements ask, and rows
+  past the image (283 to 511 in the default build) stay unread until the
+  restarts stop. The active bank is scrubbed as usual, so no score depends
+  on the starved bank. Found by a unit-level probe, not in the suite.
+
 Stream and ingest
 -----------------
 
@@ -377,6 +388,10 @@ Reference model and testbench
 - ``SAT_CAV`` is not compared for 33 cycles after a closing sample with
   saturations, because the specification does not say when the block counts
   and the model takes the count back when a write zeroes the window.
+- The model leaves ``PM_STATUS``, ``DMA_STATUS``, ``MISSED_CAPTURE``,
+  ``MAX_LATENCY`` and ``IRQ_STATUS`` bits 2, 7, 8 and 9 out of its general
+  register check, so the cycle in which they change is checked only where a
+  test reads them itself.
 - A ``NORM`` or ``CAL`` write that zeroes a window already used by a later
   evaluation (possible only with windows less than 33 cycles apart) is
   reported by the model as an error, not modelled.
@@ -466,6 +481,29 @@ Reference model and testbench
 
 RTL, by reading
 ---------------
+
+- ``DMA_STATUS`` reads busy, ``DONE`` and ``ERROR`` all 0 for one cycle at
+  the end of a drain, because busy falls one edge before the outcome is set.
+  The Drain section does not give the edge, so software that waits for busy
+  to fall must read again. Shown with a unit-level probe.
+- ``IRQ_STATUS.PM_FROZEN`` sets one edge after ``PM_STATUS.FROZEN``, and
+  ``MISSED_CAPTURE`` counts one edge after ``TRIP_COUNT`` for the same record.
+  The specification gives neither edge.
+- The specification says only that the AXI valid and ready outputs are 0 in
+  reset. After a reset in mid-drain a late write response is never taken,
+  and a memory that is not reset with the block would take the next drain's
+  data as the rest of the abandoned burst. The memory side must be reset
+  with ``rst_n``.
+- The layer-0 ring words that hold no cavity exist in every build whose
+  cavity count is not a power of two (c3, c5, c6, c7), where the
+  specification names only word 1 of the one-cavity build. The block treats
+  them by the general rule.
+- In the weight store, post-mortem and DMA some port widths are bare
+  numbers, ``BEAT_W_LOG2`` in ``gq_dma`` is the beat index within a burst
+  rather than a logarithm, ``hs`` (host) in ``gq_wstore`` and ``rg`` (ring) in
+  ``gq_hist`` clash with other units' prefixes, the signals in the generate
+  block of ``gq_hist_ring0`` have no unit prefix, and the read-queue depth of
+  4 is set separately in ``gq_dma``, ``gq_pm`` and the checker.
 
 - ``init_done`` cannot tell the pass of the weight banks from that of the
   post-mortem memories, because both take 512 cycles in every build. In the
