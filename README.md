@@ -263,7 +263,13 @@ gate-level checks, both on the RTL that main holds. The voted ingest, with
 its bounded stall and an `s_axis_tready` driven from flops, and the
 decision-path fixes have landed with their tests. The glue outside the
 laid-out units is timed by whole-block synthesis only, and the weaknesses
-that remain are listed in the known issues.
+that remain are listed in the known issues. Two of them miss a requirement
+in a corner. A double-bit error in a bank that the host is loading under a
+pending swap can go unflagged for more than a tick, because the restarting
+digest walk keeps the scrubber off that bank. In the large build a trigger
+in the first 1,100 cycles after reset, from a stream faster than 2 MS/s,
+can decide more than 800 cycles after its tick while the block cannot yet
+be armed.
 
 ## Known issues
 
