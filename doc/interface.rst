@@ -892,6 +892,12 @@ signed) or ``Pr > BS_PR[c]`` (unsigned). The backstop condition of a cavity
 is the hit result of its latest sample. It is cleared by reset and when the
 cavity is disabled.
 
+For a sample accepted in cycle ``a``, the condition takes the sample's result
+at the edge that ends cycle ``a + 24``, and a hit sets the trip latch at the
+edge that ends cycle ``a + 25``, which is the hit's trip cycle. A clear that
+completes in cycle ``a + 24`` therefore still sees the condition of the
+sample before, and one in cycle ``a + 25`` sees the new one.
+
 Authorized clear
 ~~~~~~~~~~~~~~~~
 

@@ -191,14 +191,19 @@ Stream and ingest
 - A window zeroed by a ``NORM`` or ``CAL`` write after its trigger reference
   cycle keeps its valid bit in the tick record, so a record can show a valid
   window with zero features.
-- The specification does not give the cycle in which a sample's backstop hit
-  and condition take effect. The block takes them 25 cycles after the
-  sample's acceptance in every build, and the model at the acceptance. A
-  ``CLEAR_MASK`` write within about 25 cycles of a sample can therefore be
-  accepted by one and refused by the other. No test places one there. The
-  scoreboard lets the fields of a backstop trip record taken in the trip
-  cycle differ by up to 48 cycles, a freedom the specification does not
-  state.
+- The backstop condition takes a sample's result one cycle before a hit sets
+  the latch (at the edges that end cycles ``a + 24`` and ``a + 25`` after
+  the acceptance in cycle ``a``), as measured at the ports in the default,
+  small and large builds. A clear in cycle ``a + 25`` after a hitting sample
+  is therefore refused by the condition, so the rule that a trip in the cycle
+  of a clear keeps the latch set never decides a backstop case. Whether the
+  condition of a hit rises at ``a + 24`` or ``a + 25`` cannot be told apart
+  at the ports except through the backstop bits of a tick record, which are
+  not compared because the end of an evaluation is not timed.
+- A sample whose result is still in the backstop delay line when its cavity
+  is disabled and enabled again sets the condition and the latch in the model
+  as if the cavity had stayed enabled. The specification does not cover this,
+  and no test places it.
 - A ``CLEAR_MASK`` of 0xFF also clears the latches of disabled cavities,
   which have no condition. A later ``CAV_EN`` write then lets those permits
   toggle before the backstop has seen a sample of theirs. The block follows

@@ -163,7 +163,10 @@ Top-level tests
      - Key then mask, a wrong key, a wrong key after the right one, a mask
        with no key, masks 64 and 65 cycles after the key, a second mask after
        a clear, clears refused while the backstop level or the policy holds,
-       clears of a cavity that is not tripped or not enabled. Trip latches,
+       clears 24 and 25 cycles after the acceptance of a hitting sample and
+       of one that does not hit (the first is taken and the hit trips again
+       with a new record), clears of a cavity that is not tripped or not
+       enabled. Trip latches,
        ``TRIP_COUNT`` and ``IRQ_STATUS.TRIP`` are compared with the model.
        The refusal while the network alarm holds is tested in
        ``disarm_causes``.

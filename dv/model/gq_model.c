@@ -32,8 +32,11 @@
 #define TRIP_POLICY 0x4
 
 /* how long after its event cycle the block may set a latch */
-#define BACKSTOP_BOUND 48
 #define POLICY_BOUND 8
+
+#define CONDITION_DELAY 24 /* from a sample's acceptance to the edge that changes the condition */
+#define HIT_DELAY 25       /* from a sample's acceptance to the trip cycle of its hit */
+#define BACKSTOP_STEPS 64
 
 /* STATE */
 
@@ -178,6 +181,17 @@ struct output_step {
     long long detail[5];
 };
 
+/* a sample's backstop result on its way to the condition or the latch */
+struct backstop_step {
+    long long cycle; /* the edge that ends this cycle applies it */
+    int cav;
+    int kind; /* STEP_* */
+};
+
+#define STEP_CLEAR 0
+#define STEP_SET 1
+#define STEP_TRIP 2
+
 struct decision {
     int latch;
     int count;
@@ -316,6 +330,8 @@ struct model {
     /* decision path */
     struct decision decision[GQ_MAX_CAV];
     int backstop;
+    struct backstop_step steps[BACKSTOP_STEPS]; /* in cycle order */
+    int step_count;
     int clear_open;
     long long clear_cycle;
     int fifo_count;
@@ -584,6 +600,14 @@ static void timestamp_in(long long cycle, uint64_t *time, uint32_t *offset)
     *offset = since > 65535 ? 65535u : (uint32_t)since;
 }
 
+/* The trip cycle of a backstop hit is exact. */
+static int record_bound(uint32_t cause)
+{
+    if (cause & TRIP_NET)
+        return (int)model->deadline + POLICY_BOUND;
+    return cause & TRIP_POLICY ? POLICY_BOUND : 0;
+}
+
 /* A record is made in its trip cycle and pushed at the edge that ends the next
    cycle, after any TRIP_POP of that cycle, so its FIFO slot, TRIP_COUNT and the
    interrupt bits wait until the model has taken every input of that cycle. */
@@ -608,8 +632,7 @@ static void new_record(int cav, uint32_t cause, long long trip_cycle)
     record->push_cycle = trip_cycle + 1;
     record->cav = cav;
     record->state = RECORD_WAITING;
-    record->bound = cause & TRIP_NET ? (int)model->deadline + POLICY_BOUND
-                    : cause & TRIP_BACKSTOP ? BACKSTOP_BOUND : POLICY_BOUND;
+    record->bound = record_bound(cause);
     decision->record = model->trip_count;
     decision->record_cycle = trip_cycle;
     model->trip_count++;
@@ -673,19 +696,75 @@ static void set_trip(int cav, uint32_t cause, long long cycle, long long trip_cy
         return;
     if (decision->latch) {
         /* two trips in one cycle make one record */
-        if (decision->record >= 0 && decision->record_cycle == trip_cycle)
-            model->trips[decision->record].rec[0] |= cause << 4;
+        if (decision->record >= 0 && decision->record_cycle == trip_cycle) {
+            struct trip_record *record = &model->trips[decision->record];
+
+            record->rec[0] |= cause << 4;
+            record->bound = record_bound(record->rec[0] >> 4 & 7);
+        }
         return;
     }
     decision->latch = 1;
     if (!model->deciding)
         mark_evaluations(cycle, GQM_FLAG_DECISION_FREE);
-    /* The clear lost, so the latch never fell. A backstop hit reaches the latch some cycles
-       after its sample is accepted, so a clear in the acceptance cycle comes first and the
-       hit gives a new record. */
-    if (decision->cleared_cycle == trip_cycle && !(cause & TRIP_BACKSTOP))
+    /* the clear lost, so the latch never fell */
+    if (decision->cleared_cycle == trip_cycle)
         return;
     new_record(cav, cause, trip_cycle);
+}
+
+/* BACKSTOP */
+
+static void backstop_push(int cav, int kind, long long cycle)
+{
+    int k;
+
+    if (model->step_count == BACKSTOP_STEPS) {
+        note_error("backstop delay line full");
+        return;
+    }
+    for (k = model->step_count; k > 0 && model->steps[k - 1].cycle > cycle; k--)
+        model->steps[k] = model->steps[k - 1];
+    model->steps[k].cycle = cycle;
+    model->steps[k].cav = cav;
+    model->steps[k].kind = kind;
+    model->step_count++;
+}
+
+static long long backstop_due(long long last)
+{
+    if (!model->step_count || model->steps[0].cycle > last)
+        return NEVER;
+    return model->steps[0].cycle;
+}
+
+/* The oldest step takes effect at the edge that ends its cycle, after every input of that
+   cycle, so a clear in that cycle still sees the condition as it was. */
+static void backstop_apply(void)
+{
+    struct backstop_step step = model->steps[0];
+    int records = model->trip_count;
+
+    model->step_count--;
+    memmove(model->steps, model->steps + 1, (size_t)model->step_count * sizeof(step));
+    if (!enabled(step.cav))
+        return;
+    if (step.kind == STEP_CLEAR) {
+        model->backstop &= ~(1 << step.cav);
+        return;
+    }
+    if (step.kind == STEP_SET) {
+        model->backstop |= 1 << step.cav;
+        return;
+    }
+    set_trip(step.cav, TRIP_BACKSTOP, step.cycle, step.cycle);
+
+    /* armed flag as it reads in the trip cycle */
+    if (model->trip_count > records) {
+        struct trip_record *record = &model->trips[model->trip_count - 1];
+
+        record->rec[0] = (record->rec[0] & ~(1u << 8)) | (uint32_t)armed_in(step.cycle) << 8;
+    }
 }
 
 static int policy_dropping(void)
@@ -1018,6 +1097,7 @@ static void advance_to(long long cycle, int inclusive)
         long long fire;
         long long miss;
         long long output;
+        long long step;
         int slot = 0;
         int c;
 
@@ -1032,6 +1112,18 @@ static void advance_to(long long cycle, int inclusive)
            the limit cycle takes effect first. */
         output = output_due(last);
         miss = next_miss(last, &slot);
+
+        /* A backstop step comes before the other events of its cycle. */
+        step = backstop_due(last);
+        if (step != NEVER && (output == NEVER || step <= output) && (miss == NEVER || step <= miss) &&
+            (earliest == NEVER || step <= earliest) &&
+            (model->release_cycle == NEVER || model->release_cycle >= cycle || step <= model->release_cycle)) {
+            settle_edges(step);
+            push_waiting(step);
+            backstop_apply();
+            continue;
+        }
+
         if (output != NEVER && (earliest == NEVER || output <= earliest) && (miss == NEVER || output <= miss) &&
             (model->release_cycle == NEVER || model->release_cycle >= cycle || output <= model->release_cycle)) {
             settle_edges(output);
@@ -1887,12 +1979,9 @@ static int take_sample(long long cycle, int cav, int seq, const int16_t *iq)
 
     hit = values.pd > (int32_t)model->bs[cav][0] || values.d > (int32_t)model->bs[cav][1] ||
           (uint32_t)values.pr > model->bs[cav][2];
-    if (hit) {
-        model->backstop |= 1 << cav;
-        set_trip(cav, TRIP_BACKSTOP, cycle, cycle);
-    } else {
-        model->backstop &= ~(1 << cav);
-    }
+    backstop_push(cav, hit ? STEP_SET : STEP_CLEAR, cycle + CONDITION_DELAY);
+    if (hit)
+        backstop_push(cav, STEP_TRIP, cycle + HIT_DELAY);
 
     /* stream checks */
     if (stream->synced) {
@@ -2884,7 +2973,8 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
                 int word = (addr - GQ_R_TRIP_REC0) / 4;
 
                 data = record->rec[word];
-                if (word == 4 || ((word == 2 || word == 3) && tick_between(record->cycle, record->cycle + record->bound)))
+                if (record->bound && (word == 4 || ((word == 2 || word == 3) &&
+                                                     tick_between(record->cycle, record->cycle + record->bound))))
                     mask = 0;
             }
             break;

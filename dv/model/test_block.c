@@ -31,6 +31,22 @@ static uint32_t apb_read(int addr)
     return (uint32_t)data;
 }
 
+static uint32_t read_at(int addr, long long cycle)
+{
+    int data;
+    int mask;
+
+    now = cycle;
+    gqm_apb_read(addr, cycle, &data, &mask);
+    return (uint32_t)data;
+}
+
+static void write_at(int addr, uint32_t data, long long cycle)
+{
+    now = cycle;
+    gqm_apb_write(addr, (int)data, cycle);
+}
+
 static void load_bank(int bank, gq_bank_t image, int rows)
 {
     int row;
@@ -584,6 +600,7 @@ static void test_arming(void)
     uint32_t digest;
     int rec[5];
     long long cycle;
+    long long accepted;
     int first;
     int c;
 
@@ -664,9 +681,12 @@ static void test_arming(void)
        by odd sequence numbers */
     apb(GQ_R_BS0 + 16 + 8, 0);
     gqm_sample(now += 2, 1, 0x4001, 0, 0, 0, 0, 1, 0);
-    test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2, "backstop trip on reflected power");
+    accepted = now;
+    test_check(read_at(GQ_R_TRIP_STATUS, accepted + 25) == 0, "no backstop trip before cycle a + 25");
+    test_check(read_at(GQ_R_TRIP_STATUS, accepted + 26) == 0x2, "backstop trip on reflected power");
     gqm_trip_get(gqm_trip_count() - 1, rec, &cycle);
-    test_check((rec[0] & 0x77) == (1 | 2 << 4) && (rec[0] & 0x100) == 0, "backstop record");
+    test_check((rec[0] & 0x77) == (1 | 2 << 4) && (rec[0] & 0x100) == 0 && cycle == accepted + 25,
+               "backstop record");
     gqm_sample(now += 2, 1, 0x4003, 0, 0, 0, 0, 0, 0);
     apb(GQ_R_CLEAR_KEY, 0xC1EA5AFEu);
     now += 64;
@@ -683,26 +703,37 @@ static void test_arming(void)
     apb(GQ_R_CLEAR_MASK, 2);
     test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2, "another key value closes the window");
     gqm_sample(now += 2, 1, 0x4009, 0, 0, 0, 0, 1, 0);
+    now += 30;
     authorized_clear(2);
     test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2, "clear refused while the backstop condition holds");
 
-    /* A hit on a sample accepted in the cycle of the clear sets the latch some cycles
-       later, so the clear comes first and the hit pushes a new record. */
+    /* A clear in cycle a + 24 still sees the condition of the sample before the one accepted in
+       cycle a, and one in cycle a + 25 sees the new one. */
     gqm_sample(now += 2, 1, 0x400B, 0, 0, 0, 0, 0, 0);
-    apb(GQ_R_CLEAR_KEY, 0xC1EA5AFEu);
+    accepted = now;
+    write_at(GQ_R_CLEAR_KEY, 0xC1EA5AFEu, accepted + 4);
+    write_at(GQ_R_CLEAR_MASK, 2, accepted + 24);
+    test_check(read_at(GQ_R_TRIP_STATUS, accepted + 26) == 0x2, "clear in cycle a + 24 sees the condition before");
     {
         int count = gqm_trip_count();
 
-        now += 2;
-        gqm_apb_write(GQ_R_CLEAR_MASK, 2, now);
-        gqm_sample(now, 1, 0x400D, 0, 0, 0, 0, 1, 0);
-        test_check(apb_read(GQ_R_TRIP_STATUS) == 0x2 && gqm_trip_count() == count + 1,
-                   "backstop hit in the cycle of the clear gives a new record");
+        gqm_sample(now += 2, 1, 0x400D, 0, 0, 0, 0, 1, 0);
+        accepted = now;
+        write_at(GQ_R_CLEAR_KEY, 0xC1EA5AFEu, accepted + 4);
+        write_at(GQ_R_CLEAR_MASK, 2, accepted + 24);
+        test_check(read_at(GQ_R_TRIP_STATUS, accepted + 25) == 0 && read_at(GQ_R_TRIP_STATUS, accepted + 26) == 0x2 &&
+                       gqm_trip_count() == count + 1,
+                   "clear in cycle a + 24 of a hit, and the hit's new record");
     }
-
-    /* policy */
     apb(GQ_R_BS0 + 16 + 8, 0x7FFFFFFFu);
     gqm_sample(now += 2, 1, 0x400F, 0, 0, 0, 0, 0, 0);
+    accepted = now;
+    write_at(GQ_R_CLEAR_KEY, 0xC1EA5AFEu, accepted + 4);
+    write_at(GQ_R_CLEAR_MASK, 2, accepted + 25);
+    test_check(read_at(GQ_R_TRIP_STATUS, accepted + 27) == 0, "clear in cycle a + 25 sees the new condition");
+
+    /* policy */
+    gqm_sample(now += 2, 1, 0x4011, 0, 0, 0, 0, 0, 0);
     authorized_clear(0x3);
     test_check(apb_read(GQ_R_TRIP_STATUS) == 0, "all clear before the policy test");
     apb(GQ_R_POLICY, 1);
@@ -752,22 +783,6 @@ static void test_arming(void)
 }
 
 /* TRIP RECORD PUSH */
-
-static uint32_t read_at(int addr, long long cycle)
-{
-    int data;
-    int mask;
-
-    now = cycle;
-    gqm_apb_read(addr, cycle, &data, &mask);
-    return (uint32_t)data;
-}
-
-static void write_at(int addr, uint32_t data, long long cycle)
-{
-    now = cycle;
-    gqm_apb_write(addr, (int)data, cycle);
-}
 
 /* every latch cleared, then POLICY.DROP written in the returned cycle */
 static long long policy_round(void)
@@ -853,7 +868,7 @@ static void test_trip_push(void)
     write_at(GQ_R_TRIP_COUNT, 0, written + 2);
     test_check(read_at(GQ_R_TRIP_COUNT, written + 4) == 8u, "TRIP_COUNT clear in the push cycle reads the increment");
 
-    /* backstop: the model's trip cycle is the acceptance, with a pop in it and in the push cycle */
+    /* backstop: a pop in the trip cycle, a + 25, and in the push cycle */
     apb(GQ_R_POLICY, 0);
     authorized_clear(0xFF);
     while (apb_read(GQ_R_TRIP_FIFO_STAT) & 0x1Fu)
@@ -863,27 +878,27 @@ static void test_trip_push(void)
         gqm_sample(now += 2, 0, 1, 0, 0, 0, 0, 1, 0);
         apb(GQ_R_BS0 + 8, 0x7FFFFFFFu);
         gqm_sample(now += 2, 0, 3, 0, 0, 0, 0, 0, 0);
+        now += 30;
         authorized_clear(0x1);
     }
     apb(GQ_R_TRIP_FIFO_STAT, 1u << 8);
     test_check(apb_read(GQ_R_TRIP_FIFO_STAT) == 16u, "sixteen backstop records");
     for (k = 0; k < 3; k++) {
+        uint32_t status;
         int trips;
 
         apb(GQ_R_BS0 + 8, 0);
-        now += 2;
         trips = gqm_trip_count();
-        if (k == 0)
-            gqm_apb_write(GQ_R_TRIP_POP, 0, now);
-        gqm_sample(now, 0, 5 + 2 * k, 0, 0, 0, 0, 1, 0);
-        if (k > 0)
-            write_at(GQ_R_TRIP_POP, 0, now + k);
+        gqm_sample(now += 2, 0, 5 + 2 * k, 0, 0, 0, 0, 1, 0);
+        write_at(GQ_R_TRIP_POP, 0, now + 25 + k);
+        status = apb_read(GQ_R_TRIP_FIFO_STAT);
         test_check(gqm_trip_count() == trips + 1, "backstop record made");
-        test_check(apb_read(GQ_R_TRIP_FIFO_STAT) == (k < 2 ? 16u : 15u | 1u << 8) && gqm_trip_get(trips, rec, &cycle) == (k == 2),
+        test_check(status == (k < 2 ? 16u : 15u | 1u << 8) && gqm_trip_get(trips, rec, &cycle) == (k == 2),
                    k == 0 ? "pop in the trip cycle frees an entry" : k == 1 ? "pop in the push cycle frees an entry"
                                                                    : "pop after the push cycle is too late");
         apb(GQ_R_BS0 + 8, 0x7FFFFFFFu);
         gqm_sample(now += 2, 0, 6 + 2 * k, 0, 0, 0, 0, 0, 0);
+        now += 30;
         authorized_clear(0x1);
     }
     test_check(gqm_error()[0] == 0, "no API misuse in the trip push test");

@@ -549,10 +549,11 @@ class gq_env;
     write(gq_regs::TRIP_POP, 0);
   endtask
 
-  // The block may set a latch later than the model's event, by at most the latency bound.
+  // The block may set a latch later than the model's event, by at most the latency bound. The
+  // trip cycle of a backstop hit is exact.
   function void check_offset(int rec[5], int expected);
     int cause = (rec[0] >> 4) & 7;
-    int bound = cause[1] ? 48 : cause[0] ? sb.deadline + 8 : 16;
+    int bound = cause[0] ? sb.deadline + 8 : cause[2] ? 16 : 0;
     int offset = rec[4] & 'hFFFF;
     int model_offset = expected & 'hFFFF;
     if (offset < model_offset || offset > model_offset + bound) begin

@@ -98,6 +98,7 @@ class gq_scoreboard;
   localparam int SCHEDULE_ERROR = 3;  // after the three memory classes
   localparam int NET_TARGET = 800;
   localparam int BACKSTOP_TARGET = 48;
+  localparam int HIT_DELAY = 25;  // trip cycle of a backstop hit after its sample's acceptance
   localparam int CONFIG_BOUND = 16;  // pins after a clear, an enable change or a policy trip
 
   function new(virtual gq_tb_if vif, int n_cav, int n_ch, int n_layers);
@@ -594,7 +595,7 @@ class gq_scoreboard;
       if (up == exp_up[c]) continue;
       exp_up[c] = up;
       if (!up && cav_en[c] && record_cycle[c] >= exp_cycle[c]) begin
-        exp_cycle[c] = record_cycle[c];
+        exp_cycle[c] = record_cycle[c] - (record_cause[c][1] ? HIT_DELAY : 0);
         exp_cause[c] = record_cause[c];
       end else begin
         exp_cycle[c] = upto;
@@ -705,8 +706,18 @@ class gq_scoreboard;
       return ((seen ^ expected) & ~32'h00FF_0000) == 0 && record_score_allowed(
           fifo_trips[0], seen >> 16
       );
+    if (record_tick_time(fifo_trips[0]) < 0) return 0;
     if (addr == gq_regs::trip_rec(2)) return seen == int'(record_tick_time(fifo_trips[0]));
     if (addr == gq_regs::trip_rec(3)) return seen == int'(record_tick_time(fifo_trips[0]) >> 32);
+    return 0;
+  endfunction
+
+  // The model takes a network decision at the trigger reference cycle, and the edge of some
+  // disarm events is not placed, so the block may set such a latch later. A backstop hit is
+  // exact.
+  function int record_bound(int cause);
+    if (cause[0]) return NET_TARGET;
+    if (cause[2]) return CONFIG_BOUND;
     return 0;
   endfunction
 
@@ -718,7 +729,7 @@ class gq_scoreboard;
     longint cycle;
     longint last;
     void'(gqm_trip_get(trip, rec, cycle));
-    last = cycle + bound_of((rec[0] >> 4) & 7);
+    last = cycle + record_bound((rec[0] >> 4) & 7);
     foreach (tick_cycles[k]) begin
       if (tick_cycles[k] > cycle && tick_cycles[k] <= last) return tick_times[k];
     end

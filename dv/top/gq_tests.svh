@@ -933,8 +933,8 @@ class gq_tests;
     for (int q = 0; q < 2; q++) begin
       int c = rec.event_cavity[q];
       // The sample is accepted when its beat 1 leaves the input slice, a cycle after the port.
-      if (env.sb.record_cause[c] != 2 ||
-          env.sb.record_cycle[c] != env.stream.accepted_at[8*hit_sample[q]+c] + 1)
+      if (env.sb.record_cause[c] != 2 || env.sb.record_cycle[c] !=
+          env.stream.accepted_at[8*hit_sample[q]+c] + 1 + gq_scoreboard::HIT_DELAY)
         gq_log::error($sformatf(
                       "cavity %0d: the model's backstop trip at %0d is not sample %0d (%0d)",
                       c,
@@ -1029,7 +1029,7 @@ class gq_tests;
       int phase;
       env.stream.anchor += trials % 3 + 1;
       force_backstop_trip(c);
-      phase = env.permits.phase_of(env.sb.record_cycle[c]);
+      phase = env.permits.phase_of(env.sb.record_cycle[c] - gq_scoreboard::HIT_DELAY);
       if (!covered[phase]) phases++;
       covered[phase] = 1;
       env.wait_cycles(60);

@@ -199,6 +199,32 @@ class gq_tests_ctrl extends gq_tests_feature;
     expect_register(gq_regs::TRIP_STATUS, all_cav, wanted, what);
   endtask
 
+  // A clear whose mask write completes a distance after the acceptance of the cavity's next
+  // sample, with BS_PR set to level before that sample.
+  task clear_near_sample(int c, int level, int distance, output longint sample);
+    longint keyed, cleared;
+    longint limit;
+    int k;
+    wait_between_samples(c);
+    env.write(gq_regs::bs_pr(c), level);
+    k = env.stream.next_k;
+    sample = predicted_accept(k, c) + 1;  // taken from the input slice a cycle later
+    env.stream.accepted_at[8*k+c] = -1;
+    write_at(gq_regs::CLEAR_KEY, key, sample + distance - 20, keyed);
+    write_at(gq_regs::CLEAR_MASK, 1 << c, sample + distance, cleared);
+    limit = vif.cycle + env.TICK;
+    while (env.stream.accepted_at[8*k+c] < 0 && vif.cycle < limit) @(negedge vif.clk);
+    if (env.stream.accepted_at[8*k+c] + 1 != sample || cleared != sample + distance)
+      gq_log::error($sformatf(
+                    "cavity %0d: sample accepted in %0d and clear in %0d, wanted %0d and %0d",
+                    c,
+                    env.stream.accepted_at[8*k+c] + 1,
+                    cleared,
+                    sample,
+                    sample + distance
+                    ));
+  endtask
+
   // Beat 1 of cavity c in instant k, for a back-to-back schedule in the driver's cavity order.
   function longint predicted_accept(int k, int c);
     int position = 0;
@@ -327,8 +353,8 @@ class gq_tests_ctrl extends gq_tests_feature;
           write_at(gq_regs::CLEAR_KEY, key, predicted - offset - 20, keyed);
           write_at(gq_regs::CLEAR_MASK, 1 << c, predicted - offset, cleared);
 
-          // The latch falls with the clear, also where the model takes the hit in the same
-          // cycle, so the permit may toggle until the hit sets it again within its budget.
+          // The latch falls with the clear and the hit sets it again 25 cycles after its
+          // sample, so the permit may toggle in between.
           env.sb.up_seen[c]   = cleared;
           env.sb.exp_cycle[c] = cleared;
           env.sb.exp_bound[c] = gq_scoreboard::BACKSTOP_TARGET;
@@ -431,6 +457,28 @@ class gq_tests_ctrl extends gq_tests_feature;
     env.clear_trips(1 << 3);
     latched &= ~(1 << 3);
     expect_trips(latched, "clear after the backstop level fell");
+
+    // CLEAR AROUND THE HIT CYCLE
+    // A sample's result reaches the condition 24 cycles after its acceptance and a hit trips
+    // a cycle later. A clear 24 cycles after a hitting sample is therefore taken and the hit
+    // trips again with a record of its own, while one 25 cycles after it is refused. After a
+    // sample that does not hit, a clear is refused at 24 cycles and taken at 25.
+    begin
+      longint sample;
+      clear_near_sample(7, 0, 24, sample);
+      env.sb.up_seen[7] = sample + 24;
+      expect_trips(latched, "clear 24 cycles after a hit");
+      expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 1, "record of a hit after a clear");
+      drain_records("hit 1 cycle after a clear");
+      clear_near_sample(7, 'h7FFFFFFF, 24, sample);
+      expect_trips(latched, "clear 24 cycles after a sample that does not hit");
+      clear_near_sample(7, 0, 25, sample);
+      expect_trips(latched, "clear 25 cycles after a hit");
+      expect_register(gq_regs::TRIP_FIFO_STAT, 'h1F, 0, "no record of a hit after a refused clear");
+      clear_near_sample(7, 'h7FFFFFFF, 25, sample);
+      latched &= ~(1 << 7);
+      expect_trips(latched, "clear 25 cycles after a sample that does not hit");
+    end
 
     // POLICY HOLDS
     env.write(gq_regs::POLICY, gq_regs::field("POLICY_DROP"));

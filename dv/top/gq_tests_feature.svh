@@ -162,8 +162,8 @@ class gq_tests_feature extends gq_tests;
     env.wait_cycles(200);
     expect_at_least("backstop drops measured", env.permits.backstop_drops, 1);
     // The sample is accepted when its beat 1 leaves the input slice, a cycle after the port.
-    if (env.sb.record_cause[target] != 2 ||
-        env.sb.record_cycle[target] != env.stream.accepted_at[8*hit+target] + 1)
+    if (env.sb.record_cause[target] != 2 || env.sb.record_cycle[target] !=
+        env.stream.accepted_at[8*hit+target] + 1 + gq_scoreboard::HIT_DELAY)
       gq_log::error($sformatf(
                     "cavity %0d: the model's backstop trip at %0d is not sample %0d (%0d)",
                     target,
