@@ -215,6 +215,9 @@ Stream and ingest
   is disabled and enabled again sets the condition and the latch in the model
   as if the cavity had stayed enabled. The specification does not cover this,
   and no test places it.
+- The specification does not say whether a ``BS_*`` level write applies to a
+  sample whose result is still on its way to the backstop. The tests keep
+  such writes at least 56 cycles after a sample.
 - A ``CLEAR_MASK`` of 0xFF also clears the latches of disabled cavities,
   which have no condition. A later ``CAV_EN`` write then lets those permits
   toggle before the backstop has seen a sample of theirs. The block follows
