@@ -123,10 +123,10 @@ idle. Each group writes `build/ci/<group>.log`. The logs are printed in that
 order when the last group ends, with a table of each group's result and
 seconds, and the run fails if any group fails.
 
-`.ci/run` of commit 251543a passed in 1,268 s on this eight-core machine
-with nothing else running. `make test coverage` took 922 s, the checks
-1,264 s (the `seq` proof and its cover tasks are the longest) and `make
-mutants` 1,031 s.
+`.ci/run` of commit d3c12db passed in 989 s on this eight-core machine
+with nothing else running. `make test coverage` took 733 s, the checks
+985 s (the `seq` proof and its cover tasks are the longest) and `make
+mutants` 827 s.
 
 | target | what it does |
 |---|---|
@@ -181,7 +181,7 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 
 Every figure names the make target that measured it, and the targets are the
 requirements' figures. The figures of the CI targets were read from a
-`.ci/run` of commit 7eeb046, whose RTL and tests main equals, on eight cores.
+`.ci/run` of commit d3c12db, whose RTL and tests main equals, on eight cores.
 Every check of that run passed, with `default.cav_reenable` failing as
 listed in `KNOWN_FAIL`.
 
@@ -204,7 +204,7 @@ listed in `KNOWN_FAIL`.
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.7 %, branches 99.8 %, 40 of 40 cover points, from 84 runs (the unit tests and the default build, without the known failure) | `make coverage` |
 | mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived. 14 rows were applied at the new line of their statement | `make mutants` |
-| CI command, eight cores | half an hour | 886 s, with a gate-level run beside it for its first nine minutes | `.ci/run` |
+| CI command, eight cores | half an hour | 989 s, with nothing else running | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
 measured figures under Specified cases in
