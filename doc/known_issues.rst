@@ -32,10 +32,8 @@ Sign-off
   to 400 ps of clock tree. Most input-fed endpoints still need a hold fix
   (3,492 buffers after clock tree synthesis in ``gq_wstore_bank``). This is
   an artifact of unit-by-unit layout, not of the block.
-- The gate-level checks run on the small netlist only. Icarus needed 5.8 GB
-  for it, so the default netlist (948,036 cells) would need about 10 GB for
-  ``make gl-reset GL_BUILD=default``, which this machine cannot spare beside
-  other runs.
+- The smoke and end-to-end netlist tests run on the small netlist only.
+  ``make gl-reset`` also ran on the default netlist, in 10.1 GB.
 - ``make gl-smoke`` verilates each large instance of ``gq_top`` alone into a
   library with a wrapper, because the whole netlist in one Verilator run
   needs about 25 kB per cell. The wrapper calls the library on every change of

@@ -491,6 +491,10 @@ netlist build, while the scoreboard and the ready monitor run.
      - every control output known after reset
      - pass, 3,000 cycles after reset, 545,145 cells. 8 min
      - ``make gl-reset``
+   * - the default netlist from unknown state in Icarus
+     - every control output known after reset
+     - pass, 3,000 cycles after reset, 948,036 cells. 16 min, 10.1 GB peak
+     - ``make gl-reset GL_BUILD=default``
    * - netlist running the smoke test against the reference model
      - pass
      - 37,544 cycles, 24 of 24 scores equal to the model, ``s_axis_tready``

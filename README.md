@@ -248,7 +248,8 @@ the attempts are in [doc/signoff.rst](doc/signoff.rst).
 ### Gate-level checks
 
 The small build's netlist of commit 2915acc, whose RTL main equals, passes
-`make gl-reset`, `make gl-smoke` and `make gl-e2e`. The smoke and armed
+`make gl-reset`, `make gl-smoke` and `make gl-e2e`, and the default
+build's netlist passes `make gl-reset`. The smoke and armed
 end-to-end tests run against the reference model with the ready monitor on.
 Single-copy upsets of voted flops in the netlist leave every output pin as it
 was, and the two-copy controls change the pins and fail the test. The figures
