@@ -474,7 +474,8 @@ Gate-level checks
 -----------------
 
 The gate-level checks ran on the small build's netlist of commit 2915acc,
-whose RTL main equals, with the testbench of that commit. Both targets take
+whose RTL main equals, with the testbench of that commit. ``make gl-reset``
+also ran on the default build's netlist of that commit. Both targets take
 an existing netlist as it is, so ``make synth SYN_BUILD=small`` comes first
 after an RTL change. The checkers bind to RTL modules and are left out of the
 netlist build, while the scoreboard and the ready monitor run.
