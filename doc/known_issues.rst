@@ -33,7 +33,10 @@ Sign-off
   (3,492 buffers after clock tree synthesis in ``gq_wstore_bank``). This is
   an artifact of unit-by-unit layout, not of the block.
 - The smoke and end-to-end netlist tests run on the small netlist only.
-  ``make gl-reset`` also ran on the default netlist, in 10.1 GB.
+  ``make gl-reset`` also ran on the default netlist, in 10.1 GB. ``make
+  gl-smoke GL_BUILD=default`` was stopped for time, because Verilator had not
+  finished the block library of the network (``gq_net``) after 35 minutes at
+  6 GB.
 - ``make gl-smoke`` verilates each large instance of ``gq_top`` alone into a
   library with a wrapper, because the whole netlist in one Verilator run
   needs about 25 kB per cell. The wrapper calls the library on every change of
