@@ -23,6 +23,8 @@ set_input_delay -clock clk_launch -min [expr {0.05 * $clock_period}] $data_input
 
 # OUTPUTS
 # The outputs stay on the real clock with no latency, so their setup is not
-# relaxed by the capturing tree outside.
+# relaxed by the capturing tree outside. The minimum delay is the receiver's
+# hold budget, so every output must hold its data 5 % of the period past the
+# edge, which is what the input side assumes of the driver.
 set_output_delay -clock clk -max [expr {0.20 * $clock_period}] [all_outputs]
-set_output_delay -clock clk -min [expr {0.05 * $clock_period}] [all_outputs]
+set_output_delay -clock clk -min [expr {-0.05 * $clock_period}] [all_outputs]
