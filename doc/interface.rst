@@ -144,8 +144,9 @@ reset. While the block is in reset:
 
 In the first cycle after reset ``s_axis_tready`` is 1 and the APB slave
 completes accesses with no wait state, so a beat or an APB access presented
-in that cycle is transferred at the next edge. Register reads return reset
-values.
+in that cycle is transferred at the next edge. An access whose setup phase
+falls in reset gets one wait state and completes in the second cycle after
+reset. Register reads return reset values.
 
 After reset every SRAM is written once with zero data and valid check bits,
 one word per cycle from the first cycle after reset (the init pass). The pass
@@ -158,12 +159,15 @@ build), and it stays 1 until the next reset. During the pass the stream is
 accepted and windows are tracked. A bank port command waits, with ``pready``
 low, until the pass of the banks has finished. When the pass ends, the
 sequencer loads the weights of the first layers, as it does after every
-evaluation. This load ends in cycle ``P + 87`` in the default and large
-builds. A trigger that arrives before then is held, and its evaluation starts
-once the load has ended. The history rings and post-mortem memories read as zero until written,
-so the first evaluations after reset see zero history.
+evaluation. A trigger that arrives before this load has ended is held, and its
+evaluation starts in cycle ``P + 87`` in the builds with 32 channels and
+``P + 43`` in those with 16 channels. The cycle of every shipped build is in
+the table under Latency. The history rings and post-mortem memories read as
+zero until written, so the first evaluations after reset see zero history.
 
-The block has one reset domain. There is no partial reset.
+The block has one reset domain. There is no partial reset. The AXI write
+slave must be reset with ``rst_n``, because a reset in mid-drain abandons the
+drain's bursts and the block never takes a late response.
 
 Stream format
 -------------
@@ -225,12 +229,11 @@ next correctly framed sample with ``seq[2:0] = 0``, which opens a window.
 Every later sample must carry the previous sample's number plus one.
 
 A window is complete when its cavity accepted all eight samples in order while
-synchronized. It is valid when, in addition, no write to ``CAV_EN`` that
-enables the cavity happened between the acceptance of its sample 0 and the
-trigger, and the cavity had no gap, order or stale fault and no completed
-write to its normalization or calibration registers from the acceptance of its
-sample 0 up to and including the trigger reference cycle (see Trigger and
-Refill). Features of a window that is not valid are replaced by zero in the
+synchronized. It is valid when, in addition, from the acceptance of its
+sample 0 up to and including the trigger reference cycle, no write to
+``CAV_EN`` that enables the cavity and no write to its normalization or
+calibration registers completed, and the cavity had no gap, order or stale
+fault (see Trigger and Refill). Features of a window that is not valid are replaced by zero in the
 evaluation, and the evaluation does not count toward the cavity's refill.
 
 Checks
@@ -283,8 +286,9 @@ synchronize, even if its ``seq[2:0]`` is 0. A waiting cavity raises no
 further fault until it synchronizes again, except at the stall bound (see
 Stall bound). Several cavities can fault in one cycle, and each counts.
 
-Samples of a disabled cavity are dropped with no check and no fault, and
-counted in ``DROPPED``.
+Samples of a disabled cavity are dropped with no check and no fault.
+``DROPPED`` counts each at the edge that ends the cycle after the one in which
+the sample was accepted.
 
 Every correctly framed sample of an enabled cavity, including samples of a
 waiting cavity and the sample that revealed a fault, goes to the backstop.
@@ -297,11 +301,14 @@ The network runs once per window. When a synchronized cavity closes window
 ``w``, no window is open and ``w`` has not already triggered (see Checks),
 ``w`` becomes the open window and the skew timer starts. The trigger for the open window comes in the cycle in which no
 enabled cavity is still expected to close it, where a cavity is expected while
-it is synchronized and inside the open window. A cavity that reaches the skew
+it is synchronized and the sequence number it expects next lies in the open
+window. A cavity that reaches the skew
 limit is declared stale at that moment and stops being expected.
 
 The trigger reference cycle is the cycle in which the last closing sample was
-accepted, or the cycle of the stale declaration that released the trigger. When
+accepted, the cycle of the stale declaration that released the trigger, or the
+cycle in which the sample that revealed a gap or order fault of the last
+expected cavity was accepted. When
 a ``CAV_EN`` write disables the last cavity still expected, the reference cycle
 is the cycle after the write completes, the first in which the new enables are
 in effect. Latency figures count from the reference cycle, in which the
@@ -373,8 +380,9 @@ in the cycle after it takes those of the last cavity. An evaluation starts
 at latency 39 when the network is free by then, that is when the init pass
 and the weight load that follows it have ended, no earlier evaluation runs or
 waits, and the weight load that follows the previous evaluation is done. It then takes the features of
-cavity ``c`` at latency ``41 + c * P0``. A later start is not shown at the
-ports.
+cavity ``c`` at latency ``41 + c * P0``. An evaluation that waits starts a
+fixed number of cycles after the cycle in which the evaluation ahead of it
+ended (see Latency).
 
 Stall bound
 ~~~~~~~~~~~
@@ -564,7 +572,9 @@ shift ``SHF`` (0 to 63):
 ``q = sat(rhe((r - OFF) * SCL, SHF), 8)``
 
 where ``r - OFF`` and the product are exact. A result that ``sat`` clamps is a
-saturation and increments ``SAT_CAV[c]``. The eight features of a cavity form
+saturation. The saturations of a window are added to ``SAT_CAV[c]`` at one
+edge, which may be any edge from the one that ends the 34th cycle after the
+acceptance of the window's closing sample up to the one that ends the 41st. The eight features of a cavity form
 a 64-bit vector with feature ``j`` in bits ``8j+7:8j``.
 
 A write to a cavity's ``NORM`` or ``CAL`` registers (``PHI_REF`` included)
@@ -664,7 +674,9 @@ active bank. The request starts a walk that computes the digest over the
 target bank and the calibration registers in port cycles the network leaves
 free. The walk reads no word of the bank before the init pass of the bank has
 finished, so a walk requested during the pass digests the bank as the pass
-leaves it. The walk is restarted from the beginning by a new ``SWAP`` write
+leaves it. The length of a walk is free. It ends at one edge, at which
+``ARM_STATUS`` bit 3 falls, bit 4 rises and ``CRC_RESULT`` takes the new
+digest. The walk is restarted from the beginning by a new ``SWAP`` write
 (which also replaces the target), by any protected write, and by a bank port
 write to the target bank. When the walk has finished, the swap takes effect at
 the next schedule boundary. A boundary follows every evaluation and one
@@ -865,7 +877,7 @@ When the network's decision for enabled cavity ``c`` with score ``s`` arrives:
 * otherwise, if ``s >= TRIP_HI`` the count increases by one, saturating at
   255, if ``s < TRIP_LO`` it returns to 0, and otherwise it holds.
 
-Scores and thresholds are signed. The count is also forced to 0 in every cycle
+The first rule that holds applies. Scores and thresholds are signed. The count is also forced to 0 in every cycle
 in which the block is disarmed. The network alarm is ``armed`` and ``count >=
 max(PERSIST, 1)`` after the update.
 
@@ -898,15 +910,21 @@ edge that ends cycle ``a + 25``, which is the hit's trip cycle. A clear that
 completes in cycle ``a + 24`` therefore still sees the condition of the
 sample before, and one in cycle ``a + 25`` sees the new one.
 
+A ``BS_*`` or ``CAL_*`` write applies from the cavity's first sample accepted
+after the write completes. A sample accepted in the 32 cycles up to and
+including that cycle may see either value. A sample still on its way when its
+cavity is disabled sets the condition and hits only if the cavity is enabled
+again by cycle ``a + 24``.
+
 Authorized clear
 ~~~~~~~~~~~~~~~~
 
 A write of 0xC1EA5AFE to ``CLEAR_KEY`` opens a window of 64 cycles. A
 ``CLEAR_MASK`` write is inside the window when its access completes 1 to 64
 cycles after that of the key. It closes the window and clears the trip latch of
-every cavity in the mask whose conditions are gone: the network alarm is
-false, the backstop condition is false, and the policy is not dropping
-permits. Any other value written to ``CLEAR_KEY`` closes the window, and a
+every cavity in the mask whose conditions are gone: the network alarm after a
+decision in the clear's own cycle is false, the backstop condition is false,
+and the policy is not dropping permits. Any other value written to ``CLEAR_KEY`` closes the window, and a
 ``CLEAR_MASK`` write outside a window does nothing. If a trip is set in the
 cycle of the clear, the latch stays set.
 
@@ -931,6 +949,33 @@ The tests measure drops by this rule.
 
 Latency
 ~~~~~~~
+
+An evaluation that starts at latency 39 gives the decision of cavity ``c`` at
+the latency in the table, ``PN`` cycles after that of cavity ``c - 1``. The
+evaluation ends at the edge that ends the cycle after its last decision, and
+``EVAL_COUNT`` increments at that edge. The schedule boundary after it is the
+next cycle, so a swap whose walk has finished takes effect at the next edge.
+An evaluation that waits behind another starts the number of cycles in the
+last column after the cycle in which the one ahead of it ended, and its
+decisions then come at the same distances from its start. A trigger held over
+the init pass starts its evaluation in the cycle given, counting the first
+cycle after reset as 1 (see Clock and reset).
+
+=========  ======  ======  ===============  ===============  ==============
+build      ``PN``  ``P``   held trigger     decision of      waiting start
+                           starts in cycle  cavity ``c``     after the end
+=========  ======  ======  ===============  ===============  ==============
+default    12      512     599              ``493 + 12c``    85
+small      3       512     555              115              41
+large      12      1,024   1,111            ``687 + 12c``    85
+c3_16_8    3       768     811              ``191 + 3c``     41
+c5_32_5    12      512     599              ``276 + 12c``    85
+c2_16_7    3       512     555              ``172 + 3c``     41
+c8_16_6    3       512     555              ``179 + 3c``     41
+c4_32_4    12      512     599              ``205 + 12c``    85
+c6_16_5    3       512     555              ``134 + 3c``     41
+c7_32_7    12      896     983              ``526 + 12c``    85
+=========  ======  ======  ===============  ===============  ==============
 
 The network decision of every cavity in an evaluation is due no later than
 ``DEADLINE`` cycles after the trigger reference cycle, and ``MAX_LATENCY``
@@ -1028,8 +1073,9 @@ into slot ``p`` of a 512-slot circular buffer, and ``p`` advances.
 ========  ========  ==========================================================
 word      bits      field
 ========  ========  ==========================================================
-0         63:0      timestamp at the end of the evaluation
-0         79:64     cycle offset at the end of the evaluation
+0         63:0      timestamp of the cycle whose ending edge increments
+                    ``EVAL_COUNT``
+0         79:64     cycle offset of that cycle
 0         80        armed flag
 0         81        active bank
 0         95:88     voted trip latches, cavity ``c`` at bit ``88 + c``
@@ -1048,13 +1094,13 @@ With ``PM_CTRL.CAPTURE`` set, the first trip record pushed while the buffer is
 neither frozen nor counting starts the post-trigger count, whether or not the
 record fitted in the trip FIFO. When several records are pushed in that cycle,
 the lowest cavity's record starts the count and goes into the drain header,
-and the others belong to the same capture. After ``PM_POST`` more tick records
-the buffer freezes, no further records are written, ``PM_STATUS.FROZEN`` is
-set and ``IRQ_STATUS.PM_FROZEN`` is raised. With ``PM_POST`` of 0 it freezes
-at once. A tick record written in the cycle in which the trip record is pushed
+and the others belong to the same capture. ``PM_POST`` is taken when the count starts. After
+that many more tick records the buffer freezes, no further records are
+written and ``PM_STATUS.FROZEN`` is set. ``IRQ_STATUS.PM_FROZEN`` sets one
+edge after ``PM_STATUS.FROZEN``. With ``PM_POST`` of 0 it freezes at once. A tick record written in the cycle in which the trip record is pushed
 counts as written before it. Every trip record pushed while frozen, draining
-or counting increments ``MISSED_CAPTURE``, so several in one cycle add
-several. Writing ``PM_CTRL.UNFREEZE`` while frozen and no drain
+or counting increments ``MISSED_CAPTURE`` one edge after ``TRIP_COUNT``, so
+several in one cycle add several. Writing ``PM_CTRL.UNFREEZE`` while frozen and no drain
 runs ends the freeze. It is ignored while counting, and clearing ``CAPTURE``
 does not stop a count in progress.
 
@@ -1062,7 +1108,8 @@ Drain
 ~~~~~
 
 A write of 1 to ``DMA_CTRL.START`` while frozen and idle starts the drain to
-``DMA_ADDR`` (bits 6:0 are taken as zero). A start while not frozen sets
+``DMA_ADDR`` (bits 6:0 are taken as zero). ``DMA_ADDR`` is taken when the
+drain starts. A start while not frozen sets
 ``DMA_STATUS.REFUSED`` and does nothing, and a start while a drain runs is
 ignored. The drain writes 6,160 beats in 385 bursts: a 16-beat header, then
 the 512 records from the oldest (slot ``p``) onward, 12 beats each (word 0
@@ -1080,8 +1127,9 @@ beat   header content
 
 In beat 3 of each record (word 0 bits 255:192), bit 63 is replaced by the
 uncorrectable flag of word 0 as read, bit 62 by that of word 1 and bit 61 by
-that of word 2. ``DMA_STATUS`` bits 5:4 keep the latest error response and a
-new start clears them. After an error response, bursts whose address or data
+that of word 2. ``DMA_STATUS`` bits 5:4 take the code of every error
+response at the edge at which it is received. A new start clears bits 5:4
+only. ``DONE`` and ``ERROR`` stay until written with 1. After an error response, bursts whose address or data
 have already started are completed. The drain finishes when
 every response has arrived, then sets ``DMA_STATUS.DONE`` and
 ``IRQ_STATUS.DMA_DONE``. An error response stops new bursts, waits for the
@@ -1355,7 +1403,8 @@ Registers
 ---------
 
 Access types are RO (read only, writes ignored), RW, WO (reads 0), W1C (write
-one to clear) and WC (any write clears). A write takes effect at the edge that
+one to clear) and WC (any write clears). Bits that no field names read 0, and
+writes to them are ignored. A write takes effect at the edge that
 completes it. A read returns the register as it stands in the completing
 cycle, so an event in that same cycle is not yet visible. Every access
 completes in the cycle after the setup phase except a ``BANK_CMD`` command,
@@ -1403,9 +1452,10 @@ offset   name                  access  reset       fields
 
 ``TRIP_STATUS`` of cavities beyond ``N_CAV`` reads 0. ``ARM_STATUS`` fields:
 0 armed, 1 active bank, 2 swap pending, 3 walk running, 4 walk finished and
-waiting for the boundary, 5 pending target, and for the latest swap that took
-effect 8 digest matched, 9 refill complete, 10 no cause pending, 11 same bank,
-12 armed by it, and 23:16 the number of swaps taken, wrapping.
+waiting for the boundary, 5 pending target (0 while no swap is pending), and
+for the latest swap that took effect 8 digest matched, 9 every enabled cavity
+refilled (1 with none enabled), 10 no cause pending, 11 same bank, 12 armed
+by it, and 23:16 the number of swaps taken, wrapping.
 
 ``IRQ_STATUS`` bits: 0 TRIP (a trip latch rose, whether or not its record
 fitted in the FIFO), 1 STREAM (a stream fault), 2 ECC_CORR, 3 ECC_UNCORR

@@ -211,20 +211,14 @@ Stream and ingest
   of a clear keeps the latch set never decides a backstop case. Whether the
   condition of a hit rises at ``a + 24`` or ``a + 25`` cannot be told apart
   at the ports except through the backstop bits of a tick record, which are
-  not compared because the end of an evaluation is not timed.
-- A sample whose result is still in the backstop delay line when its cavity
-  is disabled and enabled again sets the condition and the latch in the model
-  as if the cavity had stayed enabled. The specification does not cover this,
-  and no test places it.
-- The specification does not say whether a ``BS_*`` level write applies to a
-  sample whose result is still on its way to the backstop. The tests keep
-  such writes at least 56 cycles after a sample.
+  not compared because the model does not time the end of an evaluation.
+- No test places a cavity disable and enable, or a ``BS_*`` write, while a
+  sample is on its way to the backstop. The tests keep such writes at least
+  56 cycles after a sample.
 - A ``CLEAR_MASK`` of 0xFF also clears the latches of disabled cavities,
   which have no condition. A later ``CAV_EN`` write then lets those permits
   toggle before the backstop has seen a sample of theirs. The block follows
   the specification here.
-- The cycle in which the backstop's dissipated power takes ``KF``, ``KR`` and
-  ``KU`` relative to a sample's acceptance is not specified.
 - A protected register write in the cycle in which a swap takes effect lets
   the swap record a digest of the old register values. The flag stays clear,
   so the block is safe, but ``CRC_RESULT`` does not describe the registers.
@@ -395,8 +389,8 @@ Reference model and testbench
   target, or within two edges after it, through ``gqm_error``, so the
   scoreboard prints it as a model misuse rather than a register mismatch.
 - ``SAT_CAV`` is not compared for 33 cycles after a closing sample with
-  saturations, because the specification does not say when the block counts
-  and the model takes the count back when a write zeroes the window.
+  saturations, because the model takes the count back when a write zeroes
+  the window.
 - The model leaves ``PM_STATUS``, ``DMA_STATUS``, ``MISSED_CAPTURE``,
   ``MAX_LATENCY`` and ``IRQ_STATUS`` bits 2, 7, 8 and 9 out of its general
   register check, so the cycle in which they change is checked only where a
@@ -431,8 +425,8 @@ Reference model and testbench
   has already counted it. The model gives 0 at the end of the evaluation
   where the Refill section and the block give 1, and with the enable before
   the cavity's next sample 0 it stays one lower (1 and 2 against 2 and 3).
-  The specification does not time the end of an evaluation, so the model
-  cannot tell by itself whether an enable came before it. The other checks
+  The model does not time the end of an evaluation, so it cannot tell by
+  itself whether an enable came before it. The other checks
   of the test pass.
 - The stall tests take the trigger reference cycle from the drained tick
   records and assume a fixed distance from it to the end of a plain
@@ -495,14 +489,6 @@ RTL, by reading
   the end of a drain, because busy falls one edge before the outcome is set.
   The Drain section does not give the edge, so software that waits for busy
   to fall must read again. Shown with a unit-level probe.
-- ``IRQ_STATUS.PM_FROZEN`` sets one edge after ``PM_STATUS.FROZEN``, and
-  ``MISSED_CAPTURE`` counts one edge after ``TRIP_COUNT`` for the same record.
-  The specification gives neither edge.
-- The specification says only that the AXI valid and ready outputs are 0 in
-  reset. After a reset in mid-drain a late write response is never taken,
-  and a memory that is not reset with the block would take the next drain's
-  data as the rest of the abandoned burst. The memory side must be reset
-  with ``rst_n``.
 - The layer-0 ring words that hold no cavity exist in every build whose
   cavity count is not a power of two (c3, c5, c6, c7), where the
   specification names only word 1 of the one-cavity build. The block treats
@@ -546,9 +532,6 @@ RTL, by reading
   the record width.
 - ``gq_top`` forms the stream disarm event again from the three fault vectors,
   where ``ing_flt_cav`` already holds their OR.
-- The specification does not say which persistence rule wins when
-  ``TRIP_LO`` is above ``TRIP_HI`` and a score falls between them. The block,
-  its checker and the model all let the increase win.
 
 Tools
 -----
