@@ -50,20 +50,22 @@ endif
 # The voter is mostly pins (three decision copies in, the voted set out), so
 # its core is sized by the pin count rather than by its cells. The backstop
 # has the same problem, since its 879 pins do not fit around a die at 40 %.
-ifneq ($(filter $(GQ_UNIT),gq_vote gq_backstop),)
+# In the smallest units the hold buffers of the output ports outnumber the
+# logic, and at 40 % they do not fit beside it.
+ifneq ($(filter $(GQ_UNIT),gq_vote gq_backstop gq_reset_sync gq_regs_bank gq_permit \
+  gq_timebase gq_outsched gq_arm gq_decide gq_refill),)
 export CORE_UTILIZATION = 15
 endif
 
-# Units with RAM macros repair their clock wires and hold in their own step
-# after clock tree synthesis (see cts_macro.tcl).
-ifneq ($(filter $(GQ_UNIT),gq_hist_ring gq_pm_mem gq_wstore_bank),)
+# Hold is repaired after clock tree synthesis in a step of its own (see
+# cts_hold.tcl), with a larger buffer budget than the flow allows.
 export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL           = syn/cts_macro.tcl
-endif
+export POST_CTS_TCL           = syn/cts_hold.tcl
 
-# The deepest ring and the weight bank came out of detailed routing 5.4 ps and
-# 2.0 ps short of BC hold at their macro write-data pins, so their hold repairs
-# aim 20 ps past zero to leave room for the routed parasitics.
-ifneq ($(filter $(GQ_UNIT),gq_hist_ring gq_wstore_bank),)
+# HOLD MARGIN
+# Hold is repaired on estimated parasitics, and the routed wires then take a
+# few picoseconds from it. The deepest ring and the weight bank missed BC hold
+# by 5.4 ps and 2.0 ps at macro write-data pins that way, and the output ports,
+# whose minimum delay leaves them about 100 ps to fill with hold buffers, by
+# 1.1 ps in gq_permit. Every hold repair therefore aims 20 ps past zero.
 export HOLD_SLACK_MARGIN = 20
-endif
