@@ -208,7 +208,11 @@ module gq_wstore #(
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      gq_wstore_bank u_bank (
+      gq_wstore_bank #(
+          .N_CAV   (N_CAV),
+          .N_CH    (N_CH),
+          .N_LAYERS(N_LAYERS)
+      ) u_bank (
           .clk         (clk),
           .rst_n       (rst_n),
           .ld_req      (ws_ld_q && ws_ld_bank_q == bank),

@@ -1,5 +1,9 @@
 // Weight bank with its port arbiter, init pass and scrubber.
-module gq_wstore_bank (
+module gq_wstore_bank #(
+    parameter N_CAV    = 8,
+    parameter N_CH     = 32,
+    parameter N_LAYERS = 6
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         ld_req,
@@ -21,12 +25,15 @@ module gq_wstore_bank (
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, each unit uses a few
   `include "gq_defs.vh"
+  `include "gq_derived.vh"
   `include "gq_secded.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CHECK_W = gq_secded_r(GQ_WORD_W);
   localparam CODE_W = GQ_WORD_W + CHECK_W;
   localparam [GQ_ROW_ADDR_W-1:0] LAST_ROW = {GQ_ROW_ADDR_W{1'b1}};
+  localparam [GQ_ROW_ADDR_W-1:0] WALK_BUDGET = IMAGE_ROWS[GQ_ROW_ADDR_W-1:0];
+  localparam [GQ_ROW_ADDR_W:0] FULL_PASS = GQ_BANK_ROWS[GQ_ROW_ADDR_W:0];
 
   // INIT PASS
   reg                     ws_init_q;
@@ -51,6 +58,9 @@ module gq_wstore_bank (
   reg  [              1:0] ws_sc_wb_dirty_q;
   reg  [     GQ_ROW_W-1:0] ws_sc_wb_data_q;
   reg  [GQ_ROW_ADDR_W-1:0] ws_sc_ptr_q;
+  reg  [GQ_ROW_ADDR_W-1:0] ws_wk_budget_q;  // walk grants left ahead of the scrubber
+  reg  [  GQ_ROW_ADDR_W:0] ws_sc_quiet_q;  // scrub reads since the walk went ahead
+  reg                      ws_sc_s2;
   wire [              1:0] ws_sc_wb_en;
   wire                     ws_sc_req;
 
@@ -83,20 +93,46 @@ module gq_wstore_bank (
 
   // PORT ARBITER
   // Loads are never held off. The host is refused on the active bank before it
-  // gets here, so there the walk waits only for loads.
+  // gets here, so there the walk waits only for loads and the scrubber.
   wire ws_free;
   wire ws_ld_gnt;
   wire ws_sc_gnt;
   wire ws_hs_wr;
   wire ws_sc_wr;
+  wire ws_wk_first;
+  wire ws_wk_over_sc;
 
-  assign ws_free   = !ws_init_q;
-  assign ws_ld_gnt = ws_free && ld_req;
-  assign ws_hs_gnt = ws_free && !ld_req && hs_req;
-  assign ws_wk_gnt = ws_free && !ld_req && !hs_req && wk_req;
-  assign ws_sc_gnt = ws_free && !ld_req && !hs_req && !wk_req && ws_sc_req;
-  assign ws_hs_wr  = ws_hs_gnt && ws_hs_we_q;
-  assign ws_sc_wr  = ws_sc_gnt && ws_sc_wb_q;
+  assign ws_free       = !ws_init_q;
+  assign ws_ld_gnt     = ws_free && ld_req;
+  assign ws_hs_gnt     = ws_free && !ld_req && hs_req;
+  assign ws_wk_first   = wk_req && (|ws_wk_budget_q || !ws_sc_req);
+  assign ws_wk_gnt     = ws_free && !ld_req && !hs_req && ws_wk_first;
+  assign ws_sc_gnt     = ws_free && !ld_req && !hs_req && !ws_wk_first && ws_sc_req;
+  assign ws_hs_wr      = ws_hs_gnt && ws_hs_we_q;
+  assign ws_sc_wr      = ws_sc_gnt && ws_sc_wb_q;
+  assign ws_wk_over_sc = ws_wk_gnt && ws_sc_req;
+
+  // WALK BUDGET
+  // The walk goes ahead of the scrubber for at most one image of rows, and the
+  // budget comes back only after a full scrub pass with no walk grant ahead of
+  // it. A walk restarted by every host write would otherwise keep the scrubber
+  // off the bank for as long as the host loads it. Any 512 scrub reads in a row
+  // then wait for at most IMAGE_ROWS walk grants plus the loads or host
+  // commands of that time, which is 512 + 389 + 389 = 1,290 cycles in the large
+  // build against the 1,332-cycle tick.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ws_wk_budget_q <= WALK_BUDGET;
+      ws_sc_quiet_q  <= {(GQ_ROW_ADDR_W + 1) {1'b0}};
+    end else if (ws_wk_over_sc) begin
+      ws_wk_budget_q <= ws_wk_budget_q - 1'b1;
+      ws_sc_quiet_q  <= {(GQ_ROW_ADDR_W + 1) {1'b0}};
+    end else if (ws_sc_quiet_q == FULL_PASS) begin
+      ws_wk_budget_q <= WALK_BUDGET;
+    end else if (ws_sc_s2) begin
+      ws_sc_quiet_q <= ws_sc_quiet_q + 1'b1;
+    end
+  end
 
   // RAM CONTROL
   reg [GQ_ROW_ADDR_W-1:0] ws_addr;
@@ -188,7 +224,6 @@ module gq_wstore_bank (
   // SCRUB READ PIPE
   reg                      ws_sc_s1;
   reg  [GQ_ROW_ADDR_W-1:0] ws_sc_row_s1;
-  reg                      ws_sc_s2;
   reg  [GQ_ROW_ADDR_W-1:0] ws_sc_row_s2;
   reg                      ws_hw_s1;  // host write in the previous cycle
   reg  [GQ_ROW_ADDR_W-1:0] ws_hw_row_s1;

@@ -583,6 +583,67 @@ module tb_gq_wstore;
     $display("double-bit error flagged");
   endtask
 
+  // A bank that the walk keeps restarting, on the inactive bank by host writes
+  // every 40 to 60 cycles and on the active bank under the layer loads. The
+  // double-bit error sits past the image, where only the scrubber reads, and is
+  // planted just after the scrubber has read its row.
+  task automatic test_restart_double_bit(bit bank);
+    logic [8:0] row = 9'd400;
+    int uncorr_before;
+    int plant;
+    int latency = -1;
+    int next_row = 0;
+    int walk_cycles;
+    bit done = 1'b0;
+
+    while (!scrub_read_of(bank, row)) @(negedge clk);
+    uncorr_before = uncorr_events;
+    flip(bank, row, 0, 33);
+    flip(bank, row, 0, 140);
+    plant = cycle;
+
+    fork
+      begin
+        while (uncorr_events == uncorr_before) begin
+          @(negedge clk);
+          if (cycle - plant > TICK)
+            $fatal(
+                1, "double-bit error in bank %0d not flagged within a tick of walk restarts", bank
+            );
+        end
+        latency = cycle - plant;
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          int gap = $urandom_range(60, 40);
+          int start = cycle;
+          if (bank != active_bank) begin
+            host_write(bank, next_row / 2, next_row % 2, random_word());
+            next_row = (next_row + 1) % (2 * IMAGE);
+          end
+          walk_start(bank);
+          while (cycle - start < gap) @(negedge clk);
+        end
+      end
+      begin
+        while (!done) begin
+          int start = cycle;
+          if (bank == active_bank) load_all_layers();
+          while (!done && cycle - start < TICK) @(negedge clk);
+        end
+      end
+    join
+    $display("double-bit error in bank %0d flagged %0d cycles after planting, walk restarted",
+             bank, latency);
+
+    // repair the word, then the last walk must still give the digest
+    flip(bank, row, 0, 33);
+    flip(bank, row, 0, 140);
+    walk_finish(bank, 2 * TICK, walk_cycles);
+    $display("last restarted walk of bank %0d took %0d cycles", bank, walk_cycles);
+  endtask
+
   initial begin
     rst_n         = 1'b0;
     live          = 1'b0;
@@ -615,6 +676,8 @@ module tb_gq_wstore;
     test_single_bit();
     test_race();
     test_double_bit();
+    test_restart_double_bit(~active_bank);
+    test_restart_double_bit(active_bank);
     if (rows_checked == 0) $fatal(1, "no load rows checked");
     $display("%0d load rows checked, %0d corrected and %0d uncorrected events", rows_checked,
              corr_events, uncorr_events);

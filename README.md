@@ -203,7 +203,7 @@ listed in `KNOWN_FAIL`.
 | no path from a stream input to `s_axis_tready` | no combinational path at the block edge | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.7 %, branches 99.8 %, 40 of 40 cover points, from 84 runs (the unit tests and the default build, without the known failure) | `make coverage` |
-| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 32 rows, 15 control and 17 data (see `dv/mutants/README.rst`). 31 killed and `m11` proved equivalent with eqy, none waived. 14 rows were applied at the new line of their statement | `make mutants` |
+| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). The last full run, on 32 rows with `m43` since gone, killed 31 and proved `m11` equivalent with eqy, none waived. 14 rows were applied at the new line of their statement | `make mutants` |
 | CI command, eight cores | half an hour | 989 s, with nothing else running | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
