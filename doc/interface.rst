@@ -661,8 +661,10 @@ Swap
 
 A write to ``SWAP`` requests a swap to the bank in bit 0, which may be the
 active bank. The request starts a walk that computes the digest over the
-target bank and the calibration registers in port cycles the network leaves
-free. The walk reads no word of the bank before the init pass of the bank has
+target bank and the calibration registers in port cycles that the network and
+the bank port leave free. It goes ahead of the bank's scrubber only within the
+budget given in Memories and errors, so a walk that starts soon after another
+walk of the same bank can wait for up to a full scrub pass. The walk reads no word of the bank before the init pass of the bank has
 finished, so a walk requested during the pass digests the bank as the pass
 leaves it. The walk is restarted from the beginning by a new ``SWAP`` write
 (which also replaces the target), by any protected write, and by a bank port
@@ -1099,6 +1101,13 @@ every read, so they never change a score, a record or the digest. Every
 memory is scrubbed in slots its users leave free, passes running back to back,
 and a corrected word is written back unless the word was written since the
 scrub read. Events are counted once per memory class per cycle.
+
+The digest walk of a weight bank is the exception. It goes ahead of the bank's
+scrubber for at most ``IMAGE_ROWS`` reads, and this budget is restored only
+after 512 scrub reads of the bank in which the walk took no slot from the
+scrubber. A scrub pass of a weight bank therefore waits for at most one image
+of walk reads besides the loads and bank port commands, however often the
+walk restarts.
 
 ====================  ==================================  =====================  =======
 error                 effect                              counter                disarms

@@ -174,16 +174,16 @@ Upsets and error counting
   reporting only, but it goes beyond the record content and timestamp that
   the table allows. Shown with a unit-level probe, not in the suite.
 
-- A digest walk that restarts often keeps the scrubber off its bank, because
-  the walk takes the bank's port ahead of the scrubber and starts again from
-  row 0 at every restart. This happens while the host loads a bank that a
-  pending swap targets, about nine ticks for a full default image. A probe
-  that restarted the walk every 40 cycles saw 41 scrub reads of that bank in
-  four ticks against 5,329 without restarts. A double-bit error in that bank
-  is then not flagged within one tick, as the requirements ask, and rows
-  past the image (283 to 511 in the default build) stay unread until the
-  restarts stop. The active bank is scrubbed as usual, so no score depends
-  on the starved bank. Found by a unit-level probe, not in the suite.
+- A scrub pass of a weight bank can wait for one image of walk reads besides
+  the loads or bank port commands that fall in it. With either alone a pass
+  fits in the tick (at most 1,290 cycles, in the large build under loads). A
+  bank that takes bank port commands at the full APB rate (one in 4 cycles)
+  under a pending swap, and that the swap then makes active with the loads of
+  an evaluation in the same pass, can take up to about 1,500 cycles for a pass
+  in the large build and 1,380 in ``c7_32_7``. A double-bit error past the
+  image would then be flagged late in those builds. Errors in the image rows
+  are flagged by the loads, and the other builds stay within the tick. Found
+  by reading, not tested.
 
 Stream and ingest
 -----------------
