@@ -165,7 +165,7 @@ module gq_dma (
         dma_stop_q  <= 1'b0;
         dma_resp_q  <= 2'd0;
         dma_first_q <= oldest;
-      end else if (dma_finish) begin
+      end else if (dma_done_q || dma_err_q) begin
         dma_busy_q <= 1'b0;
       end
       if (dma_b_err) begin
@@ -404,9 +404,12 @@ module gq_dma (
   assign m_axi_bready = dma_busy_q;
 
   // COMPLETION
-  assign dma_finish = dma_busy_q && !dma_go && !dma_awvalid_q && !dma_wvalid_q && dma_w_new_burst &&
-      dma_aw_cnt_q == dma_w_burst_q && dma_b_cnt_q == dma_aw_cnt_q && dma_rd_out_q ==
-      {RD_CNT_W{1'b0}} && !dma_rd_req_q && !dma_rd_go && (dma_stop_q || dma_b_cnt_q == BURST_TOTAL);
+  // Busy is held through the cycle of the done or error pulse, so that it
+  // falls at the edge at which the register unit sets DONE or ERROR.
+  assign dma_finish = dma_busy_q && !dma_done_q && !dma_err_q && !dma_go && !dma_awvalid_q &&
+      !dma_wvalid_q && dma_w_new_burst && dma_aw_cnt_q == dma_w_burst_q &&
+      dma_b_cnt_q == dma_aw_cnt_q && dma_rd_out_q == {RD_CNT_W{1'b0}} && !dma_rd_req_q &&
+      !dma_rd_go && (dma_stop_q || dma_b_cnt_q == BURST_TOTAL);
 
   // STATUS
   reg [31:0] dma_status_w;

@@ -183,6 +183,85 @@ module tb_gq_pm #(
       .dma_err_event (dma_err_event)
   );
 
+  // REGISTER VIEW
+  // The register unit forms the sticky DMA bits and the interrupt, so
+  // DMA_STATUS is read here as software reads it, in every cycle.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gq_defs.vh"
+  `include "gq_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam logic [10:0] IRQ_DMA_MASK = 11'((1 << GQ_IRQ_DMA_DONE) | (1 << GQ_IRQ_DMA_ERR));
+  localparam logic [31:0] DMA_STICKY_MASK = 32'hE;
+
+  logic        rg_wr_en;
+  logic [11:0] rg_wr_addr;
+  logic [31:0] rg_wr_data;
+  logic [31:0] dma_status_read;
+  logic        irq;
+
+  gq_regs_cnt #(
+      .N_CAV(N_CAV)
+  ) u_regs_cnt (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rg_wr_en       (rg_wr_en),
+      .rg_wr_addr     (rg_wr_addr),
+      .rg_wr_data     (rg_wr_data),
+      .rg_rd_addr     (GQ_R_DMA_STATUS),
+      .rg_irq_enable  (IRQ_DMA_MASK),
+      .rg_dma_refused (start && !pm_frozen),
+      .armed          (1'b0),
+      .arm_status     ('0),
+      .arm_swap_take  (1'b0),
+      .arm_disarm     (1'b0),
+      .flt_gap        ('0),
+      .flt_order      ('0),
+      .flt_stale      ('0),
+      .flt_frame      (1'b0),
+      .drop           (1'b0),
+      .sat_vld        (1'b0),
+      .sat_cav        ('0),
+      .sat_cnt        ('0),
+      .trip_state     ('0),
+      .trip_rise      ('0),
+      .trip_fifo_count('0),
+      .trip_fifo_ovf  (1'b0),
+      .eval_done      (1'b0),
+      .deadline_miss  (1'b0),
+      .ws_corr        (1'b0),
+      .ws_uncorr      (1'b0),
+      .hs_corr        (1'b0),
+      .hs_uncorr      (1'b0),
+      .sched_err      (1'b0),
+      .pm_corr        (pm_corr),
+      .pm_uncorr      (pm_uncorr),
+      .pm_missed      (pm_missed),
+      .pm_status      (pm_status),
+      .pm_freeze_event(pm_freeze_event),
+      .dma_status     (dma_status),
+      .dma_done_event (dma_done_event),
+      .dma_err_event  (dma_err_event),
+      .rg_cnt_rd_data (dma_status_read),
+      .irq            (irq)
+  );
+
+  task automatic write_reg(logic [11:0] addr, logic [31:0] data);
+    @(negedge clk);
+    rg_wr_en   = 1'b1;
+    rg_wr_addr = addr;
+    rg_wr_data = data;
+    @(negedge clk);
+    rg_wr_en = 1'b0;
+  endtask
+
+  // Every drain starts with DONE, ERROR and their interrupts clear, so the
+  // monitor below sees the edge at which they set.
+  task automatic clear_outcome();
+    write_reg(GQ_R_DMA_STATUS, DMA_STICKY_MASK);
+    write_reg(GQ_R_IRQ_STATUS, 32'(IRQ_DMA_MASK));
+  endtask
+
   // REFERENCE MODEL
   // Records and capture state are rebuilt here from the stimulus, following
   // the Post-mortem section of the specification.
@@ -554,6 +633,85 @@ module tb_gq_pm #(
     end
   end
 
+  // DMA STATUS MONITOR
+  // DMA_STATUS is read in every cycle, as it stands for a read in that cycle.
+  // Busy falls only once every response has arrived, and at that edge DONE
+  // sets, or ERROR with the code of the error response. DONE and ERROR set at
+  // no other edge. IRQ_STATUS sets at the same edge, so irq rises in the
+  // following cycle. PM_STATUS.DRAINING reads as busy.
+  logic [31:0] mon_word_prev;
+  logic        mon_irq_prev;
+  bit          mon_valid;
+  bit          mon_fell;
+  int          mon_falls;
+  int          mon_irq_rises;
+
+  always @(negedge clk) begin
+    logic [31:0] word;
+    bit busy;
+    bit was_busy;
+    bit done_rose;
+    bit error_rose;
+    word = dma_status_read;
+    if (!rst_n) begin
+      mon_valid = 1'b0;
+      mon_fell  = 1'b0;
+    end else begin
+      busy = word[GQ_DMA_ST_BUSY];
+      if (pm_status[GQ_PM_ST_DRAINING] !== busy)
+        $fatal(1, "PM_STATUS %h while DMA_STATUS reads %h", pm_status, word);
+      if (mon_valid) begin
+        was_busy   = mon_word_prev[GQ_DMA_ST_BUSY];
+        done_rose  = word[GQ_DMA_ST_DONE] && !mon_word_prev[GQ_DMA_ST_DONE];
+        error_rose = word[GQ_DMA_ST_ERROR] && !mon_word_prev[GQ_DMA_ST_ERROR];
+
+        // outcome at the falling edge of busy
+        if (was_busy && !busy) begin
+          if (outstanding != 0 || aw_queue.size() != 0 || w_queue.size() != 0)
+            $fatal(
+                1,
+                "DMA_STATUS %h with %0d responses outstanding, %0d addresses and %0d beats unmatched"
+                    ,
+                word,
+                outstanding,
+                aw_queue.size(),
+                w_queue.size()
+            );
+          if (error_sent) begin
+            if (!word[GQ_DMA_ST_ERROR] || done_rose || word[GQ_DMA_ST_BRESP_LSB+:2] != 2'(err_code))
+              $fatal(
+                  1,
+                  "DMA_STATUS %h after %h as busy fell, expected ERROR with response %0d",
+                  word,
+                  mon_word_prev,
+                  err_code
+              );
+          end else begin
+            if (!word[GQ_DMA_ST_DONE] || error_rose || word[GQ_DMA_ST_BRESP_LSB+:2] != 2'd0)
+              $fatal(1, "DMA_STATUS %h after %h as busy fell, expected DONE", word, mon_word_prev);
+            if (drain_bursts != BURSTS)
+              $fatal(1, "busy fell after %0d of %0d bursts", drain_bursts, BURSTS);
+          end
+          mon_falls++;
+        end else if (done_rose || error_rose) begin
+          $fatal(1, "DMA_STATUS %h after %h, an outcome set while busy held", word, mon_word_prev);
+        end
+
+        // interrupt one cycle after the outcome
+        if (irq && !mon_irq_prev) begin
+          if (!mon_fell) $fatal(1, "irq rose, but busy did not fall in the previous cycle");
+          mon_irq_rises++;
+        end else if (mon_fell && !irq) begin
+          $fatal(1, "irq low in the cycle after busy fell");
+        end
+        mon_fell = was_busy && !busy;
+      end
+      mon_word_prev = word;
+      mon_irq_prev  = irq;
+      mon_valid     = 1'b1;
+    end
+  end
+
   // EXPECTED DRAIN IMAGE
   function automatic logic [63:0] expected_beat(int beat);
     int record;
@@ -611,6 +769,7 @@ module tb_gq_pm #(
   task automatic drain(longint base, int mode, int error_at, int code, output int cycles,
                        output bit errored);
     longint t0;
+    clear_outcome();
     model_start(base, mode, error_at, code);
     @(negedge clk);
     start     = 1'b1;
@@ -641,6 +800,98 @@ module tb_gq_pm #(
           aw_queue.size(),
           w_queue.size()
       );
+  endtask
+
+  // END OF DRAIN
+  // A start or an unfreeze is placed offset cycles after the cycle in which
+  // the last response is taken. It must be ignored if DMA_STATUS reads busy
+  // in its cycle, and take effect if it reads idle while frozen.
+  localparam int ACT_START = 0;
+  localparam int ACT_UNFREEZE = 1;
+  localparam int END_LIMIT = 20000;
+  int end_runs;
+
+  task automatic end_of_drain(int offset, int action, int error_at, output bit read_busy);
+    longint base;
+    longint next_base;
+    int bursts;
+    longint t0;
+    base      = 64'h0000_0010_0000_0000 + 64'h20_0000 * end_runs;
+    next_base = base + 64'h10_0000;
+    end_runs++;
+    clear_outcome();
+    model_start(base, 0, error_at, 2);
+    @(negedge clk);
+    start     = 1'b1;
+    dest_addr = base;
+    t0        = cycle;
+    @(negedge clk);
+    start = 1'b0;
+    while (!(outstanding == 0 && aw_queue.size() == 0 && w_queue.size() == 0 &&
+             (error_sent || drain_bursts == BURSTS))) begin
+      @(negedge clk);
+      if (cycle - t0 > END_LIMIT) $fatal(1, "drain to %h did not finish", base);
+    end
+    repeat (offset) @(negedge clk);
+    read_busy = dma_status_read[GQ_DMA_ST_BUSY];
+    bursts = error_sent ? drain_aws : BURSTS;
+    if (error_at >= 0 && !error_sent) $fatal(1, "no error response in the drain to %h", base);
+    if (action == ACT_START) begin
+      start     = 1'b1;
+      dest_addr = next_base;
+    end else begin
+      cfg_unfreeze = 1'b1;
+    end
+    @(negedge clk);
+    start        = 1'b0;
+    cfg_unfreeze = 1'b0;
+
+    // The memory model is restarted one cycle late, because the monitor reads
+    // the old drain's outcome in the cycle of the start. No address can be
+    // taken that early.
+    if (action == ACT_START && !read_busy) model_start(next_base, 0, -1, 0);
+    check_image(base, bursts, "end of drain");
+
+    if (action == ACT_START && read_busy) begin
+      idle(40);
+      if (drain_aws != bursts || dma_status_read[GQ_DMA_ST_BUSY])
+        $fatal(1, "start %0d cycles after the last response began a drain while busy", offset);
+    end else if (action == ACT_START) begin
+      if (!dma_status_read[GQ_DMA_ST_BUSY])
+        $fatal(1, "start %0d cycles after the last response, while idle, began no drain", offset);
+      clear_outcome();
+      while (dma_status_read[GQ_DMA_ST_BUSY]) begin
+        @(negedge clk);
+        if (cycle - t0 > 2 * END_LIMIT) $fatal(1, "drain to %h did not finish", next_base);
+      end
+      check_image(next_base, BURSTS, "drain started at the end of another");
+    end else if (read_busy) begin
+      if (!pm_frozen) $fatal(1, "unfreeze %0d cycles after the last response, while busy", offset);
+    end else begin
+      if (pm_frozen)
+        $fatal(1, "unfreeze %0d cycles after the last response left the freeze", offset);
+      ref_frozen = 1'b0;
+      pulse_trip();
+      check_state("frozen again after an unfreeze");
+    end
+  endtask
+
+  // Every kind of placement must meet both a busy and an idle read.
+  task automatic end_of_drain_sweep(int action, int error_at, string what);
+    bit read_busy;
+    int busy_reads;
+    string pattern;
+    busy_reads = 0;
+    pattern = "";
+    for (int offset = 0; offset < 4; offset++) begin
+      end_of_drain(offset, action, error_at, read_busy);
+      busy_reads += int'(read_busy);
+      pattern = {pattern, read_busy ? "B" : "-"};
+    end
+    if (busy_reads == 0 || busy_reads == 4)
+      $fatal(1, "%s: busy reads %s at offsets 0 to 3 never change", what, pattern);
+    $display("%s: DMA_STATUS reads %s at offsets 0 to 3 after the last response (B busy)", what,
+             pattern);
   endtask
 
   // ECC FAULTS
@@ -706,6 +957,10 @@ module tb_gq_pm #(
     seen_corr = 0;
     seen_uncorr = 0;
     evals = 0;
+    end_runs = 0;
+    mon_falls = 0;
+    mon_irq_rises = 0;
+    {rg_wr_en, rg_wr_addr, rg_wr_data} = '0;
     outstanding = 0;
     stall = '{0, 0};
     for (int s = 0; s < SLOTS; s++) begin
@@ -852,6 +1107,14 @@ module tb_gq_pm #(
     drain(64'h0000_0007_0000_0000, 0, -1, 0, cycles, errored);
     check_image(64'h0000_0007_0000_0000, BURSTS, "post 3 drain");
 
+    // Starts and unfreezes across the end of a drain. PM_POST of 0 freezes
+    // again at once after an unfreeze.
+    cfg_post = 9'd0;
+    end_of_drain_sweep(ACT_START, -1, "start after an OKAY drain");
+    end_of_drain_sweep(ACT_UNFREEZE, -1, "unfreeze after an OKAY drain");
+    end_of_drain_sweep(ACT_START, 5, "start after a SLVERR drain");
+    check_state("after the end of drain sweep");
+
     // Capture off again: no count and no freeze.
     pulse_unfreeze();
     cfg_capture = 1'b0;
@@ -913,6 +1176,9 @@ module tb_gq_pm #(
     check_image(64'h0000_0009_0000_0000, BURSTS, "drain after reset");
 
     if (init_passes != 2) $fatal(1, "%0d init passes ended, expected 2", init_passes);
+    if (mon_irq_rises != mon_falls || mon_falls < 20)
+      $fatal(1, "busy fell %0d times and irq rose %0d times", mon_falls, mon_irq_rises);
+    $display("DMA_STATUS read in every cycle across %0d drain ends", mon_falls);
     $display("%0d evaluations, %0d missed captures, %0d freezes, %0d corrected, %0d uncorrectable",
              evals, seen_missed, seen_freezes, seen_corr, seen_uncorr);
     $display("PASS %s", TEST_NAME);
