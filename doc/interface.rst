@@ -1083,10 +1083,14 @@ uncorrectable flag of word 0 as read, bit 62 by that of word 1 and bit 61 by
 that of word 2. ``DMA_STATUS`` bits 5:4 keep the latest error response and a
 new start clears them. After an error response, bursts whose address or data
 have already started are completed. The drain finishes when
-every response has arrived, then sets ``DMA_STATUS.DONE`` and
-``IRQ_STATUS.DMA_DONE``. An error response stops new bursts, waits for the
-outstanding responses, then sets ``DMA_STATUS.ERROR`` with the response code
-and ``IRQ_STATUS.DMA_ERR``. The decision path never waits for the drain.
+every response has arrived. Busy (``DMA_STATUS`` bit 0, ``STATUS`` bit 3
+and ``PM_STATUS`` bit 2) falls at the edge at which ``DMA_STATUS.DONE`` and
+``IRQ_STATUS.DMA_DONE`` set, so every read shows the drain either running or
+finished. An error response stops new bursts and waits for the outstanding
+responses. Busy then falls at the edge at which ``DMA_STATUS.ERROR`` (with
+the response code) and ``IRQ_STATUS.DMA_ERR`` set. For the start and
+``UNFREEZE`` rules, a drain runs in every cycle in which busy reads 1. The
+decision path never waits for the drain.
 
 Memories and errors
 -------------------

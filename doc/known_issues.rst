@@ -491,10 +491,6 @@ Reference model and testbench
 RTL, by reading
 ---------------
 
-- ``DMA_STATUS`` reads busy, ``DONE`` and ``ERROR`` all 0 for one cycle at
-  the end of a drain, because busy falls one edge before the outcome is set.
-  The Drain section does not give the edge, so software that waits for busy
-  to fall must read again. Shown with a unit-level probe.
 - ``IRQ_STATUS.PM_FROZEN`` sets one edge after ``PM_STATUS.FROZEN``, and
   ``MISSED_CAPTURE`` counts one edge after ``TRIP_COUNT`` for the same record.
   The specification gives neither edge.

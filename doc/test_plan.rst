@@ -896,7 +896,13 @@ Unit tests
      - Post-mortem capture, memories and drain against a reference and an
        AXI memory model, with ECC faults and a scrub race, for eight and for
        three cavities. With three, the slots of the missing cavities must
-       read zero.
+       read zero. The register unit ``gq_regs_cnt`` sits beside the DMA, and
+       ``DMA_STATUS`` is read in every cycle of every drain. Busy must fall
+       after the last response, at the edge at which ``DONE`` or ``ERROR``
+       sets, and ``irq`` must rise one cycle later. A start and an unfreeze
+       are placed 0 to 3 cycles after the last response of an OKAY and of a
+       SLVERR drain, and each must be ignored exactly when busy reads 1 in
+       its cycle.
    * - ``ram``, ``ram_macro``
      - RAM wrapper shapes against a reference, in flops and mapped to
        macros.
