@@ -485,10 +485,6 @@ Reference model and testbench
 RTL, by reading
 ---------------
 
-- ``DMA_STATUS`` reads busy, ``DONE`` and ``ERROR`` all 0 for one cycle at
-  the end of a drain, because busy falls one edge before the outcome is set.
-  The Drain section does not give the edge, so software that waits for busy
-  to fall must read again. Shown with a unit-level probe.
 - The layer-0 ring words that hold no cavity exist in every build whose
   cavity count is not a power of two (c3, c5, c6, c7), where the
   specification names only word 1 of the one-cavity build. The block treats
