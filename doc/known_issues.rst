@@ -493,8 +493,13 @@ RTL, by reading
 
 - ``DMA_STATUS`` reads busy, ``DONE`` and ``ERROR`` all 0 for one cycle at
   the end of a drain, because busy falls one edge before the outcome is set.
-  The Drain section does not give the edge, so software that waits for busy
-  to fall must read again. Shown with a unit-level probe.
+  Software that waits for busy to fall must read again. At the ports this is
+  the second cycle after the one in which the last write response is taken,
+  and ``STATUS`` bit 3 and ``PM_STATUS`` bit 2 read 0 with it, after clean
+  drains and after a DECERR alike. ``default.dma_status_edge`` fails on it
+  and is in ``KNOWN_FAIL``. It holds the block to busy falling at the edge at
+  which ``DONE`` or ``ERROR`` sets, which the Drain section does not state in
+  these words.
 - ``IRQ_STATUS.PM_FROZEN`` sets one edge after ``PM_STATUS.FROZEN``, and
   ``MISSED_CAPTURE`` counts one edge after ``TRIP_COUNT`` for the same record.
   The specification gives neither edge.
