@@ -498,8 +498,9 @@ RTL, by reading
   and ``STATUS`` bit 3 and ``PM_STATUS`` bit 2 read 0 with it, after clean
   drains and after a DECERR alike. ``default.dma_status_edge`` fails on it
   and is in ``KNOWN_FAIL``. It holds the block to busy falling at the edge at
-  which ``DONE`` or ``ERROR`` sets, which the Drain section does not state in
-  these words.
+  which ``DONE`` or ``ERROR`` sets, and ``IRQ_STATUS.DMA_DONE`` or
+  ``DMA_ERR`` setting at that edge too, which the Drain section does not
+  state in these words.
 - ``IRQ_STATUS.PM_FROZEN`` sets one edge after ``PM_STATUS.FROZEN``, and
   ``MISSED_CAPTURE`` counts one edge after ``TRIP_COUNT`` for the same record.
   The specification gives neither edge.

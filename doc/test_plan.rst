@@ -423,16 +423,18 @@ Top-level tests
        sample every second cycle. Reads of ``DMA_STATUS``, ``STATUS``,
        ``DMA_STATUS`` and ``PM_STATUS`` run back to back from the ``START``
        write until 40 reads after the outcome, each drain starting them one
-       cycle later. Merged by their offset from the last write response at
-       the ports, they read every register in every cycle from 24 cycles
-       before that response to 24 cycles after the outcome. Busy must read 1
-       until ``DONE`` or ``ERROR`` first reads 1 and 0 from then on, no read
-       may show none of the three, bits 5:4 must hold the response code, and
-       ``STATUS`` bit 3 and ``PM_STATUS`` bit 2 must equal busy in the cycle
-       they sample. ``irq``, enabled for the DMA events only, must stay low up
-       to the cycle after the last response. The finish must keep its offset
-       from that response in every drain, and the clean drains are compared
-       with the model. Scores are not read while the reads hold the port.
+       cycle later. Merged by their offset from the last write response at the
+       ports, they read every register in every cycle from 24 cycles before
+       that response to 24 cycles after the outcome. Busy must read 1 until
+       ``DONE`` or ``ERROR`` first reads 1 and 0 from then on, no read may show
+       none of the three, bits 5:4 must hold the response code, and ``STATUS``
+       bit 3 and ``PM_STATUS`` bit 2 must equal busy in the cycle they sample.
+       ``irq``, enabled for the DMA events only, is sampled in every cycle and
+       must rise one cycle after the first cycle that reads the outcome, and
+       ``IRQ_STATUS`` must then hold ``DMA_DONE`` or ``DMA_ERR`` as the outcome
+       gives. The finish must keep its offset from that response in every
+       drain, and the clean drains are compared with the model. Scores are not
+       read while the reads hold the port.
    * - ``regs_access``
      - default
      - Reset values of every register, twice, the first time after an APB

@@ -20,7 +20,7 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
   int     dma_at[longint];
   int     status_at[longint];
   int     pm_at[longint];
-  bit     irq_at[longint];
+  int     irq_at[longint];
   int     merge_conflicts;
 
   function new(gq_env env);
@@ -213,6 +213,19 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
                  ));
     check_run(what, error_run, code, last_response);
     merge_run(what, last_response);
+
+    // WHICH INTERRUPT
+    begin
+      int value;
+      int wanted = error_run ? gq_regs::field("IRQ_DMA_ERR") : gq_regs::field("IRQ_DMA_DONE");
+      int both = gq_regs::field("IRQ_DMA_DONE") | gq_regs::field("IRQ_DMA_ERR");
+      env.read(gq_regs::IRQ_STATUS, value);
+      if ((value & both) != wanted)
+        gq_log::error(
+            $sformatf(
+            "%s: IRQ_STATUS 0x%03x after the drain, expected DMA bits 0x%03x", what, value, wanted
+            ));
+    end
   endtask
 
   // The response is taken at the edge that ends a cycle with BVALID and BREADY both 1.
@@ -229,7 +242,11 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
   // Bits 5:4 may take the error code at the error response, before ERROR sets, so they are
   // left out until the outcome is read.
   function void check_run(string what, bit error_run, int code, longint last_response);
-    int outcome = gq_regs::field(error_run ? "DMA_STATUS_ERROR" : "DMA_STATUS_DONE");
+    int outcome = error_run ? gq_regs::field(
+        "DMA_STATUS_ERROR"
+    ) : gq_regs::field(
+        "DMA_STATUS_DONE"
+    );
     int busy = gq_regs::field("DMA_STATUS_BUSY");
     int running_mask = error_run ? 'hF : 'h3F;
     int finished_value = outcome | code << 4;
@@ -273,13 +290,6 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
                       ));
       end
     end
-
-    // No DMA event can reach IRQ_STATUS before the last response, and irq follows it a cycle
-    // later.
-    foreach (edge_irq[cycle])
-    if (edge_irq[cycle] && cycle <= last_response + 1)
-      gq_log::error($sformatf(
-                    "%s: irq high in cycle %0d, last response in %0d", what, cycle, last_response));
   endfunction
 
   function void merge_run(string what, longint last_response);
@@ -290,7 +300,8 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
       else if (edge_addr[k] == gq_regs::STATUS) merge_value(status_at, offset, value & 'hF, what);
       else merge_value(pm_at, offset, value & 'h7, what);
     end
-    foreach (edge_irq[cycle]) irq_at[cycle-last_response] = edge_irq[cycle];
+    foreach (edge_irq[cycle])
+    merge_value(irq_at, cycle - last_response, int'(edge_irq[cycle]), what);
   endfunction
 
   function void merge_value(ref int values[longint], input longint offset, input int value,
@@ -311,14 +322,16 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
 
   // RULES OVER THE MERGED RUNS
   // The outcome is first visible at offset finish. Busy must read 1 up to the cycle before and
-  // 0 from it on, in DMA_STATUS, STATUS bit 3 and PM_STATUS bit 2 alike.
+  // 0 from it on, in DMA_STATUS, STATUS bit 3 and PM_STATUS bit 2 alike. IRQ_STATUS sets at the
+  // same edge as the outcome, and with only the DMA events enabled irq rises one cycle later.
   function void check_merged(string what, int outcome);
     longint finish = 0;
     longint last_busy = 0;
     bit finished = 0;
     bit busy_seen = 0;
     int missing_dma = 0, missing_status = 0, missing_pm = 0;
-    int wrong_status = 0, wrong_pm = 0;
+    int wrong_status = 0, wrong_pm = 0, wrong_irq = 0;
+    longint irq_rise = 0;
     foreach (dma_at[offset]) begin
       if ((dma_at[offset] & outcome) != 0 && (!finished || offset < finish)) begin
         finish   = offset;
@@ -400,6 +413,19 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
                         ));
       end
     end
+    foreach (irq_at[offset]) begin
+      bit raised = offset > finish;
+      if (irq_at[offset] != 0 && irq_at.exists(offset - 1) && irq_at[offset-1] == 0)
+        irq_rise = offset;
+      if (irq_at[offset] != int'(raised)) begin
+        wrong_irq++;
+        if (wrong_irq <= 8)
+          gq_log::error(
+              $sformatf(
+              "%s: irq %0d at offset %0d, expected %0d", what, irq_at[offset], offset, raised));
+      end
+    end
+    gq_log::info($sformatf("%s: irq rose at offset %0d", what, irq_rise));
     if (wrong_status + wrong_pm > 16)
       gq_log::error($sformatf(
                     "%s: %0d STATUS and %0d PM_STATUS reads in all disagree with busy",
