@@ -803,9 +803,10 @@ module tb_gq_pm #(
   endtask
 
   // END OF DRAIN
-  // A start or an unfreeze is placed offset cycles after the cycle in which
-  // the last response is taken. It must be ignored if DMA_STATUS reads busy
-  // in its cycle, and take effect if it reads idle while frozen.
+  // A start or an unfreeze is placed offset cycles after the first cycle that
+  // follows the handshake of the last response. It must be ignored if
+  // DMA_STATUS reads busy in its cycle, and take effect if it reads idle
+  // while frozen.
   localparam int ACT_START = 0;
   localparam int ACT_UNFREEZE = 1;
   localparam int END_LIMIT = 20000;
