@@ -869,7 +869,7 @@ Unit tests
        corrupted samples, framing errors and limit writes must produce every
        kind of stale declaration, a skew declaration in a stall and a stall
        that holds a timer back from its limit.
-   * - ``deadline``
+   * - ``deadline``, ``deadline_large``
      - The deadline monitor inside the sequencer, against a reference of
        the testbench written from the Latency section. A withheld decision
        of the last cavity and then of another cavity each raise exactly one
@@ -882,7 +882,11 @@ Unit tests
        whose own miss has already freed its timer, and during the preload
        between two evaluations. One that comes in the cycle in which an
        evaluation starts is queued behind the other two and is in time. The
-       reference takes a start from the first window in the next cycle.
+       reference takes a start from the first window in the next cycle. Two
+       triggers 16 cycles apart, held over an init pass of 1,024 cycles, both
+       miss. ``deadline_large`` runs the cases with eight layers, where the
+       second of them starts more than 1,808 cycles after its reference
+       cycle.
    * - ``outsched``
      - The failing-cycle flag, the ``SCHED_ERR`` count event and the refill
        restarts of the output schedule's tag check against a reference. No

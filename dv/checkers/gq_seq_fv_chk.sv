@@ -42,9 +42,11 @@ module gq_seq_fv_chk #(
   localparam int PIPE_LAT = GQ_HS_MAC_DELAY + SLICES_LN - 1 + GQ_MC_LATENCY + GQ_RQ_LATENCY +
       RQ_GROUPS - 1 + GQ_HD_LATENCY;
 
-  // A trigger that arrives during the init pass (at most 1,024 cycles) waits
-  // for it, so its evaluation starts within that plus the DEADLINE reset value.
-  localparam int START_BOUND = 1024 + int'(GQ_DEADLINE_RST);
+  // Two triggers can be held over the init pass (at most 1,024 cycles), so the
+  // second starts after the pass, the load that follows it, the first
+  // evaluation and its load. These take less than twice the DEADLINE reset
+  // value, which also covers a trigger that waits behind two evaluations.
+  localparam int START_BOUND = 1024 + 2 * int'(GQ_DEADLINE_RST);
 
   localparam int QUEUE = 3;
 

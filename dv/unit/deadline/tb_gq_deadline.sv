@@ -2,11 +2,12 @@
 /* verilator lint_off WIDTHEXPAND */  // expectations are computed in int and longint
 /* verilator lint_off WIDTHTRUNC */  // same reason as above
 /* verilator lint_off UNUSEDSIGNAL */  // most sequencer outputs are not checked here
-module tb_gq_deadline;
-
-  localparam int N_CAV = 8;
-  localparam int N_CH = 32;
-  localparam int N_LAYERS = 6;
+module tb_gq_deadline #(
+    parameter int    N_CAV     = 8,
+    parameter int    N_CH      = 32,
+    parameter int    N_LAYERS  = 6,
+    parameter string TEST_NAME = "deadline"  // name on the PASS line
+);
 
   /* verilator lint_off UNUSEDPARAM */
   `include "gq_defs.vh"
@@ -19,6 +20,7 @@ module tb_gq_deadline;
       RQ_GROUPS - 1 + GQ_HD_LATENCY;
   localparam int TICK = 1332;
   localparam int INIT_CYCLES = 300;
+  localparam int INIT_MAX = 1024;  // longest init pass of any build
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int DEADLINE_RST = 784;
 
@@ -315,7 +317,7 @@ module tb_gq_deadline;
   end
 
   // PHASES
-  task automatic do_reset();
+  task automatic do_reset(int init_cycles = INIT_CYCLES, int early = 0);
     rst_n = 0;
     init_done = 0;
     trig_times.delete();
@@ -330,7 +332,8 @@ module tb_gq_deadline;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
-    repeat (INIT_CYCLES) @(negedge clk);
+    for (int k = 0; k < early; k++) trig_times.push_back(cycle + 20 + 16 * k);
+    repeat (init_cycles) @(negedge clk);
     init_done = 1;
     while (!(u_seq.sq_state_q == 2'd2)) @(negedge clk);
     repeat (10) @(negedge clk);
@@ -372,6 +375,16 @@ module tb_gq_deadline;
   endtask
 
   // CASES
+  // Two triggers 16 cycles apart are held over the longest init pass. The second waits for
+  // the pass and the whole first evaluation, and both miss.
+  task automatic run_init_held();
+    int pulses_start = pulses_seen;
+    do_reset(INIT_MAX, 2);
+    wait_idle("held over the init pass");
+    expect_missed("held over the init pass", 0, 1);
+    report("held over the init pass", pulses_start);
+  endtask
+
   // Evaluations one tick apart and every decision in time raise nothing.
   task automatic run_in_time();
     int pulses_start = pulses_seen;
@@ -751,9 +764,10 @@ module tb_gq_deadline;
     run_back_to_back();
     run_writes();
     run_random(60);
+    run_init_held();
     if (pulses_seen != pulses_expected)
       $fatal(1, "%0d misses seen, %0d expected", pulses_seen, pulses_expected);
-    $display("PASS deadline");
+    $display("PASS %s", TEST_NAME);
     $finish;
   end
 
