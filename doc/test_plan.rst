@@ -744,6 +744,16 @@ Top-level tests
        refills, arms with a same-bank swap and runs eight windows armed. The
        model takes the refill step at the trigger, so the test fails on the
        model (see doc/known_issues.rst).
+   * - ``trip_burst``
+     - default
+     - Six windows back to back at the full AXI rate, so that evaluations
+       wait behind each other. Once the model holds three evaluations that
+       ``EVAL_COUNT`` does not show yet, and a stall has kept the samples of
+       cavity 0 away for 56 cycles, ``BS_PR`` of cavity 0 is set to 0 and its
+       next sample trips. The record's score may come from any evaluation
+       back to the latest one that must have decided by the trip cycle. The
+       test fails unless the score differs from those of the two latest
+       evaluations that the model has at the trip cycle.
 
 Upset tests
 -----------

@@ -736,11 +736,13 @@ class gq_scoreboard;
     return -1;
   endfunction
 
-  // The model takes every decision at the trigger reference cycle, while the block may take
-  // it up to DEADLINE cycles later. A trip in between may therefore carry the cavity's score
-  // from the evaluation before.
+  // The model takes every decision at the trigger reference cycle, while the block takes it up
+  // to DEADLINE cycles later, or later still for an evaluation that raised a miss. Up to three
+  // evaluations can be undecided at a trip, one running and two waiting, so the record may carry
+  // the cavity's score from any evaluation back to the latest one that had surely decided.
   function bit record_score_allowed(int trip, int score);
     int rec[5];
+    int decided[8];
     longint cycle, ref_cycle;
     longint features[8];
     int scores[8];
@@ -751,10 +753,14 @@ class gq_scoreboard;
       void'(gqm_eval_get(index, ref_cycle, valid, features, scores, flags));
       if (ref_cycle <= cycle) break;
     end
-    if (index < 0 || cycle > ref_cycle + deadline) return 0;
-    if (index == 0) return (score & 'hFF) == 0;
-    void'(gqm_eval_get(index - 1, ref_cycle, valid, features, scores, flags));
-    return (score & 'hFF) == (scores[rec[0]&7] & 'hFF);
+    for (int e = index; e >= 0; e--) begin
+      void'(gqm_eval_get(e, ref_cycle, valid, features, scores, flags));
+      if (e <= index - 3 || (cycle > ref_cycle + deadline && gqm_eval_missed(e) == 0)) return 0;
+      if (e == 0) return (score & 'hFF) == 0;
+      void'(gqm_eval_decided(e - 1, decided));
+      if ((score & 'hFF) == (decided[rec[0]&7] & 'hFF)) return 1;
+    end
+    return 0;
   endfunction
 
 
