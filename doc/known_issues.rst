@@ -402,8 +402,11 @@ Reference model and testbench
   register check, so the cycle in which they change is checked only where a
   test reads them itself.
 - A ``NORM`` or ``CAL`` write that zeroes a window already used by a later
-  evaluation (possible only with windows less than 33 cycles apart) is
-  reported by the model as an error, not modelled.
+  evaluation, or two windows of one cavity (both possible only with windows
+  less than 33 cycles apart), is not modelled. The model reports the first
+  case as an error. In the second it keeps only the latest closing sample of
+  the cavity and zeroes only the later window, with no error. No test places
+  either write.
 - The model does not check that a protected or ``SWAP`` write one or two
   cycles before a boundary holds the swap.
 - The arming swap of ``norm_queued`` tells a wrongly counted evaluation apart
