@@ -764,6 +764,16 @@ Top-level tests
        refills, arms with a same-bank swap and runs eight windows armed. The
        model takes the refill step at the trigger, so the test fails on the
        model (see doc/known_issues.rst).
+   * - ``trip_burst``
+     - default
+     - Six windows back to back at the full AXI rate, so that evaluations
+       wait behind each other. Once the model holds three evaluations that
+       ``EVAL_COUNT`` does not show yet, and a stall has kept the samples of
+       cavity 0 away for 56 cycles, ``BS_PR`` of cavity 0 is set to 0 and its
+       next sample trips. The record's score may come from any evaluation
+       back to the latest one that must have decided by the trip cycle. The
+       test fails unless the score differs from those of the two latest
+       evaluations that the model has at the trip cycle.
 
 Upset tests
 -----------
@@ -889,7 +899,7 @@ Unit tests
        corrupted samples, framing errors and limit writes must produce every
        kind of stale declaration, a skew declaration in a stall and a stall
        that holds a timer back from its limit.
-   * - ``deadline``
+   * - ``deadline``, ``deadline_large``
      - The deadline monitor inside the sequencer, against a reference of
        the testbench written from the Latency section. A withheld decision
        of the last cavity and then of another cavity each raise exactly one
@@ -902,7 +912,11 @@ Unit tests
        whose own miss has already freed its timer, and during the preload
        between two evaluations. One that comes in the cycle in which an
        evaluation starts is queued behind the other two and is in time. The
-       reference takes a start from the first window in the next cycle.
+       reference takes a start from the first window in the next cycle. Two
+       triggers 16 cycles apart, held over an init pass of 1,024 cycles, both
+       miss. ``deadline_large`` runs the cases with eight layers, where the
+       second of them starts more than 1,808 cycles after its reference
+       cycle.
    * - ``outsched``
      - The failing-cycle flag, the ``SCHED_ERR`` count event and the refill
        restarts of the output schedule's tag check against a reference. No
