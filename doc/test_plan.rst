@@ -523,6 +523,21 @@ Top-level tests
        as read must then mismatch) and in the active bank while armed (met
        by a layer load). Scores with the corrupted target bank active match
        the model given the same data.
+   * - ``dbe_bank_loading``
+     - default, small
+     - The block is armed on bank 0 with ``POLICY.DROP`` set. The host
+       requests a swap to bank 1 and loads the whole image into it, one
+       ``BANK_CMD`` write every 40 to 60 cycles (drawn from the seed). One to
+       two ticks into the load, a double-bit error is planted between two
+       writes in a bank 1 row past the image, which the digest walk never
+       reads. With ``IRQ_ENABLE`` at ``SWAP`` and ``ECC_UNCORR``, ``irq``
+       must rise within one tick (1,332 cycles) of the planting, and the
+       rise goes to the model as the error. The block must then read
+       disarmed with the swap still pending, with ``DISARM_CAUSE.ECC``,
+       ``IRQ_STATUS.ECC_UNCORR`` and ``DISARM``, ``IRQ_RAW`` bit 5, and
+       ``ECC_UNCORR_WBANK`` one above its value before. The load goes on to
+       the end, the swap then takes effect without arming, and one policy
+       trip record per cavity shows the block disarmed.
    * - ``dbe_postmortem``
      - default, large
      - Double-bit errors in one word of each post-mortem memory, found by

@@ -120,7 +120,7 @@ class gq_permit_monitor;
     end
 
     // SWAPS
-    if (vif.irq === 1'b1 && !irq_before) begin
+    if (vif.irq === 1'b1 && !irq_before && sb.irq_taken != now) begin
       if (sb.swap_pending) sb.post_swap(now - 1);
       else if (sb.irq_enable == gq_regs::field("IRQ_SWAP"))
         gq_log::error("irq rose with only the swap interrupt enabled and no swap pending");

@@ -28,6 +28,7 @@ class gq_scoreboard;
   int irq_enable;
   bit swap_pending;
   int swap_target;
+  longint irq_taken = -1;  // rise of irq that a test gave to the model as another event
   int swaps_seen;
   bit last_swap_armed;
   longint last_swap_cycle;
