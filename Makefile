@@ -18,7 +18,7 @@ TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
 # its reason in doc/known_issues.rst
-KNOWN_FAIL := default:cav_reenable
+KNOWN_FAIL := default:cav_reenable default:dbe_bank_loading small:dbe_bank_loading
 
 # TEST LISTS
 UNIT_TESTS :=

@@ -81,6 +81,16 @@ Targets and test scope
 Upsets and error counting
 -------------------------
 
+- ``default.dbe_bank_loading`` and ``small.dbe_bank_loading`` are in
+  ``KNOWN_FAIL``. A double-bit error in the swap target, in a row past the
+  image that the digest walk does not read, is not flagged while the host
+  loads that bank under the pending swap. It is counted only after the last
+  ``BANK_CMD`` write (568 cycles after it and 27,184 cycles after the
+  planting in ``make test-default.dbe_bank_loading``, 265 and 3,498 in
+  ``make test-small.dbe_bank_loading``), where the requirements ask for a
+  flag and a disarm within one tick. Because the test then places the error
+  from counter reads, the same runs also find the model's armed flag and
+  policy trip records one cycle behind the block's.
 - The network datapath is built of single flops: the feature front end and
   its window buffer, the activation buffers and tap registers, the MAC,
   requantizer and head pipelines, and the weight register set. One upset
@@ -453,6 +463,12 @@ Reference model and testbench
   the counter is read instead. An error is then placed at the latest edge the
   reads allow, up to three cycles after the block's. The block is disarmed
   then.
+- In ``dbe_bank_loading`` a swap is pending while the error is planted, and
+  ``IRQ_ENABLE`` holds both ``SWAP`` and ``ECC_UNCORR``. The first rise of
+  ``irq`` after the planting is taken as the error, and the ``IRQ_STATUS``
+  read that follows must show ``SWAP`` clear. If no rise comes before the end
+  of the load, the test leaves ``irq`` to the swap and reads the counter
+  instead, so the error is then placed at the latest edge the reads allow.
 - Two errors of one memory class before the clear of
   ``IRQ_STATUS.ECC_UNCORR`` completes show as one rise of ``irq``, so the
   second would not be reported and the next counter read would fail. None
