@@ -450,6 +450,12 @@ Reference model and testbench
   the counter is read instead. An error is then placed at the latest edge the
   reads allow, up to three cycles after the block's. The block is disarmed
   then.
+- In ``dbe_bank_loading`` a swap is pending while the error is planted, and
+  ``IRQ_ENABLE`` holds both ``SWAP`` and ``ECC_UNCORR``. The first rise of
+  ``irq`` after the planting is taken as the error, and the ``IRQ_STATUS``
+  read that follows must show ``SWAP`` clear. If no rise comes before the end
+  of the load, the test leaves ``irq`` to the swap and reads the counter
+  instead, so the error is then placed at the latest edge the reads allow.
 - Two errors of one memory class before the clear of
   ``IRQ_STATUS.ECC_UNCORR`` completes show as one rise of ``irq``, so the
   second would not be reported and the next counter read would fail. None

@@ -56,6 +56,7 @@ package gq_tb_pkg;
   `include "gq_tests_stall_partial.svh"
   `include "gq_tests_dma_status.svh"
   `include "gq_tests_trip_burst.svh"
+  `include "gq_tests_dbe_bank_loading.svh"
 endpackage
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */
