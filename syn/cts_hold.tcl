@@ -12,5 +12,12 @@ if { [env_var_exists_and_non_empty HOLD_SLACK_MARGIN] } {
   set hold_margin $::env(HOLD_SLACK_MARGIN)
 }
 repair_timing -hold -hold_margin $hold_margin -max_buffer_percent 60 -verbose
-detailed_placement
+
+# Hold buffers crowd at the pins of a unit with wide outputs, such as the
+# weight bank's row data, where the default displacement limit of detailed
+# placement can leave some of them unplaced. They are then let move further.
+if { [catch { detailed_placement } message] } {
+  puts "detailed placement failed ($message), trying again with a larger displacement"
+  detailed_placement -max_displacement {2000 400}
+}
 check_placement -verbose
