@@ -6,7 +6,8 @@ in the plan and were given only the requirements and the plan. They worked
 concrete cases through it, and every finding changed the plan. Later changes
 to the architecture were reviewed in the same way, from the requirements, the
 plan and the specification. Their findings were decided and their rules
-written into the specification, except row 35, which is open.
+written into the specification, except rows 35, 59, 61 and 62, which are
+open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names
@@ -647,3 +648,93 @@ worked through and held.
      - The earliest bound cycle is 4,097 cycles after reset, and the init pass
        takes at most 1,024.
      - reading
+
+Walk budget of the weight banks
+-------------------------------
+
+A digest walk now goes ahead of its bank's scrubber for at most
+``IMAGE_ROWS`` reads, and the budget returns only after 512 scrub reads with
+no walk read ahead of the scrubber. We reviewed the change from the
+specification and the RTL of the bank port, in every shipped build. The pass
+lengths below come from a cycle model of the port arbiter with the loads
+placed on the sequencer's schedule, and the figure of row 59 was also run on
+the RTL. A double-bit error is flagged one cycle after the scrub read that
+finds it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 42 11 24 18
+
+   * - row
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - 59
+     - Large build, with the same-bank swap that arms the block. Its walk
+       takes all 389 reads of its budget ahead of the active bank's
+       scrubber, and one trigger reference comes 192 cycles late (the skew
+       limit) while the next is on time, so two evaluations start 1,140
+       cycles apart. The loads of both then fall in one scrub pass, and a
+       double-bit error past the image that was planted just after its scrub
+       read is flagged 1,503 cycles later. Triggers 1,288 cycles apart already
+       give 1,344. The other builds stay within the tick at the 1,140-cycle
+       spacing (``c7_32_7`` 1,291).
+     - medium, open
+     - Not fixed in the RTL, because the unit would need a new layout. A
+       budget of 256 reads in the builds whose image is larger would bound the
+       case at 1,229 cycles. Listed in the known issues.
+     - probe runs outside the suite (the ``wstore`` unit at large sizes)
+   * - 60
+     - The listed case. A bank takes bank port commands at the full rate (one
+       in 4 cycles) under a pending swap, the swap makes it active, and an
+       evaluation's loads follow in the same pass. With triggers one tick
+       apart the next evaluation's loads start about 600 cycles after the
+       swap, and a double-bit error is flagged at most 1,330 cycles after it
+       is planted in the large build, 1,197 in ``c7_32_7`` and 1,127 in the
+       default build. The estimates of 1,500 and 1,380 added a whole image of
+       loads after the swap. With closer triggers the case is that of row 59,
+       and the commands add nothing.
+     - none
+     - The known issue is restated with these figures.
+     - computation only
+   * - 61
+     - A stream faster than 2 MS/s keeps the evaluations back to back. The
+       active bank then takes the loads of two or more evaluations in a pass,
+       and with a walk a double-bit error is flagged after 1,539 cycles in the
+       default build, 1,751 in the large build and 1,893 in ``c5_32_5``. In
+       ``c5_32_5`` the loads alone make it 1,433, as they did before the
+       change.
+     - low, open
+     - Not fixed. The requirements ask for the tick figure at 2 MS/s. Listed
+       in the known issues.
+     - computation only
+   * - 62
+     - The walk budget (``ws_wk_budget_q``) and the scrub read count
+       (``ws_sc_quiet_q``) are single flops that "Single upsets" does not
+       name. An upset can raise the budget (389 to 453 in the large build),
+       or set the count to 512 just after a walk read and refill the budget
+       in mid-pass, so a walk that restarts can take up to two images ahead
+       of the scrubber in one pass. A flip the other way delays a walk by one
+       pass.
+     - low, open
+     - No score, permit, digest or arming changes, and the case needs a
+       double-bit error as well. The specification should name both flops
+       as single.
+     - reading
+   * - 63
+     - Cases that held: a walk restarted in the refill cycle, a refill that
+       meets a walk read (the decremented budget is kept), a budget spent in
+       mid-walk, reset and the init pass in mid-pass, and a swap in mid-pass.
+       The budget falls only on a walk read over a requesting scrubber and
+       the count restarts only then, so with the budget spent the scrubber
+       runs and refills it within a pass, and every walk ends unless bank
+       port writes keep restarting it. The host keeps its place ahead of the
+       walk, so the 40-cycle bound holds. The pass lengths stated for the
+       change, with triggers one tick apart, check: 1,078 and 1,060
+       (default), 1,290 and 1,202 (large), 1,184 and 1,131 (``c7_32_7``), for
+       the active and the inactive bank.
+     - none
+     - None needed.
+     - unit test ``wstore`` (1,079 cycles to the flag on the active bank),
+       computation

@@ -164,6 +164,12 @@ Upsets and error counting
   there resets the whole block, which sets every trip latch and drops every
   permit. This is fail-safe and is listed in "Single upsets". Found by
   reading.
+- The walk budget and scrub read count of each weight bank
+  (``ws_wk_budget_q``, ``ws_sc_quiet_q``) are single, and "Single upsets"
+  does not name them. A flip can raise the budget or refill it in mid-pass,
+  so a restarting walk can take up to two images ahead of the scrubber in
+  one pass, or it can delay a walk by one pass. No score, permit, digest or
+  arming changes. Found by reading.
 - The weight store's load-busy flag (``ws_ld_q``) is single. A flip delays
   the next weight load by up to 127 cycles, and an evaluation waiting behind
   it can raise a deadline miss, which disarms. Found by reading.
@@ -175,15 +181,20 @@ Upsets and error counting
   the table allows. Shown with a unit-level probe, not in the suite.
 
 - A scrub pass of a weight bank can wait for one image of walk reads besides
-  the loads or bank port commands that fall in it. With either alone a pass
-  fits in the tick (at most 1,290 cycles, in the large build under loads). A
-  bank that takes bank port commands at the full APB rate (one in 4 cycles)
-  under a pending swap, and that the swap then makes active with the loads of
-  an evaluation in the same pass, can take up to about 1,500 cycles for a pass
-  in the large build and 1,380 in ``c7_32_7``. A double-bit error past the
-  image would then be flagged late in those builds. Errors in the image rows
-  are flagged by the loads, and the other builds stay within the tick. Found
-  by reading, not tested.
+  the loads or bank port commands that fall in it. With triggers one tick
+  apart a double-bit error is still flagged within the tick, at most 1,291
+  cycles after it is planted in the large build under loads, and 1,330 when
+  the bank takes bank port commands at the full rate before a swap makes it
+  active. Closer triggers put the loads of two evaluations in one pass. In the large build, with the walk of the arming
+  swap and two evaluations 1,140 cycles apart (one trigger late by the skew
+  limit), a double-bit error past the image of the active bank is flagged
+  after 1,503 cycles, and triggers 1,288 cycles apart already give 1,344.
+  The other builds stay within the tick at that spacing. A stream faster
+  than 2 MS/s that keeps the evaluations back to back makes the pass longer
+  in most builds (1,751 cycles in the large build with a walk, and 1,433 in
+  ``c5_32_5`` with the loads alone). Errors in the image rows are flagged by
+  the loads. Shown with a unit-level probe at large sizes and by computation,
+  not in the suite.
 
 Stream and ingest
 -----------------

@@ -266,11 +266,11 @@ its bounded stall and an `s_axis_tready` driven from flops, and the
 decision-path fixes have landed with their tests. The glue outside the
 laid-out units is timed by whole-block synthesis only, and the weaknesses
 that remain are listed in the known issues. Two of them miss a requirement
-in a corner. A double-bit error past the image of a bank that takes bank
-port commands at the full APB rate and is then made active by a swap can be
-flagged up to about 170 cycles after the tick in the large build (50 in
-`c7_32_7`). In the large build a trigger in the first 1,100 cycles after
-reset, from a stream faster than 2 MS/s, can decide more than 800 cycles
+in a corner. In the large build, with the walk of an arming swap and two
+evaluations that start 1,140 cycles apart (one trigger late by the skew
+limit), a double-bit error past the image of the active bank can be flagged
+171 cycles after the tick. In the large build a trigger in the first 1,100
+cycles after reset, from a stream faster than 2 MS/s, can decide more than 800 cycles
 after its tick while the block cannot yet be armed.
 
 ## Known issues
