@@ -32,7 +32,9 @@ module gq_wstore_bank #(
   localparam CHECK_W = gq_secded_r(GQ_WORD_W);
   localparam CODE_W = GQ_WORD_W + CHECK_W;
   localparam [GQ_ROW_ADDR_W-1:0] LAST_ROW = {GQ_ROW_ADDR_W{1'b1}};
-  localparam [GQ_ROW_ADDR_W-1:0] WALK_BUDGET = IMAGE_ROWS[GQ_ROW_ADDR_W-1:0];
+  localparam WALK_BUDGET_MAX = 256;  // walk grants ahead of the scrubber per pass
+  localparam WALK_BUDGET_ROWS = (IMAGE_ROWS > WALK_BUDGET_MAX) ? WALK_BUDGET_MAX : IMAGE_ROWS;
+  localparam [GQ_ROW_ADDR_W-1:0] WALK_BUDGET = WALK_BUDGET_ROWS[GQ_ROW_ADDR_W-1:0];
   localparam [GQ_ROW_ADDR_W:0] FULL_PASS = GQ_BANK_ROWS[GQ_ROW_ADDR_W:0];
 
   // INIT PASS
@@ -113,13 +115,14 @@ module gq_wstore_bank #(
   assign ws_wk_over_sc = ws_wk_gnt && ws_sc_req;
 
   // WALK BUDGET
-  // The walk goes ahead of the scrubber for at most one image of rows, and the
-  // budget comes back only after a full scrub pass with no walk grant ahead of
-  // it. A walk restarted by every host write would otherwise keep the scrubber
-  // off the bank for as long as the host loads it. Any 512 scrub reads in a row
-  // then wait for at most IMAGE_ROWS walk grants plus the loads or host
-  // commands of that time, which is 512 + 389 + 389 = 1,290 cycles in the large
-  // build against the 1,332-cycle tick.
+  // The walk goes ahead of the scrubber for at most 256 rows, and the budget
+  // comes back only after a full scrub pass with no walk grant ahead of it. A
+  // walk restarted by every host write would otherwise keep the scrubber off the
+  // bank for as long as the host loads it. Any 512 scrub reads in a row then
+  // wait for at most 256 walk grants plus the loads or host commands of that
+  // time. The cap is below the large image (389 rows) because triggers closer
+  // than a tick can put the loads of two evaluations into one pass, which then
+  // takes up to 1,228 cycles in the large build against the 1,332-cycle tick.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ws_wk_budget_q <= WALK_BUDGET;
