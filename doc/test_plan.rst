@@ -291,6 +291,18 @@ Top-level tests
        ``FAULT_CAUSE`` count exactly these closes, and no other cavity
        faults. ``EVAL_COUNT`` matches the model, and every evaluation
        meanwhile has only the lagging cavity invalid.
+   * - ``outage_same_window``
+     - default, small
+     - Cavity 0 alone is enabled and sent, with the reset limits. It closes
+       window W, which triggers, and its source then sends nothing for 3,000
+       cycles, so the cavity faults stale on its completion timer and the
+       block forgets W. The source comes back with sample 0 of W under the
+       same sequence numbers. W must open and trigger a second time with a
+       valid window and no order fault, which the ingest checker must accept.
+       ``FAULT_STALE``, ``FAULT_ORDER``, ``FAULT_CAV``, ``FAULT_CAUSE``,
+       ``DISARM_CAUSE``, ``EVAL_COUNT``, ``REFILL`` (one for each evaluation
+       since the return), every score and the drained tick records, both
+       evaluations of W included, match the model.
    * - ``cav_en_release``
      - default
      - A ``CAV_EN`` write disables the last cavity still expected for the

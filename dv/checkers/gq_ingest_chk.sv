@@ -174,20 +174,36 @@ module gq_ingest_chk #(
                      gq_ingest.stale_fire[c] |-> gq_ingest.skew_fire);
   end
 
-  // TRIGGER
-  logic [12:0] last_win;
-  logic        seen;
+  // LAST TRIGGERED WINDOW
+  // The last triggered window counts while a window has triggered since the
+  // latest cycle in which no enabled cavity was synchronized.
+  logic kept_q;
+  logic remembered;
+
+  assign remembered = ing_trig || kept_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) seen <= 1'b0;
-    else if (ing_trig) begin
-      seen     <= 1'b1;
-      last_win <= trig_win;
-    end
+    if (!rst_n) kept_q <= 1'b0;
+    else kept_q <= remembered && (gq_ingest.sync_vec & cfg_cav_en) != '0;
   end
 
+  // TRIGGER
+  // ing_trig follows the cycle in which the trigger was decided. A window
+  // may repeat the last triggered one only if that one no longer counted in
+  // the deciding cycle.
+  logic [12:0] last_win;
+  logic        decided_kept_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) decided_kept_q <= 1'b0;
+    else decided_kept_q <= remembered;
+  end
+
+  always @(posedge clk) if (ing_trig) last_win <= trig_win;
+
   a_one_trigger_per_window :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_trig && seen |-> trig_win != last_win);
+  assert property (
+      @(posedge clk) disable iff (!rst_n) ing_trig && decided_kept_q |-> trig_win != last_win);
 
   a_trigger_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) ing_trig |=> !ing_trig);
@@ -196,26 +212,17 @@ module gq_ingest_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ing_smp_vld |=> !ing_smp_vld);
 
   // CLOSING WINDOWS
-  // The last triggered window counts while a window has triggered since the
-  // latest cycle in which no enabled cavity was synchronized. A closing
-  // sample with no window open faults when that window is at most 4095
-  // windows ahead of its own, modulo 8192, and opens its window otherwise.
-  logic             kept_q;
-  logic             remembered;
+  // A closing sample with no window open faults when the last triggered
+  // window counts and is at most 4095 windows ahead of its own, modulo 8192,
+  // and opens its window otherwise.
   logic [     12:0] close_lag;
   logic             close_free;
   logic             close_behind;
   logic [N_CAV-1:0] close_cav_q;
 
-  assign remembered = ing_trig || kept_q;
   assign close_lag = trig_win - gq_ingest.win;
   assign close_free = gq_ingest.commit && gq_ingest.closing && !open;
   assign close_behind = remembered && close_lag < 13'd4096;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) kept_q <= 1'b0;
-    else kept_q <= remembered && (gq_ingest.sync_vec & cfg_cav_en) != '0;
-  end
 
   always @(posedge clk) close_cav_q <= gq_ingest.this_cav;
 

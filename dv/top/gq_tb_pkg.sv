@@ -54,6 +54,7 @@ package gq_tb_pkg;
   `include "gq_tests_breaks.svh"
   `include "gq_tests_reenable.svh"
   `include "gq_tests_stall_partial.svh"
+  `include "gq_tests_windows.svh"
 endpackage
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */
