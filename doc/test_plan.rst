@@ -249,6 +249,20 @@ Top-level tests
        the evaluations that end late. An evaluation ending within 40 cycles
        after latency ``DEADLINE`` + 1 cannot be classified and fails the
        test.
+   * - ``burst_one_cavity``
+     - default, small
+     - Cavity 0 alone is enabled and sent. After a pause of 300 cycles its
+       source sends six windows back to back at the full AXI rate, so the
+       first two closing samples are accepted 16 cycles apart and two of its
+       windows are in the feature front end at once, which the feature
+       checker must follow. In the default build eight cavities would keep
+       one cavity's windows 128 cycles apart. Later closing beats 0 wait for
+       the buffer of their parity. ``DEADLINE`` is raised for the burst, and
+       ``SKEW_LIMIT`` until the block has worked off the queue. Every window
+       of the burst has one evaluation at its close with a valid window, no
+       fault of any kind follows, and ``EVAL_COUNT``, ``REFILL`` and the
+       drained tick records (scores and features of the burst) match the
+       model.
    * - ``fault_refill``
      - default
      - Design review case 18. With the block armed, the last cavity in the

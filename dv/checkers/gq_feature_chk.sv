@@ -19,30 +19,46 @@ module gq_feature_chk #(
 
   // FEATURES WRITTEN IN TIME
   // smp_vld follows the accepting edge by one cycle, so the write must come
-  // within LATENCY - 1 edges of it.
-  int age[N_CAV];
-  logic [N_CAV-1:0] pending;
+  // within LATENCY - 1 edges of it. The closing samples of one cavity can be
+  // WINDOW_BEATS cycles apart, so up to DEPTH of its windows can be in the
+  // front end at once. Each is aged on its own, and the writes come in
+  // closing order.
+  localparam int WINDOW_BEATS = 16;  // two beats for each of eight samples
+  localparam int DEPTH = (LATENCY - 1) / WINDOW_BEATS + 1;
 
   for (genvar c = 0; c < N_CAV; c++) begin : g_cav
+    int age[DEPTH];
+    int count;
+    int shift;  // 1 when a write takes the oldest window
+    int kept;
+    logic close;
+    logic wrote;
+    logic push;
+
+    assign close = smp_vld && smp_inwin && smp_last && smp_cav == c;
+    assign wrote = write && write_cav == c;
+    assign shift = int'(wrote && count > 0);
+    assign kept  = count - shift;
+    assign push  = close && kept < DEPTH;
+
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pending[c] <= 1'b0;
-        age[c]     <= 0;
-      end else if (smp_vld && smp_inwin && smp_last && smp_cav == c) begin
-        pending[c] <= 1'b1;
-        age[c]     <= 1;
-      end else if (write && write_cav == c) begin
-        pending[c] <= 1'b0;
-      end else if (pending[c]) begin
-        age[c] <= age[c] + 1;
+        count <= 0;
+      end else begin
+        for (int n = 0; n < DEPTH; n++) if (n + shift < DEPTH) age[n] <= age[n+shift] + 1;
+        if (push) age[kept] <= 1;
+        count <= kept + int'(push);
       end
     end
 
     a_features_in_time :
-    assert property (@(posedge clk) disable iff (!rst_n) pending[c] |-> age[c] < LATENCY);
+    assert property (@(posedge clk) disable iff (!rst_n) count > 0 |-> age[0] < LATENCY);
 
     a_write_needs_window :
-    assert property (@(posedge clk) disable iff (!rst_n) write && write_cav == c |-> pending[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) wrote |-> count > 0);
+
+    a_windows_within_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) close |-> kept < DEPTH);
   end
 
   // CORDIC OCCUPANCY

@@ -46,7 +46,8 @@ TOP_TESTS += default:norm_queued default:bank_swap_order default:init_done
 TOP_TESTS += default:stall_stuck default:stall_partial
 TOP_TESTS += default:cav_reenable
 TOP_TESTS += small:norm_queued small:bank_swap_order small:init_done small:stall_stuck
-TOP_TESTS += default:outage_same_window small:outage_same_window
+TOP_TESTS += default:outage_same_window small:outage_same_window default:burst_one_cavity \
+  small:burst_one_cavity
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
   dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
