@@ -249,6 +249,20 @@ Top-level tests
        the evaluations that end late. An evaluation ending within 40 cycles
        after latency ``DEADLINE`` + 1 cannot be classified and fails the
        test.
+   * - ``burst_one_cavity``
+     - default, small
+     - Cavity 0 alone is enabled and sent. After a pause of 300 cycles its
+       source sends six windows back to back at the full AXI rate, so the
+       first two closing samples are accepted 16 cycles apart and two of its
+       windows are in the feature front end at once, which the feature
+       checker must follow. In the default build eight cavities would keep
+       one cavity's windows 128 cycles apart. Later closing beats 0 wait for
+       the buffer of their parity. ``DEADLINE`` is raised for the burst, and
+       ``SKEW_LIMIT`` until the block has worked off the queue. Every window
+       of the burst has one evaluation at its close with a valid window, no
+       fault of any kind follows, and ``EVAL_COUNT``, ``REFILL`` and the
+       drained tick records (scores and features of the burst) match the
+       model.
    * - ``fault_refill``
      - default
      - Design review case 18. With the block armed, the last cavity in the
@@ -291,6 +305,18 @@ Top-level tests
        ``FAULT_CAUSE`` count exactly these closes, and no other cavity
        faults. ``EVAL_COUNT`` matches the model, and every evaluation
        meanwhile has only the lagging cavity invalid.
+   * - ``outage_same_window``
+     - default, small
+     - Cavity 0 alone is enabled and sent, with the reset limits. It closes
+       window W, which triggers, and its source then sends nothing for 3,000
+       cycles, so the cavity faults stale on its completion timer and the
+       block forgets W. The source comes back with sample 0 of W under the
+       same sequence numbers. W must open and trigger a second time with a
+       valid window and no order fault, which the ingest checker must accept.
+       ``FAULT_STALE``, ``FAULT_ORDER``, ``FAULT_CAV``, ``FAULT_CAUSE``,
+       ``DISARM_CAUSE``, ``EVAL_COUNT``, ``REFILL`` (one for each evaluation
+       since the return), every score and the drained tick records, both
+       evaluations of W included, match the model.
    * - ``cav_en_release``
      - default
      - A ``CAV_EN`` write disables the last cavity still expected for the
