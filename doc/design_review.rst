@@ -6,8 +6,7 @@ in the plan and were given only the requirements and the plan. They worked
 concrete cases through it, and every finding changed the plan. Later changes
 to the architecture were reviewed in the same way, from the requirements, the
 plan and the specification. Their findings were decided and their rules
-written into the specification, except rows 35, 59, 61 and 62, which are
-open.
+written into the specification, except rows 35 and 61, which are open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names
@@ -652,7 +651,7 @@ worked through and held.
 Walk budget of the weight banks
 -------------------------------
 
-A digest walk now goes ahead of its bank's scrubber for at most
+A digest walk goes ahead of its bank's scrubber for a budget of at most
 ``IMAGE_ROWS`` reads, and the budget returns only after 512 scrub reads with
 no walk read ahead of the scrubber. We reviewed the change from the
 specification and the RTL of the bank port, in every shipped build. The pass
@@ -680,11 +679,12 @@ finds it.
        read is flagged 1,503 cycles later. Triggers 1,288 cycles apart already
        give 1,344. The other builds stay within the tick at the 1,140-cycle
        spacing (``c7_32_7`` 1,291).
-     - medium, open
-     - Not fixed in the RTL, because the unit would need a new layout. A
-       budget of 256 reads in the builds whose image is larger would bound the
-       case at 1,229 cycles. Listed in the known issues.
-     - probe runs outside the suite (the ``wstore`` unit at large sizes)
+     - medium
+     - The budget is capped at 256 reads, which changes the default, large
+       and ``c7_32_7`` builds. The model then bounds the case at 1,228
+       cycles in the large build and the pass under full bank port commands
+       at 1,024.
+     - unit test ``wstore_large``
    * - 60
      - The listed case. A bank takes bank port commands at the full rate (one
        in 4 cycles) under a pending swap, the swap makes it active, and an
@@ -707,7 +707,8 @@ finds it.
        change.
      - low, open
      - Not fixed. The requirements ask for the tick figure at 2 MS/s. Listed
-       in the known issues.
+       in the known issues. The figures predate the cap of row 59 except that
+       of ``c5_32_5``, whose image is below it.
      - computation only
    * - 62
      - The walk budget (``ws_wk_budget_q``) and the scrub read count
@@ -717,10 +718,9 @@ finds it.
        in mid-pass, so a walk that restarts can take up to two images ahead
        of the scrubber in one pass. A flip the other way delays a walk by one
        pass.
-     - low, open
+     - low
      - No score, permit, digest or arming changes, and the case needs a
-       double-bit error as well. The specification should name both flops
-       as single.
+       double-bit error as well. "Single upsets" now names both flops.
      - reading
    * - 63
      - Cases that held: a walk restarted in the refill cycle, a refill that

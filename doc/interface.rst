@@ -674,8 +674,8 @@ active bank. The request starts a walk that computes the digest over the
 target bank and the calibration registers in port cycles that the network and
 the bank port leave free. It goes ahead of the bank's scrubber only within the
 budget given in Memories and errors, so a walk that starts soon after another
-walk of the same bank can wait for up to a full scrub pass. The walk reads no word of the bank before the init pass of the bank has
-finished, so a walk requested during the pass digests the bank as the pass
+walk of the same bank can wait for up to a full scrub pass. The walk reads no
+word of the bank before the init pass of the bank has finished, so a walk requested during the pass digests the bank as the pass
 leaves it. The length of a walk is free. It ends at one edge, at which
 ``ARM_STATUS`` bit 3 falls, bit 4 rises and ``CRC_RESULT`` takes the new
 digest. The walk is restarted from the beginning by a new ``SWAP`` write
@@ -1155,11 +1155,11 @@ and a corrected word is written back unless the word was written since the
 scrub read. Events are counted once per memory class per cycle.
 
 The digest walk of a weight bank is the exception. It goes ahead of the bank's
-scrubber for at most ``IMAGE_ROWS`` reads, and this budget is restored only
-after 512 scrub reads of the bank in which the walk took no slot from the
-scrubber. A scrub pass of a weight bank therefore waits for at most one image
-of walk reads besides the loads and bank port commands, however often the
-walk restarts.
+scrubber for at most ``IMAGE_ROWS`` or 256 reads, whichever is fewer, and this
+budget is restored only after 512 scrub reads of the bank in which the walk
+took no slot from the scrubber. A scrub pass of a weight bank therefore waits
+for at most that many walk reads besides the loads and bank port commands,
+however often the walk restarts.
 
 ====================  ==================================  =====================  =======
 error                 effect                              counter                disarms
@@ -1231,7 +1231,11 @@ flops. A flip there changes the walk's result, which then differs from
 ``DIGEST`` and leaves the block disarmed. It can arm only if the image
 already fails the digest and the flip turns that wrong result into exactly
 ``DIGEST``. The walk's start request and the bank-change restart come from
-voted state, so one flip can neither drop nor raise them.
+voted state, so one flip can neither drop nor raise them. The walk budget of
+each bank and its count of scrub reads are single too. A flip there can let a
+restarting walk take up to two budgets of reads ahead of the scrubber in one
+pass, or delay a walk by one pass, and changes no score, permit, digest or
+arming.
 
 One upset in the ingest's voted state therefore cannot stall the stream, cannot drop, add
 or repeat an evaluation or move it to the other window buffer, and cannot

@@ -165,11 +165,10 @@ Upsets and error counting
   permit. This is fail-safe and is listed in "Single upsets". Found by
   reading.
 - The walk budget and scrub read count of each weight bank
-  (``ws_wk_budget_q``, ``ws_sc_quiet_q``) are single, and "Single upsets"
-  does not name them. A flip can raise the budget or refill it in mid-pass,
-  so a restarting walk can take up to two images ahead of the scrubber in
-  one pass, or it can delay a walk by one pass. No score, permit, digest or
-  arming changes. Found by reading.
+  (``ws_wk_budget_q``, ``ws_sc_quiet_q``) are single, as "Single upsets"
+  states. After a flip that lets a walk take two budgets ahead of the
+  scrubber, a double-bit error in the same pass can be flagged after the
+  tick. This takes two faults. Found by reading.
 - The weight store's load-busy flag (``ws_ld_q``) is single. A flip delays
   the next weight load by up to 127 cycles, and an evaluation waiting behind
   it can raise a deadline miss, which disarms. Found by reading.
@@ -180,21 +179,13 @@ Upsets and error counting
   reporting only, but it goes beyond the record content and timestamp that
   the table allows. Shown with a unit-level probe, not in the suite.
 
-- A scrub pass of a weight bank can wait for one image of walk reads besides
-  the loads or bank port commands that fall in it. With triggers one tick
-  apart a double-bit error is still flagged within the tick, at most 1,291
-  cycles after it is planted in the large build under loads, and 1,330 when
-  the bank takes bank port commands at the full rate before a swap makes it
-  active. Closer triggers put the loads of two evaluations in one pass. In the large build, with the walk of the arming
-  swap and two evaluations 1,140 cycles apart (one trigger late by the skew
-  limit), a double-bit error past the image of the active bank is flagged
-  after 1,503 cycles, and triggers 1,288 cycles apart already give 1,344.
-  The other builds stay within the tick at that spacing. A stream faster
-  than 2 MS/s that keeps the evaluations back to back makes the pass longer
-  in most builds (1,751 cycles in the large build with a walk, and 1,433 in
-  ``c5_32_5`` with the loads alone). Errors in the image rows are flagged by
-  the loads. Shown with a unit-level probe at large sizes and by computation,
-  not in the suite.
+- A scrub pass of a weight bank can wait for up to 256 walk reads besides
+  the loads or bank port commands that fall in it. A stream faster than
+  2 MS/s that keeps the evaluations back to back puts the loads of two or
+  more evaluations in one pass, and a double-bit error past the image can
+  then be flagged after the tick (1,433 cycles in ``c5_32_5`` with the loads
+  alone). Errors in the image rows are flagged by the loads. Found by
+  computation, not in the suite.
 
 Stream and ingest
 -----------------
