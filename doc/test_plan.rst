@@ -995,12 +995,36 @@ Unit tests
        of disagreeing copies at the next edge.
    * - ``wregs``
      - Double-buffered layer register loads.
-   * - ``wstore``
+   * - ``wstore``, ``wstore_large``
      - Weight banks, host port, layer loads, CRC walk and scrub passes. Host
        writes meet a scrub correction of the same row at its grant, at its
        read and while its write-back waits for the port. The host data must
        win, and a host write to the other word of the row must leave the
        write-back of the corrected word in place.
+
+       A double-bit error past the image is planted just after the scrubber
+       has read its row, and the flag must rise within one tick (1,332
+       cycles). It is placed in two cases:
+
+       * the walk restarts every 40 to 60 cycles, on the inactive bank by
+         host writes and on the active bank under layer loads,
+       * a same-bank swap walks the active bank from the cycle after the
+         planting, while two evaluations 1,140 cycles apart load it (the
+         first trigger late by the skew limit of 192 cycles, the next on
+         time). The loads follow the sequencer's schedule, whose last
+         decision and waiting start are checked against the Latency table.
+         The first evaluation is moved against the planting in 51 steps of
+         8 cycles, which puts its first hidden-layer load between 465
+         cycles before the planting (412 at the default sizes) and 200
+         cycles after it. Every step must meet the tick, and each walk must
+         still end with the digest of the reference.
+
+       ``wstore_large`` runs the same testbench at the sizes of the large
+       build (8 cavities, 32 channels, 8 layers), whose image of 389 rows is
+       the largest. A walk of that image can wait a scrub pass for its
+       budget, so there the walks of the tick and restart cases are bounded
+       by the checker's two ticks instead of one. The specification leaves
+       the length of a walk free.
 
 Deadline monitor checker
 ------------------------

@@ -1,13 +1,16 @@
-module tb_gq_wstore;
+module tb_gq_wstore #(
+    parameter int    N_CAV      = 8,
+    parameter int    N_CH       = 32,
+    parameter int    N_LAYERS   = 6,
+    parameter int    WALK_LIMIT = 1332,     // walk time of the tick and restart cases
+    parameter string TEST_NAME  = "wstore"  // name on the PASS line
+);
 
   // Helpers take int arguments and use the low bits.
   /* verilator lint_off WIDTHTRUNC */
   /* verilator lint_off WIDTHEXPAND */
 
-  localparam int N_CAV = 8;
-  localparam int N_CH = 32;
-  localparam int N_LAYERS = 6;
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 400000;
   localparam int TICK = 1332;
   localparam int LD_LATENCY = 3;
   localparam int INIT_LIMIT = 1024;
@@ -26,6 +29,36 @@ module tb_gq_wstore;
   localparam int BLOCK_N = 4 * SLICES_N + CONST_ROWS;
   localparam int IMAGE = BLOCK_0 + (N_LAYERS - 1) * BLOCK_N + 1;
   localparam int NREG = 23 * N_CAV + 3;
+
+  // SEQUENCER SCHEDULE
+  // Load cycles of one evaluation, counted from the cycle in which it starts
+  // (latency 39 when it does not wait). They follow the sequencer's layer
+  // timing, and the last decision and the waiting start are checked against
+  // the Latency table of the specification in test_close_triggers.
+  localparam int GROUPS = N_CH / 8;
+  localparam int PERIOD_0 = (SLICES_0 > GROUPS) ? SLICES_0 : GROUPS;
+  localparam int PERIOD_N = (SLICES_N > GROUPS) ? SLICES_N : GROUPS;
+  localparam int REQUANT_SPAN = 4 + 5 + GROUPS;
+  localparam int LAYER0_READ = (N_CAV - 1) * PERIOD_0 + SLICES_0 + 1;
+  localparam int LAYER0_MAC = 3 + SLICES_0 - 1 + REQUANT_SPAN;
+  localparam int LAYER0_CYCLES = (LAYER0_READ > LAYER0_MAC) ? LAYER0_READ : LAYER0_MAC;
+  localparam int LOAD_SHIFT_RAW = REQUANT_SPAN - 2 - LD_LATENCY - 4 * SLICES_N;
+  localparam int LOAD_SHIFT = (LOAD_SHIFT_RAW > 0) ? LOAD_SHIFT_RAW : 0;
+  localparam int LAYER_READ = (N_CAV - 1) * PERIOD_N + SLICES_N + 1;
+  localparam int LAYER_MAC = 3 + SLICES_N - 1 + REQUANT_SPAN;
+  localparam int LAYER_LOAD = LOAD_SHIFT + LD_LATENCY + BLOCK_N + 1;
+  localparam int LAYER_CYCLES_RAW = (LAYER_READ > LAYER_MAC) ? LAYER_READ : LAYER_MAC;
+  localparam int LAYER_CYCLES = (LAYER_CYCLES_RAW > LAYER_LOAD) ? LAYER_CYCLES_RAW : LAYER_LOAD;
+  localparam int LAST_DECISION = 1 + LAYER0_CYCLES + (N_LAYERS - 2) * LAYER_CYCLES + 3 +
+      (N_CAV - 1) * PERIOD_N + SLICES_N - 1 + REQUANT_SPAN - 1 + 7;
+  localparam int PRELOAD_0 = LAST_DECISION + 4;
+  localparam int PRELOAD_1 = PRELOAD_0 + LD_LATENCY + BLOCK_0 + 1;
+  localparam int PRELOAD_HEAD = PRELOAD_1 + LD_LATENCY + BLOCK_N;
+  localparam int NEXT_START = PRELOAD_HEAD + 5;
+
+  function automatic int hidden_load(int layer);
+    return 1 + LAYER0_CYCLES + (layer - 2) * LAYER_CYCLES + 3 + LOAD_SHIFT;
+  endfunction
 
   function automatic int block_base(int layer);
     if (layer == 0) return 0;
@@ -125,6 +158,7 @@ module tb_gq_wstore;
   int           corr_events;
   int           uncorr_events;
   int           done_events;
+  int           done_cycle;
   int           rows_checked;
 
   always @(posedge clk)
@@ -135,7 +169,10 @@ module tb_gq_wstore;
       @(negedge clk);
       if (live && ws_corr) corr_events++;
       if (live && ws_uncorr) uncorr_events++;
-      if (live && ws_wk_done) done_events++;
+      if (live && ws_wk_done) begin
+        done_events++;
+        done_cycle = cycle;
+      end
     end
 
   // REFERENCE CRC
@@ -299,15 +336,19 @@ module tb_gq_wstore;
       end
     end
 
-  task automatic load_layer(int layer);
-    @(negedge clk);
-    while (ws_ld_busy) @(negedge clk);
+  task automatic issue_load(int layer);
     ld_start <= 1'b1;
     ld_layer <= layer[3:0];
     for (int i = 0; i < block_rows(layer); i++)
       expected_rows.push_back('{cycle + LD_LATENCY + i, layer, i, int'(active_bank)});
     @(negedge clk);
     ld_start <= 1'b0;
+  endtask
+
+  task automatic load_layer(int layer);
+    @(negedge clk);
+    while (ws_ld_busy) @(negedge clk);
+    issue_load(layer);
   endtask
 
   task automatic load_all_layers();
@@ -442,7 +483,7 @@ module tb_gq_wstore;
         end
       end
       host_traffic(0, 300);
-      walk_finish(1, TICK, walk_cycles);
+      walk_finish(1, WALK_LIMIT, walk_cycles);
     join
     pass_watch = 1'b0;
     $display("walk of the active bank under loads took %0d cycles", walk_cycles);
@@ -453,10 +494,10 @@ module tb_gq_wstore;
 
     // walk of the inactive bank, then of the active one with no traffic
     walk_start(0);
-    walk_finish(0, TICK, walk_cycles);
+    walk_finish(0, WALK_LIMIT, walk_cycles);
     $display("walk of the inactive bank took %0d cycles", walk_cycles);
     walk_start(1);
-    walk_finish(1, TICK, walk_cycles);
+    walk_finish(1, WALK_LIMIT, walk_cycles);
   endtask
 
   task automatic test_restart();
@@ -470,7 +511,7 @@ module tb_gq_wstore;
       repeat (delays[i]) @(negedge clk);
       regs[$urandom_range(NREG-1)] = $urandom;
       walk_start((i + 1) % 2);
-      walk_finish((i + 1) % 2, TICK, walk_cycles);
+      walk_finish((i + 1) % 2, WALK_LIMIT, walk_cycles);
       if (walk_cycles > longest) longest = walk_cycles;
       repeat (8) @(negedge clk);
       if (done_events != first + 1)
@@ -644,6 +685,151 @@ module tb_gq_wstore;
     $display("last restarted walk of bank %0d took %0d cycles", bank, walk_cycles);
   endtask
 
+  // LOADS OF AN EVALUATION
+  task automatic load_at(int at, int layer);
+    if (cycle > at) $fatal(1, "load of layer %0d placed at cycle %0d, now %0d", layer, at, cycle);
+    while (cycle < at) @(negedge clk);
+    if (ws_ld_busy) $fatal(1, "load of layer %0d placed while a load runs", layer);
+    issue_load(layer);
+  endtask
+
+  task automatic evaluation_loads(int start);
+    for (int layer = 2; layer < N_LAYERS; layer++) load_at(start + hidden_load(layer), layer);
+    load_at(start + PRELOAD_0, 0);
+    load_at(start + PRELOAD_1, 1);
+    load_at(start + PRELOAD_HEAD, N_LAYERS);
+  endtask
+
+  // decision latency of the last cavity in the Latency table
+  function automatic int table_last_decision();
+    if (N_CAV == 8 && N_CH == 32 && N_LAYERS == 6) return 493 + 12 * 7;
+    if (N_CAV == 8 && N_CH == 32 && N_LAYERS == 8) return 687 + 12 * 7;
+    return -1;
+  endfunction
+
+  function automatic logic scrub_flag_of(bit bank, logic [8:0] row);
+    if (!bank)
+      return dut.g_bank[0].u_bank.ws_sc_s2 && dut.g_bank[0].u_bank.ws_sc_row_s2 == row &&
+          dut.g_bank[0].u_bank.ws_uncorr;
+    return dut.g_bank[1].u_bank.ws_sc_s2 && dut.g_bank[1].u_bank.ws_sc_row_s2 == row &&
+        dut.g_bank[1].u_bank.ws_uncorr;
+  endfunction
+
+  // Two evaluations 1,140 cycles apart (the first trigger late by the skew
+  // limit, the next on time) load the active bank while a same-bank swap walks
+  // it. The double-bit error is in the last row, past the image, and is
+  // planted just after its scrub read. The walk starts in the next cycle, so
+  // its whole budget falls in the pass that must find the error. The sweep
+  // moves the first evaluation against the planting, by the distance from the
+  // planting to its first hidden-layer load.
+  task automatic test_close_triggers();
+    localparam int SKEW_LIMIT = 192;
+    localparam int GAP = TICK - SKEW_LIMIT;
+    localparam logic [8:0] ROW = 9'(ROWS - 1);
+    localparam int ANCHOR_ROW = ROWS - 1 - 300;
+    bit bank = active_bank;
+    int worst = -1;
+    int worst_distance = 0;
+    int late = 0;
+
+    // schedule against the specification
+    if (table_last_decision() < 0)
+      $fatal(
+          1,
+          "no Latency table entry for %0d cavities, %0d channels, %0d layers",
+          N_CAV,
+          N_CH,
+          N_LAYERS
+      );
+    if (39 + LAST_DECISION != table_last_decision())
+      $fatal(
+          1,
+          "schedule puts the last decision at latency %0d, the table at %0d",
+          39 + LAST_DECISION,
+          table_last_decision()
+      );
+    if (NEXT_START - LAST_DECISION - 1 != ((N_CH == 32) ? 85 : 41))
+      $fatal(
+          1,
+          "schedule starts a waiting evaluation %0d cycles after the end",
+          NEXT_START - LAST_DECISION - 1
+      );
+    if (NEXT_START > GAP) $fatal(1, "the second evaluation would wait");
+
+    for (int offset = -200; offset <= 200; offset += 8) begin
+      int anchor;
+      int start;
+      int plant;
+      int distance;
+      int latency;
+      int first_done;
+
+      // no walk read for a whole pass, so the budget is back
+      repeat (2 * ROWS) @(negedge clk);
+      while (!scrub_grant_of(bank, ANCHOR_ROW)) @(negedge clk);
+      anchor = cycle;
+      start = anchor + (ROWS - ANCHOR_ROW) + offset - hidden_load(2);
+      first_done = done_events;
+
+      fork
+        begin
+          evaluation_loads(start);
+          evaluation_loads(start + GAP);
+        end
+        begin
+          while (!scrub_read_of(bank, ROW)) @(negedge clk);
+          flip(bank, ROW, 0, 52);
+          flip(bank, ROW, 0, 181);
+          plant = cycle;
+          distance = start + hidden_load(2) - plant;
+          walk_start(bank);
+
+          // The wait runs past the tick, so that every alignment of the
+          // sweep is measured before the rule is applied.
+          while (!ws_uncorr) begin
+            @(negedge clk);
+            if (cycle - plant > 2 * TICK)
+              $fatal(1, "double-bit error in row %0d not flagged in two ticks", ROW);
+          end
+          if (!scrub_flag_of(bank, ROW))
+            $fatal(1, "uncorrectable flag not from the scrub read of row %0d", ROW);
+          latency = cycle - plant;
+          flip(bank, ROW, 0, 52);
+          flip(bank, ROW, 0, 181);
+
+          while (done_events == first_done) begin
+            @(negedge clk);
+            if (cycle - plant > 3 * TICK) $fatal(1, "walk of bank %0d not done", bank);
+          end
+          if (ws_wk_crc !== digest(bank))
+            $fatal(1, "walk of bank %0d gives %08h, expected %08h", bank, ws_wk_crc, digest(bank));
+          $display("first load %0d cycles after planting: flagged after %0d, walk done after %0d",
+                   distance, latency, done_cycle - plant);
+        end
+      join
+      while (ws_ld_busy || expected_rows.size() != 0) @(negedge clk);
+      if (done_events != first_done + 1)
+        $fatal(1, "walk gave %0d done pulses", done_events - first_done);
+
+      if (latency > TICK) late++;
+      if (latency > worst) begin
+        worst = latency;
+        worst_distance = distance;
+      end
+    end
+
+    if (late != 0)
+      $fatal(
+          1,
+          "%0d alignments flagged past the tick, worst %0d cycles (first load at %0d)",
+          late,
+          worst,
+          worst_distance
+      );
+    $display("close triggers: worst flag %0d cycles after planting, first load %0d cycles after it",
+             worst, worst_distance);
+  endtask
+
   initial begin
     rst_n         = 1'b0;
     live          = 1'b0;
@@ -661,6 +847,7 @@ module tb_gq_wstore;
     corr_events   = 0;
     uncorr_events = 0;
     done_events   = 0;
+    done_cycle    = 0;
     rows_checked  = 0;
     load_corr_row = -1;
     pass_watch    = 1'b0;
@@ -678,10 +865,11 @@ module tb_gq_wstore;
     test_double_bit();
     test_restart_double_bit(~active_bank);
     test_restart_double_bit(active_bank);
+    test_close_triggers();
     if (rows_checked == 0) $fatal(1, "no load rows checked");
     $display("%0d load rows checked, %0d corrected and %0d uncorrected events", rows_checked,
              corr_events, uncorr_events);
-    $display("PASS wstore");
+    $display("PASS %s", TEST_NAME);
     $finish;
   end
 

@@ -8,3 +8,13 @@ wstore_FILES  := rtl/prim/gq_ram_sp.v rtl/prim/gq_secded_enc.v rtl/prim/gq_secde
   dv/checkers/gq_secded_dec_chk.sv dv/checkers/gq_wstore_chk.sv dv/unit/wstore/tb_gq_wstore.sv
 wstore_CFILES :=
 wstore_VFLAGS := -Wno-VARHIDDEN
+
+# The large build's image of 389 rows is the largest. A walk of it can wait a
+# scrub pass for its budget, so the tick and restart cases take the checker's
+# walk bound of two ticks. The specification leaves the length of a walk free.
+UNIT_TESTS += wstore_large
+wstore_large_TOP    := tb_gq_wstore
+wstore_large_FILES  := $(wstore_FILES)
+wstore_large_CFILES :=
+wstore_large_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 -GWALK_LIMIT=2664 \
+  -GTEST_NAME=\"wstore_large\"
