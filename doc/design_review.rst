@@ -730,11 +730,10 @@ finds it.
        the count restarts only then, so with the budget spent the scrubber
        runs and refills it within a pass, and every walk ends unless bank
        port writes keep restarting it. The host keeps its place ahead of the
-       walk, so the 40-cycle bound holds. The pass lengths stated for the
-       change, with triggers one tick apart, check: 1,078 and 1,060
-       (default), 1,290 and 1,202 (large), 1,184 and 1,131 (``c7_32_7``), for
-       the active and the inactive bank.
+       walk, so the 40-cycle bound holds. Before the cap of row 59 the pass
+       lengths with triggers one tick apart were 1,078 and 1,060 (default),
+       1,290 and 1,202 (large) and 1,184 and 1,131 (``c7_32_7``), for the
+       active and the inactive bank.
      - none
      - None needed.
-     - unit test ``wstore`` (1,079 cycles to the flag on the active bank),
-       computation
+     - unit tests ``wstore`` and ``wstore_large``, computation

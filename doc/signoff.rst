@@ -43,9 +43,24 @@ The weight register set is laid out as one of its eight columns
 whole history unit and the configuration registers are laid out at the small
 build.
 
-Every data input and output carries a maximum delay of 20 % and a minimum
-delay of 5 % of the clock period. Both are counted from a virtual launching
-clock with 22 ps of source latency.
+Every data input and output carries a maximum and a minimum delay in
+``syn/constraint.sdc``, the one SDC of every unit and of the whole block:
+
+- Inputs have a maximum delay of 20 % and a minimum delay of 5 % of the
+  period (600 ps and 150 ps), counted from a virtual launching clock with
+  22 ps of source latency. The driver is assumed to hold its data 150 ps
+  past its edge.
+- Outputs have a maximum delay of 20 % and a minimum delay of -5 % of the
+  period (600 ps and -150 ps), counted from ``clk`` with no latency. Every
+  output must therefore hold its data 150 ps past the edge, which is what
+  the input side assumes of the driver, so the hold budget closes at the
+  edge between two units.
+
+Hold is repaired after clock tree synthesis with a 20 ps margin and a buffer
+budget of 60 % of the cells (``syn/cts_hold.tcl``), because the hold buffers
+of the output ports exceed the flow's budget of 20 % in units with many
+outputs. The smallest units are placed at 15 % utilization to leave room for
+them.
 
 The glue outside the laid-out units is in no layout. It consists of
 ``gq_net``, ``gq_wstore``, ``gq_pm``, ``gq_feature``, ``gq_requant``,
