@@ -737,3 +737,16 @@ finds it.
      - none
      - None needed.
      - unit tests ``wstore`` and ``wstore_large``, computation
+   * - 64
+     - Cases that held in the other SECDED memories, whose scrubbers also
+       yield to their users. A history ring's users are three operations per
+       cavity and evaluation, which cannot restart, and its largest memory
+       behind one port has 1,024 words, so a pass takes at most about 1,075
+       cycles. A layer-0 memory holds ``N_CAV`` words. A drain reads each
+       post-mortem memory at most once per 12 beats, and its own reads pass
+       the decoder, so a pass takes about 565 cycles by reading and at most
+       960 in a probe of the ``pm`` unit test with drains running.
+     - none
+     - None needed.
+     - ``dbe_deep_history`` (460 cycles for a word only the scrubber
+       reaches), reading and a probe outside the suite
