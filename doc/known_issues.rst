@@ -17,9 +17,16 @@ Sign-off
 - The gate-level checks run the ``smoke`` and ``e2e_quench`` tests only, on
   seed 1, and the random initial state of the block libraries was probed on
   an older netlist (commit 3bc9706).
-- Whole-block synthesis took 22 to 32 minutes per build here, with the three
-  builds run at once on eight cores. Most of it is ABC, which runs once for
-  every kept module instance.
+- Whole-block synthesis took 37 to 49 minutes per build here, with the three
+  builds run at once on eight cores beside five layouts. Most of it is ABC,
+  which runs once for every kept module instance.
+- With the minimum output delay of -5 % of the period, whole-block synthesis
+  reports negative hold slack with an ideal clock at the output ports (-112
+  ps at BC), which only layout can repair. Its hold figures are therefore no
+  check.
+- Hold at BC after routing is below 5 ps in several units (+0.7 ps in
+  ``gq_wregs_lane``, +0.8 ps in ``gq_seq``), because the routed parasitics
+  take most of the 20 ps margin of the hold repair.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement. Its slew
   of 35.7 ns otherwise ran through the ``s_axis_tready`` gate into the ingest

@@ -32,7 +32,7 @@ class gq_tests_edges extends gq_tests_review;
   localparam int TRAIN_LEAD = 3;
   localparam int DBE_PLANTINGS = 150;
   localparam int DBE_LIMIT = 4 * 1332;  // cycles from a planting to its flag
-  localparam int EVENT_LIMIT = 60;  // events of one kind with the block armed, and disarmed
+  localparam int EVENT_LIMIT = 90;  // events of one kind with the block armed, and disarmed
   localparam int HEAD_STAGE = 3;
   localparam int MODEL_LAG = 2;  // irq rises three cycles after a failing tag check
 
@@ -1016,23 +1016,22 @@ class gq_tests_edges extends gq_tests_review;
 
   task deadline_arm(string what, output int armed_at);
     longint ref_cycle, limit;
-    int value;
     armed_at = -1;
     for (int attempt = 0; attempt < 4; attempt++) begin
       int seen = env.sb.swaps_seen;
       env.write(gq_regs::SWAP, env.active_bank);
       limit = vif.cycle + 20 * env.TICK;
-      do
-      env.read(gq_regs::ARM_STATUS, value);
-      while ((value & gq_regs::field(
-          "ARM_READY"
-      )) == 0 && env.sb.swaps_seen == seen && vif.cycle < limit);
-      if (env.sb.swaps_seen == seen) begin
-        next_reference(ref_cycle);
-        while (vif.cycle < ref_cycle + short_deadline + 8) @(negedge vif.clk);
-        env.write(gq_regs::DISARM_CAUSE, 'h3F);
-        limit = vif.cycle + 4 * env.TICK;
-        while (env.sb.swaps_seen == seen && vif.cycle < limit) @(negedge vif.clk);
+
+      // The walk may wait for a scrub pass, so its end is not placed. The causes are cleared
+      // after the miss of every evaluation until the swap takes effect at one of their ends.
+      while (env.sb.swaps_seen == seen && vif.cycle < limit) begin
+        int index = env.sb.evals_seen;
+        while (env.sb.evals_seen == index && env.sb.swaps_seen == seen && vif.cycle < limit)
+        @(negedge vif.clk);
+        ref_cycle = env.sb.last_ref_cycle;
+        while (vif.cycle < ref_cycle + short_deadline + 8 && env.sb.swaps_seen == seen)
+        @(negedge vif.clk);
+        if (env.sb.swaps_seen == seen) env.write(gq_regs::DISARM_CAUSE, 'h3F);
       end
       if (env.sb.swaps_seen == seen) begin
         gq_log::error({what, ": the swap did not take effect"});
