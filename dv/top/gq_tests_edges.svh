@@ -26,6 +26,7 @@ class gq_tests_edges extends gq_tests_review;
 
   // SWAPS
   longint swap_distance;  // trigger reference cycle to the first cycle after the swap's edge
+  int swap_delay;  // cycles from the last decisions to a SWAP write
   int digests[2];
 
   // Reads of a train ahead of the one or two that land next to the edge
@@ -899,6 +900,7 @@ class gq_tests_edges extends gq_tests_review;
     wait_after_decisions();
     index = env.sb.evals_seen;
     if (vif.irq !== 1'b0) gq_log::error({what, ": irq is high before the swap"});
+    if (swap_delay > 0) env.wait_cycles(swap_delay);
     env.write(gq_regs::SWAP, target);
     limit = vif.cycle + 6 * env.TICK;
     start_watch(EVENT_SWAP, limit);
@@ -944,8 +946,11 @@ class gq_tests_edges extends gq_tests_review;
                      "%s: edge in cycle %0d, placed for %0d", what, flag_seen - 2, edge_cycle));
       report_train(EVENT_SWAP, 0, flag_seen - 2, addrs, done, values, base);
     end else begin
+      // A walk may wait for a scrub pass, so the next SWAP write moves by a third of a tick
+      // to let its walk end earlier in an evaluation.
       gq_log::info($sformatf(
                    "%s: walk finished in cycle %0d, too late to place the edge", what, ready_at));
+      swap_delay = (swap_delay + env.TICK / 3) % env.TICK;
     end
     swap_distance = distance_of_latest_swap();
   endtask
