@@ -9,6 +9,14 @@ here.
 Sign-off
 --------
 
+- 3 units of ``PNR_UNITS`` are not yet laid out with the current SDC,
+  whose minimum output delay of -5 % of the period gives every output port a
+  hold check: ``gq_pm_mem``, ``gq_sample_calc`` and ``gq_hist`` (small). Their clean layouts ran with the previous SDC only.
+  ``gq_hist`` (small) was started and stopped for time in its first detailed
+  routing pass (10 %, 9,851 violations), ``gq_pm_mem`` was stopped for time
+  in a later routing pass with 246 violations left, and ``gq_sample_calc``
+  (174 minutes in its earlier layout) was not started. Release 1.0 waits for
+  them.
 - The glue outside the laid-out units is in no layout (see Layout in
   doc/signoff.rst). Its timing is known from whole-block synthesis only.
 - ``gq_wstore_bank`` and ``gq_hist`` (small) need 12.8 GB and 11.7 GB in

@@ -10,7 +10,7 @@ Voted copies in the netlist
 ---------------------------
 
 The copy check of ``syn/sta.tcl`` (in ``make synth``) finds three flops for
-every voted bit. The default netlist of commit 2915acc has 256
+every voted bit. The default netlist of commit f89e734 has 256
 ``gq_tmr_reg`` instances (6,570 bits), and 96 decision and 12 permit bits,
 each in three copies. Each of its 27 permit pins is driven from its own
 copy. The voted state of the ingest takes 560 bits: 53 for each cavity, 52
@@ -67,26 +67,19 @@ The glue outside the laid-out units is in no layout. It consists of
 ``gq_regs`` and ``gq_wregs`` outside their sub-units, the slice counter of
 ``gq_mac_array`` and the wiring of ``gq_top``.
 
-The table holds the 30 units of ``PNR_UNITS``, each with
-every net routed, no router DRC violation and no negative slack at WC or BC.
-The RTL column names the commit the layout ran on. The RTL of every one of
-these modules on main differs from it in comments at most, except where the
-row says otherwise. Every row was measured by the command in its last column.
-
-A module whose change since its layout is a rename only is not laid out
-again. ``make eqy-rename`` takes the module's file and include folder at the
-commit of its layout and proves them equal to the file on main with eqy, at
-the parameters of the default build, and its row names both commits. This
-covers the renames in ``gq_decide``, ``gq_permit``, ``gq_trip_fifo``,
-``gq_backstop`` and ``gq_outsched``, and the shared include of the cavity
-index width in ``gq_sample_calc`` and ``gq_decimate``. The target fails on a
-partition it cannot prove, and it did fail on copies with a planted fault
-(mutants ``m55`` and ``m02``). ``gq_arm``, ``gq_regs_bank``, ``gq_seq`` and
-``gq_ingest`` changed behaviour and were laid out again on the landed RTL.
+The first table holds the 27 units of ``PNR_UNITS`` laid out with this
+SDC and hold repair, each with every net routed, no router DRC violation and
+no negative slack at WC or BC. Every row was measured by the command in its
+last column. The RTL column names the commit the layout ran on. The modules
+of the table are the same at the three commits named and on main, because
+the RTL changed between them only in ``gq_dma``, ``gq_wstore`` and
+``gq_wstore_bank``, and ``gq_dma`` and ``gq_wstore_bank`` were laid out on
+their final RTL. The flow scripts are those of main, whose fallback placement
+in ``syn/cts_hold.tcl`` no row of the table needed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 8 6 8 7 5 12 10 12 22
+   :widths: 22 8 8 6 8 7 5 12 10 9 22
 
    * - unit
      - build
@@ -99,16 +92,27 @@ partition it cannot prove, and it did fail on copies with a planted fault
      - hold WC / BC (ps)
      - RTL
      - command
+   * - ``gq_reset_sync``
+     - default
+     - 25
+     - 0
+     - 2.6
+     - 0
+     - 0
+     - +2,020 / +2,224
+     - +71.9 / +19.1
+     - 2439234
+     - ``make pnr PNR_UNIT=gq_reset_sync``
    * - ``gq_permit``
      - default
-     - 99
+     - 196
      - 0
-     - 10.7
+     - 17.8
      - 0
      - 0
-     - +2,210 / +2,307
-     - +113 / +142
-     - a2a0f6a, equal by ``make eqy-rename`` to the file of 4a19824, which main equals
+     - +2,008 / +2,218
+     - +111 / +21.6
+     - 2439234
      - ``make pnr PNR_UNIT=gq_permit``
    * - ``gq_vote`` (utilization 15 % for 396 pins)
      - default
@@ -118,285 +122,152 @@ partition it cannot prove, and it did fail on copies with a planted fault
      - 0
      - 0
      - +1,680 / +1,733
-     - +391 / +357
-     - 8b2ba2d
+     - +91.2 / +57.1
+     - 2439234
      - ``make pnr PNR_UNIT=gq_vote``
    * - ``gq_timebase``
      - default
-     - 590
+     - 1,047
      - 0
-     - 67.2
+     - 100.4
      - 0
      - 0
-     - +2,056 / +2,237
-     - +93 / +45
-     - 8b2ba2d
+     - +1,992 / +2,212
+     - +92.2 / +11.3
+     - 2439234
      - ``make pnr PNR_UNIT=gq_timebase``
    * - ``gq_arm``
      - default
-     - 1,332
+     - 1,652
      - 0
-     - 152.9
+     - 178.7
      - 0
      - 0
-     - +1,394 / +1,601
-     - +58 / +42
-     - 041eaa8, equal to main
+     - +1,381 / +1,595
+     - +60.0 / +2.2
+     - 2439234
      - ``make pnr PNR_UNIT=gq_arm``
    * - ``gq_decide``
      - default
-     - 1,588
+     - 2,165
      - 0
-     - 167.1
+     - 210.2
      - 0
      - 0
-     - +1,692 / +2,064
-     - +80 / +123
-     - 0730579, equal by ``make eqy-rename`` to the file of 4a19824, which main equals
+     - +1,650 / +2,047
+     - +92.9 / +15.1
+     - 2439234
      - ``make pnr PNR_UNIT=gq_decide``
-   * - ``gq_outsched``
-     - default
-     - 666
-     - 0
-     - 78.7
-     - 0
-     - 0
-     - +1,577 / +1,686
-     - +82 / +37
-     - 0730579, equal by ``make eqy-rename`` to the file of a956385, which main equals
-     - ``make pnr PNR_UNIT=gq_outsched``
-   * - ``gq_regs_bank``
-     - default
-     - 37
-     - 0
-     - 3.5
-     - 0
-     - 0
-     - +1,637 / +1,713
-     - +97 / +43
-     - 041eaa8, equal to main
-     - ``make pnr PNR_UNIT=gq_regs_bank``
-   * - ``gq_regs_cnt``
-     - default
-     - 7,998
-     - 0
-     - 1,092.6
-     - 0
-     - 0
-     - +724 / +1,288
-     - +45 / +41
-     - 0730579
-     - ``make pnr PNR_UNIT=gq_regs_cnt``
-   * - ``gq_ingest``
-     - default
-     - 14,206
-     - 0
-     - 1,795.4
-     - 0
-     - 0
-     - +1,294 / +1,740
-     - +46 / +52
-     - a751bc7, equal to main
-     - ``make pnr PNR_UNIT=gq_ingest``
-   * - ``gq_seq``
-     - default
-     - 5,217
-     - 0
-     - 636.3
-     - 0
-     - 0
-     - +1,632 / +1,712
-     - +32 / +48
-     - 041eaa8, equal to main
-     - ``make pnr PNR_UNIT=gq_seq``
-   * - ``gq_head``
-     - default
-     - 13,725
-     - 0
-     - 1,661.7
-     - 0
-     - 0
-     - +1,030 / +1,782
-     - +33 / +22
-     - a2a0f6a
-     - ``make pnr PNR_UNIT=gq_head``
-   * - ``gq_hist_ring0``
-     - default
-     - 7,943
-     - 0
-     - 1,239.3
-     - 0
-     - 0
-     - +1,327 / +1,891
-     - +43 / +34
-     - 0730579
-     - ``make pnr PNR_UNIT=gq_hist_ring0``
-   * - ``gq_wregs_lane`` (on main its two always blocks take separate loop
-       variables)
-     - small
-     - 9,039
-     - 0
-     - 1,248.8
-     - 0
-     - 0
-     - +1,694 / +2,051
-     - +37 / +41
-     - 0730579
-     - ``make pnr PNR_UNIT=gq_wregs_lane PNR_BUILD=small``
-   * - ``gq_wregs_const``
-     - small
-     - 11,867
-     - 0
-     - 1,761.4
-     - 0
-     - 0
-     - +956 / +1,331
-     - +37 / +51
-     - 99b782e
-     - ``make pnr PNR_UNIT=gq_wregs_const PNR_BUILD=small``
-   * - ``gq_mac_row``
-     - default
-     - 5,010
-     - 0
-     - 612.4
-     - 0
-     - 0
-     - +1,537 / +2,003
-     - +109 / +54
-     - 99b782e
-     - ``make pnr PNR_UNIT=gq_mac_row``
-   * - ``gq_pm_mem``
-     - default
-     - 8,303
-     - 10
-     - 8,009.0
-     - 0
-     - 0
-     - +1,307 / +1,886
-     - +12 / +3
-     - 99b782e
-     - ``make pnr PNR_UNIT=gq_pm_mem``
-   * - ``gq_trip_fifo``
-     - default
-     - 14,960
-     - 0
-     - 2,046.2
-     - 0
-     - 0
-     - +929 / +1,395
-     - +27 / +50
-     - 0730579, equal by ``make eqy-rename`` to the file of 4a19824, which main equals
-     - ``make pnr PNR_UNIT=gq_trip_fifo``
-   * - ``gq_sample_calc``
-     - default
-     - 43,699
-     - 0
-     - 6,130.9
-     - 0
-     - 0
-     - +517 / +1,692
-     - +52 / +23
-     - 1aab576, equal by ``make eqy-rename`` to the file of a956385, which main equals
-     - ``make pnr PNR_UNIT=gq_sample_calc``
-   * - ``gq_regs_cfg``
-     - small
-     - 23,613
-     - 0
-     - 2,940.8
-     - 0
-     - 0
-     - +773 / +1,288
-     - +48 / +50
-     - 0730579
-     - ``make pnr PNR_UNIT=gq_regs_cfg PNR_BUILD=small``
-   * - ``gq_reset_sync``
-     - default
-     - 17
-     - 0
-     - 2.0
-     - 0
-     - 0
-     - +2,214 / +2,314
-     - +75 / +34
-     - before b287707
-     - ``make pnr PNR_UNIT=gq_reset_sync``
    * - ``gq_backstop`` (utilization 15 % for 879 pins)
      - default
-     - 2,505
+     - 2,610
      - 0
-     - 222.2
+     - 229.9
      - 0
      - 0
-     - +1,348 / +1,937
-     - +106 / +56
-     - 7d3830c (before b287707), equal by ``make eqy-rename`` to the file of 4a19824, which main equals
+     - +1,347 / +1,935
+     - +104 / +14.5
+     - 2439234
      - ``make pnr PNR_UNIT=gq_backstop``
    * - ``gq_refill``
      - default
-     - 1,651
+     - 1,906
      - 0
-     - 183.0
+     - 204.4
      - 0
      - 0
-     - +1,947 / +2,191
-     - +46 / +97
-     - before b287707
+     - +1,906 / +2,166
+     - +64.2 / +3.5
+     - 2439234
      - ``make pnr PNR_UNIT=gq_refill``
    * - ``gq_crc_walk``
      - default
-     - 6,946
+     - 7,216
      - 0
-     - 1,095.7
+     - 1,115.7
      - 0
      - 0
-     - +2,038 / +2,220
-     - +62 / +38
-     - before b287707
+     - +2,011 / +2,209
+     - +29.5 / +5.0
+     - 7bfd75e
      - ``make pnr PNR_UNIT=gq_crc_walk``
+   * - ``gq_regs_bank``
+     - default
+     - 54
+     - 0
+     - 4.8
+     - 0
+     - 0
+     - +1,637 / +1,713
+     - +22.0 / +20.5
+     - 2439234
+     - ``make pnr PNR_UNIT=gq_regs_bank``
    * - ``gq_dma``
      - default
-     - 10,816
+     - 11,232
      - 0
-     - 1,517.5
+     - 1,537.7
      - 0
      - 0
-     - +1,722 / +2,115
-     - +29 / +46
-     - before b287707
+     - +1,629 / +2,064
+     - +41.0 / +4.1
+     - 7bfd75e
      - ``make pnr PNR_UNIT=gq_dma``
+   * - ``gq_regs_cnt``
+     - default
+     - 8,002
+     - 0
+     - 1,092.9
+     - 0
+     - 0
+     - +718 / +1,285
+     - +42.4 / +4.5
+     - f89e734
+     - ``make pnr PNR_UNIT=gq_regs_cnt``
    * - ``gq_requant_lane``
      - default
-     - 8,173
+     - 8,201
      - 0
-     - 1,006.5
+     - 1,008.5
      - 0
      - 0
-     - +935 / +1,708
-     - +61 / +33
-     - before b287707
+     - +933 / +1,706
+     - +61.0 / +11.9
+     - 7bfd75e
      - ``make pnr PNR_UNIT=gq_requant_lane``
    * - ``gq_decimate``
      - default
-     - 11,465
+     - 11,701
      - 0
-     - 1,764.3
+     - 1,781.5
      - 0
      - 0
-     - +1,556 / +2,028
-     - +35 / +45
-     - 7d3830c (before b287707), equal by ``make eqy-rename`` to the file of a956385, which main equals
+     - +1,560 / +2,028
+     - +42.6 / +4.2
+     - f89e734
      - ``make pnr PNR_UNIT=gq_decimate``
    * - ``gq_featmap``
      - default
-     - 4,612
+     - 4,644
      - 0
-     - 594.6
+     - 596.9
      - 0
      - 0
      - +1,290 / +1,880
-     - +38 / +34
-     - before b287707
+     - +37.8 / +5.6
+     - 7bfd75e
      - ``make pnr PNR_UNIT=gq_featmap``
+   * - ``gq_mac_row``
+     - default
+     - 5,121
+     - 0
+     - 620.5
+     - 0
+     - 0
+     - +1,532 / +2,000
+     - +109 / +7.5
+     - 7bfd75e
+     - ``make pnr PNR_UNIT=gq_mac_row``
    * - ``gq_hist_ring`` (layer 5, 512 words per port)
      - default
      - 9,155
@@ -405,92 +276,197 @@ partition it cannot prove, and it did fail on copies with a planted fault
      - 0
      - 0
      - +1,263 / +1,837
-     - +54 / +12
-     - before b287707
+     - +53.9 / +12.1
+     - f89e734
      - ``make pnr PNR_UNIT=gq_hist_ring``
    * - ``gq_wstore_bank``
      - default
-     - 18,476
+     - 16,818
      - 20
-     - 16,248.4
+     - 16,101.3
      - 0
      - 0
-     - +851 / +1,421
-     - +54 / +14
-     - d9e573f
+     - +881 / +1,326
+     - +62.5 / +11.0
+     - f89e734
      - ``make pnr PNR_UNIT=gq_wstore_bank``
+   * - ``gq_hist_ring0``
+     - default
+     - 7,946
+     - 0
+     - 1,239.6
+     - 0
+     - 0
+     - +1,302 / +1,882
+     - +44.5 / +2.8
+     - f89e734
+     - ``make pnr PNR_UNIT=gq_hist_ring0``
+   * - ``gq_seq``
+     - default
+     - 5,317
+     - 0
+     - 643.6
+     - 0
+     - 0
+     - +1,632 / +1,712
+     - +22.0 / +0.8
+     - 7bfd75e
+     - ``make pnr PNR_UNIT=gq_seq``
+   * - ``gq_outsched``
+     - default
+     - 804
+     - 0
+     - 89.7
+     - 0
+     - 0
+     - +1,437 / +1,627
+     - +80.7 / +8.4
+     - 2439234
+     - ``make pnr PNR_UNIT=gq_outsched``
+   * - ``gq_ingest``
+     - default
+     - 14,271
+     - 0
+     - 1,800.2
+     - 0
+     - 0
+     - +1,292 / +1,740
+     - +44.0 / +3.3
+     - f89e734
+     - ``make pnr PNR_UNIT=gq_ingest``
+   * - ``gq_head``
+     - default
+     - 13,777
+     - 0
+     - 1,666.1
+     - 0
+     - 0
+     - +1,056 / +1,787
+     - +39.4 / +4.5
+     - f89e734
+     - ``make pnr PNR_UNIT=gq_head``
+   * - ``gq_trip_fifo``
+     - default
+     - 15,106
+     - 0
+     - 2,056.7
+     - 0
+     - 0
+     - +955 / +1,413
+     - +45.4 / +10.9
+     - f89e734
+     - ``make pnr PNR_UNIT=gq_trip_fifo``
+   * - ``gq_regs_cfg``
+     - small
+     - 24,209
+     - 0
+     - 2,984.4
+     - 0
+     - 0
+     - +787 / +1,303
+     - +42.0 / +26.1
+     - f89e734
+     - ``make pnr PNR_UNIT=gq_regs_cfg PNR_BUILD=small``
+   * - ``gq_wregs_lane``
+     - small
+     - 9,296
+     - 0
+     - 1,267.6
+     - 0
+     - 0
+     - +1,714 / +2,056
+     - +41.3 / +0.7
+     - f89e734
+     - ``make pnr PNR_UNIT=gq_wregs_lane PNR_BUILD=small``
+   * - ``gq_wregs_const``
+     - small
+     - 12,501
+     - 0
+     - 1,807.7
+     - 0
+     - 0
+     - +947 / +1,323
+     - +39.6 / +6.8
+     - f89e734
+     - ``make pnr PNR_UNIT=gq_wregs_const PNR_BUILD=small``
+
+Notes on the rows:
+
+- Hold is the tight figure at BC in most units (down to +0.7 ps in
+  ``gq_wregs_lane`` and +0.8 ps in ``gq_seq``), because the hold repair aims
+  20 ps past zero on estimated parasitics and routing takes most of that back.
+  It is met everywhere.
+- The units ran four to six at a time on this eight-core machine beside the
+  whole-block syntheses and the tests, with two routing threads each (one for
+  some), so their run times are not figures of the units. ``gq_wstore_bank``
+  ran with three threads and needed about 11 GB in detailed routing, with
+  swap space on the disk taking what the routers held beyond the machine's
+  memory.
+- ``gq_wstore_bank`` took three attempts. The first, on the RTL of commit
+  7bfd75e, stopped after the post-CTS hold repair because detailed placement
+  left 90 of 3,545 hold buffers unplaced. The second, on the same RTL with
+  the fallback placement, was stopped in global routing when the walk
+  budget was capped (commit f89e734). The third is the row above.
+- ``gq_regs_cfg`` at the default build has 113,364 cells, about 34 GB by the
+  memory rate observed in layout, so ``PNR_UNITS`` takes its one-cavity small
+  build.
+
+The units below are not yet laid out with this SDC. Their layouts ran with
+the previous one, whose minimum output delay of +5 % of the period left no
+output port a hold check that could fail, on RTL that main's modules equal.
+They are clean under that SDC only, and each needs a new layout before a
+release. ``gq_hist`` (small) was started with this SDC and stopped for time in
+its first detailed routing pass (10 %, 9,851 violations), and ``gq_pm_mem`` in
+a later pass with 246 violations left. ``gq_sample_calc`` was not started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 6 12 14 12 12
+
+   * - unit
+     - build
+     - cells
+     - macros
+     - area (um2)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - RTL
+   * - ``gq_pm_mem``
+     - default
+     - 8,303
+     - 10
+     - 8,009.0
+     - +1,307 / +1,886
+     - +12 / +3
+     - 99b782e
+   * - ``gq_sample_calc``
+     - default
+     - 43,699
+     - 0
+     - 6,130.9
+     - +517 / +1,692
+     - +52 / +23
+     - 1aab576
    * - ``gq_hist`` (no macros at this build)
      - small
      - 35,748
      - 0
      - 5,545.5
-     - 0
-     - 0
      - +1,170 / +1,650
      - +63 / +27
      - c781531
-     - ``make pnr PNR_UNIT=gq_hist PNR_BUILD=small``
 
-Notes on the rows:
-
-- ``gq_hist_ring`` takes a hold margin of 20 ps in its post-CTS repair, which
-  placed 2,539 hold buffers and took 100 min.
-- ``gq_backstop`` and ``gq_vote`` are bound by their pins, so their cores are
-  sized at 15 % utilization. At 40 % the pins of ``gq_backstop`` could not be
-  placed.
-- ``gq_dma`` was laid out with the register map include from before it gained
-  the ``SCHED_ERR`` offset, which that unit does not read.
-- Detailed routing took 20 to 100 minutes for 5,000 to 15,000 cells on this
-  eight-core machine while five layouts, two syntheses and the tests shared
-  it. Peak memory was 1 to 6.4 GB per unit. ``gq_sample_calc`` (43,699
-  cells) took 174 minutes in all with three routing threads and a 14.1 GB
-  peak.
-- ``gq_trip_fifo`` and ``gq_regs_cfg`` resumed detailed routing from the
-  global route of a run on the same RTL and SDC that had been stopped for
-  time.
-- ``gq_ingest`` took 37 minutes of detailed routing with two threads at a
-  4.6 GB peak, while the tests shared the machine.
-- ``gq_regs_cfg`` at the default build has 113,364 cells, about 34 GB by the
-  observed memory rate, so ``PNR_UNITS`` takes its one-cavity small build
-  (7.6 GB peak).
-
-The weight bank and the history unit took more than one attempt:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 8 74
-
-   * - unit
-     - attempts
-     - outcome
-   * - ``gq_wstore_bank``
-     - 4
-     - The first two stopped in detailed routing for memory, with no routed
-       figure (9.3 GB and 10.4 GB peaks beside other builds). The third, on
-       the RTL of ddfefd5, routed every net with no DRC violation but missed
-       BC hold by 2.0 ps at a macro write-data pin fed by the scrubber's
-       write-back register (``ws_sc_wb_data_q``). The fourth, the row above,
-       takes the 20 ps hold margin of ``syn/config.mk`` in its post-CTS and
-       post-global-route repairs, which placed 3,827 and 990 hold buffers.
-       BC hold is then met by 14.2 ps. Detailed routing took 73 min with
-       three threads at a 12.8 GB peak
-   * - ``gq_hist`` (small)
-     - 2
-     - The first run was stopped for time in the pin access of detailed
-       routing. The second, the row above, was stopped for time after its
-       first detailed routing pass, and its detailed routing was run again
-       from its global route. It took 83 min with three threads at an
-       11.7 GB peak, and every violation was gone after the fifth pass
-
-Both were routed side by side, with swap space on the disk taking what the
-two routers held beyond the machine's memory.
+``make eqy-rename`` proved the rename-only changes of seven modules equal to
+the RTL of their earlier layouts. No row above depends on it now, and it
+still passes on main (commit c9f2276).
 
 Gate-level checks
 -----------------
 
-The gate-level checks ran on the small build's netlist of commit 2915acc,
+The gate-level checks ran on the small build's netlist of commit f89e734,
 whose RTL main equals, with the testbench of that commit. ``make gl-reset``
-also ran on the default build's netlist of that commit. Both targets take
+on the default build's netlist ran on the RTL of commit 2915acc, before the
+weight bank and DMA changes, and has not run on this RTL. Both targets take
 an existing netlist as it is, so ``make synth SYN_BUILD=small`` comes first
 after an RTL change. The checkers bind to RTL modules and are left out of the
 netlist build, while the scoreboard and the ready monitor run.
@@ -505,11 +481,12 @@ netlist build, while the scoreboard and the ready monitor run.
      - make target
    * - netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 545,145 cells. 8 min
+     - pass, 3,000 cycles after reset, 545,157 cells. 9 min
      - ``make gl-reset``
    * - the default netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 948,036 cells. 16 min, 10.1 GB peak
+     - pass on the netlist of commit 2915acc, 3,000 cycles after reset,
+       948,036 cells. 16 min, 10.1 GB peak. Not run on this RTL
      - ``make gl-reset GL_BUILD=default``
    * - netlist running the smoke test against the reference model
      - pass
@@ -532,7 +509,7 @@ netlist build, while the scoreboard and the ready monitor run.
        cycle 48,294 leaves the voted flag at 1, the test passes and the pin
        trace (28,015 changes) equals the clean run. With copies b and c
        flipped the flag clears and the permit stays up through the model's
-       trip, so the test fails with 16 errors
+       trip, so the test fails with 17 errors
      - ``make gl-e2e`` (also the last step of ``make gl-smoke``)
    * - random initial state in the netlist block libraries
      - each library takes ``+verilator+rand+reset`` and the seed
@@ -541,5 +518,6 @@ netlist build, while the scoreboard and the ready monitor run.
        seed and change with it for ``+2``. Only seed 1 is run
      - probe outside the suite, on the netlist of commit 3bc9706
 
-``make gl-smoke`` with ``gl-e2e`` took 21 min here with three block libraries
-built at once (``GL_BLOCK_LANES=3``), most of it the 36 block libraries.
+``make gl-smoke`` with ``gl-e2e`` took 20 min here with two block libraries
+built at once (``GL_BLOCK_LANES=2``) beside five layouts, most of it the
+block libraries.

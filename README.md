@@ -215,64 +215,71 @@ measured figures under Specified cases in
 ### Synthesis
 
 Sign-off runs on ASAP7 with the stock OpenROAD flow (`FLOW_HOME`), outside
-CI, from one configuration and SDC in `syn/`.
+CI, from one configuration and SDC in `syn/`. The SDC gives every data port a
+maximum delay of 20 % of the period, and a minimum delay of 5 % on the inputs
+and -5 % on the outputs. Every output must therefore hold its data 150 ps
+past the edge, which is what the inputs assume of their driver.
 
 The default, small and large builds were synthesized whole at 3.0 ns on the
-RTL of commit 2915acc, which main's RTL equals. The three ran at once on
-eight cores. Hold figures are with an ideal clock.
+RTL of commit f89e734, which main's RTL equals. The three ran at once on
+eight cores beside layouts and tests. Hold figures are with an ideal clock,
+and their worst paths end at the output ports, whose hold budget the
+clock-to-output delay of a flop cannot meet before layout adds hold buffers.
 
-| build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing endpoints | run time, peak memory | make target |
+| build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing setup endpoints | synthesis time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| default | 2915acc | 948,036 | 187,697 | 117,360 | 106 | +1,227 / +1,846 | +67 / +25 | none at WC or BC | 31 min, 2.7 GB | `make synth` |
-| small | 2915acc | 545,145 | 120,488 | 53,718 | 70 | +1,357 / +1,950 | +67 / +30 | none | 22 min, 1.7 GB | `make synth SYN_BUILD=small` |
-| large | 2915acc | 972,439 | 232,868 | 119,243 | 166 | +1,177 / +1,836 | +67 / +25 | none | 32 min, 2.8 GB | `make synth SYN_BUILD=large` |
+| default | f89e734 | 947,845 | 187,720 | 117,399 | 106 | +1,255 / +1,867 | -70 / -112 | none at WC or BC | 48 min, 2.2 GB | `make synth` |
+| small | f89e734 | 545,157 | 120,459 | 53,757 | 70 | +1,358 / +1,954 | -70 / -112 | none | 37 min, 1.3 GB | `make synth SYN_BUILD=small` |
+| large | f89e734 | 972,269 | 232,843 | 119,282 | 166 | +1,152 / +1,878 | -70 / -112 | none | 49 min, 2.3 GB | `make synth SYN_BUILD=large` |
 
-The units changed by the ingest change were synthesized alone on the landed
-RTL as the first step of their layouts (see Layout). The voted ingest with its
-input slice has 5,258 cells (1,801.8 um2) against 5,013 before. The copy
-check of `make synth` finds three flops for every voted bit, and the voted
-copies of each netlist are counted in [doc/signoff.rst](doc/signoff.rst).
+The copy check of `make synth` finds three flops for every voted bit, and the
+voted copies of each netlist are counted in [doc/signoff.rst](doc/signoff.rst).
 
 ### Layout
 
 Every build is far past 40,000 cells, so `make pnr-all` lays out the units of
 the default build one at a time, and a unit past 40,000 cells as its
-sub-units. All 30 units of `PNR_UNITS` have every net routed, no router DRC
-violation and no negative slack at WC or BC at 3.0 ns. `gq_arm`,
-`gq_regs_bank`, `gq_seq`, `gq_ingest`, `gq_wstore_bank` and `gq_hist` (small)
-were laid out on RTL that main's modules equal, and the rename-only changes of
-seven units were shown equal to their laid-out RTL with `make eqy-rename`.
-`gq_wstore_bank` met BC hold (+14.2 ps) in its fourth attempt, with a 20 ps
-hold margin in its repairs. The glue outside the laid-out units is in no
-layout. The figures, commands and RTL of every unit, the notes on the rows and
-the attempts are in [doc/signoff.rst](doc/signoff.rst).
+sub-units. Hold is repaired after clock tree synthesis with a 20 ps margin
+(`syn/cts_hold.tcl`). With the current SDC 27 of the 30 units of `PNR_UNITS`
+are laid out with every net routed, no router DRC violation and no negative
+setup or hold slack at WC or BC at 3.0 ns, among them the two whose RTL
+changed, `gq_wstore_bank` and `gq_dma`. `gq_pm_mem`, `gq_sample_calc` and `gq_hist` (small) are laid out clean only
+with the previous SDC, whose minimum output delay of +5 % left no output
+port a hold check that could fail, and need a new layout. The glue outside
+the laid-out units is in no layout. The figures, commands and RTL of every
+unit are in [doc/signoff.rst](doc/signoff.rst). `make eqy-rename`, which
+proved rename-only changes equal to the RTL of earlier layouts, still passes
+on main (commit c9f2276), and no layout row depends on it now.
 
 ### Gate-level checks
 
-The small build's netlist of commit 2915acc, whose RTL main equals, passes
-`make gl-reset`, `make gl-smoke` and `make gl-e2e`, and the default
-build's netlist passes `make gl-reset`. The smoke and armed
+The small build's netlist of commit f89e734, whose RTL main equals, passes
+`make gl-reset`, `make gl-smoke` and `make gl-e2e`. The smoke and armed
 end-to-end tests run against the reference model with the ready monitor on.
 Single-copy upsets of voted flops in the netlist leave every output pin as it
-was, and the two-copy controls change the pins and fail the test. The figures
-are in [doc/signoff.rst](doc/signoff.rst).
+was, and the two-copy controls change the pins and fail the test. `make
+gl-reset` on the default netlist passed on the RTL before the weight bank and
+DMA changes and has not run on this one. The figures are in
+[doc/signoff.rst](doc/signoff.rst).
 
 ### Release state
 
-This is release 1.0. Every unit of `PNR_UNITS` is laid out clean on RTL
-that main's modules equal, the default, small and large builds synthesize
-whole at 3.0 ns with no failing endpoint, and the small netlist passes the
-gate-level checks, both on the RTL that main holds. The voted ingest, with
-its bounded stall and an `s_axis_tready` driven from flops, and the
-decision-path fixes have landed with their tests. The glue outside the
-laid-out units is timed by whole-block synthesis only, and the weaknesses
-that remain are listed in the known issues. Two of them miss a requirement
-in a corner. In the large build, with the walk of an arming swap and two
-evaluations that start 1,140 cycles apart (one trigger late by the skew
-limit), a double-bit error past the image of the active bank can be flagged
-171 cycles after the tick. In the large build a trigger in the first 1,100
-cycles after reset, from a stream faster than 2 MS/s, can decide more than 800 cycles
-after its tick while the block cannot yet be armed.
+Release 1.0 is not claimed for this RTL. The weight bank now bounds how far
+its digest walk goes ahead of the scrubber, so that a double-bit error is
+flagged within a tick while the host loads a bank under a pending swap, the
+DMA status never reads a drain as neither running nor finished, and the SDC
+gives every output port a hold check. The three builds synthesize whole at
+3.0 ns with no failing setup endpoint, and the small netlist passes the
+gate-level checks on this RTL, but three units still need their layout
+with the current SDC (see Layout). The glue outside the laid-out units is
+timed by whole-block synthesis only. The weaknesses that remain are listed
+in the known issues. Two of them miss a requirement in a corner, both with a
+stream faster than the specified 2 MS/s. A stream that keeps the evaluations
+back to back can put the loads of two evaluations into one scrub pass of the
+active weight bank, so a double-bit error past the image can be flagged after
+the tick (1,433 cycles in `c5_32_5`). In the large build a trigger in the
+first 1,100 cycles after reset can decide more than 800 cycles after its tick
+while the block cannot yet be armed.
 
 ## Known issues
 
