@@ -123,10 +123,10 @@ idle. Each group writes `build/ci/<group>.log`. The logs are printed in that
 order when the last group ends, with a table of each group's result and
 seconds, and the run fails if any group fails.
 
-`.ci/run` of commit d3c12db passed in 989 s on this eight-core machine
-with nothing else running. `make test coverage` took 733 s, the checks
-985 s (the `seq` proof and its cover tasks are the longest) and `make
-mutants` 827 s.
+`.ci/run` of commit af0ac65 passed in 985 s on this eight-core machine,
+beside two niced layouts for most of the run. `make test coverage` took
+730 s, the checks 985 s (the `seq` proof and its cover tasks are the
+longest) and `make mutants` 845 s.
 
 | target | what it does |
 |---|---|
@@ -181,7 +181,7 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 
 Every figure names the make target that measured it, and the targets are the
 requirements' figures. The figures of the CI targets were read from a
-`.ci/run` of commit d3c12db, whose RTL and tests main equals, on eight cores.
+`.ci/run` of commit af0ac65, whose RTL and tests main equals, on eight cores.
 Every check of that run passed, with `default.cav_reenable` failing as
 listed in `KNOWN_FAIL`.
 
@@ -204,9 +204,9 @@ listed in `KNOWN_FAIL`.
 | a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 each time, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it. With the bound in the middle of a read, the cavities read up to the bound cycle kept their features and the others took zeros, as the model gives, in three stalls. Small: the first two stalls, the staller being the one cavity's own close numbered two windows ahead, each ended in its 4,096th stall cycle with `FAULT_STALE` up by 1 and the same checks | `make test-default.stall_stuck`, `make test-default.stall_partial`, `make test-small.stall_stuck` |
 | no path from a stream input to `s_axis_tready` | no combinational path at the block edge | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.7 %, branches 99.8 %, 40 of 40 cover points, from 84 runs (the unit tests and the default build, without the known failure) | `make coverage` |
-| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). The last full run, on 32 rows with `m43` since gone, killed 31 and proved `m11` equivalent with eqy, none waived. 14 rows were applied at the new line of their statement | `make mutants` |
-| CI command, eight cores | half an hour | 989 s, with nothing else running | `.ci/run` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 91 runs (the unit tests and the default build, without the known failure) | `make coverage` |
+| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). 30 killed and `m11` proved equivalent with eqy, none waived. 13 rows were applied at the new line of their statement | `make mutants` |
+| CI command, eight cores | half an hour | 985 s, beside two niced layouts | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
 measured figures under Specified cases in
