@@ -675,8 +675,9 @@ target bank and the calibration registers in port cycles that the network and
 the bank port leave free. It goes ahead of the bank's scrubber only within the
 budget given in Memories and errors, so a walk that starts soon after another
 walk of the same bank can wait for up to a full scrub pass. The walk reads no
-word of the bank before the init pass of the bank has finished, so a walk requested during the pass digests the bank as the pass
-leaves it. The length of a walk is free. It ends at one edge, at which
+word of the bank before the init pass of the bank has finished, so a walk
+requested during the pass digests the bank as the pass leaves it. The length
+of a walk is free. It ends at one edge, at which
 ``ARM_STATUS`` bit 3 falls, bit 4 rises and ``CRC_RESULT`` takes the new
 digest. The walk is restarted from the beginning by a new ``SWAP`` write
 (which also replaces the target), by any protected write, and by a bank port
@@ -1154,12 +1155,13 @@ memory is scrubbed in slots its users leave free, passes running back to back,
 and a corrected word is written back unless the word was written since the
 scrub read. Events are counted once per memory class per cycle.
 
-The digest walk of a weight bank is the exception. It goes ahead of the bank's
-scrubber for at most ``IMAGE_ROWS`` or 256 reads, whichever is fewer, and this
-budget is restored only after 512 scrub reads of the bank in which the walk
-took no slot from the scrubber. A scrub pass of a weight bank therefore waits
-for at most that many walk reads besides the loads and bank port commands,
-however often the walk restarts.
+The scrubber of a weight bank yields to the digest walk for at most
+``IMAGE_ROWS`` or 256 reads, whichever is fewer. Once this budget is spent,
+the walk takes only slots that the scrubber leaves free. The budget is
+restored only after 512 scrub reads of the bank in which the walk took no slot
+from the scrubber. A scrub pass of a weight bank therefore waits for at most
+that many walk reads besides the loads and bank port commands, however often
+the walk restarts.
 
 ====================  ==================================  =====================  =======
 error                 effect                              counter                disarms
