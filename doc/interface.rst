@@ -1130,18 +1130,21 @@ beat   header content
 
 In beat 3 of each record (word 0 bits 255:192), bit 63 is replaced by the
 uncorrectable flag of word 0 as read, bit 62 by that of word 1 and bit 61 by
-that of word 2. ``DMA_STATUS`` bits 5:4 take the code of every error
-response at the edge at which it is received. A new start clears bits 5:4
-only. ``DONE`` and ``ERROR`` stay until written with 1. After an error
-response, bursts whose address or data have already started are completed.
-The drain finishes when every response has arrived. Busy (``DMA_STATUS`` bit 0, ``STATUS`` bit 3
-and ``PM_STATUS`` bit 2) falls at the edge at which ``DMA_STATUS.DONE`` and
-``IRQ_STATUS.DMA_DONE`` set, so every read shows the drain either running or
-finished. An error response stops new bursts and waits for the outstanding
-responses. Busy then falls at the edge at which ``DMA_STATUS.ERROR`` (with
-the response code) and ``IRQ_STATUS.DMA_ERR`` set. For the start and
-``UNFREEZE`` rules, a drain runs in every cycle in which busy reads 1. The
-decision path never waits for the drain.
+that of word 2.
+
+The drain finishes when every response has arrived. Busy
+(``DMA_STATUS`` bit 0, ``STATUS`` bit 3 and ``PM_STATUS`` bit 2) falls at the
+edge at which ``DMA_STATUS.DONE`` and ``IRQ_STATUS.DMA_DONE`` set, so every
+read shows the drain either running or finished. For the start and ``UNFREEZE`` rules, a
+drain runs in every cycle in which busy reads 1. ``DONE`` and ``ERROR`` stay
+set until written with 1. The decision path never waits for the drain.
+
+An error response stops new bursts. Bursts whose address or data have already
+started are completed, and the drain waits for every outstanding response.
+Busy then falls at the edge at which ``DMA_STATUS.ERROR`` and
+``IRQ_STATUS.DMA_ERR`` set. ``DMA_STATUS`` bits 5:4 take the code of every
+error response at the edge at which it is received, and a new start clears
+bits 5:4 only.
 
 Memories and errors
 -------------------
