@@ -32,9 +32,10 @@ Sign-off
   reports negative hold slack with an ideal clock at the output ports (-112
   ps at BC), which only layout can repair. Its hold figures are therefore no
   check.
-- Hold at BC after routing is below 5 ps in several units (+0.7 ps in
-  ``gq_wregs_lane``, +0.8 ps in ``gq_seq``), because the routed parasitics
-  take most of the 20 ps margin of the hold repair.
+- Hold at BC after routing is met in every unit but is below 5 ps in
+  several (+0.7 ps in ``gq_wregs_lane``, +0.8 ps in ``gq_seq``). The hold
+  repair aims 20 ps past zero on estimated parasitics, and the routed
+  parasitics take most of that back.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement. Its slew
   of 35.7 ns otherwise ran through the ``s_axis_tready`` gate into the ingest

@@ -9,8 +9,8 @@ listed under Sign-off in doc/known_issues.rst.
 Voted copies in the netlist
 ---------------------------
 
-The copy check of ``syn/sta.tcl`` (in ``make synth``) finds three flops for
-every voted bit. The default netlist of commit f89e734 has 256
+The copy check of ``syn/sta.tcl`` (in ``make synth``) counts the voted copies
+of each netlist. The default netlist of commit f89e734 has 256
 ``gq_tmr_reg`` instances (6,570 bits), and 96 decision and 12 permit bits,
 each in three copies. Each of its 27 permit pins is driven from its own
 copy. The voted state of the ingest takes 560 bits: 53 for each cavity, 52
@@ -52,9 +52,8 @@ Every data input and output carries a maximum and a minimum delay in
   past its edge.
 - Outputs have a maximum delay of 20 % and a minimum delay of -5 % of the
   period (600 ps and -150 ps), counted from ``clk`` with no latency. Every
-  output must therefore hold its data 150 ps past the edge, which is what
-  the input side assumes of the driver, so the hold budget closes at the
-  edge between two units.
+  output must therefore hold its data 150 ps past the edge, so the hold
+  budget closes at the edge between two units.
 
 Hold is repaired after clock tree synthesis with a 20 ps margin and a buffer
 budget of 60 % of the cells (``syn/cts_hold.tcl``), because the hold buffers
@@ -67,15 +66,15 @@ The glue outside the laid-out units is in no layout. It consists of
 ``gq_regs`` and ``gq_wregs`` outside their sub-units, the slice counter of
 ``gq_mac_array`` and the wiring of ``gq_top``.
 
-The first table holds the 27 units of ``PNR_UNITS`` laid out with this
-SDC and hold repair, each with every net routed, no router DRC violation and
-no negative slack at WC or BC. Every row was measured by the command in its
-last column. The RTL column names the commit the layout ran on. The modules
-of the table are the same at the three commits named and on main, because
-the RTL changed between them only in ``gq_dma``, ``gq_wstore`` and
-``gq_wstore_bank``, and ``gq_dma`` and ``gq_wstore_bank`` were laid out on
-their final RTL. The flow scripts are those of main, whose fallback placement
-in ``syn/cts_hold.tcl`` no row of the table needed.
+The table below holds the 27 units of ``PNR_UNITS`` that are laid out with
+this SDC and hold repair, each with every net routed, no router DRC violation
+and no negative slack at WC or BC. Every row was measured by the command in
+its last column, on the RTL of the commit in its RTL column. Between those
+commits and the current RTL only ``gq_dma``, ``gq_wstore`` and
+``gq_wstore_bank`` changed, and ``gq_dma`` and ``gq_wstore_bank`` were laid
+out on their current RTL, so every module of the table is laid out as it
+stands. The flow scripts are the current ones, and no row needed their
+fallback placement in ``syn/cts_hold.tcl``.
 
 .. list-table::
    :header-rows: 1
@@ -392,21 +391,8 @@ in ``syn/cts_hold.tcl`` no row of the table needed.
 
 Notes on the rows:
 
-- Hold is the tight figure at BC in most units (down to +0.7 ps in
-  ``gq_wregs_lane`` and +0.8 ps in ``gq_seq``), because the hold repair aims
-  20 ps past zero on estimated parasitics and routing takes most of that back.
-  It is met everywhere.
-- The units ran four to six at a time on this eight-core machine beside the
-  whole-block syntheses and the tests, with two routing threads each (one for
-  some), so their run times are not figures of the units. ``gq_wstore_bank``
-  ran with three threads and needed about 11 GB in detailed routing, with
-  swap space on the disk taking what the routers held beyond the machine's
-  memory.
-- ``gq_wstore_bank`` took three attempts. The first, on the RTL of commit
-  7bfd75e, stopped after the post-CTS hold repair because detailed placement
-  left 90 of 3,545 hold buffers unplaced. The second, on the same RTL with
-  the fallback placement, was stopped in global routing when the walk
-  budget was capped (commit f89e734). The third is the row above.
+- ``gq_wstore_bank`` was routed with three threads and needed about 11 GB in
+  detailed routing.
 - ``gq_regs_cfg`` at the default build has 113,364 cells, about 34 GB by the
   memory rate observed in layout, so ``PNR_UNITS`` takes its one-cavity small
   build.
@@ -456,20 +442,19 @@ a later pass with 246 violations left. ``gq_sample_calc`` was not started.
      - +63 / +27
      - c781531
 
-``make eqy-rename`` proved the rename-only changes of seven modules equal to
-the RTL of their earlier layouts. No row above depends on it now, and it
-still passes on main (commit c9f2276).
+``make eqy-rename`` proves the rename-only changes of seven modules equal to
+the RTL of their earlier layouts. It passes on commit c9f2276, and no row
+above relies on it.
 
 Gate-level checks
 -----------------
 
 The gate-level checks ran on the small build's netlist of commit f89e734,
-whose RTL main equals, with the testbench of that commit. ``make gl-reset``
-on the default build's netlist ran on the RTL of commit 2915acc, before the
-weight bank and DMA changes, and has not run on this RTL. Both targets take
-an existing netlist as it is, so ``make synth SYN_BUILD=small`` comes first
-after an RTL change. The checkers bind to RTL modules and are left out of the
-netlist build, while the scoreboard and the ready monitor run.
+whose RTL has not changed since, with the testbench of that commit. The
+gate-level targets take the existing netlist as it is, so the build is
+synthesized again (``make synth SYN_BUILD=small``) after an RTL change. The
+checkers bind to RTL modules and are left out of the netlist build, while the
+scoreboard and the ready monitor run.
 
 .. list-table::
    :header-rows: 1
@@ -518,6 +503,6 @@ netlist build, while the scoreboard and the ready monitor run.
        seed and change with it for ``+2``. Only seed 1 is run
      - probe outside the suite, on the netlist of commit 3bc9706
 
-``make gl-smoke`` with ``gl-e2e`` took 20 min here with two block libraries
-built at once (``GL_BLOCK_LANES=2``) beside five layouts, most of it the
-block libraries.
+``make gl-smoke`` with ``gl-e2e`` took 20 min on eight cores shared with five
+layouts, with two block libraries built at once (``GL_BLOCK_LANES=2``). Most
+of that time is the build of the block libraries.
