@@ -123,11 +123,6 @@ idle. Each group writes `build/ci/<group>.log`. The logs are printed in that
 order when the last group ends, with a table of each group's result and
 seconds, and the run fails if any group fails.
 
-`.ci/run` of commit af0ac65 passed in 985 s on this eight-core machine,
-beside two niced layouts for most of the run. `make test coverage` took
-730 s, the checks 985 s (the `seq` proof and its cover tasks are the
-longest) and `make mutants` 845 s.
-
 | target | what it does |
 |---|---|
 | `all` | `lint`, `test` and `elab` (the default goal) |
@@ -180,8 +175,8 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 ## Measured results
 
 Every figure names the make target that measured it, and the targets are the
-requirements' figures. The figures of the CI targets were read from a
-`.ci/run` of commit af0ac65, whose RTL and tests main equals, on eight cores.
+requirements' figures. The figures of the CI targets come from a `.ci/run` of
+commit af0ac65 on eight cores, and the RTL and tests have not changed since.
 Every check of that run passed, with `default.cav_reenable` failing as
 listed in `KNOWN_FAIL`.
 
@@ -206,7 +201,7 @@ listed in `KNOWN_FAIL`.
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 91 runs (the unit tests and the default build, without the known failure) | `make coverage` |
 | mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). 30 killed and `m11` proved equivalent with eqy, none waived. 13 rows were applied at the new line of their statement | `make mutants` |
-| CI command, eight cores | half an hour | 985 s, beside two niced layouts | `.ci/run` |
+| CI command, eight cores | half an hour | 985 s, beside two niced layouts for most of the run. `make test coverage` took 730 s, the lint, elab, formal and model group 985 s (the `seq` proof and its cover tasks are the longest) and `make mutants` 845 s | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
 measured figures under Specified cases in
@@ -214,17 +209,18 @@ measured figures under Specified cases in
 
 ### Synthesis
 
-Sign-off runs on ASAP7 with the stock OpenROAD flow (`FLOW_HOME`), outside
-CI, from one configuration and SDC in `syn/`. The SDC gives every data port a
-maximum delay of 20 % of the period, and a minimum delay of 5 % on the inputs
-and -5 % on the outputs. Every output must therefore hold its data 150 ps
-past the edge, which is what the inputs assume of their driver.
+Synthesis and layout run outside CI on ASAP7 with the stock OpenROAD flow
+(see [doc/signoff.rst](doc/signoff.rst)). The SDC in `syn/` gives every data
+port a maximum delay of 20 % of the period, and a minimum delay of 5 % on the
+inputs and -5 % on the outputs, so every output port has a hold check that can
+fail.
 
 The default, small and large builds were synthesized whole at 3.0 ns on the
-RTL of commit f89e734, which main's RTL equals. The three ran at once on
-eight cores beside layouts and tests. Hold figures are with an ideal clock,
-and their worst paths end at the output ports, whose hold budget the
-clock-to-output delay of a flop cannot meet before layout adds hold buffers.
+RTL of commit f89e734, which has not changed since. The three ran at once on
+eight cores beside layouts and tests. The hold figures are taken with an
+ideal clock. Their worst paths end at the output ports, where the
+clock-to-output delay of a flop cannot meet the hold budget until layout adds
+hold buffers, so they are no check.
 
 | build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing setup endpoints | synthesis time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -253,13 +249,12 @@ on main (commit c9f2276), and no layout row depends on it now.
 
 ### Gate-level checks
 
-The small build's netlist of commit f89e734, whose RTL main equals, passes
-`make gl-reset`, `make gl-smoke` and `make gl-e2e`. The smoke and armed
-end-to-end tests run against the reference model with the ready monitor on.
-Single-copy upsets of voted flops in the netlist leave every output pin as it
-was, and the two-copy controls change the pins and fail the test. `make
-gl-reset` on the default netlist passed on the RTL before the weight bank and
-DMA changes and has not run on this one. The figures are in
+The small build's netlist of commit f89e734 passes `make gl-reset`, `make
+gl-smoke` and `make gl-e2e`. The smoke and armed end-to-end tests run against
+the reference model with the ready monitor on. Single-copy upsets of voted
+flops in the netlist leave every output pin as it was, and the two-copy
+controls change the pins and fail the test. The figures, and the reset check
+of the default netlist on an older RTL, are in
 [doc/signoff.rst](doc/signoff.rst).
 
 ### Release state
