@@ -18,41 +18,35 @@ Sign-off
   (174 minutes in its earlier layout) was not started. Release 1.0 waits for
   them.
 - The glue outside the laid-out units is in no layout (see Layout in
-  doc/signoff.rst). Its timing is known from whole-block synthesis only.
+  doc/signoff.rst). Its timing is known from whole-block synthesis only,
+  whose hold figures are no check (see Synthesis in the README).
 - ``gq_wstore_bank`` and ``gq_hist`` (small) need 12.8 GB and 11.7 GB in
-  detailed routing. Routed side by side they needed swap space on the disk
-  beyond the machine's 24 GB.
+  detailed routing, so the two cannot be routed side by side in 24 GB of
+  memory without swap space on the disk.
 - The gate-level checks run the ``smoke`` and ``e2e_quench`` tests only, on
-  seed 1, and the random initial state of the block libraries was probed on
-  an older netlist (commit 3bc9706).
-- Whole-block synthesis took 37 to 49 minutes per build here, with the three
-  builds run at once on eight cores beside five layouts. Most of it is ABC,
-  which runs once for every kept module instance.
-- With the minimum output delay of -5 % of the period, whole-block synthesis
-  reports negative hold slack with an ideal clock at the output ports (-112
-  ps at BC), which only layout can repair. Its hold figures are therefore no
-  check.
+  the small netlist and seed 1. ``make gl-reset`` on the default netlist has
+  not run on the current RTL, only on that of commit 2915acc. ``make gl-smoke
+  GL_BUILD=default`` was stopped for time, because Verilator had not finished
+  the block library of the network (``gq_net``) after 35 minutes at 6 GB. The
+  random initial state of the block libraries was probed on an older netlist
+  (commit 3bc9706).
+- Whole-block synthesis takes 37 to 49 minutes per build (see Synthesis in
+  the README). Most of it is ABC, which runs once for every kept module
+  instance.
 - Hold at BC after routing is met in every unit but is below 5 ps in
   several (+0.7 ps in ``gq_wregs_lane``, +0.8 ps in ``gq_seq``). The hold
   repair aims 20 ps past zero on estimated parasitics, and the routed
   parasitics take most of that back.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
-  maximum transition, because the net is unbuffered until placement. Its slew
-  of 35.7 ns otherwise ran through the ``s_axis_tready`` gate into the ingest
-  data paths (-8,071 ps on 704 endpoints). The ready gate now takes a copy of
-  the synchronizer's last stage with a single load. The real reset tree is
-  timed only after layout.
+  maximum transition, because the net is unbuffered until placement and
+  would otherwise show a slew of 35.7 ns. The real reset tree is timed only
+  after layout.
 - A unit laid out alone takes its input delays from a virtual launching clock
   with 22 ps of source latency, just below the smallest insertion delay
   measured (22.8 ps at BC in ``gq_reset_sync``), while its own flops see 200
   to 400 ps of clock tree. Most input-fed endpoints still need a hold fix
   (3,492 buffers after clock tree synthesis in ``gq_wstore_bank``). This is
   an artifact of unit-by-unit layout, not of the block.
-- The smoke and end-to-end netlist tests run on the small netlist only.
-  ``make gl-reset`` also ran on the default netlist, in 10.1 GB. ``make
-  gl-smoke GL_BUILD=default`` was stopped for time, because Verilator had not
-  finished the block library of the network (``gq_net``) after 35 minutes at
-  6 GB.
 - ``make gl-smoke`` verilates each large instance of ``gq_top`` alone into a
   library with a wrapper, because the whole netlist in one Verilator run
   needs about 25 kB per cell. The wrapper calls the library on every change of
