@@ -132,7 +132,7 @@ Upsets and error counting
   specification states.
 - ``seu_voted`` sends one register draw in sixteen to the history unit's
   release group, so that group takes far more single-copy upsets than any
-  other and the other units fewer than before.
+  other.
 - The features handed to the post-mortem buffer (``hs_feat_vld``,
   ``hs_feat_use_cav``, ``hs_feat_use``) are single flops. One upset changes
   one cavity's features in one tick record, as "Single upsets" states.
@@ -155,9 +155,8 @@ Upsets and error counting
   upsets in one evaluation count once, as the specification states.
 - A word with a single-bit error is counted at every read until it is
   rewritten, as the specification states, so ``ECC_CORR_*`` counts reads, not
-  upsets. ``ECC_CORR_WBANK`` read 67 for 60 planted errors in
-  ``default.seu_sram``.
-
+  upsets. This is why the weight bank counter of ``seu_sram`` exceeds the
+  number of planted errors (see "Measured results" in the README).
 - The backstop condition of each cavity (``bs_level`` in ``gq_backstop``) is
   a single flop, as the "Single upsets" table gives for the backstop compare
   stage. A flip that hides a holding condition lets an authorized clear
@@ -188,14 +187,13 @@ Upsets and error counting
   capture. A flip in the trip cycle loses a real record. This affects
   reporting only, but it goes beyond the record content and timestamp that
   the table allows. Shown with a unit-level probe, not in the suite.
-
-- A scrub pass of a weight bank can wait for up to 256 walk reads besides
-  the loads or bank port commands that fall in it. A stream faster than
-  2 MS/s that keeps the evaluations back to back puts the loads of two or
-  more evaluations in one pass, and a double-bit error past the image can
-  then be flagged after the tick (1,433 cycles in ``c5_32_5`` with the loads
-  alone). Errors in the image rows are flagged by the loads. Found by
-  computation, not in the suite.
+- A stream faster than 2 MS/s that keeps the evaluations back to back puts
+  the loads of two or more evaluations into one scrub pass of a weight bank,
+  besides the walk reads that "Memories and errors" in doc/interface.rst
+  allows. A double-bit error past the image can then be flagged after the
+  tick (1,433 cycles in ``c5_32_5`` with the loads alone). Errors in the
+  image rows are flagged by the loads. Found by computation, not in the
+  suite.
 
 Stream and ingest
 -----------------
@@ -254,7 +252,7 @@ Stream and ingest
   slice can make the beat wait for a buffer that another window holds. The
   stream then stalls until the open window's skew limit, and every cavity
   behind the beat faults stale (seven in a probe run, with a 262-cycle
-  stall). This is fail-safe and is now stated in "Single upsets", but one
+  stall). This is fail-safe and is stated in "Single upsets", but one
   data upset disarms the block and zeroes a window of several cavities. The
   sequence number is not voted.
 - A beat 0 whose cavity index is ``N_CAV`` or more in a build whose
@@ -272,8 +270,7 @@ Stream and ingest
   runs.
 - ``s_axis_tready`` is the AND of the reset synchronizer's port copy and the
   vote of the three copies of the slice's full flag, so it comes from flops
-  through two gate levels rather than from a single flop. No stream input
-  reaches it (``make synth SYN_UNIT=gq_ingest``).
+  through two gate levels rather than from a single flop.
 - The input slice's beat words, the sequence number and probe data of beat 0
   and the sample outputs have no reset. They are data registers, written
   before they are read.
@@ -343,8 +340,8 @@ Checkers and proofs
   end of that evaluation they excuse the datapath's tags and constant halves,
   and only the check of the tag check itself stays on. A lost trigger is
   modelled with one trigger waiting.
-- ``seu_voted`` still turns assertions off in its two-copy control at the
-  end.
+- ``seu_voted`` turns assertions off for its two-copy control at the end of
+  the test.
 
 Reference model and testbench
 -----------------------------
@@ -422,17 +419,16 @@ Reference model and testbench
   on the default and small builds only, and ``cav_reenable`` and
   ``stall_partial`` on the default build only.
 - ``small.stall_stuck`` makes two of the three stalls. With one cavity no
-  disabled cavity is left, so the staller is that cavity's own close of W.
-  W then never opens, and no skew declaration can trigger it before the
-  bound. The flush of an
-  evaluation triggered before the bound is therefore seen in the default
-  build only.
+  disabled cavity is left, so the staller is that cavity's own closing sample
+  of the stalled window. That window then never opens, and no skew
+  declaration can trigger it before the bound. The flush of an evaluation
+  triggered before the bound is therefore seen in the default build only.
 - In ``small.norm_queued`` the ``NORM`` and ``CAL`` writes both go to cavity
   0, so each placement runs twice with one write, and no run has two written
-  cavities for the arming swap to tell apart. W + 1 is triggered about 60
-  cycles before the end of W there, not about 100, because an evaluation of
-  that build ends 117 cycles after its trigger (``make
-  test-small.norm_queued``).
+  cavities for the arming swap to tell apart. The queued window is triggered
+  about 60 cycles before the evaluation ahead of it ends, not about 100,
+  because an evaluation of that build ends 117 cycles after its trigger
+  (``make test-small.norm_queued``).
 - ``default.cav_reenable`` is in ``KNOWN_FAIL`` because the model, not the
   block, disagrees with the specification. The model takes the refill step
   of an evaluation at its trigger reference cycle, so a ``CAV_EN`` enable
@@ -516,14 +512,13 @@ RTL, by reading
   ``gq_hist`` clash with other units' prefixes, the signals in the generate
   block of ``gq_hist_ring0`` have no unit prefix, and the read-queue depth of
   4 is set separately in ``gq_dma``, ``gq_pm`` and the checker.
-
 - ``init_done`` cannot tell the pass of the weight banks from that of the
   post-mortem memories, because both take 512 cycles in every build. In the
   default build the history pass takes 512 cycles too. In the small build it
   takes 16, so ``small.init_done`` fails a block whose ``STATUS.INIT_DONE``
   waits for the history pass alone, but a block that ignored the history
   pass would pass both builds.
-- A few widths in ``gq_top`` are still bare numbers (the 32-bit register
+- A few widths in ``gq_top`` are bare numbers (the 32-bit register
   words, the 64-bit ports, ``fe_sat_cnt``, ``pm_rd_word``, ``pm_header`` and
   ``permit_sum``), and ``gq_pm`` and ``gq_regs`` define the trip-record and
   count widths locally.
@@ -532,7 +527,7 @@ RTL, by reading
   them by name.
 - Two testbench tasks (``tb_preset`` in ``gq_regs_cnt``, ``tb_upset`` in
   ``gq_tmr_copy``) sit in the RTL, inside ``ifndef SYNTHESIS``.
-- ``gq_ingest`` and ``gq_seq`` still have bare widths for their two- and
+- ``gq_ingest`` and ``gq_seq`` have bare widths for their two- and
   three-bit states and buffer vectors and for the field counts of some voted
   groups, short names without the unit prefix for combinational terms
   (``stall``, ``commit``, ``first``), abbreviations (``smp``, ``flt``,
