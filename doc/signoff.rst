@@ -26,8 +26,8 @@ Layout
 ------
 
 Every build is far past 40,000 cells, so ``make pnr-all`` lays out the units
-of the default build one at a time from the same configuration and SDC.
-Units past 40,000 cells are laid out as their sub-units:
+of the default build one at a time. Units past 40,000 cells are laid out as
+their sub-units:
 
 - the feature front end as ``gq_sample_calc``, ``gq_decimate`` and
   ``gq_featmap``
@@ -44,7 +44,7 @@ whole history unit and the configuration registers are laid out at the small
 build.
 
 Every data input and output carries a maximum and a minimum delay in
-``syn/constraint.sdc``, the one SDC of every unit and of the whole block:
+``syn/constraint.sdc``:
 
 - Inputs have a maximum delay of 20 % and a minimum delay of 5 % of the
   period (600 ps and 150 ps), counted from a virtual launching clock with
