@@ -53,8 +53,7 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
 - One 333 MHz clock and one asynchronous active-low reset with synchronized
   release.
 - Builds of 1 to 8 cavities, 16 or 32 channels and 4 to 8 layers, each
-  selected by its file list `rtl/build_<name>.f`. Ten builds are tested
-  (see Builds).
+  selected by its file list `rtl/build_<name>.f` (see Builds).
 - A two-entry input slice ahead of the stream checks, so that
   `s_axis_tready` comes from flops with no path from any stream input.
 - Per-cavity stream checks for gap, order and stale data with per-cavity
@@ -196,7 +195,7 @@ listed in `KNOWN_FAIL`.
 | double-bit error past the image of a weight bank that the host loads under a pending swap to it, one `BANK_CMD` write every 40 to 60 cycles | flagged and disarmed within one tick (1,332 cycles) | `irq` 372 cycles after planting in the default build and 240 in the small, with the load still running. The armed flag equals the model's in every cycle, and the swap takes effect after the load without arming | `make test-default.dbe_bank_loading`, `make test-small.dbe_bank_loading` |
 | double-bit error past the image of a weight bank whose walk restarts every 40 to 60 cycles, or which a same-bank swap walks while two evaluations 1,140 cycles apart load it | flagged within one tick (1,332 cycles) | error planted just after the scrubber read its row, on the RTL of commit f89e734. Restarting walk: 785 cycles on the inactive bank under host writes and 1,052 on the active bank under loads at the default sizes, 785 and 1,158 at the large sizes (8, 32, 8). Swap walk with two evaluations, worst of 51 alignments of the loads: 1,211 at the large sizes, 1,052 at the default sizes | `make test-wstore`, `make test-wstore_large` |
 | one upset copy of any voted register | no score, permit or record changes | default: 964 register upsets drawn from every voted register (101 in the sequencer and history feed, 67 of them on the buffer release, 35 in the ingest, and 38, 37, 37 and 38 on the walk's bank and done, the previous bank and the walk start), 514 decision-copy and 357 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,400 register (149 in the ingest), 1,961 decision-copy and 1,393 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
-| a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 each time, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it. With the bound in the middle of a read, the cavities read up to the bound cycle kept their features and the others took zeros, as the model gives, in three stalls. Small: the first two stalls, the staller being the one cavity's own close numbered two windows ahead, each ended in its 4,096th stall cycle with `FAULT_STALE` up by 1 and the same checks | `make test-default.stall_stuck`, `make test-default.stall_partial`, `make test-small.stall_stuck` |
+| a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 each time, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it. With the bound in the middle of a read, the cavities read up to the bound cycle kept their features and the others took zeros, as the model gives, in three stalls. Small: the first two stalls, in which the one cavity's own closing sample, numbered two windows ahead, stalls the stream. Each ended in its 4,096th stall cycle with `FAULT_STALE` up by 1 and the same checks | `make test-default.stall_stuck`, `make test-default.stall_partial`, `make test-small.stall_stuck` |
 | no path from a stream input to `s_axis_tready` | no combinational path at the block edge | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 91 runs (the unit tests and the default build, without the known failure) | `make coverage` |
