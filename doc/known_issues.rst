@@ -33,20 +33,21 @@ Sign-off
 - Whole-block synthesis takes 37 to 49 minutes per build (see Synthesis in
   the README). Most of it is ABC, which runs once for every kept module
   instance.
-- Hold at BC after routing is met in every unit but is below 5 ps in
-  several (+0.7 ps in ``gq_wregs_lane``, +0.8 ps in ``gq_seq``). The hold
+- Hold at BC after routing is met in every laid-out unit but is below 5 ps
+  in several (+0.7 ps in ``gq_wregs_lane``, +0.8 ps in ``gq_seq``). The hold
   repair aims 20 ps past zero on estimated parasitics, and the routed
   parasitics take most of that back.
 - At synthesis the reset net's load pins are given 320 ps, the libraries'
   maximum transition, because the net is unbuffered until placement and
   would otherwise show a slew of 35.7 ns. The real reset tree is timed only
   after layout.
-- A unit laid out alone takes its input delays from a virtual launching clock
-  with 22 ps of source latency, just below the smallest insertion delay
-  measured (22.8 ps at BC in ``gq_reset_sync``), while its own flops see 200
-  to 400 ps of clock tree. Most input-fed endpoints still need a hold fix
-  (3,492 buffers after clock tree synthesis in ``gq_wstore_bank``). This is
-  an artifact of unit-by-unit layout, not of the block.
+- A unit laid out alone takes its input delays from the SDC's virtual
+  launching clock, whose 22 ps of source latency lies just below the smallest
+  insertion delay measured (22.8 ps at BC in ``gq_reset_sync``), while its own
+  flops see 200 to 400 ps of clock tree. Most input-fed endpoints still need
+  a hold fix (3,492 buffers after clock tree synthesis in
+  ``gq_wstore_bank``). This is an artifact of unit-by-unit layout, not of the
+  block.
 - ``make gl-smoke`` verilates each large instance of ``gq_top`` alone into a
   library with a wrapper, because the whole netlist in one Verilator run
   needs about 25 kB per cell. The wrapper calls the library on every change of
