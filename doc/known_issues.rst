@@ -187,7 +187,8 @@ Upsets and error counting
   ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a post-mortem
   capture. A flip in the trip cycle loses a real record. This affects
   reporting only, but it goes beyond the record content and timestamp that
-  the table allows. Shown with a unit-level probe, not in the suite.
+  the "Single upsets" table allows. Shown with a unit-level probe, not in the
+  suite.
 - A stream faster than 2 MS/s that keeps the evaluations back to back puts
   the loads of two or more evaluations into one scrub pass of a weight bank,
   besides the walk reads that "Memories and errors" in doc/interface.rst
