@@ -675,8 +675,9 @@ target bank and the calibration registers in port cycles that the network and
 the bank port leave free. It goes ahead of the bank's scrubber only within the
 budget given in Memories and errors, so a walk that starts soon after another
 walk of the same bank can wait for up to a full scrub pass. The walk reads no
-word of the bank before the init pass of the bank has finished, so a walk requested during the pass digests the bank as the pass
-leaves it. The length of a walk is free. It ends at one edge, at which
+word of the bank before the init pass of the bank has finished, so a walk
+requested during the pass digests the bank as the pass leaves it. The length
+of a walk is free. It ends at one edge, at which
 ``ARM_STATUS`` bit 3 falls, bit 4 rises and ``CRC_RESULT`` takes the new
 digest. The walk is restarted from the beginning by a new ``SWAP`` write
 (which also replaces the target), by any protected write, and by a bank port
@@ -1129,18 +1130,21 @@ beat   header content
 
 In beat 3 of each record (word 0 bits 255:192), bit 63 is replaced by the
 uncorrectable flag of word 0 as read, bit 62 by that of word 1 and bit 61 by
-that of word 2. ``DMA_STATUS`` bits 5:4 take the code of every error
-response at the edge at which it is received. A new start clears bits 5:4
-only. ``DONE`` and ``ERROR`` stay until written with 1. After an error
-response, bursts whose address or data have already started are completed.
-The drain finishes when every response has arrived. Busy (``DMA_STATUS`` bit 0, ``STATUS`` bit 3
-and ``PM_STATUS`` bit 2) falls at the edge at which ``DMA_STATUS.DONE`` and
-``IRQ_STATUS.DMA_DONE`` set, so every read shows the drain either running or
-finished. An error response stops new bursts and waits for the outstanding
-responses. Busy then falls at the edge at which ``DMA_STATUS.ERROR`` (with
-the response code) and ``IRQ_STATUS.DMA_ERR`` set. For the start and
-``UNFREEZE`` rules, a drain runs in every cycle in which busy reads 1. The
-decision path never waits for the drain.
+that of word 2.
+
+The drain finishes when every response has arrived. Busy
+(``DMA_STATUS`` bit 0, ``STATUS`` bit 3 and ``PM_STATUS`` bit 2) falls at the
+edge at which ``DMA_STATUS.DONE`` and ``IRQ_STATUS.DMA_DONE`` set, so every
+read shows the drain either running or finished. For the start and ``UNFREEZE`` rules, a
+drain runs in every cycle in which busy reads 1. ``DONE`` and ``ERROR`` stay
+set until written with 1. The decision path never waits for the drain.
+
+An error response stops new bursts. Bursts whose address or data have already
+started are completed, and the drain waits for every outstanding response.
+Busy then falls at the edge at which ``DMA_STATUS.ERROR`` and
+``IRQ_STATUS.DMA_ERR`` set. ``DMA_STATUS`` bits 5:4 take the code of every
+error response at the edge at which it is received, and a new start clears
+bits 5:4 only.
 
 Memories and errors
 -------------------
@@ -1154,12 +1158,13 @@ memory is scrubbed in slots its users leave free, passes running back to back,
 and a corrected word is written back unless the word was written since the
 scrub read. Events are counted once per memory class per cycle.
 
-The digest walk of a weight bank is the exception. It goes ahead of the bank's
-scrubber for at most ``IMAGE_ROWS`` or 256 reads, whichever is fewer, and this
-budget is restored only after 512 scrub reads of the bank in which the walk
-took no slot from the scrubber. A scrub pass of a weight bank therefore waits
-for at most that many walk reads besides the loads and bank port commands,
-however often the walk restarts.
+The scrubber of a weight bank yields to the digest walk for at most
+``IMAGE_ROWS`` or 256 reads, whichever is fewer. Once this budget is spent,
+the walk takes only slots that the scrubber leaves free. The budget is
+restored only after 512 scrub reads of the bank in which the walk took no slot
+from the scrubber. A scrub pass of a weight bank therefore waits for at most
+that many walk reads besides the loads and bank port commands, however often
+the walk restarts.
 
 ====================  ==================================  =====================  =======
 error                 effect                              counter                disarms
