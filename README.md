@@ -190,7 +190,7 @@ listed in `KNOWN_FAIL`.
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
 | scores within 2 LSB of the float64 model | 99 % of ticks | worst record per weight set, over all twenty scenario records: default 100 %, small 100 %, large 99.56 %, c3_16_8 99.56 %, c5_32_5 99.11 %, c2_16_7 100 %, c8_16_6 99.17 %, c4_32_4 100 %, c6_16_5 100 %, c7_32_7 100 % | `make model-float` |
 | network against onnxruntime | within 1 LSB | every score of the ten weight sets on the twenty scenario records | `make model-onnx` |
-| single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 67, 120 and 60 (large 68, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of each build |
+| single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 67, 120 and 60 (large 68, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of every build but small, which has none |
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 54 cycles after planting a word read as x[t-2d], 96 for x[t-d], 460 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | double-bit error past the image of a weight bank that the host loads under a pending swap to it, one `BANK_CMD` write every 40 to 60 cycles | flagged and disarmed within one tick (1,332 cycles) | `irq` 372 cycles after planting in the default build and 240 in the small, with the load still running. The armed flag equals the model's in every cycle, and the swap takes effect after the load without arming | `make test-default.dbe_bank_loading`, `make test-small.dbe_bank_loading` |
 | double-bit error past the image of a weight bank whose walk restarts every 40 to 60 cycles, or which a same-bank swap walks while two evaluations 1,140 cycles apart load it | flagged within one tick (1,332 cycles) | error planted just after the scrubber read its row, on the RTL of commit f89e734. Restarting walk: 785 cycles on the inactive bank under host writes and 1,052 on the active bank under loads at the default sizes, 785 and 1,158 at the large sizes (8, 32, 8). Swap walk with two evaluations, worst of 51 alignments of the loads: 1,211 at the large sizes, 1,052 at the default sizes | `make test-wstore`, `make test-wstore_large` |
