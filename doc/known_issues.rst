@@ -45,8 +45,8 @@ Sign-off
   launching clock, whose 22 ps of source latency lies just below the smallest
   insertion delay measured (22.8 ps at BC in ``gq_reset_sync``), while its own
   flops see 200 to 400 ps of clock tree. Most input-fed endpoints still need
-  a hold fix (3,492 buffers after clock tree synthesis in
-  ``gq_wstore_bank``). This is an artifact of unit-by-unit layout, not of the
+  a hold fix (3,731 buffers after clock tree synthesis and 481 after global
+  routing in ``make pnr PNR_UNIT=gq_wstore_bank``). This is an artifact of unit-by-unit layout, not of the
   block.
 - ``make gl-smoke`` verilates each large instance of ``gq_top`` alone into a
   library with a wrapper, because the whole netlist in one Verilator run
