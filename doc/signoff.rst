@@ -49,12 +49,14 @@ Every data input and output carries a maximum and a minimum delay in
 - Inputs have a maximum delay of 20 % and a minimum delay of 5 % of the
   period (600 ps and 150 ps), counted from a virtual launching clock with
   22 ps of source latency. The driver is assumed to hold its data 150 ps
-  past its edge.
+  past its own edge, so an input is taken to change no earlier than 172 ps
+  after the edge of ``clk``.
 - Outputs have a maximum delay of 20 % and a minimum delay of -5 % of the
   period (600 ps and -150 ps), counted from ``clk`` with no latency. Every
-  output must therefore hold its data 150 ps past the edge, which is what
-  the input side assumes of the driver, so the hold budget closes at the
-  edge between two units.
+  output must therefore hold its data 150 ps past the edge of ``clk``. This
+  is 22 ps short of what the inputs assume of their driver, so the hold
+  checks of a receiving unit at the edge between two units can be up to
+  22 ps optimistic.
 
 Hold is repaired after clock tree synthesis with a 20 ps margin and a buffer
 budget of 60 % of the cells (``syn/cts_hold.tcl``), because the hold buffers

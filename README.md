@@ -218,7 +218,9 @@ Sign-off runs on ASAP7 with the stock OpenROAD flow (`FLOW_HOME`), outside
 CI, from one configuration and SDC in `syn/`. The SDC gives every data port a
 maximum delay of 20 % of the period, and a minimum delay of 5 % on the inputs
 and -5 % on the outputs. Every output must therefore hold its data 150 ps
-past the edge, which is what the inputs assume of their driver.
+past the clock edge. The inputs are counted from a copy of the clock with
+22 ps of latency, so they assume 22 ps more hold of their driver than an
+output is held to.
 
 The default, small and large builds were synthesized whole at 3.0 ns on the
 RTL of commit f89e734, which main's RTL equals. The three ran at once on
@@ -268,18 +270,18 @@ Release 1.0 is not claimed for this RTL. The weight bank now bounds how far
 its digest walk goes ahead of the scrubber, so that a double-bit error is
 flagged within a tick while the host loads a bank under a pending swap, the
 DMA status never reads a drain as neither running nor finished, and the SDC
-gives every output port a hold check. The three builds synthesize whole at
-3.0 ns with no failing setup endpoint, and the small netlist passes the
-gate-level checks on this RTL, but three units still need their layout
-with the current SDC (see Layout). The glue outside the laid-out units is
-timed by whole-block synthesis only. The weaknesses that remain are listed
-in the known issues. Two of them miss a requirement in a corner, both with a
-stream faster than the specified 2 MS/s. A stream that keeps the evaluations
-back to back can put the loads of two evaluations into one scrub pass of the
-active weight bank, so a double-bit error past the image can be flagged after
-the tick (1,433 cycles in `c5_32_5`). In the large build a trigger in the
-first 1,100 cycles after reset can decide more than 800 cycles after its tick
-while the block cannot yet be armed.
+gives every output port driven by a flop a hold check that can fail. The three
+builds synthesize whole at 3.0 ns with no failing setup endpoint, and the
+small netlist passes the gate-level checks on this RTL, but three units still
+need their layout with the current SDC (see Layout). The glue outside the
+laid-out units is timed by whole-block synthesis only. The weaknesses that
+remain are listed in the known issues. Two of them miss a requirement in a
+corner, both with a stream faster than the specified 2 MS/s. A stream that
+keeps the evaluations back to back can put the loads of two evaluations into
+one scrub pass of the active weight bank, so a double-bit error past the image
+can be flagged after the tick (1,433 cycles in `c5_32_5`). In the large build
+a trigger in the first 1,100 cycles after reset can decide more than 800
+cycles after its tick while the block cannot yet be armed.
 
 ## Known issues
 
