@@ -208,13 +208,6 @@ measured figures under Specified cases in
 
 ### Synthesis
 
-<<<<<<< HEAD
-Synthesis and layout run outside CI on ASAP7 with the stock OpenROAD flow
-(see [doc/signoff.rst](doc/signoff.rst)). The SDC in `syn/` gives every data
-port a maximum delay of 20 % of the period, and a minimum delay of 5 % on the
-inputs and -5 % on the outputs, so every output port has a hold check that can
-fail.
-=======
 Sign-off runs on ASAP7 with the stock OpenROAD flow (`FLOW_HOME`), outside
 CI, from one configuration and SDC in `syn/`. The SDC gives every data port a
 maximum delay of 20 % of the period, and a minimum delay of 5 % on the inputs
@@ -222,7 +215,6 @@ and -5 % on the outputs. Every output must therefore hold its data 150 ps
 past the clock edge. The inputs are counted from a copy of the clock with
 22 ps of latency, so they assume 22 ps more hold of their driver than an
 output is held to.
->>>>>>> v_sdc
 
 The default, small and large builds were synthesized whole at 3.0 ns on the
 RTL of commit f89e734, which has not changed since. The three ran at once on
