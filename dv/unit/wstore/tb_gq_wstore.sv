@@ -3,6 +3,7 @@ module tb_gq_wstore #(
     parameter int    N_CH       = 32,
     parameter int    N_LAYERS   = 6,
     parameter int    WALK_LIMIT = 1332,     // walk time of the tick and restart cases
+    parameter int    CLOSE_SKEW = 192,      // lateness of the first of the close triggers
     parameter string TEST_NAME  = "wstore"  // name on the PASS line
 );
 
@@ -715,16 +716,17 @@ module tb_gq_wstore #(
         dut.g_bank[1].u_bank.ws_uncorr;
   endfunction
 
-  // Two evaluations 1,140 cycles apart (the first trigger late by the skew
-  // limit, the next on time) load the active bank while a same-bank swap walks
-  // it. The double-bit error is in the last row, past the image, and is
+  // Two evaluations TICK - CLOSE_SKEW cycles apart (the first trigger late by
+  // the skew limit, the next on time) load the active bank while a same-bank
+  // swap walks it. At the reset SKEW_LIMIT of 192 they are 1,140 cycles apart.
+  // A larger SKEW_LIMIT, with a STALE_LIMIT that lets a stopped cavity reach
+  // it, brings them closer at 2 MS/s. The double-bit error is in the last row, past the image, and is
   // planted just after its scrub read. The walk starts in the next cycle, so
   // its whole budget falls in the pass that must find the error. The sweep
   // moves the first evaluation against the planting, by the distance from the
   // planting to its first hidden-layer load.
   task automatic test_close_triggers();
-    localparam int SKEW_LIMIT = 192;
-    localparam int GAP = TICK - SKEW_LIMIT;
+    localparam int GAP = TICK - CLOSE_SKEW;
     localparam logic [8:0] ROW = 9'(ROWS - 1);
     localparam int ANCHOR_ROW = ROWS - 1 - 300;
     bit bank = active_bank;
