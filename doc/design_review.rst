@@ -708,14 +708,15 @@ finds it.
      - low, open
      - Not fixed. The requirements ask for the tick figure at 2 MS/s. Listed
        in the known issues. The figures predate the cap of row 59 except that
-       of ``c5_32_5``, whose image is below it.
+       of ``c5_32_5``, whose image is below it. Row 65 brings two
+       evaluations this close at 2 MS/s.
      - computation only
    * - 62
      - The walk budget (``ws_wk_budget_q``) and the scrub read count
        (``ws_sc_quiet_q``) are single flops that "Single upsets" does not
-       name. An upset can raise the budget (389 to 453 in the large build),
+       name. An upset can raise the budget (256 to 384 in the large build),
        or set the count to 512 just after a walk read and refill the budget
-       in mid-pass, so a walk that restarts can take up to two images ahead
+       in mid-pass, so a walk that restarts can take up to two budgets ahead
        of the scrubber in one pass. A flip the other way delays a walk by one
        pass.
      - low
@@ -742,11 +743,36 @@ finds it.
        yield to their users. A history ring's users are three operations per
        cavity and evaluation, which cannot restart, and its largest memory
        behind one port has 1,024 words, so a pass takes at most about 1,075
-       cycles. A layer-0 memory holds ``N_CAV`` words. A drain reads each
-       post-mortem memory at most once per 12 beats, and its own reads pass
-       the decoder, so a pass takes about 565 cycles by reading and at most
+       cycles. A layer-0 memory holds ``N_CAV`` words rounded up to a power of
+       two. A drain reads each post-mortem memory twice within about 3
+       cycles at its start and then at most once per 12 beats, and its own
+       reads pass the decoder, so a pass takes about 565 cycles by reading and at most
        960 in a probe of the ``pm`` unit test with drains running.
      - none
      - None needed.
      - ``dbe_deep_history`` (460 cycles for a word only the scrubber
        reaches), reading and a probe outside the suite
+   * - 65
+     - The host raises ``SKEW_LIMIT`` (and ``STALE_LIMIT`` to at least
+       ``SKEW_LIMIT`` + 167), and one cavity stops sending. Its stale fault
+       at ``SKEW_LIMIT`` cycles after the others closed window k releases
+       trigger k, while window k + 1 triggers on time, so at 2 MS/s two
+       evaluations start 1,332 - ``SKEW_LIMIT`` cycles apart. A same-bank
+       swap then walks the active bank. The walk's 256 reads, the hidden
+       layer loads of both evaluations and the preload between them fall in
+       one scrub pass, and a double-bit error past the image that was planted
+       just after its scrub read is flagged 1,476 cycles later in the large
+       build (``SKEW_LIMIT`` 400, and any value of 312 or more) and 1,335 in
+       the default build (``SKEW_LIMIT`` 600, 580 or more). The small build's
+       budget of 57 rows keeps it within the tick. A cavity that lags and is
+       disabled by a ``CAV_EN`` write between the two windows gives the same
+       spacing. Row 59 took the reset value of ``SKEW_LIMIT`` as the worst.
+     - low, open
+     - Not fixed. The stale fault or the ``CAV_EN`` write has disarmed the
+       block before the error and restarted the refill, so no trip or arming
+       depends on the late flag. What comes late is the error's own report
+       (``ECC_UNCORR_WBANK``, ``IRQ_STATUS.ECC_UNCORR`` and
+       ``DISARM_CAUSE.ECC``). A mend bounds the walk's share again, which
+       changes ``gq_wstore_bank`` and needs its layout. Listed in the known
+       issues.
+     - unit tests ``wstore_skew`` and ``wstore_large_skew``, known failures

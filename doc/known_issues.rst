@@ -196,6 +196,22 @@ Upsets and error counting
   tick (1,433 cycles in ``c5_32_5`` with the loads alone). Errors in the
   image rows are flagged by the loads. Found by computation, not in the
   suite.
+- At 2 MS/s two evaluations can also start closer than a tick, when the
+  host raises ``SKEW_LIMIT`` (with ``STALE_LIMIT`` above it) and one cavity
+  stops sending, or lags and is disabled. Its stale fault releases the late
+  trigger ``SKEW_LIMIT`` cycles after the other cavities closed the window,
+  and the next window triggers on time. With a same-bank swap walking the
+  active bank, the walk's 256 reads and the loads of both evaluations fall
+  in one scrub pass, and a double-bit error past the image is flagged after
+  the tick. The unit tests ``wstore_skew`` (default sizes, evaluations 732
+  cycles apart, worst flag 1,335 cycles) and ``wstore_large_skew`` (large
+  sizes, 932 cycles apart, worst 1,476) fail for this reason and are in
+  ``KNOWN_FAIL``. The large sizes miss from a ``SKEW_LIMIT`` of 312 and the
+  default sizes from 580. The stale fault or the ``CAV_EN`` write has
+  disarmed the block and restarted the refill by then, so only the error's
+  own report (``ECC_UNCORR_WBANK``, ``IRQ_STATUS.ECC_UNCORR``,
+  ``DISARM_CAUSE.ECC``) is late. This misses the requirement that every
+  double-bit error flags within one tick.
 
 Stream and ingest
 -----------------

@@ -1,7 +1,7 @@
 # HOLD REPAIR AFTER CLOCK TREE SYNTHESIS
-# Every output port must hold its data 5 % of the period past the edge, so
-# each one takes a chain of hold buffers, which in a unit with many outputs is
-# more than the flow's budget of 20 % of the cells. The clock tree also
+# Every output port driven by a flop must hold its data 5 % of the period past
+# the edge, so each one takes a chain of hold buffers, which in a unit with
+# many outputs is more than the flow's budget of 20 % of the cells. The clock tree also
 # reaches each RAM macro over one long unbuffered wire, over 200 ps later than
 # the flops, and every write-data input is then a hold endpoint. The long
 # clock wires are buffered first, and hold is repaired with a budget of 60 %.

@@ -18,3 +18,19 @@ wstore_large_FILES  := $(wstore_FILES)
 wstore_large_CFILES :=
 wstore_large_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 -GWALK_LIMIT=2664 \
   -GTEST_NAME=\"wstore_large\"
+
+# The close-trigger case with the first trigger late by a raised SKEW_LIMIT,
+# two evaluations 732 cycles apart at the default sizes and 932 at the large.
+# Both are known failures (see doc/known_issues.rst).
+UNIT_TESTS += wstore_skew
+wstore_skew_TOP    := tb_gq_wstore
+wstore_skew_FILES  := $(wstore_FILES)
+wstore_skew_CFILES :=
+wstore_skew_VFLAGS := $(wstore_VFLAGS) -GCLOSE_SKEW=600 -GTEST_NAME=\"wstore_skew\"
+
+UNIT_TESTS += wstore_large_skew
+wstore_large_skew_TOP    := tb_gq_wstore
+wstore_large_skew_FILES  := $(wstore_FILES)
+wstore_large_skew_CFILES :=
+wstore_large_skew_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 -GWALK_LIMIT=2664 \
+  -GCLOSE_SKEW=400 -GTEST_NAME=\"wstore_large_skew\"
