@@ -451,10 +451,12 @@ Top-level tests
        write until 40 reads after the outcome, each drain starting them one
        cycle later. Merged by their offset from the last write response at the
        ports, they read every register in every cycle from 24 cycles before
-       that response to 24 cycles after the outcome. Busy must read 1 until
-       ``DONE`` or ``ERROR`` first reads 1 and 0 from then on, no read may show
-       none of the three, bits 5:4 must hold the response code, and ``STATUS``
-       bit 3 and ``PM_STATUS`` bit 2 must equal busy in the cycle they sample.
+       that response to 24 cycles after the outcome, and ``DMA_STATUS`` in the
+       cycle of the error response and the one after it. Busy must read 1
+       until ``DONE`` or ``ERROR`` first reads 1 and 0 from then on, no read
+       may show none of the three, bits 5:4 must read 0 up to the cycle of the
+       error response and its code from the next cycle on, and ``STATUS`` bit
+       3 and ``PM_STATUS`` bit 2 must equal busy in the cycle they sample.
        ``irq``, enabled for the DMA events only, is sampled in every cycle and
        must rise one cycle after the first cycle that reads the outcome, and
        ``IRQ_STATUS`` must then hold ``DMA_DONE`` or ``DMA_ERR`` as the outcome
@@ -974,7 +976,9 @@ Unit tests
        read zero. The register unit ``gq_regs_cnt`` sits beside the DMA, and
        ``DMA_STATUS`` is read in every cycle of every drain. Busy must fall
        after the last response, at the edge at which ``DONE`` or ``ERROR``
-       sets, and ``irq`` must rise one cycle later. A start and an unfreeze
+       sets, and ``irq`` must rise one cycle later. Bits 5:4 may change only
+       at the edge that takes an error response, to its code, and at the
+       edge that takes a start, to 0. A start and an unfreeze
        are placed 0 to 3 cycles after the last response of an OKAY and of a
        SLVERR drain, and each must be ignored exactly when busy reads 1 in
        its cycle.

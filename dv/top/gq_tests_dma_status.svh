@@ -13,6 +13,7 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
   int     edge_addr          [$];
   int     edge_value         [$];
   longint edge_responses     [$];
+  int     edge_codes         [$];
   bit     edge_irq[longint];
   bit     edge_watch;
 
@@ -22,6 +23,8 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
   int     pm_at[longint];
   int     irq_at[longint];
   int     merge_conflicts;
+  longint error_offset;
+  bit     error_seen;
 
   function new(gq_env env);
     super.new(env);
@@ -113,6 +116,7 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
     pm_at.delete();
     irq_at.delete();
     merge_conflicts = 0;
+    error_seen = 0;
   endfunction
 
   // One drain with back-to-back reads from the cycle after the START write completes, plus
@@ -143,6 +147,7 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
     edge_addr.delete();
     edge_value.delete();
     edge_responses.delete();
+    edge_codes.delete();
     edge_irq.delete();
 
     // START AND READS
@@ -232,15 +237,25 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
   task watch_drain_ports();
     while (edge_watch) begin
       @(negedge vif.clk);
-      if (vif.m_axi_bvalid === 1'b1 && vif.m_axi_bready === 1'b1)
+      if (vif.m_axi_bvalid === 1'b1 && vif.m_axi_bready === 1'b1) begin
         edge_responses.push_back(vif.cycle);
+        edge_codes.push_back(int'(vif.m_axi_bresp));
+      end
       edge_irq[vif.cycle] = vif.irq === 1'b1;
     end
   endtask
 
+  // Code of the latest error response taken before the cycle, or 0
+  function int code_before(longint cycle);
+    int latest = 0;
+    foreach (edge_responses[k])
+    if (edge_responses[k] < cycle && edge_codes[k] >= 2) latest = edge_codes[k];
+    return latest;
+  endfunction
+
   // RULES OF ONE RUN
-  // Bits 5:4 may take the error code at the error response, before ERROR sets, so they are
-  // left out until the outcome is read.
+  // Bits 5:4 take the code of an error response at the edge that takes it, and the START of
+  // the run has cleared them, so they are checked in every read apart from the outcome bits.
   function void check_run(string what, bit error_run, int code, longint last_response);
     int outcome = error_run ? gq_regs::field(
         "DMA_STATUS_ERROR"
@@ -248,7 +263,7 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
         "DMA_STATUS_DONE"
     );
     int busy = gq_regs::field("DMA_STATUS_BUSY");
-    int running_mask = error_run ? 'hF : 'h3F;
+    int running_mask = 'hF;
     int finished_value = outcome | code << 4;
     bit finished = 0;
     int frozen = gq_regs::field("PM_STATUS_FROZEN") | gq_regs::field("PM_STATUS_COUNTING");
@@ -258,6 +273,10 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
       int value = edge_value[k];
       string at = $sformatf("%s: cycle %0d (%0d from the last response)", what, cycle, offset);
       if (edge_addr[k] == gq_regs::DMA_STATUS) begin
+        int response = code_before(cycle);
+        if ((value >> 4 & 3) != response)
+          gq_log::error($sformatf(
+                        "%s: DMA_STATUS 0x%02x, bits 5:4 expected %0d", at, value, response));
         if ((value & 'h7) == 0) begin
           gq_log::error($sformatf(
                         "%s: DMA_STATUS 0x%02x reads neither busy nor DONE nor ERROR", at, value));
@@ -293,6 +312,21 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
   endfunction
 
   function void merge_run(string what, longint last_response);
+    foreach (edge_responses[k]) begin
+      if (edge_codes[k] >= 2) begin
+        longint offset = edge_responses[k] - last_response;
+        if (error_seen && offset != error_offset)
+          gq_log::error($sformatf(
+                        "%s: error response at offset %0d, at %0d in an earlier run",
+                        what,
+                        offset,
+                        error_offset
+                        ));
+        error_offset = offset;
+        error_seen   = 1;
+        break;
+      end
+    end
     foreach (edge_cycle[k]) begin
       longint offset = edge_cycle[k] - last_response;
       int value = edge_value[k];
@@ -382,6 +416,17 @@ class gq_tests_dma_status extends gq_tests_stall_partial;
                     missing_dma,
                     missing_status,
                     missing_pm
+                    ));
+
+    // The cycle of the error response and the one after it are read in DMA_STATUS.
+    if (error_seen)
+      gq_log::info($sformatf("%s: error response taken at offset %0d", what, error_offset));
+    if (error_seen && !(dma_at.exists(error_offset) && dma_at.exists(error_offset + 1)))
+      gq_log::error($sformatf(
+                    "%s: DMA_STATUS not read at offsets %0d and %0d around the error response",
+                    what,
+                    error_offset,
+                    error_offset + 1
                     ));
 
     // STATUS AND PM_STATUS AGAINST BUSY

@@ -638,13 +638,25 @@ module tb_gq_pm #(
   // Busy falls only once every response has arrived, and at that edge DONE
   // sets, or ERROR with the code of the error response. DONE and ERROR set at
   // no other edge. IRQ_STATUS sets at the same edge, so irq rises in the
-  // following cycle. PM_STATUS.DRAINING reads as busy.
+  // following cycle. PM_STATUS.DRAINING reads as busy. Bits 5:4 take the code
+  // of an error response at the edge that takes it, a start taken at an edge
+  // clears them, and nothing else changes them.
   logic [31:0] mon_word_prev;
   logic        mon_irq_prev;
   bit          mon_valid;
   bit          mon_fell;
   int          mon_falls;
   int          mon_irq_rises;
+  int          mon_code_changes;
+  bit          mon_error_edge;
+  logic [ 1:0] mon_error_code;
+  bit          mon_start_edge;
+
+  always @(posedge clk) begin
+    mon_error_edge <= rst_n && bvalid && bready && bresp[1];
+    mon_error_code <= bresp;
+    mon_start_edge <= rst_n && start && pm_frozen && !dma_status_read[GQ_DMA_ST_BUSY];
+  end
 
   always @(negedge clk) begin
     logic [31:0] word;
@@ -652,6 +664,7 @@ module tb_gq_pm #(
     bit was_busy;
     bit done_rose;
     bit error_rose;
+    logic [1:0] code;
     word = dma_status_read;
     if (!rst_n) begin
       mon_valid = 1'b0;
@@ -661,9 +674,19 @@ module tb_gq_pm #(
       if (pm_status[GQ_PM_ST_DRAINING] !== busy)
         $fatal(1, "PM_STATUS %h while DMA_STATUS reads %h", pm_status, word);
       if (mon_valid) begin
-        was_busy   = mon_word_prev[GQ_DMA_ST_BUSY];
-        done_rose  = word[GQ_DMA_ST_DONE] && !mon_word_prev[GQ_DMA_ST_DONE];
+        was_busy = mon_word_prev[GQ_DMA_ST_BUSY];
+        done_rose = word[GQ_DMA_ST_DONE] && !mon_word_prev[GQ_DMA_ST_DONE];
         error_rose = word[GQ_DMA_ST_ERROR] && !mon_word_prev[GQ_DMA_ST_ERROR];
+
+        // response code
+        code = mon_word_prev[GQ_DMA_ST_BRESP_LSB+:2];
+        if (mon_start_edge) code = 2'd0;
+        if (mon_error_edge) code = mon_error_code;
+        if (word[GQ_DMA_ST_BRESP_LSB+:2] !== code)
+          $fatal(
+              1, "DMA_STATUS %h after %h, response code expected %0d", word, mon_word_prev, code
+          );
+        if (code != mon_word_prev[GQ_DMA_ST_BRESP_LSB+:2]) mon_code_changes++;
 
         // outcome at the falling edge of busy
         if (was_busy && !busy) begin
@@ -961,6 +984,7 @@ module tb_gq_pm #(
     end_runs = 0;
     mon_falls = 0;
     mon_irq_rises = 0;
+    mon_code_changes = 0;
     {rg_wr_en, rg_wr_addr, rg_wr_data} = '0;
     outstanding = 0;
     stall = '{0, 0};
@@ -1179,7 +1203,10 @@ module tb_gq_pm #(
     if (init_passes != 2) $fatal(1, "%0d init passes ended, expected 2", init_passes);
     if (mon_irq_rises != mon_falls || mon_falls < 20)
       $fatal(1, "busy fell %0d times and irq rose %0d times", mon_falls, mon_irq_rises);
-    $display("DMA_STATUS read in every cycle across %0d drain ends", mon_falls);
+    if (mon_code_changes < 4)
+      $fatal(1, "DMA_STATUS bits 5:4 changed only %0d times", mon_code_changes);
+    $display("DMA_STATUS read in every cycle across %0d drain ends, bits 5:4 changed %0d times",
+             mon_falls, mon_code_changes);
     $display("%0d evaluations, %0d missed captures, %0d freezes, %0d corrected, %0d uncorrectable",
              evals, seen_missed, seen_freezes, seen_corr, seen_uncorr);
     $display("PASS %s", TEST_NAME);
