@@ -1137,10 +1137,11 @@ The drain finishes when every response has arrived. Busy (``DMA_STATUS`` bit 0, 
 and ``PM_STATUS`` bit 2) falls at the edge at which ``DMA_STATUS.DONE`` and
 ``IRQ_STATUS.DMA_DONE`` set, so every read shows the drain either running or
 finished. An error response stops new bursts and waits for the outstanding
-responses. Busy then falls at the edge at which ``DMA_STATUS.ERROR`` (with
-the response code) and ``IRQ_STATUS.DMA_ERR`` set. For the start and
-``UNFREEZE`` rules, a drain runs in every cycle in which busy reads 1. The
-decision path never waits for the drain.
+responses. Busy then falls at the edge at which ``DMA_STATUS.ERROR`` and
+``IRQ_STATUS.DMA_ERR`` set, and ``DONE`` and ``IRQ_STATUS.DMA_DONE`` are not
+set by that drain. For the start and ``UNFREEZE`` rules, a drain runs in
+every cycle in which busy reads 1. The decision path never waits for the
+drain.
 
 Memories and errors
 -------------------
