@@ -1135,16 +1135,18 @@ that of word 2.
 The drain finishes when every response has arrived. Busy
 (``DMA_STATUS`` bit 0, ``STATUS`` bit 3 and ``PM_STATUS`` bit 2) falls at the
 edge at which ``DMA_STATUS.DONE`` and ``IRQ_STATUS.DMA_DONE`` set, so every
-read shows the drain either running or finished. For the start and ``UNFREEZE`` rules, a
-drain runs in every cycle in which busy reads 1. ``DONE`` and ``ERROR`` stay
-set until written with 1. The decision path never waits for the drain.
+read shows the drain either running or finished. For the start and
+``UNFREEZE`` rules, a drain runs in every cycle in which busy reads 1.
+``DONE`` and ``ERROR`` stay set until written with 1. The decision path never
+waits for the drain.
 
 An error response stops new bursts. Bursts whose address or data have already
 started are completed, and the drain waits for every outstanding response.
 Busy then falls at the edge at which ``DMA_STATUS.ERROR`` and
-``IRQ_STATUS.DMA_ERR`` set. ``DMA_STATUS`` bits 5:4 take the code of every
-error response at the edge at which it is received, and a new start clears
-bits 5:4 only.
+``IRQ_STATUS.DMA_ERR`` set, and that drain sets neither ``DONE`` nor
+``IRQ_STATUS.DMA_DONE``. ``DMA_STATUS`` bits 5:4 take the code of every error
+response at the edge at which it is received, and a new start clears bits 5:4
+only.
 
 Memories and errors
 -------------------
