@@ -64,7 +64,12 @@ if { $stage == "synth" } {
     }
   }
 } else {
-  load_design 6_final.odb 6_final.sdc
+  # GQ_FINAL_SDC times a finished layout with constraints newer than its own
+  if { [info exists ::env(GQ_FINAL_SDC)] } {
+    load_design 6_final.odb $::env(GQ_FINAL_SDC)
+  } else {
+    load_design 6_final.odb 6_final.sdc
+  }
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
   set sta_recovery_removal_checks_enabled 1

@@ -36,6 +36,15 @@ pnr: syn-check-flow rtl/gq_top.f
 	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
 	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
+# The final timing of a finished layout again, with the SDC of syn/ in place
+# of the one the layout was made with, after a change of constraints alone.
+pnr_base = $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/results/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base
+pnr-sta: syn-check-flow rtl/gq_top.f
+	@[ -f $(pnr_base)/6_final.odb ] || { echo "no finished layout in $(pnr_base)" >&2; exit 1; }
+	cp syn/constraint.sdc $(pnr_base)/6_sta.sdc
+	GQ_STAGE=final GQ_FINAL_SDC=6_sta.sdc $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_retime run
+	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_retime.log
+
 # Every unit of the default build in turn, smallest first. Units past 40,000
 # cells are laid out as their sub-units (the feature front end, the weight
 # store, the MAC array, the requantizer, the history rings, the registers and
@@ -268,4 +277,4 @@ eqy-rename-%: syn/eqy/%.eqy rtl/build_default.f FORCE
 	@echo "PASS eqy-rename-$*: $(call eqy_field,$*,2) at $(call eqy_field,$*,3) equals this tree," \
 	  "$$(grep -c 'Successfully proved equivalence of partition' build/eqy/$*/eqy.log) partitions"
 
-.PHONY: synth pnr pnr-all gl-reset gl-smoke gl-e2e syn-check-flow eqy-rename
+.PHONY: synth pnr pnr-sta pnr-all gl-reset gl-smoke gl-e2e syn-check-flow eqy-rename
