@@ -41,13 +41,16 @@ Sign-off
   maximum transition, because the net is unbuffered until placement and
   would otherwise show a slew of 35.7 ns. The real reset tree is timed only
   after layout.
-- A unit laid out alone takes its input delays from the SDC's virtual
-  launching clock, whose 22 ps of source latency lies just below the smallest
-  insertion delay measured (22.8 ps at BC in ``gq_reset_sync``), while its own
-  flops see 200 to 400 ps of clock tree. Most input-fed endpoints still need
-  a hold fix (3,731 buffers after clock tree synthesis and 481 after global
-  routing in ``make pnr PNR_UNIT=gq_wstore_bank``). This is an artifact of unit-by-unit layout, not of the
-  block.
+- A unit laid out alone takes an input as changing 150 ps after the ideal
+  edge for hold, while its own flops see 200 to 400 ps of clock tree, so most
+  input-fed endpoints need a hold fix (3,731 buffers after clock tree
+  synthesis and 481 after global routing in ``make pnr
+  PNR_UNIT=gq_wstore_bank``). This is an artifact of unit-by-unit layout, not
+  of the block.
+- The layouts were made with an SDC whose launching clock also carried its
+  22 ps of latency for hold, so their hold repair aimed at inputs changing
+  172 ps after the edge. They are timed with the current SDC by ``make
+  pnr-sta``, and the rows of doc/signoff.rst give that timing.
 - ``make gl-smoke`` verilates each large instance of ``gq_top`` alone into a
   library with a wrapper, because the whole netlist in one Verilator run
   needs about 25 kB per cell. The wrapper calls the library on every change of

@@ -47,16 +47,19 @@ Every data input and output carries a maximum and a minimum delay in
 ``syn/constraint.sdc``:
 
 - Inputs have a maximum delay of 20 % and a minimum delay of 5 % of the
-  period (600 ps and 150 ps), counted from a virtual launching clock with
-  22 ps of source latency. The driver is assumed to hold its data 150 ps
-  past its own edge, so an input is taken to change no earlier than 172 ps
-  after the edge of ``clk``.
+  period (600 ps and 150 ps), counted from a virtual launching clock. For
+  setup it carries 22 ps of source latency, the launching flops' clock tree
+  outside the unit, so an input arrives up to 622 ps after the edge of
+  ``clk``. For hold its latency is 0, so an input may change 150 ps after
+  the edge.
 - Outputs have a maximum delay of 20 % and a minimum delay of -5 % of the
   period (600 ps and -150 ps), counted from ``clk`` with no latency. Every
-  output must therefore hold its data 150 ps past the edge of ``clk``. This
-  is 22 ps short of what the inputs assume of their driver, so the hold
-  checks of a receiving unit at the edge between two units can be up to
-  22 ps optimistic.
+  output must therefore hold its data 150 ps past the edge, which is what
+  the inputs assume of their driver, so the hold budget closes at the edge
+  between two units.
+- An output wired straight from an input (``gq_vote``, and feedthroughs in
+  ``gq_regs_bank`` and ``gq_seq``) meets its hold check by its wire delay
+  alone, and an output tied to a constant has no hold check.
 
 Hold is repaired after clock tree synthesis with a 20 ps margin and a buffer
 budget of 60 % of the cells (``syn/cts_hold.tcl``), because the hold buffers

@@ -211,10 +211,9 @@ measured figures under Specified cases in
 Sign-off runs on ASAP7 with the stock OpenROAD flow (`FLOW_HOME`), outside
 CI, from one configuration and SDC in `syn/`. The SDC gives every data port a
 maximum delay of 20 % of the period, and a minimum delay of 5 % on the inputs
-and -5 % on the outputs. Every output must therefore hold its data 150 ps
-past the clock edge. The inputs are counted from a copy of the clock with
-22 ps of latency, so they assume 22 ps more hold of their driver than an
-output is held to.
+and -5 % on the outputs. Every output driven by a flop must therefore hold its
+data 150 ps past the clock edge, and an input is taken to change no earlier
+than that, so the hold budget closes at the edge between two units.
 
 The default, small and large builds were synthesized whole at 3.0 ns on the
 RTL of commit f89e734, which has not changed since. The three ran at once on
