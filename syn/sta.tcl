@@ -7,8 +7,13 @@ set failures {}
 # The reset net is not buffered until placement, so its recovery and removal
 # checks are left to the layout run and only data pins are timed on the
 # synthesized netlist.
+# GQ_SDC times a netlist or layout with constraints newer than its own
 if { $stage == "synth" } {
-  load_design 1_2_yosys.v 1_2_yosys.sdc
+  if { [info exists ::env(GQ_SDC)] } {
+    load_design 1_2_yosys.v $::env(GQ_SDC)
+  } else {
+    load_design 1_2_yosys.v 1_2_yosys.sdc
+  }
   set sta_recovery_removal_checks_enabled 0
 
   # The synchronized reset also gates a few data paths (TREADY, PREADY) and
@@ -64,9 +69,8 @@ if { $stage == "synth" } {
     }
   }
 } else {
-  # GQ_FINAL_SDC times a finished layout with constraints newer than its own
-  if { [info exists ::env(GQ_FINAL_SDC)] } {
-    load_design 6_final.odb $::env(GQ_FINAL_SDC)
+  if { [info exists ::env(GQ_SDC)] } {
+    load_design 6_final.odb $::env(GQ_SDC)
   } else {
     load_design 6_final.odb 6_final.sdc
   }

@@ -36,13 +36,20 @@ pnr: syn-check-flow rtl/gq_top.f
 	GQ_STAGE=final $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_final run
 	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_final.log
 
-# The final timing of a finished layout again, with the SDC of syn/ in place
-# of the one the layout was made with, after a change of constraints alone.
+# The timing of a finished netlist or layout again, with the SDC of syn/ in
+# place of the one it was made with, after a change of constraints alone.
+synth_base = $(SYN_DIR)/$(SYN_BUILD)$(if $(SYN_UNIT),_$(SYN_UNIT))/results/asap7/$(or $(SYN_UNIT),gq_top)_$(SYN_BUILD)/base
+synth-sta: syn-check-flow rtl/gq_top.f
+	@[ -f $(synth_base)/1_2_yosys.v ] || { echo "no netlist in $(synth_base)" >&2; exit 1; }
+	cp syn/constraint.sdc $(synth_base)/sta.sdc
+	GQ_STAGE=synth GQ_SDC=sta.sdc $(call syn_flow,$(SYN_BUILD),$(SYN_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_retime run
+	@grep -qx 'PASS sta synth' $(SYN_DIR)/$(SYN_BUILD)$(if $(SYN_UNIT),_$(SYN_UNIT))/logs/asap7/$(or $(SYN_UNIT),gq_top)_$(SYN_BUILD)/base/sta_retime.log
+
 pnr_base = $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/results/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base
 pnr-sta: syn-check-flow rtl/gq_top.f
 	@[ -f $(pnr_base)/6_final.odb ] || { echo "no finished layout in $(pnr_base)" >&2; exit 1; }
-	cp syn/constraint.sdc $(pnr_base)/6_sta.sdc
-	GQ_STAGE=final GQ_FINAL_SDC=6_sta.sdc $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_retime run
+	cp syn/constraint.sdc $(pnr_base)/sta.sdc
+	GQ_STAGE=final GQ_SDC=sta.sdc $(call syn_flow,$(PNR_BUILD),$(PNR_UNIT)) RUN_SCRIPT=syn/sta.tcl RUN_LOG_NAME_STEM=sta_retime run
 	@grep -qx 'PASS sta final' $(SYN_DIR)/$(PNR_BUILD)_$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$(PNR_BUILD)/base/sta_retime.log
 
 # Every unit of the default build in turn, smallest first. Units past 40,000
@@ -277,4 +284,4 @@ eqy-rename-%: syn/eqy/%.eqy rtl/build_default.f FORCE
 	@echo "PASS eqy-rename-$*: $(call eqy_field,$*,2) at $(call eqy_field,$*,3) equals this tree," \
 	  "$$(grep -c 'Successfully proved equivalence of partition' build/eqy/$*/eqy.log) partitions"
 
-.PHONY: synth pnr pnr-sta pnr-all gl-reset gl-smoke gl-e2e syn-check-flow eqy-rename
+.PHONY: synth synth-sta pnr pnr-sta pnr-all gl-reset gl-smoke gl-e2e syn-check-flow eqy-rename
