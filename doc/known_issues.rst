@@ -24,8 +24,7 @@ Sign-off
   detailed routing, so the two cannot be routed side by side in 24 GB of
   memory without swap space on the disk.
 - The gate-level checks run the ``smoke`` and ``e2e_quench`` tests only, on
-  the small netlist and seed 1. ``make gl-reset`` on the default netlist has
-  not run on the current RTL, only on that of commit 2915acc. ``make gl-smoke
+  the small netlist and seed 1. ``make gl-smoke
   GL_BUILD=default`` was stopped for time, because Verilator had not finished
   the block library of the network (``gq_net``) after 35 minutes at 6 GB. The
   random initial state of the block libraries was probed on an older netlist

@@ -455,8 +455,9 @@ above relies on it.
 Gate-level checks
 -----------------
 
-The gate-level checks ran on the small build's netlist of commit f89e734,
-whose RTL has not changed since, with the testbench of that commit. The
+The gate-level checks ran on the netlists of commit f89e734, whose RTL has
+not changed since, with the testbench of that commit. All of them ran on the
+small build, and the reset check also on the default build. The
 gate-level targets take the existing netlist as it is, so the build is
 synthesized again (``make synth SYN_BUILD=small``) after an RTL change. The
 checkers bind to RTL modules and are left out of the netlist build, while the
@@ -476,8 +477,8 @@ scoreboard and the ready monitor run.
      - ``make gl-reset``
    * - the default netlist from unknown state in Icarus
      - every control output known after reset
-     - pass on the netlist of commit 2915acc, 3,000 cycles after reset,
-       948,036 cells. 16 min, 10.1 GB peak. Not run on this RTL
+     - pass, 3,000 cycles after reset, 947,845 cells. 31 min beside three
+       layouts
      - ``make gl-reset GL_BUILD=default``
    * - netlist running the smoke test against the reference model
      - pass

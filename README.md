@@ -249,12 +249,12 @@ on main (commit c9f2276), and no layout row depends on it now.
 
 ### Gate-level checks
 
-The small build's netlist of commit f89e734 passes `make gl-reset`, `make
-gl-smoke` and `make gl-e2e`. The smoke and armed end-to-end tests run against
+The netlists of commit f89e734 pass the gate-level checks: the small one
+`make gl-reset`, `make gl-smoke` and `make gl-e2e`, and the default one `make
+gl-reset GL_BUILD=default`. The smoke and armed end-to-end tests run against
 the reference model with the ready monitor on. Single-copy upsets of voted
 flops in the netlist leave every output pin as it was, and the two-copy
-controls change the pins and fail the test. The figures, and the reset check
-of the default netlist on an older RTL, are in
+controls change the pins and fail the test. The figures are in
 [doc/signoff.rst](doc/signoff.rst).
 
 ### Release state
