@@ -502,7 +502,7 @@ scoreboard and the ready monitor run.
        trace (28,015 changes) equals the clean run. With copies b and c
        flipped the flag clears and the permit stays up through the model's
        trip, so the test fails with 17 errors
-     - ``make gl-e2e`` (also the last step of ``make gl-smoke``)
+     - ``make gl-smoke`` (its last step, which ``make gl-e2e`` runs alone)
    * - random initial state in the netlist block libraries
      - each library takes ``+verilator+rand+reset`` and the seed
      - a probe of the DMA library before reset read all zeros with

@@ -250,8 +250,8 @@ on main (commit c9f2276), and no layout row depends on it now.
 ### Gate-level checks
 
 The netlists of commit f89e734 pass the gate-level checks: the small one
-`make gl-reset`, `make gl-smoke` and `make gl-e2e`, and the default one `make
-gl-reset GL_BUILD=default`. The smoke and armed end-to-end tests run against
+`make gl-reset` and `make gl-smoke`, whose last step is the armed end-to-end
+test of `make gl-e2e`, and the default one `make gl-reset GL_BUILD=default`. The smoke and armed end-to-end tests run against
 the reference model with the ready monitor on. Single-copy upsets of voted
 flops in the netlist leave every output pin as it was, and the two-copy
 controls change the pins and fail the test. The figures are in
