@@ -510,6 +510,7 @@ scoreboard and the ready monitor run.
        seed and change with it for ``+2``. Only seed 1 is run
      - probe outside the suite, on the netlist of commit 3bc9706
 
-``make gl-smoke`` with ``gl-e2e`` took 20 min on eight cores shared with four to six
-layouts, with two block libraries built at once (``GL_BLOCK_LANES=2``). Most
-of that time is the build of the block libraries.
+``make gl-smoke`` with ``gl-e2e`` took 20 min on eight cores shared with four
+to six layouts, with two block libraries built at once
+(``GL_BLOCK_LANES=2``). Most of that time is the build of the block
+libraries.
