@@ -216,17 +216,18 @@ data 150 ps past the clock edge, and an input is taken to change no earlier
 than that, so the hold budget closes at the edge between two units.
 
 The default, small and large builds were synthesized whole at 3.0 ns on the
-RTL of commit f89e734, which has not changed since. The three ran at once on
-eight cores beside layouts and tests. The hold figures are taken with an
+RTL of commit f89e734, which has not changed since, and timed again with the
+current SDC by `make synth-sta`, which gave the same figures. The three
+syntheses ran at once on eight cores beside layouts and tests. The hold figures are taken with an
 ideal clock. Their worst paths end at the output ports, where the
 clock-to-output delay of a flop cannot meet the hold budget until layout adds
 hold buffers, so they are no check.
 
 | build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing setup endpoints | synthesis time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| default | f89e734 | 947,845 | 187,720 | 117,399 | 106 | +1,255 / +1,867 | -70 / -112 | none at WC or BC | 48 min, 2.2 GB | `make synth` |
-| small | f89e734 | 545,157 | 120,459 | 53,757 | 70 | +1,358 / +1,954 | -70 / -112 | none | 37 min, 1.3 GB | `make synth SYN_BUILD=small` |
-| large | f89e734 | 972,269 | 232,843 | 119,282 | 166 | +1,152 / +1,878 | -70 / -112 | none | 49 min, 2.3 GB | `make synth SYN_BUILD=large` |
+| default | f89e734 | 947,845 | 187,720 | 117,399 | 106 | +1,255 / +1,867 | -70 / -112 | none at WC or BC | 48 min, 2.2 GB | `make synth`, `make synth-sta` |
+| small | f89e734 | 545,157 | 120,459 | 53,757 | 70 | +1,358 / +1,954 | -70 / -112 | none | 37 min, 1.3 GB | `make synth SYN_BUILD=small`, `make synth-sta SYN_BUILD=small` |
+| large | f89e734 | 972,269 | 232,843 | 119,282 | 166 | +1,152 / +1,878 | -70 / -112 | none | 49 min, 2.3 GB | `make synth SYN_BUILD=large`, `make synth-sta SYN_BUILD=large` |
 
 The copy check of `make synth` finds three flops for every voted bit, and the
 voted copies of each netlist are counted in [doc/signoff.rst](doc/signoff.rst).
