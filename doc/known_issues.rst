@@ -9,20 +9,13 @@ here.
 Sign-off
 --------
 
-- 3 units of ``PNR_UNITS`` are not yet laid out with the current SDC,
-  whose minimum output delay of -5 % of the period gives every output port a
-  hold check: ``gq_pm_mem``, ``gq_sample_calc`` and ``gq_hist`` (small). Their clean layouts ran with the previous SDC only.
-  ``gq_hist`` (small) was started and stopped for time in its first detailed
-  routing pass (10 %, 9,851 violations), ``gq_pm_mem`` was stopped for time
-  in a later routing pass with 246 violations left, and ``gq_sample_calc``
-  (174 minutes in its earlier layout) was not started. Release 1.0 waits for
-  them.
 - The glue outside the laid-out units is in no layout (see Layout in
   doc/signoff.rst). Its timing is known from whole-block synthesis only,
   whose hold figures are no check (see Synthesis in the README).
-- ``gq_wstore_bank`` and ``gq_hist`` (small) need 12.8 GB and 11.7 GB in
-  detailed routing, so the two cannot be routed side by side in 24 GB of
-  memory without swap space on the disk.
+- ``gq_sample_calc``, ``gq_hist`` (small) and ``gq_wstore_bank`` need 11 to
+  12.5 GB each in detailed routing (see Layout in doc/signoff.rst), so no two
+  of them can be routed side by side in 24 GB of memory without swap space on
+  the disk.
 - The gate-level checks run the ``smoke`` and ``e2e_quench`` tests only, on
   the small netlist and seed 1. ``make gl-smoke
   GL_BUILD=default`` was stopped for time, because Verilator had not finished

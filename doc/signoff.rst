@@ -72,15 +72,22 @@ The glue outside the laid-out units is in no layout. It consists of
 ``gq_regs`` and ``gq_wregs`` outside their sub-units, the slice counter of
 ``gq_mac_array`` and the wiring of ``gq_top``.
 
-The table below holds the 27 units of ``PNR_UNITS`` that are laid out with
-this SDC and hold repair, each with every net routed, no router DRC violation
-and no negative slack at WC or BC. Every row was measured by the command in
-its last column, on the RTL of the commit in its RTL column. Between those
-commits and the current RTL only ``gq_dma``, ``gq_wstore`` and
-``gq_wstore_bank`` changed, and ``gq_dma`` and ``gq_wstore_bank`` were laid
-out on their current RTL, so every module of the table is laid out as it
-stands. The flow scripts are the current ones, and no row needed their
-fallback placement in ``syn/cts_hold.tcl``.
+The table below holds the 30 units of ``PNR_UNITS``, each with every net
+routed, no router DRC violation and no negative slack at WC or BC. Each unit
+was laid out by ``make pnr`` on the RTL of the commit in its layout RTL
+column, and every figure of its row was then measured on that layout by
+``make pnr-sta`` with the SDC of commit 35a6576, which is the current one.
+The layouts were made with the SDC of commit 2439234, whose launching clock
+carried its 22 ps of latency for hold as well, so their hold repair aimed at
+inputs that change 172 ps after the edge. Timed with the current SDC, the
+hold slack of an input path is 22 ps lower and every other figure is
+unchanged.
+
+Between the layout commits and the current RTL only ``gq_dma``,
+``gq_wstore`` and ``gq_wstore_bank`` changed, and ``gq_dma`` and
+``gq_wstore_bank`` were laid out on their current RTL, so every module of the
+table is laid out as it stands. The flow scripts are the current ones, and no
+row needed their fallback placement in ``syn/cts_hold.tcl``.
 
 .. list-table::
    :header-rows: 1
@@ -95,8 +102,8 @@ fallback placement in ``syn/cts_hold.tcl``.
      - DRC
      - setup WC / BC (ps)
      - hold WC / BC (ps)
-     - RTL
-     - command
+     - layout RTL
+     - commands
    * - ``gq_reset_sync``
      - default
      - 25
@@ -107,7 +114,7 @@ fallback placement in ``syn/cts_hold.tcl``.
      - +2,020 / +2,224
      - +71.9 / +19.1
      - 2439234
-     - ``make pnr PNR_UNIT=gq_reset_sync``
+     - ``make pnr PNR_UNIT=gq_reset_sync``, ``make pnr-sta PNR_UNIT=gq_reset_sync``
    * - ``gq_permit``
      - default
      - 196
@@ -116,9 +123,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +2,008 / +2,218
-     - +111 / +21.6
+     - +89.4 / +21.6
      - 2439234
-     - ``make pnr PNR_UNIT=gq_permit``
+     - ``make pnr PNR_UNIT=gq_permit``, ``make pnr-sta PNR_UNIT=gq_permit``
    * - ``gq_vote`` (utilization 15 % for 396 pins)
      - default
      - 495
@@ -127,9 +134,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,680 / +1,733
-     - +91.2 / +57.1
+     - +69.2 / +35.1
      - 2439234
-     - ``make pnr PNR_UNIT=gq_vote``
+     - ``make pnr PNR_UNIT=gq_vote``, ``make pnr-sta PNR_UNIT=gq_vote``
    * - ``gq_timebase``
      - default
      - 1,047
@@ -138,9 +145,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,992 / +2,212
-     - +92.2 / +11.3
+     - +70.2 / +11.3
      - 2439234
-     - ``make pnr PNR_UNIT=gq_timebase``
+     - ``make pnr PNR_UNIT=gq_timebase``, ``make pnr-sta PNR_UNIT=gq_timebase``
    * - ``gq_arm``
      - default
      - 1,652
@@ -149,9 +156,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,381 / +1,595
-     - +60.0 / +2.2
+     - +38.0 / +2.2
      - 2439234
-     - ``make pnr PNR_UNIT=gq_arm``
+     - ``make pnr PNR_UNIT=gq_arm``, ``make pnr-sta PNR_UNIT=gq_arm``
    * - ``gq_decide``
      - default
      - 2,165
@@ -160,9 +167,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,650 / +2,047
-     - +92.9 / +15.1
+     - +70.9 / +15.1
      - 2439234
-     - ``make pnr PNR_UNIT=gq_decide``
+     - ``make pnr PNR_UNIT=gq_decide``, ``make pnr-sta PNR_UNIT=gq_decide``
    * - ``gq_backstop`` (utilization 15 % for 879 pins)
      - default
      - 2,610
@@ -171,9 +178,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,347 / +1,935
-     - +104 / +14.5
+     - +82.5 / +14.5
      - 2439234
-     - ``make pnr PNR_UNIT=gq_backstop``
+     - ``make pnr PNR_UNIT=gq_backstop``, ``make pnr-sta PNR_UNIT=gq_backstop``
    * - ``gq_refill``
      - default
      - 1,906
@@ -182,9 +189,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,906 / +2,166
-     - +64.2 / +3.5
+     - +42.2 / +3.5
      - 2439234
-     - ``make pnr PNR_UNIT=gq_refill``
+     - ``make pnr PNR_UNIT=gq_refill``, ``make pnr-sta PNR_UNIT=gq_refill``
    * - ``gq_crc_walk``
      - default
      - 7,216
@@ -193,9 +200,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +2,011 / +2,209
-     - +29.5 / +5.0
+     - +7.5 / +5.0
      - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_crc_walk``
+     - ``make pnr PNR_UNIT=gq_crc_walk``, ``make pnr-sta PNR_UNIT=gq_crc_walk``
    * - ``gq_regs_bank``
      - default
      - 54
@@ -204,9 +211,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,637 / +1,713
-     - +22.0 / +20.5
+     - +0.0 / +0.0
      - 2439234
-     - ``make pnr PNR_UNIT=gq_regs_bank``
+     - ``make pnr PNR_UNIT=gq_regs_bank``, ``make pnr-sta PNR_UNIT=gq_regs_bank``
    * - ``gq_dma``
      - default
      - 11,232
@@ -214,10 +221,10 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 1,537.7
      - 0
      - 0
-     - +1,629 / +2,064
-     - +41.0 / +4.1
+     - +1,629 / +2,065
+     - +19.0 / +4.1
      - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_dma``
+     - ``make pnr PNR_UNIT=gq_dma``, ``make pnr-sta PNR_UNIT=gq_dma``
    * - ``gq_regs_cnt``
      - default
      - 8,002
@@ -226,9 +233,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +718 / +1,285
-     - +42.4 / +4.5
+     - +20.4 / +4.5
      - f89e734
-     - ``make pnr PNR_UNIT=gq_regs_cnt``
+     - ``make pnr PNR_UNIT=gq_regs_cnt``, ``make pnr-sta PNR_UNIT=gq_regs_cnt``
    * - ``gq_requant_lane``
      - default
      - 8,201
@@ -237,9 +244,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +933 / +1,706
-     - +61.0 / +11.9
+     - +39.0 / +11.9
      - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_requant_lane``
+     - ``make pnr PNR_UNIT=gq_requant_lane``, ``make pnr-sta PNR_UNIT=gq_requant_lane``
    * - ``gq_decimate``
      - default
      - 11,701
@@ -248,9 +255,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,560 / +2,028
-     - +42.6 / +4.2
+     - +20.6 / +4.2
      - f89e734
-     - ``make pnr PNR_UNIT=gq_decimate``
+     - ``make pnr PNR_UNIT=gq_decimate``, ``make pnr-sta PNR_UNIT=gq_decimate``
    * - ``gq_featmap``
      - default
      - 4,644
@@ -259,9 +266,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,290 / +1,880
-     - +37.8 / +5.6
+     - +15.8 / +5.6
      - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_featmap``
+     - ``make pnr PNR_UNIT=gq_featmap``, ``make pnr-sta PNR_UNIT=gq_featmap``
    * - ``gq_mac_row``
      - default
      - 5,121
@@ -270,9 +277,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,532 / +2,000
-     - +109 / +7.5
+     - +94.7 / +7.5
      - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_mac_row``
+     - ``make pnr PNR_UNIT=gq_mac_row``, ``make pnr-sta PNR_UNIT=gq_mac_row``
    * - ``gq_hist_ring`` (layer 5, 512 words per port)
      - default
      - 9,155
@@ -281,9 +288,20 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,263 / +1,837
-     - +53.9 / +12.1
+     - +31.9 / +12.1
      - f89e734
-     - ``make pnr PNR_UNIT=gq_hist_ring``
+     - ``make pnr PNR_UNIT=gq_hist_ring``, ``make pnr-sta PNR_UNIT=gq_hist_ring``
+   * - ``gq_pm_mem``
+     - default
+     - 8,966
+     - 10
+     - 8,057.3
+     - 0
+     - 0
+     - +1,330 / +1,895
+     - +9.3 / +6.5
+     - 317e3dc
+     - ``make pnr PNR_UNIT=gq_pm_mem``, ``make pnr-sta PNR_UNIT=gq_pm_mem``
    * - ``gq_wstore_bank``
      - default
      - 16,818
@@ -292,9 +310,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +881 / +1,326
-     - +62.5 / +11.0
+     - +57.5 / +11.0
      - f89e734
-     - ``make pnr PNR_UNIT=gq_wstore_bank``
+     - ``make pnr PNR_UNIT=gq_wstore_bank``, ``make pnr-sta PNR_UNIT=gq_wstore_bank``
    * - ``gq_hist_ring0``
      - default
      - 7,946
@@ -303,9 +321,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,302 / +1,882
-     - +44.5 / +2.8
+     - +22.5 / +2.8
      - f89e734
-     - ``make pnr PNR_UNIT=gq_hist_ring0``
+     - ``make pnr PNR_UNIT=gq_hist_ring0``, ``make pnr-sta PNR_UNIT=gq_hist_ring0``
    * - ``gq_seq``
      - default
      - 5,317
@@ -314,9 +332,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,632 / +1,712
-     - +22.0 / +0.8
+     - +0.0 / +0.0
      - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_seq``
+     - ``make pnr PNR_UNIT=gq_seq``, ``make pnr-sta PNR_UNIT=gq_seq``
    * - ``gq_outsched``
      - default
      - 804
@@ -327,7 +345,7 @@ fallback placement in ``syn/cts_hold.tcl``.
      - +1,437 / +1,627
      - +80.7 / +8.4
      - 2439234
-     - ``make pnr PNR_UNIT=gq_outsched``
+     - ``make pnr PNR_UNIT=gq_outsched``, ``make pnr-sta PNR_UNIT=gq_outsched``
    * - ``gq_ingest``
      - default
      - 14,271
@@ -335,10 +353,21 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 1,800.2
      - 0
      - 0
-     - +1,292 / +1,740
-     - +44.0 / +3.3
+     - +1,293 / +1,740
+     - +22.0 / +3.3
      - f89e734
-     - ``make pnr PNR_UNIT=gq_ingest``
+     - ``make pnr PNR_UNIT=gq_ingest``, ``make pnr-sta PNR_UNIT=gq_ingest``
+   * - ``gq_sample_calc``
+     - default
+     - 44,033
+     - 0
+     - 6,155.6
+     - 0
+     - 0
+     - +494 / +1,700
+     - +37.8 / +20.6
+     - 317e3dc
+     - ``make pnr PNR_UNIT=gq_sample_calc``, ``make pnr-sta PNR_UNIT=gq_sample_calc``
    * - ``gq_head``
      - default
      - 13,777
@@ -347,9 +376,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,056 / +1,787
-     - +39.4 / +4.5
+     - +17.4 / +4.5
      - f89e734
-     - ``make pnr PNR_UNIT=gq_head``
+     - ``make pnr PNR_UNIT=gq_head``, ``make pnr-sta PNR_UNIT=gq_head``
    * - ``gq_trip_fifo``
      - default
      - 15,106
@@ -358,9 +387,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +955 / +1,413
-     - +45.4 / +10.9
+     - +23.4 / +10.9
      - f89e734
-     - ``make pnr PNR_UNIT=gq_trip_fifo``
+     - ``make pnr PNR_UNIT=gq_trip_fifo``, ``make pnr-sta PNR_UNIT=gq_trip_fifo``
    * - ``gq_regs_cfg``
      - small
      - 24,209
@@ -369,9 +398,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +787 / +1,303
-     - +42.0 / +26.1
+     - +20.0 / +26.1
      - f89e734
-     - ``make pnr PNR_UNIT=gq_regs_cfg PNR_BUILD=small``
+     - ``make pnr PNR_UNIT=gq_regs_cfg PNR_BUILD=small``, ``make pnr-sta PNR_UNIT=gq_regs_cfg PNR_BUILD=small``
    * - ``gq_wregs_lane``
      - small
      - 9,296
@@ -380,9 +409,9 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +1,714 / +2,056
-     - +41.3 / +0.7
+     - +19.3 / +0.7
      - f89e734
-     - ``make pnr PNR_UNIT=gq_wregs_lane PNR_BUILD=small``
+     - ``make pnr PNR_UNIT=gq_wregs_lane PNR_BUILD=small``, ``make pnr-sta PNR_UNIT=gq_wregs_lane PNR_BUILD=small``
    * - ``gq_wregs_const``
      - small
      - 12,501
@@ -391,62 +420,36 @@ fallback placement in ``syn/cts_hold.tcl``.
      - 0
      - 0
      - +947 / +1,323
-     - +39.6 / +6.8
+     - +17.6 / +6.8
      - f89e734
-     - ``make pnr PNR_UNIT=gq_wregs_const PNR_BUILD=small``
+     - ``make pnr PNR_UNIT=gq_wregs_const PNR_BUILD=small``, ``make pnr-sta PNR_UNIT=gq_wregs_const PNR_BUILD=small``
+   * - ``gq_hist`` (no macros at this build)
+     - small
+     - 36,076
+     - 0
+     - 5,569.6
+     - 0
+     - 0
+     - +1,176 / +1,624
+     - +0.0 / +0.0
+     - 317e3dc
+     - ``make pnr PNR_UNIT=gq_hist PNR_BUILD=small``, ``make pnr-sta PNR_UNIT=gq_hist PNR_BUILD=small``
 
 Notes on the rows:
 
-- ``gq_wstore_bank`` was routed with three threads and needed about 11 GB in
-  detailed routing.
+- A hold slack of +0.0 in ``gq_regs_bank``, ``gq_seq`` and ``gq_hist`` is
+  that of an output wired straight from an input (``rg_bank_sel`` to
+  ``rg_bank_wr_bank``, ``hd_score`` to ``sq_dec_score``, ``sq_slot`` to
+  ``hs_feat_slot``). The input may change 150 ps after the edge and the
+  output must hold 150 ps past it, so the wire's delay is the whole margin.
+  In the block the wire only adds delay between a driving unit and a
+  receiving one, each of which meets its own side of the budget.
+- Detailed routing needed 12.5 GB for ``gq_sample_calc``, 11.6 GB for
+  ``gq_hist`` (small), 11.2 GB for ``gq_wstore_bank`` and 6.6 GB for
+  ``gq_pm_mem`` (the peak memory in the log of ``make pnr``).
 - ``gq_regs_cfg`` at the default build has 113,364 cells, about 34 GB by the
   memory rate observed in layout, so ``PNR_UNITS`` takes its one-cavity small
   build.
-
-The units below are not yet laid out with this SDC. Their layouts ran with
-the previous one, whose minimum output delay of +5 % of the period left no
-output port a hold check that could fail, on RTL that main's modules equal.
-They are clean under that SDC only, and each needs a new layout before a
-release. ``gq_hist`` (small) was started with this SDC and stopped for time in
-its first detailed routing pass (10 %, 9,851 violations), and ``gq_pm_mem`` in
-a later pass with 246 violations left. ``gq_sample_calc`` was not started.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 10 10 6 12 14 12 12
-
-   * - unit
-     - build
-     - cells
-     - macros
-     - area (um2)
-     - setup WC / BC (ps)
-     - hold WC / BC (ps)
-     - RTL
-   * - ``gq_pm_mem``
-     - default
-     - 8,303
-     - 10
-     - 8,009.0
-     - +1,307 / +1,886
-     - +12 / +3
-     - 99b782e
-   * - ``gq_sample_calc``
-     - default
-     - 43,699
-     - 0
-     - 6,130.9
-     - +517 / +1,692
-     - +52 / +23
-     - 1aab576
-   * - ``gq_hist`` (no macros at this build)
-     - small
-     - 35,748
-     - 0
-     - 5,545.5
-     - +1,170 / +1,650
-     - +63 / +27
-     - c781531
 
 ``make eqy-rename`` proves the rename-only changes of seven modules equal to
 the RTL of their earlier layouts. It passes on commit c9f2276, and no row

@@ -237,16 +237,11 @@ voted copies of each netlist are counted in [doc/signoff.rst](doc/signoff.rst).
 Every build is far past 40,000 cells, so `make pnr-all` lays out the units of
 the default build one at a time, and a unit past 40,000 cells as its
 sub-units. Hold is repaired after clock tree synthesis with a 20 ps margin
-(`syn/cts_hold.tcl`). With the current SDC 27 of the 30 units of `PNR_UNITS`
-are laid out with every net routed, no router DRC violation and no negative
-setup or hold slack at WC or BC at 3.0 ns, among them the two whose RTL
-changed, `gq_wstore_bank` and `gq_dma`. `gq_pm_mem`, `gq_sample_calc` and `gq_hist` (small) are laid out clean only
-with the previous SDC, whose minimum output delay of +5 % left no output
-port a hold check that could fail, and need a new layout. The glue outside
+(`syn/cts_hold.tcl`). All 30 units of `PNR_UNITS` are laid out with every net
+routed, no router DRC violation and no negative setup or hold slack at WC or
+BC at 3.0 ns, timed with the current SDC by `make pnr-sta`. The glue outside
 the laid-out units is in no layout. The figures, commands and RTL of every
-unit are in [doc/signoff.rst](doc/signoff.rst). `make eqy-rename`, which
-proved rename-only changes equal to the RTL of earlier layouts, still passes
-on main (commit c9f2276), and no layout row depends on it now.
+unit are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Gate-level checks
 
@@ -260,22 +255,32 @@ controls change the pins and fail the test. The figures are in
 
 ### Release state
 
-Release 1.0 is not claimed for this RTL. The weight bank now bounds how far
-its digest walk goes ahead of the scrubber, so that a double-bit error is
-flagged within a tick while the host loads a bank under a pending swap, the
-DMA status never reads a drain as neither running nor finished, and the SDC
-gives every output port driven by a flop a hold check that can fail. The three
-builds synthesize whole at 3.0 ns with no failing setup endpoint, and the
-small netlist passes the gate-level checks on this RTL, but three units still
-need their layout with the current SDC (see Layout). The glue outside the
-laid-out units is timed by whole-block synthesis only. The weaknesses that
-remain are listed in the known issues. Two of them miss a requirement in a
-corner, both with a stream faster than the specified 2 MS/s. A stream that
-keeps the evaluations back to back can put the loads of two evaluations into
-one scrub pass of the active weight bank, so a double-bit error past the image
-can be flagged after the tick (1,433 cycles in `c5_32_5`). In the large build
-a trigger in the first 1,100 cycles after reset can decide more than 800
-cycles after its tick while the block cannot yet be armed.
+Release 1.0 is not claimed for this RTL, because a double-bit error in a
+weight bank can still be flagged after the tick at the specified 2 MS/s.
+When the host raises `SKEW_LIMIT` and a cavity stops sending, two evaluations
+can start as little as 1,332 - `SKEW_LIMIT` cycles apart. With a walk of the
+active bank their loads and the walk's 256 reads fall into one scrub pass,
+and an error past the image is flagged up to 1,476 cycles after it is planted
+in the large build and 1,335 in the default build (unit tests `wstore_skew`
+and `wstore_large_skew`, known failures). The block has disarmed by then
+through the stale fault, so only the report of the error is late. The bound
+on the walk's lead over the scrubber has been attempted twice, and a third
+attempt needs a new layout of `gq_wstore_bank`.
+
+The rest of the release is in place. The weight bank flags a double-bit error
+within a tick while the host loads a bank under a pending swap, the DMA
+status never reads a drain as neither running nor finished, and the SDC gives
+every output driven by a flop a hold check that can fail, with a hold budget
+that closes at the edge between two units. The three builds synthesize whole
+at 3.0 ns with no failing setup endpoint, every unit of `PNR_UNITS` is laid
+out clean, and the netlists pass the gate-level checks. Two more weaknesses
+miss a requirement in a corner, both with a stream faster than the specified
+2 MS/s. A stream that keeps the evaluations back to back can put the loads of
+two evaluations into one scrub pass of the active weight bank, so a
+double-bit error past the image can be flagged after the tick (1,433 cycles in
+`c5_32_5`, by computation). In the large build a trigger in the first 1,100
+cycles after reset can decide more than 800 cycles after its tick while the
+block cannot yet be armed.
 
 ## Known issues
 
