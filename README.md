@@ -263,9 +263,9 @@ active bank their loads and the walk's 256 reads fall into one scrub pass,
 and an error past the image is flagged up to 1,476 cycles after it is planted
 in the large build and 1,335 in the default build (unit tests `wstore_skew`
 and `wstore_large_skew`, known failures). The block has disarmed by then
-through the stale fault, so only the report of the error is late. The bound
-on the walk's lead over the scrubber has been attempted twice, and a third
-attempt needs a new layout of `gq_wstore_bank`.
+through the stale fault, so only the report of the error is late. A mend
+bounds the walk's lead over the scrubber again, which changes
+`gq_wstore_bank` and needs a new layout of it.
 
 The rest of the release is in place. The weight bank flags a double-bit error
 within a tick while the host loads a bank under a pending swap, the DMA
