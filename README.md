@@ -175,9 +175,9 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 
 Every figure names the make target that measured it, and the targets are the
 requirements' figures. The figures of the CI targets come from a `.ci/run` of
-commit af0ac65 on eight cores, and the RTL and tests have not changed since.
-Every check of that run passed, with `default.cav_reenable` failing as
-listed in `KNOWN_FAIL`.
+commit 630a8ea on eight cores, and the RTL and tests have not changed since.
+Every check of that run passed, with `default.cav_reenable`, `wstore_skew`
+and `wstore_large_skew` failing as listed in `KNOWN_FAIL`.
 
 ### Targets
 
@@ -200,7 +200,7 @@ listed in `KNOWN_FAIL`.
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
 | line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 91 runs (the unit tests and the default build, without the known failure) | `make coverage` |
 | mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). 30 killed and `m11` proved equivalent with eqy, none waived. 13 rows were applied at the new line of their statement | `make mutants` |
-| CI command, eight cores | half an hour | 985 s, beside two niced layouts for most of the run. `make test coverage` took 730 s, the lint, elab, formal and model group 985 s (the `seq` proof and its cover tasks are the longest) and `make mutants` 845 s | `.ci/run` |
+| CI command, eight cores | half an hour | 1,135 s. `make test coverage` took 879 s, the lint, elab, formal and model group 1,135 s (the `seq` proof and its cover tasks are the longest) and `make mutants` 965 s | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
 measured figures under Specified cases in
