@@ -999,7 +999,7 @@ Unit tests
        of disagreeing copies at the next edge.
    * - ``wregs``
      - Double-buffered layer register loads.
-   * - ``wstore``, ``wstore_large``
+   * - ``wstore``, ``wstore_large``, ``wstore_skew``, ``wstore_large_skew``
      - Weight banks, host port, layer loads, CRC walk and scrub passes. Host
        writes meet a scrub correction of the same row at its grant, at its
        read and while its write-back waits for the port. The host data must
@@ -1029,6 +1029,11 @@ Unit tests
        budget, so there the walks of the tick and restart cases are bounded
        by the checker's two ticks instead of one. The specification leaves
        the length of a walk free.
+
+       ``wstore_skew`` and ``wstore_large_skew`` run the second case with the
+       first trigger late by a raised ``SKEW_LIMIT`` (600 cycles at the
+       default sizes and 400 at the large), so the two evaluations start 732
+       and 932 cycles apart. Both fail and are in ``KNOWN_FAIL``.
 
 Deadline monitor checker
 ------------------------
