@@ -25,6 +25,7 @@
 #define PORT_LOG 64     /* beats transferred and s_axis_tready seen, kept by cycle */
 #define EXIT_LOG 1024   /* beats taken from the slice, for gqm_slice_exit */
 #define READ_LATENCY 41 /* an evaluation that does not wait takes cavity 0's features */
+#define START_LATENCY 39 /* start of an evaluation on a free network */
 
 /* trip causes, as in REC0 6:4 */
 #define TRIP_NET 0x1
@@ -122,6 +123,25 @@ struct evaluation {
     uint32_t index;                  /* t of the network */
     int flushed;                     /* recovered at the stall bound before its read ended */
     int bank;
+    long long start_cycle;
+    long long end_cycle; /* the edge that ends this cycle ends the evaluation */
+    uint8_t broken;      /* cavities whose count it leaves at 0, after a break before its end */
+};
+
+/* LATENCY TABLE */
+struct latency_row {
+    int n_cav;
+    int n_ch;
+    int n_layers;
+    int first_decision; /* decision latency of cavity 0 on a free network */
+    int held_start;     /* start of a trigger held over the init pass, from cycle 1 after reset */
+    int waiting_start;  /* start of a waiting evaluation after the cycle of the end before it */
+};
+
+static const struct latency_row latency_rows[] = {
+    {8, 32, 6, 493, 599, 85},  {1, 16, 4, 115, 555, 41}, {8, 32, 8, 687, 1111, 85}, {3, 16, 8, 191, 811, 41},
+    {5, 32, 5, 276, 599, 85},  {2, 16, 7, 172, 555, 41}, {8, 16, 6, 179, 555, 41},  {4, 32, 4, 205, 599, 85},
+    {6, 16, 5, 134, 555, 41},  {7, 32, 7, 526, 983, 85},
 };
 
 struct withhold {
@@ -256,6 +276,12 @@ struct model {
     uint32_t refill_before[GQ_MAX_CAV]; /* count before that restart */
     long long write_break[GQ_MAX_CAV]; /* latest NORM or CAL write */
     int refill_free; /* ARM_STATUS bit 9 of the latest swap is free */
+    int refill_next; /* oldest evaluation whose refill step is still to come */
+
+    /* schedule timing */
+    struct latency_row latency;
+    int have_latency;
+    long long last_end; /* end cycle of the latest evaluation, or NEVER */
 
     /* arm monitor */
     int armed; /* after the latest edge the model has taken */
@@ -569,6 +595,7 @@ static void mark_evaluations(long long cycle, uint32_t flag)
     }
 }
 
+/* The restart takes effect at the edge that ends the cycle given. */
 static void refill_restart(int cav, long long cycle)
 {
     if (model->refill_restart_cycle[cav] != cycle)
@@ -577,6 +604,18 @@ static void refill_restart(int cav, long long cycle)
     model->refill[cav] = 0;
     model->last_refill_restart = cycle;
     mark_evaluations(cycle, GQM_FLAG_REFILL_FREE);
+}
+
+/* A fault or a NORM or CAL write breaks the history, so every evaluation that ends at or after
+   the edge of the restart leaves the count at 0. */
+static void refill_break(int cav, long long cycle)
+{
+    int k;
+
+    for (k = model->refill_next; k < model->eval_count; k++)
+        if (model->evals[k].end_cycle >= cycle)
+            model->evals[k].broken |= (uint8_t)(1u << cav);
+    refill_restart(cav, cycle);
 }
 
 /* TRIPS */
@@ -910,6 +949,43 @@ static void fault_status(int cav, int kind, long long edge)
     at_edge(edge, &model->irq_status, 1u << 1, NULL);
 }
 
+/* Evaluations that ended at edges before the cycle take their refill steps, and their tick
+   records the timestamp of the end cycle. A restart at the same edge wins. A restart already
+   logged for a later edge leaves the count at 0, and the step goes to the count before it,
+   which a swap at an earlier edge still sees. */
+static void end_evaluations(long long before)
+{
+    while (model->refill_next < model->eval_count && model->evals[model->refill_next].end_cycle < before) {
+        struct evaluation *eval = &model->evals[model->refill_next];
+        uint8_t counted = eval->valid_mask & (uint8_t)~eval->broken;
+        uint64_t time;
+        uint32_t offset;
+        int c;
+
+        for (c = 0; c < model->config.n_cav; c++) {
+            uint32_t *count = &model->refill[c];
+
+            if (model->refill_restart_cycle[c] == eval->end_cycle)
+                continue;
+            if (model->refill_restart_cycle[c] > eval->end_cycle)
+                count = &model->refill_before[c];
+            if (!((counted >> c) & 1))
+                *count = 0;
+            else if (*count < (uint32_t)model->config.rf)
+                (*count)++;
+        }
+
+        timestamp_in(eval->end_cycle, &time, &offset);
+        eval->tick[0] = (uint32_t)time;
+        eval->tick[1] = (uint32_t)(time >> 32);
+        eval->tick[2] = (eval->tick[2] & ~0xFFFFu) | offset;
+        eval->tick_mask[0] = 0xFFFFFFFFu;
+        eval->tick_mask[1] = 0xFFFFFFFFu;
+        eval->tick_mask[2] |= 0xFFFFu;
+        model->refill_next++;
+    }
+}
+
 /* Applies the changes of every edge before the cycle. A W1C or counter clear made at the
    same edge has been applied already, so the event wins. */
 static void settle_edges(long long before)
@@ -930,6 +1006,7 @@ static void settle_edges(long long before)
             counter_add(change->counter, 1, change->edge);
     }
     model->edge_count = kept;
+    end_evaluations(before);
 }
 
 static void stream_fault(int cav, int kind, long long cycle)
@@ -941,13 +1018,10 @@ static void stream_fault(int cav, int kind, long long cycle)
     stream->synced = 0;
     stream->in_window = 0;
 
-    /* A window completed before the fault and not yet triggered is invalid. An
-       evaluation already triggered has taken its increment, which the restart
-       undoes, as the count must read 0 after an evaluation that ends after the
-       fault. */
+    /* A window completed before the fault and not yet triggered is invalid. */
     if (stream->pending)
         stream->pending_invalid = 1;
-    refill_restart(cav, cycle + 1);
+    refill_break(cav, cycle + 1);
 
     fault_status(cav, kind, cycle + 1);
     disarm(GQ_CAUSE_STREAM_BIT, cycle);
@@ -1205,6 +1279,40 @@ static void decide(int cav, int score, long long cycle)
         set_trip(cav, TRIP_NET, cycle, cycle);
 }
 
+/* PN, the window period of a hidden layer */
+static int decision_period(void)
+{
+    int lanes = 3 * model->config.n_ch / model->config.n_lane;
+    int channels = model->config.n_ch / 8;
+
+    return lanes > channels ? lanes : channels;
+}
+
+/* An evaluation starts at latency 39 on a free network, in the held start cycle after reset, or
+   the waiting start after the cycle in which the evaluation ahead of it ended, whichever is
+   latest. It ends at the edge that ends the cycle after its last decision. */
+static void schedule(struct evaluation *eval)
+{
+    const struct latency_row *row = &model->latency;
+    long long start = eval->ref_cycle + START_LATENCY;
+    long long held = model->reset_cycle + row->held_start - 1;
+
+    if (!model->have_latency) {
+        note_error("no latency figures for this build");
+        eval->start_cycle = start;
+        eval->end_cycle = start;
+        return;
+    }
+    if (start < held)
+        start = held;
+    if (model->last_end != NEVER && start < model->last_end + row->waiting_start)
+        start = model->last_end + row->waiting_start;
+    eval->start_cycle = start;
+    eval->end_cycle = start + row->first_decision - START_LATENCY +
+                      (long long)(model->config.n_cav - 1) * decision_period() + 1;
+    model->last_end = eval->end_cycle;
+}
+
 static void evaluate(long long cycle)
 {
     struct evaluation *eval;
@@ -1226,6 +1334,7 @@ static void evaluate(long long cycle)
     eval->ref_cycle = cycle;
     eval->index = model->eval_index;
     eval->bank = model->active_bank;
+    schedule(eval);
     for (c = 0; c < model->withhold_count;) {
         if (model->withholds[c].index == model->eval_count) {
             eval->withheld |= (uint8_t)(1u << model->withholds[c].cav);
@@ -1257,7 +1366,7 @@ static void evaluate(long long cycle)
     model->eval_index++;
     model->eval_count++;
 
-    /* decisions and refill */
+    /* decisions */
     model->deciding = 1;
     for (c = 0; c < model->config.n_cav; c++) {
         int withheld = (eval->withheld >> c) & 1;
@@ -1269,12 +1378,6 @@ static void evaluate(long long cycle)
             decide(c, eval->scores[c], cycle);
         if (network_alarm(c))
             eval->flags |= 1u << (GQM_FLAG_ALARM_LSB + c);
-        if ((eval->valid_mask >> c) & 1) {
-            if (model->refill[c] < (uint32_t)model->config.rf)
-                model->refill[c]++;
-        } else {
-            model->refill[c] = 0;
-        }
     }
     model->deciding = 0;
     counter_add(counter_at(GQ_R_EVAL_COUNT), 1, cycle);
@@ -1430,6 +1533,12 @@ void gqm_reset(int n_cav, int n_ch, int n_layers, long long cycle)
 
     model->now = cycle;
     model->reset_cycle = cycle;
+    model->last_end = NEVER;
+    for (j = 0; j < (int)(sizeof(latency_rows) / sizeof(latency_rows[0])); j++)
+        if (latency_rows[j].n_cav == n_cav && latency_rows[j].n_ch == n_ch && latency_rows[j].n_layers == n_layers) {
+            model->latency = latency_rows[j];
+            model->have_latency = 1;
+        }
     model->stale_limit = 400;
     model->skew_limit = 192;
     model->deadline = 784;
@@ -1769,7 +1878,7 @@ int gqm_apb_write(int addr_in, int data_in, long long cycle)
         default:
             *reg = data & mask;
             if (norm_or_cal) {
-                refill_restart(cav, cycle);
+                refill_break(cav, cycle);
                 invalidate_windows(cav);
                 model->write_break[cav] = cycle;
                 zero_closed_window(cav, cycle);
@@ -2221,6 +2330,24 @@ void gqm_deadline_miss(long long cycle)
     raise_miss(owner, cycle, 1);
 }
 
+/* For a build outside the Latency table, such as the self-test's, figures chosen by the caller. */
+void gqm_latency(int first_decision, int held_start, int waiting_start)
+{
+    if (!model)
+        return;
+    if (model->eval_count) {
+        note_error("latency figures given after a trigger");
+        return;
+    }
+    model->latency.n_cav = model->config.n_cav;
+    model->latency.n_ch = model->config.n_ch;
+    model->latency.n_layers = model->config.n_layers;
+    model->latency.first_decision = first_decision;
+    model->latency.held_start = held_start;
+    model->latency.waiting_start = waiting_start;
+    model->have_latency = 1;
+}
+
 void gqm_withhold(int index, int cav)
 {
     if (!model)
@@ -2236,14 +2363,24 @@ void gqm_withhold(int index, int cav)
 }
 
 /* A schedule error counts, interrupts and disarms at the edge that ends the cycle after the
-   failing one, and restarts the refill count of the cavity the schedule names. */
+   failing one. It restarts the refill count of the cavity the schedule names at that edge, and
+   the evaluation in progress leaves that count at 0 when it ends. */
 void gqm_schedule_error(long long cycle, int cav)
 {
+    int k;
+
     if (!enter(cycle))
         return;
     at_edge(cycle + 1, &model->irq_status, 1u << 3, counter_at(GQ_R_SCHED_ERR));
-    if (cav >= 0 && cav < model->config.n_cav)
-        refill_restart(cav, cycle);
+    if (cav >= 0 && cav < model->config.n_cav) {
+        for (k = model->refill_next; k < model->eval_count; k++) {
+            struct evaluation *eval = &model->evals[k];
+
+            if (eval->start_cycle <= cycle && eval->end_cycle >= cycle)
+                eval->broken |= (uint8_t)(1u << cav);
+        }
+        refill_restart(cav, cycle + 1);
+    }
     disarm(GQ_CAUSE_ECC_BIT, cycle);
 }
 
@@ -2530,7 +2667,7 @@ static void recover(long long cycle)
         stream->synced = 0;
         stream->in_window = 0;
         stream->pending = 0;
-        refill_restart(c, cycle + 1);
+        refill_break(c, cycle + 1);
         fault_status(c, GQ_FLT_STALE_BIT, cycle + 1);
     }
     if (any)
@@ -2883,7 +3020,7 @@ int gqm_apb_read(int addr_in, long long cycle, int *data_out, int *mask_out)
             data = model->fault_cause[cav].value;
         else if (addr < GQ_R_SCORE0) {
             data = model->refill[cav];
-            if (near_trigger(cycle) || cycle <= model->last_refill_restart + (long long)model->deadline)
+            if (cycle <= model->last_refill_restart + (long long)model->deadline)
                 mask = 0;
         } else {
             data = (uint32_t)model->score[cav] & 0xFFu;
@@ -3091,6 +3228,13 @@ int gqm_eval_get(int index, long long *ref_cycle, int *valid_mask, long long *fe
     }
     *flags = (int)eval->flags;
     return 0;
+}
+
+long long gqm_eval_end(int index)
+{
+    if (!model || index < 0 || index >= model->eval_count)
+        return -1;
+    return model->evals[index].end_cycle;
 }
 
 int gqm_trip_count(void)

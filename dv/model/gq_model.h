@@ -23,6 +23,7 @@ void gqm_tick(long long cycle, long long tm_time);
 int gqm_swap_effect(long long cycle);
 void gqm_uncorrectable(long long cycle, int memory, int cav_mask);
 void gqm_deadline_miss(long long cycle);
+void gqm_latency(int first_decision, int held_start, int waiting_start);
 void gqm_withhold(int index, int cav);
 void gqm_schedule_error(long long cycle, int cav);
 int gqm_beat(long long cycle, int valid, int seq, int cav, int last, int ready);
@@ -36,6 +37,7 @@ int gqm_eval_decided(int index, int *scores);
 int gqm_eval_get(int index, long long *ref_cycle, int *valid_mask, long long *features, int *scores,
                  int *flags);
 int gqm_eval_missed(int index);
+long long gqm_eval_end(int index);
 int gqm_tready(long long cycle, int valid, int seq, long long *detail);
 int gqm_trip_count(void);
 int gqm_trip_get(int index, int *rec, long long *cycle);

@@ -103,6 +103,11 @@ import "DPI-C" function void gqm_uncorrectable(
   int cav_mask
 );
 import "DPI-C" function void gqm_deadline_miss(longint cycle);
+import "DPI-C" function void gqm_latency(
+  int first_decision,
+  int held_start,
+  int waiting_start
+);
 import "DPI-C" function void gqm_withhold(
   int index,
   int cav
@@ -153,6 +158,7 @@ import "DPI-C" function int gqm_eval_get(
   output int flags
 );
 import "DPI-C" function int gqm_eval_missed(int index);
+import "DPI-C" function longint gqm_eval_end(int index);
 // detail: why, holding window, its evaluation, reference cycle, latest release
 import "DPI-C" function int gqm_tready(
   longint cycle,

@@ -72,6 +72,23 @@ static void advance(long long cycle)
     gqm_advance(cycle);
 }
 
+/* The Latency table covers the shipped builds only, so the two-cavity builds of these cases get
+   short figures of their own. An evaluation then ends within the 150 cycles that follow the
+   closing samples of a window. */
+static void reset_two_cavities(int n_ch, int n_layers, long long cycle)
+{
+    gqm_reset(2, n_ch, n_layers, cycle);
+    gqm_latency(100, n_ch == 16 ? 555 : 599, n_ch == 16 ? 41 : 85);
+}
+
+/* Lets the latest evaluation end, so that its refill step is taken. */
+static void let_end(void)
+{
+    long long end = gqm_eval_end(gqm_eval_count() - 1);
+
+    advance(end >= now ? end + 1 : now);
+}
+
 static void authorized_clear(uint32_t mask)
 {
     apb(GQ_R_CLEAR_KEY, 0xC1EA5AFEu);
@@ -330,8 +347,9 @@ static void test_stream(void)
     test_check((apb_read(GQ_R_IRQ_STATUS) & 2u) != 0, "IRQ_STATUS.STREAM");
     gqm_eval_get(1, &ref_cycle, &valid, features, scores, &flags);
     test_check(valid == 0x0B && features[2] == 0, "faulted cavity evaluates zero features");
-    test_check(gqm_refill(2) == 0 && gqm_refill(0) == 2, "refill counts");
+    test_check(gqm_refill(2) == 0 && gqm_refill(0) == 1, "refill step of the gap window not yet taken");
     send_window(&source, 0x0F, -1, -1);
+    test_check(gqm_refill(2) == 0 && gqm_refill(0) == 2, "refill counts after the gap window");
     gqm_eval_get(2, &ref_cycle, &valid, features, scores, &flags);
     test_check(valid == 0x0F, "cavity resynchronizes on the next window");
 
@@ -536,6 +554,7 @@ static void test_end_to_end(void)
     }
     test_check(feature_errors == 0, "features match the per-sample reference");
     test_check(score_errors == 0, "scores match the direct network");
+    let_end();
     test_check(gqm_refill(3) == 30, "refill counts valid windows");
     for (c = 0; c < 8; c++)
         free(network[c].x);
@@ -606,7 +625,7 @@ static void test_arming(void)
 
     /* constant score 50 from a head bias alone */
     now = 0;
-    gqm_reset(2, 16, 4, now);
+    reset_two_cavities(16, 4, now);
     gq_net_config(&config, 2, 16, 4);
     memset(&weights, 0, sizeof(weights));
     weights.head_bias = 50;
@@ -630,6 +649,7 @@ static void test_arming(void)
 
     memset(&source, 0, sizeof(source));
     feed_windows(&source, 0x3, 31);
+    let_end();
     test_check(gqm_refill(0) == 31 && gqm_refill(1) == 31, "refill reaches RF");
     feed_windows(&source, 0x3, 2);
     test_check(gqm_refill(0) == 31, "refill saturates at RF");
@@ -931,11 +951,12 @@ static void test_review_rules(void)
     int k;
 
     now = 0;
-    gqm_reset(2, 16, 4, now);
+    reset_two_cavities(16, 4, now);
     apb(GQ_R_CAV_EN, 0x3);
     apb(GQ_R_DIGEST, (uint32_t)gqm_digest(0));
     memset(&source, 0, sizeof(source));
     feed_windows(&source, 0x3, 31);
+    let_end();
     test_check(gqm_refill(0) == 31 && gqm_refill(1) == 31, "refill complete before the faults");
 
     /* gap restarts the count at once */
@@ -943,6 +964,7 @@ static void test_review_rules(void)
     test_check(gqm_refill(0) == 0 && gqm_refill(1) == 31 && (apb_read(GQ_R_FAULT_CAUSE0) & 1u),
                "gap restarts the cavity's refill");
     feed_windows(&source, 0x3, 1);
+    let_end();
     test_check(gqm_refill(0) == 1, "the cavity counts again from its next complete window");
 
     /* fault after the cavity completed the window, before the trigger */
@@ -960,12 +982,13 @@ static void test_review_rules(void)
     test_check(gqm_eval_count() == count + 1 && valid == 0x2 && gqm_refill(0) == 0 && gqm_refill(1) == 31,
                "window completed before a fault is not valid at a later trigger");
 
-    /* fault after the trigger leaves the count at 0 */
+    /* fault after the end of the evaluation restarts the count */
     source.seq = (uint16_t)(base + 8);
     feed_windows(&source, 0x3, 2);
+    let_end();
     test_check(gqm_refill(0) == 2 && gqm_refill(1) == 31, "counts before the late fault");
     sample_at(now + 2, 1, source.seq + 3);
-    test_check(gqm_refill(1) == 0, "fault after the trigger restarts the count");
+    test_check(gqm_refill(1) == 0, "fault after the evaluation restarts the count");
 
     /* CAV_EN release triggers in the cycle after the write */
     base = source.seq;
@@ -1098,15 +1121,16 @@ static void test_write_breaks(void)
     int cal = GQ_R_CAL0 + 16 + 8;
 
     now = 0;
-    gqm_reset(2, 16, 4, now);
+    reset_two_cavities(16, 4, now);
     apb(GQ_R_CAV_EN, 0x3);
     apb(GQ_R_SKEW_LIMIT, 2000);
     memset(&source, 0, sizeof(source));
     feed_windows(&source, 0x3, 31);
+    let_end();
     test_check(gqm_refill(0) == 31 && gqm_refill(1) == 31, "refill complete before the writes");
 
-    /* Two evaluations triggered before the write, the second one still queued in the block,
-       both end after it and leave the count at 0. */
+    /* Two windows trigger before the write. The second evaluation ends after it and leaves the
+       count at 0. */
     last = window_with_write(&source, now, -1, 0, 0, 0);
     last = window_with_write(&source, last + 120, -1, 0, 0, 0);
     gqm_apb_write(norm, 0, last + 8);
@@ -1116,18 +1140,21 @@ static void test_write_breaks(void)
     gqm_apb_read(GQ_R_REFILL0 + 4, last + 8 + 802, &data, &mask);
     test_check(data == 31 && mask == -1, "the other cavity keeps its count");
     window_with_write(&source, last + 900, -1, 0, 0, 0);
+    let_end();
     test_check(latest_valid() == 0x3 && gqm_refill(0) == 1, "a window from sample 0 after the write counts");
 
     /* write completing in the trigger reference cycle */
     window_with_write(&source, now + SAMPLE_CYCLES, 7, 1, norm, 0);
     test_check(latest_valid() == 0x2 && gqm_refill(0) == 0, "NORM write in the trigger reference cycle");
     window_with_write(&source, now + SAMPLE_CYCLES, -1, 0, 0, 0);
+    let_end();
     test_check(latest_valid() == 0x3 && gqm_refill(0) == 1, "the next window counts again");
 
     /* CAL write in the cycle of sample 0, and one cycle before it */
     window_with_write(&source, now + SAMPLE_CYCLES, 0, 1, cal, 0);
     test_check(latest_valid() == 0x1 && gqm_refill(1) == 0, "CAL write in the cycle of sample 0 breaks its window");
     window_with_write(&source, now + SAMPLE_CYCLES, 0, 1, cal, 1);
+    let_end();
     test_check(latest_valid() == 0x3 && gqm_refill(1) == 1, "CAL write one cycle before sample 0");
 
     /* a write up to 33 cycles after the closing sample zeroes the window, also after its trigger */
@@ -1169,7 +1196,7 @@ static int order_case(long long access, long long done, uint32_t command, long l
     int refused;
 
     now = 0;
-    gqm_reset(2, 16, 4, now);
+    reset_two_cavities(16, 4, now);
     apb(GQ_R_CAV_EN, 0x3);
     apb(GQ_R_BANK_DATA0, 0x12345678u);
     apb(GQ_R_BANK_ADDR, 1u << GQ_BANK_ADDR_BANK | 5u << GQ_BANK_ADDR_ROW_LSB);
@@ -1205,6 +1232,70 @@ static void test_init_done(void)
     }
 }
 
+/* END OF AN EVALUATION */
+
+/* Samples 0 to 7 of cavities 0 and 1 from the cycle given, four cycles apart, and the
+   reference cycle of the window. */
+static long long quick_window(long long start, int base)
+{
+    int k;
+
+    for (k = 0; k < 8; k++) {
+        sample_at(start + 4 * k, 0, base + k);
+        sample_at(start + 4 * k + 2, 1, base + k);
+    }
+    return now;
+}
+
+static void test_evaluation_end(void)
+{
+    long long held;
+    long long waiting;
+    long long free_ref;
+    long long end;
+    int data;
+    int mask;
+
+    /* held over the init pass, waiting behind it, and on a free network (default build) */
+    now = 0;
+    gqm_reset(8, 32, 6, now);
+    apb(GQ_R_SKEW_LIMIT, 2000);
+    apb(GQ_R_CAV_EN, 0x3);
+    held = quick_window(20, 0);
+    waiting = quick_window(100, 8);
+    test_check(gqm_eval_count() == 2 && held < 560 && waiting < 1137, "two windows before the held start");
+    test_check(gqm_eval_end(0) == 598 + 493 - 39 + 7 * 12 + 1, "held trigger starts in cycle 599 after reset");
+    test_check(gqm_eval_end(1) == gqm_eval_end(0) + 85 + 493 - 39 + 7 * 12 + 1,
+               "waiting evaluation starts 85 cycles after the end before it");
+
+    /* REFILL takes the step at the edge that ends the end cycle */
+    end = gqm_eval_end(0);
+    gqm_apb_read(GQ_R_REFILL0, end, &data, &mask);
+    test_check(data == 0 && mask == -1, "REFILL before the end of the first evaluation");
+    gqm_apb_read(GQ_R_REFILL0, end + 1, &data, &mask);
+    test_check(data == 1 && mask == -1, "REFILL after the end of the first evaluation");
+    gqm_apb_read(GQ_R_REFILL0 + 4, gqm_eval_end(1) + 1, &data, &mask);
+    test_check(data == 2 && mask == -1, "REFILL after the waiting evaluation");
+
+    free_ref = quick_window(3000, 16);
+    test_check(gqm_eval_end(2) == free_ref + 493 + 7 * 12 + 1, "last decision at latency 577 on a free network");
+
+    /* An enable while the evaluation runs is no break, so the evaluation counts at its end. A
+       NORM write is a break, so the evaluation leaves the count at 0. */
+    end = gqm_eval_end(2);
+    write_at(GQ_R_CAV_EN, 0x1, free_ref + 60);
+    write_at(GQ_R_CAV_EN, 0x3, free_ref + 100);
+    write_at(GQ_R_NORM0, 0, free_ref + 200);
+    test_check(gqm_refill(0) == 0 && gqm_refill(1) == 0, "the enable and the write restart the counts");
+    gqm_apb_read(GQ_R_REFILL0 + 4, end, &data, &mask);
+    test_check(data == 0, "REFILL of the enabled cavity in the end cycle");
+    gqm_apb_read(GQ_R_REFILL0 + 4, end + 1, &data, &mask);
+    test_check(data == 1, "the evaluation running at the enable counts at its end");
+    gqm_apb_read(GQ_R_REFILL0, end + 3, &data, &mask);
+    test_check(data == 0, "the evaluation running at the NORM write leaves the count at 0");
+    test_check(gqm_error()[0] == 0, "no API misuse in the evaluation end test");
+}
+
 static void test_bank_order(void)
 {
     uint32_t before;
@@ -1223,7 +1314,7 @@ static void test_bank_order(void)
 
     /* ARM_STATUS bit 4 in the two cycles after the write's edge */
     now = 0;
-    gqm_reset(2, 16, 4, now);
+    reset_two_cavities(16, 4, now);
     apb(GQ_R_BANK_ADDR, 1u << GQ_BANK_ADDR_BANK);
     apb(GQ_R_SWAP, 1);
     gqm_bank_access(194, 1);
@@ -1283,7 +1374,7 @@ static void test_event_edges(void)
     long long cycle;
 
     now = 0;
-    gqm_reset(2, 16, 4, now);
+    reset_two_cavities(16, 4, now);
     apb(GQ_R_CAV_EN, 0x3);
     apb(GQ_R_DIGEST, (uint32_t)gqm_digest(0));
     memset(&source, 0, sizeof(source));
@@ -1372,7 +1463,7 @@ static uint32_t skew_case(long long close, uint16_t window, int resync)
     int k;
 
     now = 0;
-    gqm_reset(2, 16, 4, now);
+    reset_two_cavities(16, 4, now);
     apb(GQ_R_CAV_EN, 0x3);
     for (k = 0; k < 8; k++) {
         sample_at(10 + 20 * k, 0, 8 + k);
@@ -1423,7 +1514,7 @@ static void test_decisions(void)
 
     /* constant score 50 from a head bias alone */
     now = 0;
-    gqm_reset(2, 16, 4, now);
+    reset_two_cavities(16, 4, now);
     gq_net_config(&config, 2, 16, 4);
     memset(&weights, 0, sizeof(weights));
     weights.head_bias = 50;
@@ -1711,7 +1802,7 @@ static struct {
     int eithers;
 } port;
 
-static void port_reset(int n_cav, long long cycle)
+static void port_reset(long long cycle)
 {
     memset(&port, 0, sizeof(port));
     port.cycle = cycle;
@@ -1719,7 +1810,7 @@ static void port_reset(int n_cav, long long cycle)
     port.wait_seq = -1;
     port.miss = -1;
     port.bound = -1;
-    gqm_reset(n_cav, 32, 6, cycle);
+    reset_two_cavities(32, 6, cycle);
     now = cycle;
 }
 
@@ -1851,7 +1942,7 @@ static long long bound_stall(int before, int lone, int *index, long long *start)
 {
     long long recovery;
 
-    port_reset(2, 0);
+    port_reset(0);
     port_idle(1);
     gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
     port_idle(4);
@@ -1893,7 +1984,7 @@ static void test_ready(void)
     int index;
 
     /* a beat is accepted in the cycle after its transfer */
-    port_reset(2, 0);
+    port_reset(0);
     test_check(port_cycle(0, 0, 0, 0) == 1 && port.rule == GQM_READY_TAKE, "slice empty after reset");
     gqm_apb_write(GQ_R_CAV_EN, 0x01, port.cycle - 1);
     port_idle(4);
@@ -1907,7 +1998,7 @@ static void test_ready(void)
                "beat 1 left the slice in the cycle after its transfer");
 
     /* a closing beat 0 waits at the output through the trigger and the slice fills */
-    port_reset(2, 0);
+    port_reset(0);
     port_idle(1);
     gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
     port_idle(4);
@@ -1950,7 +2041,7 @@ static void test_ready(void)
     test_check(port.waits == 0 && port.mismatches == 0, "beat 1, dropped beats and the other parity pass");
 
     /* past the latest read the beat must leave unless its evaluation raised a miss */
-    port_reset(2, 0);
+    port_reset(0);
     port_idle(1);
     gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
     gqm_apb_write(GQ_R_DEADLINE, 16, port.cycle - 1);
@@ -1976,7 +2067,7 @@ static void test_ready(void)
     test_check(port.ended == 1 && port.mismatches == 0, "read seen to end after the latest read");
 
     /* after a lost release each buffer waits for the release of the next evaluation */
-    port_reset(2, 0);
+    port_reset(0);
     port_idle(1);
     gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
     port_idle(4);
@@ -2073,7 +2164,7 @@ static void test_ready(void)
     test_check(port.mismatches == 0 && gqm_error()[0] == 0, "no API misuse in the lone beat bound case");
 
     /* a release in stall cycle 4,095 frees the beat in the next cycle, and no bound follows */
-    port_reset(2, 0);
+    port_reset(0);
     port_idle(1);
     gqm_apb_write(GQ_R_CAV_EN, 0x03, port.cycle - 1);
     port_idle(4);
@@ -2113,6 +2204,7 @@ void test_block(void)
     test_trip_push();
     test_review_rules();
     test_write_breaks();
+    test_evaluation_end();
     test_bank_order();
     test_init_done();
     test_event_edges();
