@@ -227,8 +227,8 @@ Stream and ingest
   is therefore refused by the condition, so the rule that a trip in the cycle
   of a clear keeps the latch set never decides a backstop case. Whether the
   condition of a hit rises at ``a + 24`` or ``a + 25`` cannot be told apart
-  at the ports except through the backstop bits of a tick record, which are
-  not compared because the model does not time the end of an evaluation.
+  at the ports except through the backstop bits of a tick record, which the
+  model leaves out of its comparison.
 - No test places a cavity disable and enable, or a ``BS_*`` write, while a
   sample is on its way to the backstop. The tests keep such writes at least
   56 cycles after a sample.
@@ -438,16 +438,6 @@ Reference model and testbench
   cycles before the end of W there, not about 100, because an evaluation of
   that build ends 117 cycles after its trigger (``make
   test-small.norm_queued``).
-- ``default.cav_reenable`` is in ``KNOWN_FAIL`` because the model, not the
-  block, disagrees with the specification. The model takes the refill step
-  of an evaluation at its trigger reference cycle, so a ``CAV_EN`` enable
-  that lands while that evaluation runs restarts the count after the model
-  has already counted it. The model gives 0 at the end of the evaluation
-  where the Refill section and the block give 1, and with the enable before
-  the cavity's next sample 0 it stays one lower (1 and 2 against 2 and 3).
-  The model does not time the end of an evaluation, so it cannot tell by
-  itself whether an enable came before it. The other checks
-  of the test pass.
 - The stall tests take the trigger reference cycle from the drained tick
   records and assume a fixed distance from it to the end of a plain
   evaluation.
@@ -494,12 +484,13 @@ Reference model and testbench
 - A protected write cannot be read next to its edge, because the write holds
   the APB port in the cycle before its edge and in the cycle of it.
 - The specification does not give the edge at which a ring error restarts
-  its owner's refill count. The model restarts it at the error and counts
-  each evaluation at its trigger. After an error between a trigger and the
-  end of that evaluation, ``REFILL`` of an enabled owner therefore reads one
-  lower in the model than in the block until the count is full.
-  ``edges_ecc`` plants ring errors in a disabled cavity's words for this
-  reason, or in the small build refills after each one.
+  its owner's refill count. The model restarts it at the edge of the error
+  as reported and takes each evaluation's refill step at its end. An error
+  reported within a few cycles of the end of an evaluation can therefore be
+  ordered against that step differently in the model and in the block, and
+  ``REFILL`` of an enabled owner would then differ by one until the count is
+  full. ``edges_ecc`` plants ring errors in a disabled cavity's words, or in
+  the small build refills after each one.
 - The scoreboard checks the reads of a cycle before a swap of that cycle, so
   a read in the first cycle after a swap's edge would see the state before
   the swap. Only ``edges_swap`` reports a swap early enough for such reads.

@@ -802,9 +802,7 @@ Top-level tests
        and once 60 cycles after that instant. ``REFILL`` must read 0 right
        after the enable and 1 at the end of W, because an enable is not a
        break, then 2 and 3 or 0 and 1 after W + 1 and W + 2. The block then
-       refills, arms with a same-bank swap and runs eight windows armed. The
-       model takes the refill step at the trigger, so the test fails on the
-       model (see doc/known_issues.rst).
+       refills, arms with a same-bank swap and runs eight windows armed.
    * - ``trip_burst``
      - default
      - Six windows back to back at the full AXI rate, so that evaluations

@@ -204,7 +204,7 @@ class gq_env;
   // Writes that change how samples are taken land after the decisions of the latest
   // evaluation and at least 56 cycles after the latest sample, with the stream paused. The
   // interface specification does not order such a write against a sample in the block's
-  // pipeline, and the model counts the refill increment of an evaluation at its trigger.
+  // pipeline, and the model takes every decision at the trigger.
   task write(int addr, int data);
     if (stream.running && vif.active() && changes_samples(addr)) begin
       forever begin

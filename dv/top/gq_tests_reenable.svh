@@ -201,8 +201,8 @@ class gq_tests_reenable extends gq_tests_breaks;
     expect_register(gq_regs::DISARM_CAUSE, 'h3F, gq_regs::field("CAUSE_PROT"), what);
 
     // REFILL AT THE END OF W
-    // The model takes the refill step at the trigger and reads with a zero mask within DEADLINE
-    // of a restart, so this read is held against the rule as well as the model's count.
+    // REFILL reads with a zero mask within DEADLINE of a restart, so this read is held against
+    // the rule as well as the model's count.
     end_after(index, ref_w + 2 * env.TICK, ended);
     env.apb.read_unchecked(gq_regs::refill(c), value, done);
     gq_log::info($sformatf(

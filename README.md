@@ -285,7 +285,4 @@ while the block cannot yet be armed.
 
 Every failing check, missed target, feature not built yet and weakness found
 by a test, a probe or by reading is listed with its reason in
-[doc/known_issues.rst](doc/known_issues.rst). That list also explains
-`default.cav_reenable`, the test named in `KNOWN_FAIL` of the Makefile. It
-fails on the reference model's refill count, while the block follows the
-specification.
+[doc/known_issues.rst](doc/known_issues.rst).
