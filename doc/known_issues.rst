@@ -471,7 +471,9 @@ Reference model and testbench
   cycle in which they see ``irq``, and ``seu_tags`` only after reading the
   refill counts. The model therefore changes ``SCHED_ERR``, ``IRQ_STATUS``
   bit 3, ``DISARM_CAUSE.ECC`` and the armed flag three or more edges after
-  the block does.
+  the block does. The ``REFILL`` reads by which ``seu_tags`` finds the named
+  cavity are not compared with the model, which has not seen the restart
+  yet. The test compares them with the counts the model gave before the flip.
 - ``expect_model`` in the control tests, and ``model_value`` and the swap
   checks of ``swap_edge_event`` in the review tests, ask the model for a
   register in the current cycle. This moves the model ahead of the

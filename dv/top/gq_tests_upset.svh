@@ -1385,7 +1385,7 @@ class gq_tests_upset extends gq_tests_ctrl;
     string what = $sformatf("%s unit %0d bit %0d", names[stage], unit, bitpos);
     bit expect_error = stage != STAGE_FEED;
     bit data_kept = stage == STAGE_FEED || (stage == STAGE_HEAD && (unit == 5 || unit == 7));
-    longint ref_cycle, flagged, limit;
+    longint ref_cycle, flagged, limit, done;
     longint features[8];
     int scores[8];
     int counts[8];
@@ -1431,12 +1431,13 @@ class gq_tests_upset extends gq_tests_ctrl;
 
     // SCHEDULE ERROR
     // The cavity the failing check names is found from the refill counts, which the model
-    // otherwise predicts exactly, and the error goes to the model once it is known.
+    // otherwise predicts exactly, and the error goes to the model once it is known. The model
+    // has not seen the restart when these reads complete, so the scoreboard leaves them out.
     if (flagged >= 0) begin
       cav = -1;
       restarted = 0;
       for (int c = 0; c < n_cav; c++) begin
-        env.apb.read_value(gq_regs::refill(c), value);
+        env.apb.read_unchecked(gq_regs::refill(c), value, done);
         if (value < refill[c] || (value == 0 && refill[c] == 0)) begin
           cav = c;
           restarted++;
