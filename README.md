@@ -175,9 +175,9 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 
 Every figure names the make target that measured it, and the targets are the
 requirements' figures. The figures of the CI targets come from a `.ci/run` of
-commit 630a8ea on eight cores, and the RTL and tests have not changed since.
-Every check of that run passed, with `default.cav_reenable`, `wstore_skew`
-and `wstore_large_skew` failing as listed in `KNOWN_FAIL`.
+commit 0bd0d2a on eight cores, and the RTL and tests have not changed since.
+Every check of that run passed, with `wstore_skew` and `wstore_large_skew`
+failing as listed in `KNOWN_FAIL`.
 
 ### Targets
 
@@ -194,13 +194,13 @@ and `wstore_large_skew` failing as listed in `KNOWN_FAIL`.
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 54 cycles after planting a word read as x[t-2d], 96 for x[t-d], 460 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | double-bit error past the image of a weight bank that the host loads under a pending swap to it, one `BANK_CMD` write every 40 to 60 cycles | flagged and disarmed within one tick (1,332 cycles) | `irq` 372 cycles after planting in the default build and 240 in the small, with the load still running. The armed flag equals the model's in every cycle, and the swap takes effect after the load without arming | `make test-default.dbe_bank_loading`, `make test-small.dbe_bank_loading` |
 | double-bit error past the image of a weight bank whose walk restarts every 40 to 60 cycles, or which a same-bank swap walks while two evaluations 1,140 cycles apart load it | flagged within one tick (1,332 cycles) | error planted just after the scrubber read its row, on the RTL of commit f89e734. Restarting walk: 785 cycles on the inactive bank under host writes and 1,052 on the active bank under loads at the default sizes, 785 and 1,158 at the large sizes (8, 32, 8). Swap walk with two evaluations, worst of 51 alignments of the loads: 1,211 at the large sizes, 1,052 at the default sizes | `make test-wstore`, `make test-wstore_large` |
-| one upset copy of any voted register | no score, permit or record changes | default: 964 register upsets drawn from every voted register (101 in the sequencer and history feed, 67 of them on the buffer release, 35 in the ingest, and 38, 37, 37 and 38 on the walk's bank and done, the previous bank and the walk start), 514 decision-copy and 357 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,404 register (149 in the ingest), 1,963 decision-copy and 1,396 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
+| one upset copy of any voted register | no score, permit or record changes | default: 948 register upsets drawn from every voted register (94 in the sequencer and history feed, 63 of them on the buffer release, 35 in the ingest, and 37, 37, 37 and 39 on the walk's bank and done, the previous bank and the walk start), 521 decision-copy and 367 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,417 register (149 in the ingest), 1,969 decision-copy and 1,408 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
 | a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 in the first two stalls and by 13 in the third, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it. With the bound in the middle of a read, the cavities read up to the bound cycle kept their features and the others took zeros, as the model gives, in three stalls. Small: the first two stalls, in which the one cavity's own closing sample, numbered two windows ahead, stalls the stream. Each ended in its 4,096th stall cycle with `FAULT_STALE` up by 1 and the same checks | `make test-default.stall_stuck`, `make test-default.stall_partial`, `make test-small.stall_stuck` |
 | no path from a stream input to `s_axis_tready` | no combinational path at the block edge | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 91 runs (the unit tests and the default build, without the known failure) | `make coverage` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 92 runs (the unit tests and the default build, without the known failures) | `make coverage` |
 | mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). 30 killed and `m11` proved equivalent with eqy, none waived. 13 rows were applied at the new line of their statement | `make mutants` |
-| CI command, eight cores | half an hour | 1,135 s. `make test coverage` took 879 s, the lint, elab, formal and model group 1,135 s (the `seq` proof and its cover tasks are the longest) and `make mutants` 965 s | `.ci/run` |
+| CI command, eight cores | half an hour | 1,119 s. `make test coverage` took 832 s, the lint, elab, formal and model group 1,119 s (the `seq` proof and its cover tasks are the longest) and `make mutants` 947 s | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
 measured figures under Specified cases in
