@@ -18,7 +18,7 @@ TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
 # its reason in doc/known_issues.rst
-KNOWN_FAIL := wstore_skew wstore_large_skew
+KNOWN_FAIL :=
 
 # TEST LISTS
 UNIT_TESTS :=

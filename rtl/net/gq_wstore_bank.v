@@ -32,10 +32,6 @@ module gq_wstore_bank #(
   localparam CHECK_W = gq_secded_r(GQ_WORD_W);
   localparam CODE_W = GQ_WORD_W + CHECK_W;
   localparam [GQ_ROW_ADDR_W-1:0] LAST_ROW = {GQ_ROW_ADDR_W{1'b1}};
-  localparam WALK_BUDGET_MAX = 256;  // walk grants ahead of the scrubber per pass
-  localparam WALK_BUDGET_ROWS = (IMAGE_ROWS > WALK_BUDGET_MAX) ? WALK_BUDGET_MAX : IMAGE_ROWS;
-  localparam [GQ_ROW_ADDR_W-1:0] WALK_BUDGET = WALK_BUDGET_ROWS[GQ_ROW_ADDR_W-1:0];
-  localparam [GQ_ROW_ADDR_W:0] FULL_PASS = GQ_BANK_ROWS[GQ_ROW_ADDR_W:0];
 
   // INIT PASS
   reg                     ws_init_q;
@@ -60,9 +56,6 @@ module gq_wstore_bank #(
   reg  [              1:0] ws_sc_wb_dirty_q;
   reg  [     GQ_ROW_W-1:0] ws_sc_wb_data_q;
   reg  [GQ_ROW_ADDR_W-1:0] ws_sc_ptr_q;
-  reg  [GQ_ROW_ADDR_W-1:0] ws_wk_budget_q;  // walk grants left ahead of the scrubber
-  reg  [  GQ_ROW_ADDR_W:0] ws_sc_quiet_q;  // scrub reads since the walk went ahead
-  reg                      ws_sc_s2;
   wire [              1:0] ws_sc_wb_en;
   wire                     ws_sc_req;
 
@@ -95,47 +88,24 @@ module gq_wstore_bank #(
 
   // PORT ARBITER
   // Loads are never held off. The host is refused on the active bank before it
-  // gets here, so there the walk waits only for loads and the scrubber.
+  // gets here. The digest walk takes no slot of its own: it reads a row only
+  // in the scrub read of that row, which checks the word for both. A walk
+  // therefore waits for the scrub pointer to reach its first row and then
+  // keeps the scrubber's pace, and a scrub pass waits only for the loads or
+  // host commands of its time.
   wire ws_free;
   wire ws_ld_gnt;
   wire ws_sc_gnt;
   wire ws_hs_wr;
   wire ws_sc_wr;
-  wire ws_wk_first;
-  wire ws_wk_over_sc;
 
-  assign ws_free       = !ws_init_q;
-  assign ws_ld_gnt     = ws_free && ld_req;
-  assign ws_hs_gnt     = ws_free && !ld_req && hs_req;
-  assign ws_wk_first   = wk_req && (|ws_wk_budget_q || !ws_sc_req);
-  assign ws_wk_gnt     = ws_free && !ld_req && !hs_req && ws_wk_first;
-  assign ws_sc_gnt     = ws_free && !ld_req && !hs_req && !ws_wk_first && ws_sc_req;
-  assign ws_hs_wr      = ws_hs_gnt && ws_hs_we_q;
-  assign ws_sc_wr      = ws_sc_gnt && ws_sc_wb_q;
-  assign ws_wk_over_sc = ws_wk_gnt && ws_sc_req;
-
-  // WALK BUDGET
-  // The walk goes ahead of the scrubber for at most 256 rows, and the budget
-  // comes back only after a full scrub pass with no walk grant ahead of it. A
-  // walk restarted by every host write would otherwise keep the scrubber off the
-  // bank for as long as the host loads it. Any 512 scrub reads in a row then
-  // wait for at most 256 walk grants plus the loads or host commands of that
-  // time. The cap is below the large image (389 rows) because triggers closer
-  // than a tick can put the loads of two evaluations into one pass, which then
-  // takes up to 1,228 cycles in the large build against the 1,332-cycle tick.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ws_wk_budget_q <= WALK_BUDGET;
-      ws_sc_quiet_q  <= {(GQ_ROW_ADDR_W + 1) {1'b0}};
-    end else if (ws_wk_over_sc) begin
-      ws_wk_budget_q <= ws_wk_budget_q - 1'b1;
-      ws_sc_quiet_q  <= {(GQ_ROW_ADDR_W + 1) {1'b0}};
-    end else if (ws_sc_quiet_q == FULL_PASS) begin
-      ws_wk_budget_q <= WALK_BUDGET;
-    end else if (ws_sc_s2) begin
-      ws_sc_quiet_q <= ws_sc_quiet_q + 1'b1;
-    end
-  end
+  assign ws_free   = !ws_init_q;
+  assign ws_ld_gnt = ws_free && ld_req;
+  assign ws_hs_gnt = ws_free && !ld_req && hs_req;
+  assign ws_sc_gnt = ws_free && !ld_req && !hs_req && ws_sc_req;
+  assign ws_hs_wr  = ws_hs_gnt && ws_hs_we_q;
+  assign ws_sc_wr  = ws_sc_gnt && ws_sc_wb_q;
+  assign ws_wk_gnt = ws_sc_gnt && !ws_sc_wb_q && wk_req && wk_row == ws_sc_ptr_q;
 
   // RAM CONTROL
   reg [GQ_ROW_ADDR_W-1:0] ws_addr;
@@ -161,9 +131,6 @@ module gq_wstore_bank #(
       ws_en    = ws_hs_we_q ? {ws_hs_half_q, !ws_hs_half_q} : 2'b11;
       ws_we    = ws_hs_we_q;
       ws_wdata = {ws_hs_wdata_q, ws_hs_wdata_q};
-    end else if (ws_wk_gnt) begin
-      ws_addr = wk_row;
-      ws_en   = 2'b11;
     end else if (ws_sc_gnt) begin
       ws_en = ws_sc_wb_q ? ws_sc_wb_en : 2'b11;
       ws_we = ws_sc_wb_q;
@@ -226,6 +193,7 @@ module gq_wstore_bank #(
 
   // SCRUB READ PIPE
   reg                      ws_sc_s1;
+  reg                      ws_sc_s2;
   reg  [GQ_ROW_ADDR_W-1:0] ws_sc_row_s1;
   reg  [GQ_ROW_ADDR_W-1:0] ws_sc_row_s2;
   reg                      ws_hw_s1;  // host write in the previous cycle

@@ -2,7 +2,7 @@ module tb_gq_wstore #(
     parameter int    N_CAV      = 8,
     parameter int    N_CH       = 32,
     parameter int    N_LAYERS   = 6,
-    parameter int    WALK_LIMIT = 1332,     // walk time of the tick and restart cases
+    parameter int    WALK_LIMIT = 2664,     // walk time of the tick and restart cases
     parameter int    CLOSE_SKEW = 192,      // lateness of the first of the close triggers
     parameter string TEST_NAME  = "wstore"  // name on the PASS line
 );
@@ -722,7 +722,7 @@ module tb_gq_wstore #(
   // A larger SKEW_LIMIT, with a STALE_LIMIT that lets a stopped cavity reach
   // it, brings them closer at 2 MS/s. The double-bit error is in the last row, past the image, and is
   // planted just after its scrub read. The walk starts in the next cycle, so
-  // its whole budget falls in the pass that must find the error. The sweep
+  // all of its reads fall in the pass that must find the error. The sweep
   // moves the first evaluation against the planting, by the distance from the
   // planting to its first hidden-layer load.
   task automatic test_close_triggers();
@@ -766,7 +766,7 @@ module tb_gq_wstore #(
       int latency;
       int first_done;
 
-      // no walk read for a whole pass, so the budget is back
+      // a whole pass between the cases
       repeat (2 * ROWS) @(negedge clk);
       while (!scrub_grant_of(bank, ANCHOR_ROW)) @(negedge clk);
       anchor = cycle;

@@ -9,19 +9,18 @@ wstore_FILES  := rtl/prim/gq_ram_sp.v rtl/prim/gq_secded_enc.v rtl/prim/gq_secde
 wstore_CFILES :=
 wstore_VFLAGS := -Wno-VARHIDDEN
 
-# The large build's image of 389 rows is the largest. A walk of it can wait a
-# scrub pass for its budget, so the tick and restart cases take the checker's
-# walk bound of two ticks. The specification leaves the length of a walk free.
+# The large build's image of 389 rows is the largest. A walk reads only with
+# the scrubber, so it can wait most of a scrub pass for row 0 and then takes
+# the scrubber's pace. The tick and restart cases take the checker's walk bound
+# of two ticks. The specification leaves the length of a walk free.
 UNIT_TESTS += wstore_large
 wstore_large_TOP    := tb_gq_wstore
 wstore_large_FILES  := $(wstore_FILES)
 wstore_large_CFILES :=
-wstore_large_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 -GWALK_LIMIT=2664 \
-  -GTEST_NAME=\"wstore_large\"
+wstore_large_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 -GTEST_NAME=\"wstore_large\"
 
 # The close-trigger case with the first trigger late by a raised SKEW_LIMIT,
 # two evaluations 732 cycles apart at the default sizes and 932 at the large.
-# Both are known failures (see doc/known_issues.rst).
 UNIT_TESTS += wstore_skew
 wstore_skew_TOP    := tb_gq_wstore
 wstore_skew_FILES  := $(wstore_FILES)
@@ -32,5 +31,5 @@ UNIT_TESTS += wstore_large_skew
 wstore_large_skew_TOP    := tb_gq_wstore
 wstore_large_skew_FILES  := $(wstore_FILES)
 wstore_large_skew_CFILES :=
-wstore_large_skew_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 -GWALK_LIMIT=2664 \
+wstore_large_skew_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 \
   -GCLOSE_SKEW=400 -GTEST_NAME=\"wstore_large_skew\"
