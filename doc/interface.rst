@@ -917,7 +917,8 @@ A ``BS_*`` or ``CAL_*`` write applies from the cavity's first sample accepted
 after the write completes. A sample accepted in the 32 cycles up to and
 including that cycle may see either value. A sample still on its way when its
 cavity is disabled sets the condition and hits only if the cavity is enabled
-again by cycle ``a + 24``.
+again in cycle ``a + 24``, that is, by a write that completes by cycle
+``a + 23``.
 
 Authorized clear
 ~~~~~~~~~~~~~~~~
@@ -1132,21 +1133,22 @@ In beat 3 of each record (word 0 bits 255:192), bit 63 is replaced by the
 uncorrectable flag of word 0 as read, bit 62 by that of word 1 and bit 61 by
 that of word 2.
 
-The drain finishes when every response has arrived. Busy
-(``DMA_STATUS`` bit 0, ``STATUS`` bit 3 and ``PM_STATUS`` bit 2) falls at the
-edge at which ``DMA_STATUS.DONE`` and ``IRQ_STATUS.DMA_DONE`` set, so every
-read shows the drain either running or finished. For the start and
-``UNFREEZE`` rules, a drain runs in every cycle in which busy reads 1.
+The drain finishes at the edge that ends the second cycle after the one in
+which the last write response is received. Busy (``DMA_STATUS`` bit 0,
+``STATUS`` bit 3 and ``PM_STATUS`` bit 2) falls at that edge, at which
+``DMA_STATUS.DONE`` and ``IRQ_STATUS.DMA_DONE`` set, so every read shows the
+drain either running or finished. For the start and ``UNFREEZE`` rules, a
+drain runs in every cycle in which busy reads 1.
 ``DONE`` and ``ERROR`` stay set until written with 1. The decision path never
 waits for the drain.
 
 An error response stops new bursts. Bursts whose address or data have already
 started are completed, and the drain waits for every outstanding response.
-Busy then falls at the edge at which ``DMA_STATUS.ERROR`` and
-``IRQ_STATUS.DMA_ERR`` set, and that drain sets neither ``DONE`` nor
-``IRQ_STATUS.DMA_DONE``. ``DMA_STATUS`` bits 5:4 take the code of every error
-response at the edge at which it is received, and a new start clears bits 5:4
-only.
+It finishes at the same edge after the last of them, where busy falls and
+``DMA_STATUS.ERROR`` and ``IRQ_STATUS.DMA_ERR`` set, and that drain sets
+neither ``DONE`` nor ``IRQ_STATUS.DMA_DONE``. ``DMA_STATUS`` bits 5:4 take the
+code of every error response at the edge at which it is received, and a new
+start clears bits 5:4 only.
 
 Memories and errors
 -------------------

@@ -445,13 +445,13 @@ Reference model and testbench
 - The stall tests take the trigger reference cycle from the drained tick
   records and assume a fixed distance from it to the end of a plain
   evaluation.
-- The Drain section does not give the edge of the finish after the last
-  write response. ``dma_status_edge`` therefore takes it from the first read
-  of ``DONE`` or ``ERROR`` and checks busy, ``STATUS``, ``PM_STATUS`` and
+- ``dma_status_edge`` takes the finish of a drain from the first read of
+  ``DONE`` or ``ERROR`` and checks busy, ``STATUS``, ``PM_STATUS`` and
   ``irq`` against it, and the ``pm`` unit tests check only that it comes
-  after the last response. A block that finished later with every bit
-  delayed alike would pass both. The block shows the outcome from the third
-  cycle after that of the last response (``make
+  after the last response. Neither checks it against the edge that the Drain
+  section gives, so a block that finished later with every bit delayed alike
+  would pass both. The block shows the outcome from the third cycle after
+  that of the last response, which is that edge (``make
   test-default.dma_status_edge``, ``outcome first read`` line).
 - The top-level tests take the edge of an uncorrectable error as two cycles
   before ``irq`` rises, because the specification does not place the failing
