@@ -671,18 +671,16 @@ Swap
 
 A write to ``SWAP`` requests a swap to the bank in bit 0, which may be the
 active bank. The request starts a walk that computes the digest over the
-target bank and the calibration registers in port cycles that the network and
-the bank port leave free. It goes ahead of the bank's scrubber only within the
-budget given in Memories and errors, so a walk that starts soon after another
-walk of the same bank can wait for up to a full scrub pass. The walk reads no
-word of the bank before the init pass of the bank has finished, so a walk
-requested during the pass digests the bank as the pass leaves it. The length
-of a walk is free. It ends at one edge, at which
-``ARM_STATUS`` bit 3 falls, bit 4 rises and ``CRC_RESULT`` takes the new
-digest. The walk is restarted from the beginning by a new ``SWAP`` write
-(which also replaces the target), by any protected write, and by a bank port
-write to the target bank. When the walk has finished, the swap takes effect at
-the next schedule boundary. A boundary follows every evaluation and one
+target bank and the calibration registers. The walk reads each row of the
+bank in the bank's scrub read of that row (see Memories and errors), and the
+registers after the rows. It reads no word of the bank before the init pass
+of the bank has finished, so a walk requested during the pass digests the
+bank as the pass leaves it. The length of a walk is free. It ends at one
+edge, at which ``ARM_STATUS`` bit 3 falls, bit 4 rises and ``CRC_RESULT``
+takes the new digest. The walk is restarted from the beginning by a new
+``SWAP`` write (which also replaces the target), by any protected write, and
+by a bank port write to the target bank. When the walk has finished, the swap
+takes effect at the next schedule boundary. A boundary follows every evaluation and one
 follows the init pass. Evaluations never mix banks, because the layer loads of
 an evaluation start after the boundary.
 
@@ -1162,13 +1160,29 @@ memory is scrubbed in slots its users leave free, passes running back to back,
 and a corrected word is written back unless the word was written since the
 scrub read. Events are counted once per memory class per cycle.
 
-The scrubber of a weight bank yields to the digest walk for at most
-``IMAGE_ROWS`` or 256 reads, whichever is fewer. Once this budget is spent,
-the walk takes only slots that the scrubber leaves free. The budget is
-restored only after 512 scrub reads of the bank in which the walk took no slot
-from the scrubber. A scrub pass of a weight bank therefore waits for at most
-that many walk reads besides the loads and bank port commands, however often
-the walk restarts.
+Each weight bank has one port. In every cycle it serves the first of these
+users that asks:
+
+1. the init pass,
+2. a layer load, which is never held off,
+3. a bank port command, which reaches the inactive bank only (see Bank port),
+4. the scrubber, with its write-back if one is pending and otherwise a read of
+   the row at its pointer.
+
+The digest walk takes no slot of its own. It reads a row only in the scrub
+read of that row, and that one read and its decode serve both, so the walk's
+reads are scrub reads of the rows they cover and a corrected word is written
+back by the scrubber. A walk therefore starts reading when the scrub pointer
+reaches row 0 and then keeps the scrubber's pace, so it can wait up to a scrub
+pass before its first read.
+
+A scrub pass of a weight bank reads the 512 rows in order. A corrected row
+drops the scrub reads in flight (up to two), and the pointer resumes at the
+row after it once the write-back is done or dropped. Besides its own
+write-backs, a pass waits only for the loads and bank port commands of its
+time. A double-bit error in a bank word is flagged by the next read of that
+word, which is a load, a bank port read or, at the latest, the next scrub read
+of its row, within one pass.
 
 ====================  ==================================  =====================  =======
 error                 effect                              counter                disarms
@@ -1235,16 +1249,36 @@ once and repaired at the next edge:
   strobe and cavity of the sample it hands on.
 
 The permit pin flops are one per output copy and are voted by the external
-interlock. The CRC accumulator, state and result of the walk are single
-flops. A flip there changes the walk's result, which then differs from
+interlock. The CRC accumulator, read pipe, row and register counters, issued
+flags, state and result of the walk are single flops, and so is the scrub
+pointer of each weight bank. The walk's start request and the bank-change
+restart come from voted state, so one flip can neither drop nor raise them.
+A flip in a running walk changes its result, which then differs from
 ``DIGEST`` and leaves the block disarmed. It can arm only if the image
 already fails the digest and the flip turns that wrong result into exactly
-``DIGEST``. The walk's start request and the bank-change restart come from
-voted state, so one flip can neither drop nor raise them. The walk budget of
-each bank and its count of scrub reads are single too. A flip there can let a
-restarting walk take up to two budgets of reads ahead of the scrubber in one
-pass, or delay a walk by one pass, and changes no score, permit, digest or
-arming.
+``DIGEST``. Some of these flips also change the length of the walk:
+
+* A flip of the row counter makes the walk skip or repeat rows. A counter
+  moved past the last image row reads on to row 511 and then from row 0, so
+  the walk reads its last row within two scrub passes of the flip.
+* A flip that sets the rows' issued flag early ends the walk without its
+  remaining rows. One that clears it in the cycles after the last row makes
+  the walk read on from the row after the last, as above. The register
+  counter and its issued flag act alike on the register reads, which take a
+  cycle each.
+* A flip of the state into idle in the middle of a walk stops the walk, so
+  it never finishes. ``ARM_STATUS`` bit 3 stays set and the swap stays
+  pending until a ``SWAP`` write, a protected write or a bank port write to
+  the target bank restarts the walk, or until reset. No swap takes effect
+  meanwhile, so the armed flag can only fall.
+
+A flip of a weight bank's scrub pointer makes the scrubber skip or repeat
+rows of its pass. A double-bit error in a skipped row is then flagged by a
+load or by the scrub read of the next pass, up to a pass later than Memories
+and errors gives, and a repeat delays the rest of the pass by as many reads.
+The walk reads only the row at the pointer, so it still reads its rows in
+order, but it can wait up to a pass for the pointer to come round to its next
+row. A flip of the pointer changes no score, permit, digest or arming.
 
 One upset in the ingest's voted state therefore cannot stall the stream, cannot drop, add
 or repeat an evaluation or move it to the other window buffer, and cannot

@@ -169,11 +169,39 @@ Upsets and error counting
   there resets the whole block, which sets every trip latch and drops every
   permit. This is fail-safe and is listed in "Single upsets". Found by
   reading.
-- The walk budget and scrub read count of each weight bank
-  (``ws_wk_budget_q``, ``ws_sc_quiet_q``) are single, as "Single upsets"
-  states. After a flip that lets a walk take two budgets ahead of the
-  scrubber, a double-bit error in the same pass can be flagged after the
-  tick. This takes two faults. Found by reading.
+- The scrub pointer of each weight bank (``ws_sc_ptr_q``) is single, as
+  "Single upsets" in doc/interface.rst states. A flip that moves it past a
+  row leaves that row unscrubbed until the next pass, so a double-bit error
+  there that no load reads can be flagged after the tick. This takes two
+  faults. Found by reading.
+- The state of the digest walk (``ws_state_q`` in ``gq_crc_walk``) is single.
+  A flip into idle in the middle of a walk stops it for good, so the swap
+  stays pending until the host restarts the walk or resets the block, as
+  "Single upsets" states. There is no time-out. Found by reading.
+- The write-back flag of a weight bank's scrubber (``ws_sc_wb_q``) is single,
+  and the buffer keeps the row, halves and corrected data of the bank's
+  latest correction after the write-back. A flip that sets the flag writes
+  that old data back again with fresh check bits. If the row was written
+  over the bank port since the correction, for example in a reload of the
+  inactive bank before a swap to it, the row silently returns to its old
+  value, and no error is flagged. In the active bank this changes the
+  weights while the block stays armed, which "Single upsets" does not allow.
+  Shown with a unit-level probe of ``gq_wstore_bank`` (a planted single-bit
+  error in row 5, its correction, a bank port write of new data, then the
+  flip, after which a bank port read returned the old data), which is not in
+  the suite.
+- The init pass flag of a weight bank (``ws_init_q``) is single. A flip that
+  sets it after reset runs the init pass again, which writes zero data with
+  valid check bits into all 512 rows, takes the port from every other user
+  for 512 cycles and flags no error. In the active bank every weight,
+  constant and head value becomes zero, so every later score is 0 and, with
+  ``TRIP_HI`` above 0, the network cannot trip while the block stays armed.
+  Only the walk of the next swap to that bank finds it. "Single upsets" does
+  not allow this either. Shown with the same probe (row 5 read back as zero,
+  no error flagged), not in the suite. The history rings (``hs_init_q`` in ``gq_hist_ring`` and
+  ``gq_hist_ring0``) and the post-mortem memories (``pm_init_q`` in
+  ``gq_pm_mem``) have the same single init flag, which by reading would zero
+  a ring or the capture buffer. Their effects were not examined further.
 - The weight store's load-busy flag (``ws_ld_q``) is single. A flip delays
   the next weight load by up to 127 cycles, and an evaluation waiting behind
   it can raise a deadline miss, which disarms. Found by reading.
@@ -185,28 +213,10 @@ Upsets and error counting
   the "Single upsets" table allows. Shown with a unit-level probe, not in the
   suite.
 - A stream faster than 2 MS/s that keeps the evaluations back to back puts
-  the loads of two or more evaluations into one scrub pass of a weight bank,
-  besides the walk reads that "Memories and errors" in doc/interface.rst
-  allows. A double-bit error past the image can then be flagged after the
-  tick (1,433 cycles in ``c5_32_5`` with the loads alone). Errors in the
-  image rows are flagged by the loads. Found by computation, not in the
-  suite.
-- At 2 MS/s two evaluations can also start closer than a tick, when the
-  host raises ``SKEW_LIMIT`` (with ``STALE_LIMIT`` above it) and one cavity
-  stops sending, or lags and is disabled. Its stale fault releases the late
-  trigger ``SKEW_LIMIT`` cycles after the other cavities closed the window,
-  and the next window triggers on time. With a same-bank swap walking the
-  active bank, the walk's 256 reads and the loads of both evaluations fall
-  in one scrub pass, and a double-bit error past the image is flagged after
-  the tick. The unit tests ``wstore_skew`` (default sizes, evaluations 732
-  cycles apart, worst flag 1,335 cycles) and ``wstore_large_skew`` (large
-  sizes, 932 cycles apart, worst 1,476) fail for this reason and are in
-  ``KNOWN_FAIL``. The large sizes miss from a ``SKEW_LIMIT`` of 312 and the
-  default sizes from 580. The stale fault or the ``CAV_EN`` write has
-  disarmed the block and restarted the refill by then, so only the error's
-  own report (``ECC_UNCORR_WBANK``, ``IRQ_STATUS.ECC_UNCORR``,
-  ``DISARM_CAUSE.ECC``) is late. This misses the requirement that every
-  double-bit error flags within one tick.
+  the loads of two or more evaluations into one scrub pass of a weight bank.
+  A double-bit error past the image can then be flagged after the tick (a
+  pass of 1,433 cycles in ``c5_32_5``). Errors in the image rows are flagged
+  by the loads. Found by computation, not in the suite.
 
 Stream and ingest
 -----------------
