@@ -6,7 +6,8 @@ in the plan and were given only the requirements and the plan. They worked
 concrete cases through it, and every finding changed the plan. Later changes
 to the architecture were reviewed in the same way, from the requirements, the
 plan and the specification. Their findings were decided and their rules
-written into the specification, except rows 35 and 61, which are open.
+written into the specification, except rows 35, 61, 67, 69 and 70, which are
+open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names
@@ -680,11 +681,12 @@ finds it.
        give 1,344. The other builds stay within the tick at the 1,140-cycle
        spacing (``c7_32_7`` 1,291).
      - medium
-     - The budget is capped at 256 reads, which changes the default, large
-       and ``c7_32_7`` builds. The model then bounds the case at 1,228
-       cycles in the large build and the pass under full bank port commands
-       at 1,024.
-     - unit test ``wstore_large``
+     - The budget is gone. The walk reads a row only in the scrub read of
+       that row, so a pass waits only for the loads or bank port commands of
+       its time. At the 1,140-cycle spacing the model gives 902 cycles on the
+       active bank of the large build, 849 in ``c7_32_7`` and 796 in the
+       default build. Row 66 covers every spacing.
+     - unit tests ``wstore_large`` and ``wstore_large_skew``
    * - 60
      - The listed case. A bank takes bank port commands at the full rate (one
        in 4 cycles) under a pending swap, the swap makes it active, and an
@@ -706,11 +708,12 @@ finds it.
        ``c5_32_5`` the loads alone make it 1,433, as they did before the
        change.
      - low, open
-     - Not fixed. The requirements ask for the tick figure at 2 MS/s. Listed
-       in the known issues. The figures predate the cap of row 59 except that
-       of ``c5_32_5``, whose image is below it. Row 65 brings two
-       evaluations this close at 2 MS/s.
-     - computation only
+     - Not fixed. Since the walk reads only in the scrub reads, it adds
+       nothing, and the figures with a walk no longer apply. The loads alone
+       still pass the tick in ``c5_32_5`` (1,433) and ``c4_32_4`` (1,398),
+       and row 67 shows that the block stays armed through such a stream.
+       Listed in the known issues.
+     - cycle model, probe runs (row 67)
    * - 62
      - The walk budget (``ws_wk_budget_q``) and the scrub read count
        (``ws_sc_quiet_q``) are single flops that "Single upsets" does not
@@ -720,8 +723,9 @@ finds it.
        of the scrubber in one pass. A flip the other way delays a walk by one
        pass.
      - low
-     - No score, permit, digest or arming changes, and the case needs a
-       double-bit error as well. "Single upsets" now names both flops.
+     - Both flops are gone with the budget, because the walk reads only in
+       the scrub read of the same row. Row 69 takes the flops of the new
+       rule.
      - reading
    * - 63
      - Cases that held: a walk restarted in the refill cycle, a refill that
@@ -767,12 +771,297 @@ finds it.
        budget of 57 rows keeps it within the tick. A cavity that lags and is
        disabled by a ``CAV_EN`` write between the two windows gives the same
        spacing. Row 59 took the reset value of ``SKEW_LIMIT`` as the worst.
+     - low
+     - The walk reads a row only in the scrub read of the same row, so its
+       reads add nothing to a pass. Both unit tests pass, with the error
+       flagged at worst 902 cycles after planting at either size. Over every
+       ``SKEW_LIMIT`` the model gives at most 1,008 cycles in the default
+       build and 1,038 in the large build (row 66).
+     - unit tests ``wstore_skew`` and ``wstore_large_skew``
+
+Walk in the scrub reads of the weight banks
+-------------------------------------------
+
+The walk budget of rows 59 to 65 was replaced by a simpler rule. The digest
+walk takes no port slot of its own and reads a row only in the scrub read of
+that same row, which is decoded once and checks the word for both. A scrub
+pass of a weight bank therefore waits only for the layer loads or bank port
+commands of its time, and a walk waits for the scrub pointer to reach row 0
+and then keeps the scrubber's pace. A corrected word drops the two scrub
+reads in flight and rewinds the pointer to the row after it, so together with
+its write-back it costs a pass three port cycles.
+
+We reviewed the change from the specification and the RTL of the bank port,
+the walk, the sequencer's load schedule and the arm monitor, in every shipped
+build. The figures come from a cycle model of the port arbiter with the loads
+placed on the sequencer's schedule, whose load cycles and decision latencies
+match the Latency table of the specification in every build. The model gives
+the flag latency that the unit tests ``wstore_skew`` and ``wstore_large_skew``
+measure at all 102 alignments they run, and it gives every figure of six
+probe runs of the same testbench outside the suite. As in the unit test, the
+error is planted in row 511, past the image, where only the scrubber reads
+it, in the cycle after its scrub read, and the latency counts from there to
+the cycle in which the next scrub read of the row raises the uncorrectable
+flag. At 2 MS/s a trigger is late by at most 1,331 cycles, because with a
+window still open the next window's closing samples are order faults. The
+small build has one cavity and no skew, so its triggers stay a tick apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 42 11 24 18
+
+   * - row
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - 66
+     - Cases that held at 2 MS/s: the double-bit error of row 65 for every
+       ``SKEW_LIMIT`` from 0 to 1,331, with the late trigger from a stale
+       fault or a ``CAV_EN`` write, so that two evaluations start
+       1,332 - ``SKEW_LIMIT`` cycles apart or back to back. The bank is the
+       active one, or it takes bank port commands at one in 4 cycles until a
+       swap makes it active, or it is active until a swap makes it inactive
+       and the commands start, or it is swapped in and out again within one
+       pass. The longest flag is 1,138 cycles in ``c7_32_7`` and 1,038 in
+       the large build, 194 and 294 cycles within the tick. The table below
+       gives every build. With the most loads in a pass, 39 corrected words
+       in that pass would take ``c7_32_7`` past the tick and 45 the large
+       build, and the other builds need 72 or more.
+     - none
+     - None needed.
+     - unit tests ``wstore_skew`` and ``wstore_large_skew`` (902 cycles at
+       their one spacing each), cycle model, probe runs. The unit tests step
+       the alignment by 8 cycles, which misses the worst one. A probe at
+       ``SKEW_LIMIT`` 670 gives 955 cycles in their steps and 1,008 in steps
+       of one, as the model does.
+   * - 67
+     - The host raises ``SKEW_LIMIT`` above a pause of the whole stream,
+       and the controller then sends the windows it held back ``N`` cycles
+       apart, where ``N`` is the distance between the starts of two
+       evaluations back to back (371 in ``c5_32_5``, 288 in ``c4_32_4``).
+       No window is open in the pause, and every evaluation of the catch-up
+       starts at latency 39, so no fault or deadline miss follows and the
+       block stays armed. The layer loads of four or more evaluations then
+       fall in one scrub pass, and a double-bit error past the image that
+       was planted just after its scrub read is flagged after 1,433 cycles
+       in ``c5_32_5`` (a pause of about 3,840 cycles and five windows, or
+       1,362 after about 2,880 cycles and four) and 1,398 in ``c4_32_4``
+       (six windows or more). The other builds stay within the tick (1,275
+       in ``c3_16_8`` at most). With
+       every source at 2 MS/s, lags removed one window at a time bring three
+       evaluations back to back only in the large build (lags 1,331, 817
+       and 303 cycles), which gives the figures of row 66.
      - low, open
-     - Not fixed. The stale fault or the ``CAV_EN`` write has disarmed the
-       block before the error and restarted the refill, so no trip or arming
-       depends on the late flag. What comes late is the error's own report
-       (``ECC_UNCORR_WBANK``, ``IRQ_STATUS.ECC_UNCORR`` and
-       ``DISARM_CAUSE.ECC``). A mend bounds the walk's share again, which
-       changes ``gq_wstore_bank`` and needs its layout. Listed in the known
-       issues.
-     - unit tests ``wstore_skew`` and ``wstore_large_skew``, known failures
+     - Not fixed. Every image row is read by the loads of each evaluation,
+       here ``N`` cycles apart, so the late flag belongs to a row past the
+       image, which holds no weights. No score depends on it, and what comes
+       late is the error's report and ``DISARM_CAUSE.ECC``, by up to 101
+       cycles. A mend would need scrub reads that the loads cannot hold off.
+       This is row 61 without the walk's share.
+     - cycle model, probe runs at the sizes of ``c5_32_5`` (1,433 and
+       1,362) and ``c4_32_4`` (1,398)
+   * - 68
+     - Cases that held in the walk. A walk started just after the scrub
+       read of row 0 waits a whole pass, then takes ``IMAGE_ROWS`` scrub
+       reads, and is done ``23 * N_CAV + 12`` cycles after its last row
+       read. The longest at 2 MS/s is 1,956 cycles in ``c7_32_7`` and 1,944
+       in the large build, and 2,176 in ``c5_32_5`` under the catch-up of
+       row 67, against the checker's bound of two ticks (2,664). A walk of a
+       bank under bank port commands at the full rate takes at most 1,395
+       cycles. About 134 corrected words in one walk would take the large
+       build to the bound. ``SWAP``, a protected write and a bank port write
+       to the target restart the walk and the checker's count. The active
+       bank cannot change during a walk, because a swap takes effect only
+       after its walk is done and a ``SWAP`` write restarts the walk with its
+       new target. The pointer holds at row 0 during the init pass, so a
+       walk requested then reads from row 0 once the pass ends, and reset
+       ends any walk. A rewind puts the pointer back at most two rows behind
+       the walk's next row, and the walk keeps the corrected data of the
+       rows it has read. The pointer visits every row in every pass, and the
+       loads or commands never take every cycle of a bank, so a walk that is
+       not restarted always ends.
+     - none
+     - None needed.
+     - unit tests ``wstore_skew`` and ``wstore_large_skew`` (walks of up
+       to 1,821 cycles), cycle model
+   * - 69
+     - The scrub pointer (``ws_sc_ptr_q``), the walk's row counter
+       (``ws_row_q``) and its issued flag (``ws_rows_issued_q``) are single
+       flops. "Single upsets" still names the budget flops, which are gone,
+       and not these. A pointer flip skips or repeats up to 256 rows of one
+       pass, so a double-bit error in a skipped row is flagged up to about
+       two passes after planting, and a repeat lengthens the pass by up to
+       256 reads. The walk cannot skip a row or take another row's data,
+       because the pointer gives both the address and the match, and a
+       pointer flip only delays it by up to a pass, which can take it past
+       the checker's two ticks. A row counter flip makes the walk digest
+       other rows (above the last image row it reads on through row 511 and
+       wraps, at most a pass more), and an issued flag flip ends the rows
+       early or, in the four drain cycles, reads on. The digest then differs
+       and the block stays disarmed, as for the CRC flops. A flip of the
+       walk state to idle ends the walk with no done, so the swap waits for
+       the next ``SWAP`` write, which "Single upsets" does not state.
+     - low, open
+     - "Single upsets" is to drop the budget flops and name these with
+       their outcomes. A late flag needs a double-bit error as well, so it
+       takes two faults. No test upsets these flops.
+     - reading
+   * - 70
+     - The write-back buffer of a weight bank keeps the decoded data, row
+       and half mask of the last corrected word after its write-back, and
+       it is encoded only when written. The host loads the inactive bank
+       after the scrubber has corrected and written back one of its words,
+       so the buffer holds that word's old data. The bank is swapped in and
+       armed with a matching digest. One flip of ``ws_sc_wb_q`` from 0 to 1
+       then writes the old data with fresh check bits over the new word. No
+       ECC event follows, the block stays armed, and every later evaluation
+       uses the old weights until the next walk of the bank. A flip of the
+       buffer's data or row while a write-back waits for the port (up to 53
+       cycles behind a load) writes a wrong word in the same way.
+       "Single upsets" has no row for the buffer.
+     - medium, open
+     - Not fixed. Clearing the half mask once the write-back is done makes
+       a stray flag write nothing, and keeping the buffer as a code word
+       encoded at the correction, as the history and post-mortem scrubbers
+       do, turns a data flip into a correctable error. The flag and row
+       need three copies or a parity bit. By reading only, the flag of those
+       scrubbers (``gq_scrub``) can also write back an old word.
+     - probe outside the suite (after a host rewrite the flip leaves the
+       old data, which reads back with no ECC event), reading
+   * - 71
+     - Cases that held in the other SECDED memories with evaluations closer
+       than a tick. The users of a history ring port are three operations
+       for each of its cavities in each evaluation, and evaluations start at
+       least ``N`` cycles apart at any stream rate. The largest port (1,024
+       words of layer 6 in the large build, ``N`` = 818) fits two
+       evaluations in a pass, which then takes at most 1,073 cycles. A
+       layer-0 memory holds at most eight words. A post-mortem memory gains
+       one capture write per evaluation, and its drain reads follow the DMA,
+       not the evaluations. The figures of row 64 stand.
+     - none
+     - None needed.
+     - probe of one 1,024-word ring port over 2,500 passes with the
+       operations of evaluations 818 apart (1,073 cycles), cycle model. The
+       ``hist`` and ``pm`` unit tests were not run for this.
+
+The figures of the cycle model per build, for the double-bit error past the
+image at 2 MS/s over every ``SKEW_LIMIT`` (rows 66 and 67) and for the walk
+(row 68), are given below. The swap columns take bank port commands at one in
+4 cycles before or after the swap. The catch-up column is the pass of row 67
+with the loads alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 10 10 10 8 9 9 12 12
+
+   * - build
+     - image rows
+     - active bank
+     - swapped in
+     - swapped out
+     - margin
+     - corrected words to pass the tick
+     - catch-up
+     - walk at 2 MS/s
+     - walk in the catch-up
+   * - default
+     - 283
+     - 1,008
+     - 932
+     - 1,008
+     - 324
+     - 72
+     - 1,026
+     - 1,626
+     - 1,732
+   * - small
+     - 57
+     - 570
+     - 708
+     - 704
+     - 624
+     - 157
+     - 999
+     - 792
+     - 1,145
+   * - large
+     - 389
+     - 1,026
+     - 1,038
+     - 1,008
+     - 294
+     - 45
+     - 1,026
+     - 1,944
+     - 1,944
+   * - c3_16_8
+     - 117
+     - 747
+     - 797
+     - 846
+     - 486
+     - 122
+     - 1,275
+     - 942
+     - 1,633
+   * - c5_32_5
+     - 230
+     - 973
+     - 935
+     - 991
+     - 341
+     - 86
+     - 1,433
+     - 1,327
+     - 2,176
+   * - c2_16_7
+     - 102
+     - 717
+     - 785
+     - 821
+     - 511
+     - 128
+     - 1,227
+     - 875
+     - 1,516
+   * - c8_16_6
+     - 87
+     - 687
+     - 756
+     - 765
+     - 567
+     - 143
+     - 921
+     - 993
+     - 1,258
+   * - c4_32_4
+     - 177
+     - 867
+     - 892
+     - 905
+     - 427
+     - 107
+     - 1,398
+     - 1,145
+     - 1,959
+   * - c6_16_5
+     - 72
+     - 657
+     - 753
+     - 758
+     - 574
+     - 144
+     - 991
+     - 927
+     - 1,281
+   * - c7_32_7
+     - 336
+     - 1,132
+     - 1,138
+     - 1,114
+     - 194
+     - 39
+     - 1,185
+     - 1,956
+     - 2,027
