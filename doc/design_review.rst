@@ -6,7 +6,7 @@ in the plan and were given only the requirements and the plan. They worked
 concrete cases through it, and every finding changed the plan. Later changes
 to the architecture were reviewed in the same way, from the requirements, the
 plan and the specification. Their findings were decided and their rules
-written into the specification, except rows 35, 61, 67, 69 and 70, which are
+written into the specification, except rows 35, 61, 67 and 70, which are
 open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
@@ -888,7 +888,7 @@ small build has one cavity and no skew, so its triggers stay a tick apart.
    * - 69
      - The scrub pointer (``ws_sc_ptr_q``), the walk's row counter
        (``ws_row_q``) and its issued flag (``ws_rows_issued_q``) are single
-       flops. "Single upsets" still names the budget flops, which are gone,
+       flops, and "Single upsets" named the budget flops, which are gone,
        and not these. A pointer flip skips or repeats up to 256 rows of one
        pass, so a double-bit error in a skipped row is flagged up to about
        two passes after planting, and a repeat lengthens the pass by up to
@@ -901,11 +901,12 @@ small build has one cavity and no skew, so its triggers stay a tick apart.
        early or, in the four drain cycles, reads on. The digest then differs
        and the block stays disarmed, as for the CRC flops. A flip of the
        walk state to idle ends the walk with no done, so the swap waits for
-       the next ``SWAP`` write, which "Single upsets" does not state.
-     - low, open
-     - "Single upsets" is to drop the budget flops and name these with
-       their outcomes. A late flag needs a double-bit error as well, so it
-       takes two faults. No test upsets these flops.
+       the next ``SWAP`` write, which "Single upsets" did not state.
+     - low
+     - "Single upsets" now names these flops with their outcomes, the
+       hanging walk included, and no longer the budget flops. A late flag
+       needs a double-bit error as well, so it takes two faults. No test
+       upsets these flops.
      - reading
    * - 70
      - The write-back buffer of a weight bank keeps the decoded data, row
