@@ -3,7 +3,7 @@ module tb_gq_wstore #(
     parameter int    N_CH       = 32,
     parameter int    N_LAYERS   = 6,
     parameter int    WALK_LIMIT = 2664,     // walk time of the tick and restart cases
-    parameter int    CLOSE_SKEW = 192,      // lateness of the first of the close triggers
+    parameter bit    SKEW_SWEEP = 1'b0,     // close triggers at every SKEW_LIMIT, not only at 192
     parameter string TEST_NAME  = "wstore"  // name on the PASS line
 );
 
@@ -11,7 +11,7 @@ module tb_gq_wstore #(
   /* verilator lint_off WIDTHTRUNC */
   /* verilator lint_off WIDTHEXPAND */
 
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 3000000;
   localparam int TICK = 1332;
   localparam int LD_LATENCY = 3;
   localparam int INIT_LIMIT = 1024;
@@ -231,9 +231,12 @@ module tb_gq_wstore #(
     return dut.g_bank[1].u_bank.ws_sc_s1 && dut.g_bank[1].u_bank.ws_sc_row_s1 == row;
   endfunction
 
+  function automatic logic scrub_grant(bit bank);
+    return bank ? dut.g_bank[1].u_bank.ws_sc_rd_gnt : dut.g_bank[0].u_bank.ws_sc_rd_gnt;
+  endfunction
+
   function automatic logic scrub_grant_of(bit bank, logic [8:0] row);
-    if (!bank) return dut.g_bank[0].u_bank.ws_sc_rd_gnt && dut.g_bank[0].u_bank.ws_sc_ptr_q == row;
-    return dut.g_bank[1].u_bank.ws_sc_rd_gnt && dut.g_bank[1].u_bank.ws_sc_ptr_q == row;
+    return scrub_grant(bank) && scrub_ptr(bank) == int'(row);
   endfunction
 
   // HOST PORT
@@ -567,6 +570,35 @@ module tb_gq_wstore #(
     $display("single-bit errors corrected and written back");
   endtask
 
+  // A walk that starts while the scrubber corrects the last row finds the
+  // rewound scrub pointer at its own first row with the write-back pending.
+  // The walk starts in the cycle of the correction, then while a load holds
+  // the write-back off. It must read row 0 in the scrub read after the
+  // write-back, never in the write-back's slot.
+  task automatic test_walk_writeback();
+    localparam logic [8:0] ROW = 9'(ROWS - 1);
+    bit bank = active_bank;
+    logic [CODE_BITS-1:0] good;
+    int corr_before;
+    int walk_cycles;
+
+    for (int variant = 0; variant < 2; variant++) begin
+      while (!scrub_read_of(bank, ROW)) @(negedge clk);
+      good = peek(bank, ROW, 0);
+      flip(bank, ROW, 0, 90 + variant);
+      corr_before = corr_events;
+      @(negedge clk);
+      while (!scrub_read_of(bank, ROW)) @(negedge clk);
+      if (variant == 1) issue_load(2);
+      walk_start(bank);
+      walk_finish(bank, WALK_LIMIT, walk_cycles);
+      wait_restored(bank, ROW, 0, good);
+      if (corr_events == corr_before) $fatal(1, "corrected error in row %0d not reported", ROW);
+      while (ws_ld_busy || expected_rows.size() != 0) @(negedge clk);
+      $display("walk started at a pending write-back took %0d cycles", walk_cycles);
+    end
+  endtask
+
   task automatic test_race();
     logic [CODE_BITS-1:0] good;
     int row;
@@ -687,6 +719,24 @@ module tb_gq_wstore #(
   endtask
 
   // LOADS OF AN EVALUATION
+  // Step s loads hidden layer s + 2 up to the last hidden layer, then come
+  // the preloads of layer 0, layer 1 and the head.
+  localparam int LOAD_STEPS = N_LAYERS + 1;
+
+  function automatic int step_layer(int step);
+    if (step < N_LAYERS - 2) return step + 2;
+    if (step == N_LAYERS - 2) return 0;
+    if (step == N_LAYERS - 1) return 1;
+    return N_LAYERS;
+  endfunction
+
+  function automatic int step_at(int step);
+    if (step < N_LAYERS - 2) return hidden_load(step + 2);
+    if (step == N_LAYERS - 2) return PRELOAD_0;
+    if (step == N_LAYERS - 1) return PRELOAD_1;
+    return PRELOAD_HEAD;
+  endfunction
+
   task automatic load_at(int at, int layer);
     if (cycle > at) $fatal(1, "load of layer %0d placed at cycle %0d, now %0d", layer, at, cycle);
     while (cycle < at) @(negedge clk);
@@ -695,16 +745,21 @@ module tb_gq_wstore #(
   endtask
 
   task automatic evaluation_loads(int start);
-    for (int layer = 2; layer < N_LAYERS; layer++) load_at(start + hidden_load(layer), layer);
-    load_at(start + PRELOAD_0, 0);
-    load_at(start + PRELOAD_1, 1);
-    load_at(start + PRELOAD_HEAD, N_LAYERS);
+    for (int step = 0; step < LOAD_STEPS; step++) load_at(start + step_at(step), step_layer(step));
   endtask
 
   // decision latency of the last cavity in the Latency table
   function automatic int table_last_decision();
     if (N_CAV == 8 && N_CH == 32 && N_LAYERS == 6) return 493 + 12 * 7;
+    if (N_CAV == 1 && N_CH == 16 && N_LAYERS == 4) return 115;
     if (N_CAV == 8 && N_CH == 32 && N_LAYERS == 8) return 687 + 12 * 7;
+    if (N_CAV == 3 && N_CH == 16 && N_LAYERS == 8) return 191 + 3 * 2;
+    if (N_CAV == 5 && N_CH == 32 && N_LAYERS == 5) return 276 + 12 * 4;
+    if (N_CAV == 2 && N_CH == 16 && N_LAYERS == 7) return 172 + 3 * 1;
+    if (N_CAV == 8 && N_CH == 16 && N_LAYERS == 6) return 179 + 3 * 7;
+    if (N_CAV == 4 && N_CH == 32 && N_LAYERS == 4) return 205 + 12 * 3;
+    if (N_CAV == 6 && N_CH == 16 && N_LAYERS == 5) return 134 + 3 * 5;
+    if (N_CAV == 7 && N_CH == 32 && N_LAYERS == 7) return 526 + 12 * 6;
     return -1;
   endfunction
 
@@ -716,22 +771,124 @@ module tb_gq_wstore #(
         dut.g_bank[1].u_bank.ws_uncorr;
   endfunction
 
-  // Two evaluations TICK - CLOSE_SKEW cycles apart (the first trigger late by
-  // the skew limit, the next on time) load the active bank while a same-bank
-  // swap walks it. At the reset SKEW_LIMIT of 192 they are 1,140 cycles apart.
-  // A larger SKEW_LIMIT, with a STALE_LIMIT that lets a stopped cavity reach
-  // it, brings them closer at 2 MS/s. The double-bit error is in the last row, past the image, and is
-  // planted just after its scrub read. The walk starts in the next cycle, so
-  // all of its reads fall in the pass that must find the error. The sweep
-  // moves the first evaluation against the planting, by the distance from the
-  // planting to its first hidden-layer load.
-  task automatic test_close_triggers();
-    localparam int GAP = TICK - CLOSE_SKEW;
+  // CLOSE TRIGGERS
+  // A cavity stops sending and its stale fault releases the first trigger
+  // SKEW_LIMIT cycles late, while the next two windows trigger on time. The
+  // three evaluations then start at 0, TICK - SKEW_LIMIT and 2 * TICK -
+  // SKEW_LIMIT, each no earlier than the waiting start after the end of the
+  // one ahead. From SKEW_LIMIT = TICK - NEXT_START on the second runs back to
+  // back with the first, and the third keeps closing in up to SKEW_LIMIT =
+  // TICK. A larger SKEW_LIMIT makes the closing samples of the second window
+  // order faults, which leaves two evaluations a spacing apart that a smaller
+  // SKEW_LIMIT already gives.
+  function automatic int eval_start(int skew, int eval);
+    int start = 0;
+    for (int e = 1; e <= eval; e++) begin
+      start = (e * TICK - skew > start + NEXT_START) ? e * TICK - skew : start + NEXT_START;
+    end
+    return start;
+  endfunction
+
+  // Load cycles of the three evaluations up to cycle at (from the first
+  // start), or -1 when a load holds the port in that cycle.
+  function automatic int busy_before(int skew, int at);
+    int busy = 0;
+    for (int eval = 0; eval < 3; eval++) begin
+      for (int step = 0; step < LOAD_STEPS; step++) begin
+        int first = eval_start(skew, eval) + step_at(step) + 1;
+        int rows = block_rows(step_layer(step));
+        if (at >= first && at < first + rows) return -1;
+        if (at >= first + rows) busy += rows;
+      end
+    end
+    return busy;
+  endfunction
+
+  // The double-bit error is in the last row, past the image, and is planted
+  // just after its scrub read. A same-bank swap starts the walk in the next
+  // cycle, so all of its reads fall in the pass that must find the error.
+  // The scrub read is placed in the last free cycle before the load of the
+  // given step. A pass that starts earlier in the same free stretch ends no
+  // later, because the bank is scrubbed in every free cycle, so these cases
+  // hold the longest pass of every alignment. The placement counts free
+  // cycles from a scrub read of a known row and is checked at the planting.
+  task automatic close_case(input int skew, input int eval, input int step, output int latency,
+                            output int pass_rows, output int third_rows);
     localparam logic [8:0] ROW = 9'(ROWS - 1);
-    localparam int ANCHOR_ROW = ROWS - 1 - 300;
     bit bank = active_bank;
-    int worst = -1;
-    int worst_distance = 0;
+    int target = eval_start(skew, eval) + step_at(step);
+    int busy = busy_before(skew, target);
+    int free_ahead = target - step_at(0) - busy;
+    int reads;
+    int start;
+    int plant;
+    int first_done;
+
+    // a whole pass between the cases
+    repeat (2 * ROWS) @(negedge clk);
+    while (!scrub_grant(bank)) @(negedge clk);
+    reads = ROWS - 1 - scrub_ptr(bank);
+    if (reads == 0) reads = ROWS;
+    while (reads < free_ahead + 2) reads += ROWS;
+    start = cycle + reads + busy - target;
+    first_done = done_events;
+
+    fork
+      for (int e = 0; e < 3; e++) evaluation_loads(start + eval_start(skew, e));
+      begin
+        while (cycle < start + target + 1) @(negedge clk);
+        if (!scrub_read_of(bank, ROW))
+          $fatal(1, "scrub read of row %0d not in cycle %0d as placed", ROW, start + target + 1);
+        flip(bank, ROW, 0, 52);
+        flip(bank, ROW, 0, 181);
+        plant = cycle;
+        walk_start(bank);
+
+        // The wait runs past the tick, so that every case is measured before
+        // the rule is applied.
+        while (!ws_uncorr) begin
+          @(negedge clk);
+          if (cycle - plant > 2 * TICK)
+            $fatal(1, "double-bit error in row %0d not flagged in two ticks", ROW);
+        end
+        if (!scrub_flag_of(bank, ROW))
+          $fatal(1, "uncorrectable flag not from the scrub read of row %0d", ROW);
+        latency = cycle - plant;
+        flip(bank, ROW, 0, 52);
+        flip(bank, ROW, 0, 181);
+
+        while (done_events == first_done) begin
+          @(negedge clk);
+          if (cycle - plant > 3 * TICK) $fatal(1, "walk of bank %0d not done", bank);
+        end
+        if (ws_wk_crc !== digest(bank))
+          $fatal(1, "walk of bank %0d gives %08h, expected %08h", bank, ws_wk_crc, digest(bank));
+      end
+    join
+    while (ws_ld_busy || expected_rows.size() != 0) @(negedge clk);
+    if (done_events != first_done + 1)
+      $fatal(1, "walk gave %0d done pulses", done_events - first_done);
+
+    // load rows that began inside the pass
+    pass_rows  = 0;
+    third_rows = 0;
+    for (int e = 0; e < 3; e++) begin
+      for (int s = 0; s < LOAD_STEPS; s++) begin
+        int first = start + eval_start(skew, e) + step_at(s) + 1;
+        if (first >= plant && first < plant + latency) begin
+          pass_rows += block_rows(step_layer(s));
+          if (e == 2) third_rows += block_rows(step_layer(s));
+        end
+      end
+    end
+    $display(
+        "SKEW_LIMIT %0d, read before load %0d of evaluation %0d: flag %0d, %0d rows in the pass (%0d of the third), walk %0d",
+        skew, step, eval, latency, pass_rows, third_rows, done_cycle - plant);
+  endtask
+
+  task automatic test_close_triggers();
+    int skews[$];
+    int worst_all = -1;
     int late = 0;
 
     // schedule against the specification
@@ -756,80 +913,56 @@ module tb_gq_wstore #(
           "schedule starts a waiting evaluation %0d cycles after the end",
           NEXT_START - LAST_DECISION - 1
       );
-    if (NEXT_START > GAP) $fatal(1, "the second evaluation would wait");
 
-    for (int offset = -200; offset <= 200; offset += 8) begin
-      int anchor;
-      int start;
-      int plant;
-      int distance;
-      int latency;
-      int first_done;
-
-      // a whole pass between the cases
-      repeat (2 * ROWS) @(negedge clk);
-      while (!scrub_grant_of(bank, ANCHOR_ROW)) @(negedge clk);
-      anchor = cycle;
-      start = anchor + (ROWS - ANCHOR_ROW) + offset - hidden_load(2);
-      first_done = done_events;
-
-      fork
-        begin
-          evaluation_loads(start);
-          evaluation_loads(start + GAP);
-        end
-        begin
-          while (!scrub_read_of(bank, ROW)) @(negedge clk);
-          flip(bank, ROW, 0, 52);
-          flip(bank, ROW, 0, 181);
-          plant = cycle;
-          distance = start + hidden_load(2) - plant;
-          walk_start(bank);
-
-          // The wait runs past the tick, so that every alignment of the
-          // sweep is measured before the rule is applied.
-          while (!ws_uncorr) begin
-            @(negedge clk);
-            if (cycle - plant > 2 * TICK)
-              $fatal(1, "double-bit error in row %0d not flagged in two ticks", ROW);
-          end
-          if (!scrub_flag_of(bank, ROW))
-            $fatal(1, "uncorrectable flag not from the scrub read of row %0d", ROW);
-          latency = cycle - plant;
-          flip(bank, ROW, 0, 52);
-          flip(bank, ROW, 0, 181);
-
-          while (done_events == first_done) begin
-            @(negedge clk);
-            if (cycle - plant > 3 * TICK) $fatal(1, "walk of bank %0d not done", bank);
-          end
-          if (ws_wk_crc !== digest(bank))
-            $fatal(1, "walk of bank %0d gives %08h, expected %08h", bank, ws_wk_crc, digest(bank));
-          $display("first load %0d cycles after planting: flagged after %0d, walk done after %0d",
-                   distance, latency, done_cycle - plant);
-        end
-      join
-      while (ws_ld_busy || expected_rows.size() != 0) @(negedge clk);
-      if (done_events != first_done + 1)
-        $fatal(1, "walk gave %0d done pulses", done_events - first_done);
-
-      if (latency > TICK) late++;
-      if (latency > worst) begin
-        worst = latency;
-        worst_distance = distance;
-      end
+    // The reset value, steps of 100, the smallest SKEW_LIMIT that runs the
+    // first two back to back, and TICK.
+    skews.push_back(192);
+    if (SKEW_SWEEP) begin
+      for (int skew = 300; skew < TICK; skew += 100) skews.push_back(skew);
+      skews.push_back(TICK - NEXT_START);
+      skews.push_back(TICK);
+      skews.sort();
     end
 
-    if (late != 0)
-      $fatal(
-          1,
-          "%0d alignments flagged past the tick, worst %0d cycles (first load at %0d)",
-          late,
-          worst,
-          worst_distance
-      );
-    $display("close triggers: worst flag %0d cycles after planting, first load %0d cycles after it",
-             worst, worst_distance);
+    foreach (skews[i]) begin
+      int worst = -1;
+      int worst_eval = 0;
+      int worst_step = 0;
+      int worst_rows = 0;
+      int worst_third = 0;
+      int third_most = 0;
+      if (i > 0 && skews[i] == skews[i-1]) continue;
+
+      for (int eval = 0; eval < 2; eval++) begin
+        for (int step = 0; step < LOAD_STEPS; step++) begin
+          int latency;
+          int pass_rows;
+          int third_rows;
+
+          // a load that follows another with no free cycle between
+          if (busy_before(skews[i], eval_start(skews[i], eval) + step_at(step)) < 0) continue;
+
+          close_case(skews[i], eval, step, latency, pass_rows, third_rows);
+          if (latency > TICK) late++;
+          if (third_rows > third_most) third_most = third_rows;
+          if (latency > worst) begin
+            worst       = latency;
+            worst_eval  = eval;
+            worst_step  = step;
+            worst_rows  = pass_rows;
+            worst_third = third_rows;
+          end
+        end
+      end
+      if (worst > worst_all) worst_all = worst;
+      $display(
+          "SKEW_LIMIT %0d, starts 0, %0d and %0d: worst flag %0d (read before load %0d of evaluation %0d, %0d rows in the pass, %0d of the third), third evaluation up to %0d rows in a pass",
+          skews[i], eval_start(skews[i], 1), eval_start(skews[i], 2), worst, worst_step,
+          worst_eval, worst_rows, worst_third, third_most);
+    end
+
+    if (late != 0) $fatal(1, "%0d cases flagged past the tick, worst %0d cycles", late, worst_all);
+    $display("close triggers: worst flag %0d cycles after planting", worst_all);
   endtask
 
   initial begin
@@ -863,6 +996,7 @@ module tb_gq_wstore #(
     test_tick();
     test_restart();
     test_single_bit();
+    test_walk_writeback();
     test_race();
     test_double_bit();
     test_restart_double_bit(~active_bank);

@@ -19,17 +19,27 @@ wstore_large_FILES  := $(wstore_FILES)
 wstore_large_CFILES :=
 wstore_large_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 -GTEST_NAME=\"wstore_large\"
 
-# The close-trigger case with the first trigger late by a raised SKEW_LIMIT,
-# two evaluations 732 cycles apart at the default sizes and 932 at the large.
+# The close-trigger case at every SKEW_LIMIT: the reset value, steps of 100,
+# the smallest value that runs the first two evaluations back to back and the
+# tick, with a third evaluation on time behind them.
 UNIT_TESTS += wstore_skew
 wstore_skew_TOP    := tb_gq_wstore
 wstore_skew_FILES  := $(wstore_FILES)
 wstore_skew_CFILES :=
-wstore_skew_VFLAGS := $(wstore_VFLAGS) -GCLOSE_SKEW=600 -GTEST_NAME=\"wstore_skew\"
+wstore_skew_VFLAGS := $(wstore_VFLAGS) -GSKEW_SWEEP=1 -GTEST_NAME=\"wstore_skew\"
 
 UNIT_TESTS += wstore_large_skew
 wstore_large_skew_TOP    := tb_gq_wstore
 wstore_large_skew_FILES  := $(wstore_FILES)
 wstore_large_skew_CFILES :=
-wstore_large_skew_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 \
-  -GCLOSE_SKEW=400 -GTEST_NAME=\"wstore_large_skew\"
+wstore_large_skew_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 -GSKEW_SWEEP=1 \
+  -GTEST_NAME=\"wstore_large_skew\"
+
+# The c5_32_5 build loads the most rows for the length of its evaluation
+# (230 rows every 371 cycles back to back).
+UNIT_TESTS += wstore_c5_32_5_skew
+wstore_c5_32_5_skew_TOP    := tb_gq_wstore
+wstore_c5_32_5_skew_FILES  := $(wstore_FILES)
+wstore_c5_32_5_skew_CFILES :=
+wstore_c5_32_5_skew_VFLAGS := $(wstore_VFLAGS) -GN_CAV=5 -GN_CH=32 -GN_LAYERS=5 -GSKEW_SWEEP=1 \
+  -GTEST_NAME=\"wstore_c5_32_5_skew\"
