@@ -176,3 +176,69 @@ bind gq_wstore gq_wstore_chk #(
     .ws_wk_done  (ws_wk_done),
     .ws_init_done(ws_init_done)
 );
+
+/* verilator lint_off DECLFILENAME */  // the bank checker shares the file of the store checker
+module gq_wstore_bank_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       init_busy,
+    input logic       ld_req,
+    input logic [8:0] ld_row,
+    input logic       wk_req,
+    input logic [8:0] wk_row,
+    input logic       wk_gnt,
+    input logic       sc_rd_gnt,
+    input logic [8:0] sc_ptr,
+    input logic       wb_pend,
+    input logic [1:0] ram_en,
+    input logic       ram_we,
+    input logic [8:0] ram_addr
+);
+
+  // LOADS
+  a_load_never_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (ld_req && !init_busy) |-> ram_en == 2'b11 &&
+                   !ram_we && ram_addr == ld_row);
+
+  // WALK READS
+  // A walk read has no slot of its own. It is the scrub read of the same row.
+  a_walk_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_gnt |-> wk_req);
+
+  a_walk_in_scrub_read :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_gnt |-> sc_rd_gnt && sc_ptr == wk_row);
+
+  a_walk_not_in_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_gnt |-> !wb_pend && !ram_we);
+
+  a_walk_reads_its_row :
+  assert property (
+      @(posedge clk) disable iff (!rst_n) wk_gnt |-> ram_en == 2'b11 && ram_addr == wk_row);
+
+  c_walk_read :
+  cover property (@(posedge clk) disable iff (!rst_n) wk_gnt);
+
+  c_walk_at_writeback :
+  cover property (@(posedge clk) disable iff (!rst_n) wk_req && wb_pend && sc_ptr == wk_row);
+
+  c_walk_behind_load :
+  cover property (@(posedge clk) disable iff (!rst_n) wk_req && ld_req && sc_ptr == wk_row);
+
+endmodule
+
+bind gq_wstore_bank gq_wstore_bank_chk u_wstore_bank_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .init_busy(ws_init_q),
+    .ld_req   (ld_req),
+    .ld_row   (ld_row),
+    .wk_req   (wk_req),
+    .wk_row   (wk_row),
+    .wk_gnt   (ws_wk_gnt),
+    .sc_rd_gnt(ws_sc_rd_gnt),
+    .sc_ptr   (ws_sc_ptr_q),
+    .wb_pend  (ws_sc_wb_q),
+    .ram_en   (ws_en),
+    .ram_we   (ws_we),
+    .ram_addr (ws_addr)
+);
