@@ -997,12 +997,16 @@ Unit tests
        of disagreeing copies at the next edge.
    * - ``wregs``
      - Double-buffered layer register loads.
-   * - ``wstore``, ``wstore_large``, ``wstore_skew``, ``wstore_large_skew``
+   * - ``wstore``, ``wstore_large``, ``wstore_skew``, ``wstore_large_skew``,
+       ``wstore_c5_32_5_skew``
      - Weight banks, host port, layer loads, CRC walk and scrub passes. Host
        writes meet a scrub correction of the same row at its grant, at its
        read and while its write-back waits for the port. The host data must
        win, and a host write to the other word of the row must leave the
-       write-back of the corrected word in place.
+       write-back of the corrected word in place. A walk that starts while
+       the scrubber corrects row 511, in the cycle of the correction and
+       while a load holds the write-back off, meets the rewound pointer at
+       its own first row and must still give the digest.
 
        A double-bit error past the image is planted just after the scrubber
        has read its row, and the flag must rise within one tick (1,332
@@ -1011,27 +1015,47 @@ Unit tests
        * the walk restarts every 40 to 60 cycles, on the inactive bank by
          host writes and on the active bank under layer loads,
        * a same-bank swap walks the active bank from the cycle after the
-         planting, while two evaluations 1,140 cycles apart load it (the
-         first trigger late by the skew limit of 192 cycles, the next on
-         time). The loads follow the sequencer's schedule, whose last
-         decision and waiting start are checked against the Latency table.
-         The first evaluation is moved against the planting in 51 steps of
-         8 cycles, which puts its first hidden-layer load between 465
-         cycles before the planting (412 at the default sizes) and 200
-         cycles after it. Every step must meet the tick, and each walk must
-         still end with the digest of the reference.
+         planting, while three evaluations load it. The first trigger is late
+         by ``SKEW_LIMIT`` and the next two are on time, so the evaluations
+         start at 0, 1,332 - ``SKEW_LIMIT`` and 2,664 - ``SKEW_LIMIT``, each
+         no earlier than the waiting start after the end of the one ahead.
+         The loads follow the sequencer's schedule, whose last decision and
+         waiting start are checked against the Latency table, whose entries
+         the testbench holds for every shipped build. The scrub read of row
+         511 is placed in the last free cycle before each load of the first
+         two evaluations in turn, which gives the longest pass of every
+         alignment because the bank is scrubbed in every free cycle. Every
+         case must meet the tick, and each walk must still end with the
+         digest of the reference.
 
-       ``wstore_large`` runs the same testbench at the sizes of the large
-       build (8 cavities, 32 channels, 8 layers), whose image of 389 rows is
-       the largest. A walk of that image can wait a scrub pass for its
-       budget, so there the walks of the tick and restart cases are bounded
-       by the checker's two ticks instead of one. The specification leaves
-       the length of a walk free.
+       The bound checker ``gq_wstore_bank_chk`` asserts that a walk read is
+       granted only as the scrub read of the same row, never in a slot of
+       its own or with a write-back, and that a load is never held off.
+       ``gq_wstore_chk`` bounds a walk at two ticks.
 
-       ``wstore_skew`` and ``wstore_large_skew`` run the second case with the
-       first trigger late by a raised ``SKEW_LIMIT`` (600 cycles at the
-       default sizes and 400 at the large), so the two evaluations start 732
-       and 932 cycles apart. Both fail and are in ``KNOWN_FAIL``.
+       ``wstore`` and ``wstore_large`` (8 cavities, 32 channels, 8 layers,
+       the largest image of 389 rows) run the second case at the reset
+       ``SKEW_LIMIT`` of 192 cycles. A walk reads only with the scrubber,
+       so there the walks of the tick and restart cases are bounded by the
+       checker's two ticks. The specification leaves the length of a walk
+       free.
+
+       ``wstore_skew``, ``wstore_large_skew`` and ``wstore_c5_32_5_skew``
+       (the build with the most load rows for the length of its
+       evaluation) run it at ``SKEW_LIMIT`` 192, 300 to 1,300 in steps of
+       100, the smallest value that runs the first two evaluations back to
+       back (708, 514 and 961) and 1,332. A larger ``SKEW_LIMIT`` turns the
+       second window's closing samples into order faults and gives no new
+       spacing. The worst flags measured by ``make test-<test>`` are listed
+       below.
+
+       =======================  ===========  ==========================
+       test                     worst flag   at ``SKEW_LIMIT``
+       =======================  ===========  ==========================
+       ``wstore_skew``          1,008        700 and above
+       ``wstore_large_skew``    1,026        1,000 and above
+       ``wstore_c5_32_5_skew``  973          800 and above
+       =======================  ===========  ==========================
 
 Deadline monitor checker
 ------------------------
