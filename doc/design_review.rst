@@ -830,11 +830,11 @@ small build has one cavity and no skew, so its triggers stay a tick apart.
        build, and the other builds need 72 or more.
      - none
      - None needed.
-     - unit tests ``wstore_skew`` and ``wstore_large_skew`` (902 cycles at
-       their one spacing each), cycle model, probe runs. The unit tests step
-       the alignment by 8 cycles, which misses the worst one. A probe at
-       ``SKEW_LIMIT`` 670 gives 955 cycles in their steps and 1,008 in steps
-       of one, as the model does.
+     - unit tests ``wstore_skew``, ``wstore_large_skew`` and
+       ``wstore_c5_32_5_skew`` over ``SKEW_LIMIT`` values from 192 to 1,332
+       with the scrub read of row 511 placed in the last free cycle before
+       each load (worst 1,008, 1,026 and 973 cycles), cycle model, probe
+       runs
    * - 67
      - The host raises ``SKEW_LIMIT`` above a pause of the whole stream,
        and the controller then sends the windows it held back ``N`` cycles
