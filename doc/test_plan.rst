@@ -586,6 +586,34 @@ Top-level tests
        ``ECC_UNCORR_WBANK`` one above its value before. The load goes on to
        the end, the swap then takes effect without arming, and one policy
        trip record per cavity shows the block disarmed.
+   * - ``dbe_skew_walk``
+     - default
+     - ``SKEW_LIMIT`` is raised to 600, 700 and 400 cycles, with
+       ``STALE_LIMIT`` 500 above it and ``DEADLINE`` lowered to 590 so that
+       the scores of each evaluation can be read before the next trigger.
+       In each case the stream stops at a window boundary until every
+       cavity has faulted stale, so nothing loads the bank, and single-bit
+       errors in row 511 of the active bank give the scrub pass, because the
+       scrubber writes the word back just after it has read the row. The
+       stream then returns at 2 MS/s in the cycle that places the first
+       evaluation against a later scrub read of that row. One cavity leaves
+       out samples 6 and 7 of the first window W, so its skew declaration
+       releases W ``SKEW_LIMIT`` cycles after the first close, and W + 1
+       triggers on time (744, 644 and 944 cycles later). At that scrub read
+       a double-bit error is planted in place of the single-bit error, and
+       ``SWAP`` to the active bank is written at once, so the walk runs
+       while both evaluations load. With ``IRQ_ENABLE`` at ``SWAP`` and
+       ``ECC_UNCORR``, ``irq`` must rise within one tick (1,332 cycles) of
+       the planting. Each rise goes to the model as the error or as the swap
+       once a read of ``IRQ_STATUS`` has named it, and the model trails the
+       block by 40 cycles meanwhile. The word is restored at the flag.
+       ``ECC_UNCORR_WBANK`` must be one up and ``DISARM_CAUSE.ECC`` set, and
+       after the swap ``ARM_STATUS`` and ``CRC_RESULT`` must show the digest
+       of the reference. The planting is swept from 40 cycles before the
+       start of the first evaluation to 36 after it, in steps of one cycle
+       from 24 to 36 at ``SKEW_LIMIT`` 600 (23 cases). A planting planned
+       later meets the first layer load, which delays the scrub read, and
+       that case is measured where the read falls.
    * - ``dbe_postmortem``
      - default, large
      - Double-bit errors in one word of each post-mortem memory, found by

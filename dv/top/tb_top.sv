@@ -91,10 +91,10 @@ module tb_top #(
 
   // TEST DISPATCH
   initial begin
-    string           test_name;
-    int              seed;
-    gq_env           env;
-    gq_tests_windows tests;
+    string            test_name;
+    int               seed;
+    gq_env            env;
+    gq_tests_dbe_skew tests;
 
     // Reset falls after time 0, so that the asynchronous reset sees an edge before the clock.
     tb.rst_n = 1;
