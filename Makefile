@@ -18,7 +18,7 @@ TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
 # its reason in doc/known_issues.rst
-KNOWN_FAIL :=
+KNOWN_FAIL := wstore_seu_wb wstore_seu_init
 
 # TEST LISTS
 UNIT_TESTS :=

@@ -177,28 +177,38 @@ Upsets and error counting
 - The state of the digest walk (``ws_state_q`` in ``gq_crc_walk``) is single.
   A flip into idle in the middle of a walk stops it for good, so the swap
   stays pending until the host restarts the walk or resets the block, as
-  "Single upsets" states. There is no time-out. Found by reading.
+  "Single upsets" states. There is no time-out. ``wstore_seu_walk`` flips the
+  state from rows to idle 20 rows into a walk. No done follows in two ticks,
+  and the restarted walk gives the digest. The test passes, because this is
+  the specified behaviour.
 - The write-back flag of a weight bank's scrubber (``ws_sc_wb_q``) is single,
-  and the buffer keeps the row, halves and corrected data of the bank's
-  latest correction after the write-back. A flip that sets the flag writes
-  that old data back again with fresh check bits. If the row was written
-  over the bank port since the correction, for example in a reload of the
-  inactive bank before a swap to it, the row silently returns to its old
-  value, and no error is flagged. In the active bank this changes the
-  weights while the block stays armed, which "Single upsets" does not allow.
-  Shown with a unit-level probe of ``gq_wstore_bank`` (a planted single-bit
-  error in row 5, its correction, a bank port write of new data, then the
-  flip, after which a bank port read returned the old data), which is not in
-  the suite.
+  and the buffer keeps the row, halves and corrected data of the bank's latest
+  correction after the write-back. A flip that sets the flag writes that old
+  data back again with fresh check bits. If the row was written over the bank
+  port since the correction, the row silently returns to its old value and no
+  error is flagged. ``wstore_seu_wb`` fails on this. It has the scrubber
+  correct a single-bit error in row 75 of bank 1 (a layer-2 row), writes the
+  row again over the bank port, walks the bank to the reference digest and
+  makes it active, and then sets the flag. The next layer-2 load returns the
+  row as it was before the bank port write, with no error flagged. The weights
+  have changed while the block stays armed, which "Single upsets" does not
+  allow.
 - The init pass flag of a weight bank (``ws_init_q``) is single. A flip that
   sets it after reset runs the init pass again, which writes zero data with
-  valid check bits into all 512 rows, takes the port from every other user
-  for 512 cycles and flags no error. In the active bank every weight,
-  constant and head value becomes zero, so every later score is 0 and, with
-  ``TRIP_HI`` above 0, the network cannot trip while the block stays armed.
-  Only the walk of the next swap to that bank finds it. "Single upsets" does
-  not allow this either. Shown with the same probe (row 5 read back as zero,
-  no error flagged), not in the suite. The history rings (``hs_init_q`` in ``gq_hist_ring`` and
+  valid check bits into all 512 rows, takes the port from every other user for
+  512 cycles and flags no error. The load sequencer does not wait for the
+  port, so by reading every row of a load during the pass repeats the
+  decoder's output for the last read before the pass. ``wstore_seu_init``
+  fails on this. It sets the flag of the active bank in the cycle after a
+  layer-0 load starts. All 283 rows of the loads during the pass and all 283
+  of the loads after it differ from the image, every word of the bank is zero
+  afterwards, the bank's init done is low for 512 cycles, and no error is
+  flagged. The test turns assertions off at the flip, because
+  ``gq_wstore_chk`` asserts that init done never falls. With every weight,
+  constant and head value zero, every later score is 0, and with ``TRIP_HI``
+  above 0 the network cannot trip while the block stays armed. Only the walk
+  of the next swap to that bank finds it. "Single upsets" does not allow this.
+- The history rings (``hs_init_q`` in ``gq_hist_ring`` and
   ``gq_hist_ring0``) and the post-mortem memories (``pm_init_q`` in
   ``gq_pm_mem``) have the same single init flag, which by reading would zero
   a ring or the capture buffer. Their effects were not examined further.

@@ -1032,6 +1032,16 @@ Unit tests
        first trigger late by a raised ``SKEW_LIMIT`` (600 cycles at the
        default sizes and 400 at the large), so the two evaluations start 732
        and 932 cycles apart. Both fail and are in ``KNOWN_FAIL``.
+   * - ``wstore_seu_wb``, ``wstore_seu_init``, ``wstore_seu_walk``
+     - One flop is upset in bank 1 after it has been loaded, walked to the
+       reference digest and made active. The write-back flag is set after a
+       corrected row has been written again over the bank port, and the
+       init flag in the cycle after a layer-0 load starts. The loads must
+       return the image, or an uncorrectable error must be flagged. Both
+       fail and are in ``KNOWN_FAIL``. The walk state is flipped from rows
+       to idle 20 rows into a walk, which must then give no done for two
+       ticks, as the specification states, and a restarted walk must give
+       the digest.
 
 Deadline monitor checker
 ------------------------

@@ -4,6 +4,7 @@ module tb_gq_wstore #(
     parameter int    N_LAYERS   = 6,
     parameter int    WALK_LIMIT = 2664,     // walk time of the tick and restart cases
     parameter int    CLOSE_SKEW = 192,      // lateness of the first of the close triggers
+    parameter string UPSET      = "",       // flop upset case run alone: wb, init or walk
     parameter string TEST_NAME  = "wstore"  // name on the PASS line
 );
 
@@ -156,6 +157,10 @@ module tb_gq_wstore #(
   bit           live;  // out of reset, for the monitors
   logic [255:0] image                                   [   2] [ROWS][2];
   logic [ 31:0] regs                                    [NREG];
+  bit           tally_rows;  // count wrong rows
+  int           bad_rows;
+  int           bad_row;
+  logic [511:0] bad_data;
   int           corr_events;
   int           uncorr_events;
   int           done_events;
@@ -327,8 +332,14 @@ module tb_gq_wstore #(
             $fatal(
                 1, "row tag %0d/%0d, expected %0d/%0d", ws_row_layer, ws_row_idx, ev.layer, ev.idx
             );
-          if (ws_row_data !== {image[ev.bank][ev_row][1], image[ev.bank][ev_row][0]})
-            $fatal(1, "layer %0d row %0d data mismatch", ev.layer, ev.idx);
+          if (ws_row_data !== {image[ev.bank][ev_row][1], image[ev.bank][ev_row][0]}) begin
+            if (!tally_rows) $fatal(1, "layer %0d row %0d data mismatch", ev.layer, ev.idx);
+            if (bad_rows == 0) begin
+              bad_row  = ev_row;
+              bad_data = ws_row_data;
+            end
+            bad_rows++;
+          end
           if (ev_row == load_corr_row && ws_corr) load_corr_seen++;
           rows_checked++;
         end else if (ws_row_vld) begin
@@ -832,6 +843,162 @@ module tb_gq_wstore #(
              worst, worst_distance);
   endtask
 
+  // FLOP UPSETS
+  // Each case runs alone after the init pass. A flop is upset by a deposit at
+  // a falling edge, and its own logic takes it from there. Bank 1 gets a
+  // random image, is walked against the reference digest and becomes active,
+  // as in a swap that arms.
+  task automatic swap_to(bit bank);
+    int walk_cycles;
+    walk_start(bank);
+    walk_finish(bank, WALK_LIMIT, walk_cycles);
+    $display("walk of bank %0d gives the digest in %0d cycles", bank, walk_cycles);
+    @(negedge clk);
+    active_bank <= bank;
+    @(negedge clk);
+  endtask
+
+  // The loaded rows must equal the image, or an uncorrectable error must have
+  // been flagged since the upset.
+  task automatic upset_verdict(string what, int upset_cycle, int uncorr_before, int rows);
+    if (uncorr_events != uncorr_before) begin
+      $display("%s: uncorrectable error flagged", what);
+    end else if (bad_rows != 0) begin
+      $fatal(1, "%s at cycle %0d: %0d of %0d rows differ from the image, first row %0d, no flag",
+             what, upset_cycle, bad_rows, rows, bad_row);
+    end else begin
+      $display("%s: %0d loaded rows equal the image", what, rows);
+    end
+  endtask
+
+  // Row 5 of layer 2 is corrected by the scrubber and then written again over
+  // the bank port, as in a reload before a swap. The write-back flag is set
+  // once the bank is active.
+  task automatic test_upset_wb();
+    localparam int LAYER = 2;
+    int row = block_base(LAYER) + 5;
+    logic [CODE_BITS-1:0] good;
+    logic [255:0] old_word;
+    int corr_before;
+    int uncorr_before;
+    int upset_cycle;
+    int first_row;
+
+    fill_bank(1);
+    good = peek(1, row, 0);
+    corr_before = corr_events;
+    flip(1, row, 0, 77);
+    wait_restored(1, row, 0, good);
+    if (corr_events == corr_before) $fatal(1, "corrected error not reported");
+    old_word = image[1][row][0];
+    host_write(1, row, 0, random_word());
+    swap_to(1);
+
+    uncorr_before = uncorr_events;
+    @(negedge clk);
+    dut.g_bank[1].u_bank.ws_sc_wb_q = 1'b1;
+    upset_cycle = cycle;
+    repeat (8) @(negedge clk);
+    first_row  = rows_checked;
+    tally_rows = 1'b1;
+    load_layer(LAYER);
+    while (ws_ld_busy || expected_rows.size() != 0) @(negedge clk);
+    tally_rows = 1'b0;
+    if (bad_rows != 0 && bad_row == row && bad_data === {image[1][row][1], old_word})
+      $display("row %0d loads the data it held before the bank port write", row);
+    upset_verdict("write-back flag of the active bank", upset_cycle, uncorr_before,
+                  rows_checked - first_row);
+  endtask
+
+  // The init flag of the active bank is set in the cycle after the start of
+  // a layer-0 load. Every layer is loaded while the pass runs and again after
+  // it. The bound checker takes init done as never falling, so assertions are
+  // off from the upset.
+  task automatic test_upset_init();
+    int uncorr_before;
+    int upset_cycle;
+    int first_row;
+    int low_cycles = 0;
+    int in_pass;
+    int zero_words = 0;
+
+    fill_bank(1);
+    swap_to(1);
+
+    uncorr_before = uncorr_events;
+    first_row = rows_checked;
+    tally_rows = 1'b1;
+    load_layer(0);
+    $assertoff;
+    dut.g_bank[1].u_bank.ws_init_q = 1'b1;
+    upset_cycle = cycle;
+    fork
+      begin
+        #1;
+        while (!dut.g_bank[1].u_bank.ws_init_done) begin
+          @(negedge clk);
+          low_cycles++;
+        end
+      end
+      begin
+        for (int layer = 1; layer <= N_LAYERS; layer++) load_layer(layer);
+        while (ws_ld_busy || expected_rows.size() != 0) @(negedge clk);
+        if (!ws_init_done) in_pass = bad_rows;
+        else in_pass = -1;
+      end
+    join
+    if (in_pass < 0) $fatal(1, "the loads outlasted the init pass");
+    load_all_layers();
+    tally_rows = 1'b0;
+    $asserton;
+
+    for (int r = 0; r < ROWS; r++)
+      for (int half = 0; half < 2; half++) zero_words += int'(peek(1, r, half) === '0);
+    $display("init done low for %0d cycles, %0d of %0d words of bank 1 zero afterwards",
+             low_cycles, zero_words, 2 * ROWS);
+    $display("%0d of %0d rows wrong in the loads during the pass, %0d of %0d after it", in_pass,
+             IMAGE, bad_rows - in_pass, IMAGE);
+    upset_verdict("init flag of the active bank", upset_cycle, uncorr_before,
+                  rows_checked - first_row);
+  endtask
+
+  // A flip of the walk state from rows to idle stops the walk. The
+  // specification keeps the swap pending until the walk is restarted, and the
+  // restarted walk must give the digest. The bound checker bounds every walk,
+  // so assertions are off until the restart.
+  task automatic test_upset_walk();
+    int start;
+    int walk_cycles;
+    int first;
+
+    fill_bank(1);
+    first = done_events;
+    walk_start(1);
+    while (dut.u_walk.ws_row_q < 9'd20) @(negedge clk);
+    if (dut.u_walk.ws_state_q !== 2'd1) $fatal(1, "walk is not reading rows");
+    $assertoff;
+    dut.u_walk.ws_state_q[0] = 1'b0;
+    start = cycle;
+    repeat (2 * TICK) @(negedge clk);
+    if (done_events != first)
+      $fatal(1, "walk stopped at cycle %0d finished at cycle %0d", start, done_cycle);
+    if (dut.u_walk.ws_state_q !== 2'd0) $fatal(1, "stopped walk left idle");
+    $display("walk stopped at row %0d, no done in %0d cycles", dut.u_walk.ws_row_q, 2 * TICK);
+    walk_start(1);
+    $asserton;
+    walk_finish(1, WALK_LIMIT, walk_cycles);
+    $display("restarted walk took %0d cycles", walk_cycles);
+  endtask
+
+  task automatic test_upset();
+    case (UPSET)
+      "wb": test_upset_wb();
+      "init": test_upset_init();
+      "walk": test_upset_walk();
+      default: $fatal(1, "no upset case %s", UPSET);
+    endcase
+  endtask
+
   initial begin
     rst_n         = 1'b0;
     live          = 1'b0;
@@ -852,6 +1019,8 @@ module tb_gq_wstore #(
     done_cycle    = 0;
     rows_checked  = 0;
     load_corr_row = -1;
+    tally_rows    = 1'b0;
+    bad_rows      = 0;
     pass_watch    = 1'b0;
     foreach (regs[i]) regs[i] = '0;
     foreach (image[b, r, h]) image[b][r][h] = '0;
@@ -859,6 +1028,11 @@ module tb_gq_wstore #(
 
     crc_self_test();
     test_init();
+    if (UPSET != "") begin
+      test_upset();
+      $display("PASS %s", TEST_NAME);
+      $finish;
+    end
     test_host();
     test_tick();
     test_restart();

@@ -33,3 +33,22 @@ wstore_large_skew_FILES  := $(wstore_FILES)
 wstore_large_skew_CFILES :=
 wstore_large_skew_VFLAGS := $(wstore_VFLAGS) -GN_CAV=8 -GN_CH=32 -GN_LAYERS=8 \
   -GCLOSE_SKEW=400 -GTEST_NAME=\"wstore_large_skew\"
+
+# Single flop upsets, each run alone
+UNIT_TESTS += wstore_seu_wb
+wstore_seu_wb_TOP    := tb_gq_wstore
+wstore_seu_wb_FILES  := $(wstore_FILES)
+wstore_seu_wb_CFILES :=
+wstore_seu_wb_VFLAGS := $(wstore_VFLAGS) -GUPSET=\"wb\" -GTEST_NAME=\"wstore_seu_wb\"
+
+UNIT_TESTS += wstore_seu_init
+wstore_seu_init_TOP    := tb_gq_wstore
+wstore_seu_init_FILES  := $(wstore_FILES)
+wstore_seu_init_CFILES :=
+wstore_seu_init_VFLAGS := $(wstore_VFLAGS) -GUPSET=\"init\" -GTEST_NAME=\"wstore_seu_init\"
+
+UNIT_TESTS += wstore_seu_walk
+wstore_seu_walk_TOP    := tb_gq_wstore
+wstore_seu_walk_FILES  := $(wstore_FILES)
+wstore_seu_walk_CFILES :=
+wstore_seu_walk_VFLAGS := $(wstore_VFLAGS) -GUPSET=\"walk\" -GTEST_NAME=\"wstore_seu_walk\"
