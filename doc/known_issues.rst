@@ -208,10 +208,40 @@ Upsets and error counting
   constant and head value zero, every later score is 0, and with ``TRIP_HI``
   above 0 the network cannot trip while the block stays armed. Only the walk
   of the next swap to that bank finds it. "Single upsets" does not allow this.
-- The history rings (``hs_init_q`` in ``gq_hist_ring`` and
-  ``gq_hist_ring0``) and the post-mortem memories (``pm_init_q`` in
-  ``gq_pm_mem``) have the same single init flag, which by reading would zero
-  a ring or the capture buffer. Their effects were not examined further.
+- The history rings have the same single init flag (``hs_init_q`` in
+  ``gq_hist_ring`` and ``gq_hist_ring0``). A flip runs the ring's pass again,
+  which writes zero with valid check bits into every word of the ring's
+  memories, one word per cycle, and flags nothing. ``hist_seu_init`` and
+  ``hist_seu_init0`` fail on this. They set the flag of the layer-1 ring (32
+  words) or of the layer-0 ring (two memories of 8 words) at the boundary
+  before evaluation 8 of a clean run. Every word of that ring is zero
+  afterwards, the unit's init done is low for 32 or 8 cycles, and evaluation 8
+  takes zero for the history taps of cavity 0, the first one checked, with no
+  error flagged. The wrong layer outputs go into the deeper rings, so scores
+  can change for up to ``RF`` evaluations while every refill count stays full.
+  "Single upsets" does not allow this, and the specification clears history
+  only by the init pass after reset. By reading, a ring write that meets the
+  pass is lost, and a read that meets it becomes a write and returns the RAM
+  output of a write cycle. The simulation model gives noise there, which the
+  decoder flagged when a probe (not in the suite) set the flag of the deepest
+  ring in that layer's first window of an evaluation. In silicon that case
+  depends on the macro.
+- The post-mortem memories (``pm_init_q`` in ``gq_pm_mem``) have the same
+  single init flag, which by reading would zero the capture buffer. Its
+  effect was not examined further.
+- The write-back flag of the scrubber ``gq_scrub`` (``sc_wb_q``), which every
+  history ring memory and post-mortem memory uses, is single, and the buffer
+  keeps the address and code of the latest correction. A flip that sets the
+  flag writes that word again, so a word that its user has written since the
+  correction silently returns to its old value. ``hist_seu_wb`` fails on this.
+  The scrubber corrects a single-bit error in the layer-1 word of cavity 0
+  that evaluation 7 overwrites, and the flag is set at the boundary before
+  evaluation 8. The word then holds its data from before the ring write, and
+  evaluation 9 takes it as its ``x[t-2]`` tap with no error flagged. The test
+  turns assertions off at the flip, because the bound checkers
+  ``gq_scrub_chk`` and ``gq_hist_chk`` reject the stale write-back. By
+  reading, the same flip in a post-mortem memory brings back the old content
+  of a slot overwritten since the correction, which is not tested.
 - The weight store's load-busy flag (``ws_ld_q``) is single. A flip delays
   the next weight load by up to 127 cycles, and an evaluation waiting behind
   it can raise a deadline miss, which disarms. Found by reading.

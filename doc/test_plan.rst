@@ -909,6 +909,13 @@ Unit tests
        nothing, while every other evaluation releases once. The start at
        latency 39 and the takes at latency ``41 + c * P0`` are checked
        against the specification.
+   * - ``hist_seu_init``, ``hist_seu_init0``, ``hist_seu_wb``
+     - One flop of a ring memory is upset at the boundary before evaluation
+       8 of a clean run: the init flag of the layer-1 ring, the init flag of
+       the layer-0 ring, or the scrubber's write-back flag of the layer-1
+       ring after a corrected word has been overwritten by its ring write.
+       The pass checks must see the reference history, or an uncorrectable
+       error must be flagged. All three fail and are in ``KNOWN_FAIL``.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``

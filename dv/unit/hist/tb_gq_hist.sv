@@ -3,6 +3,7 @@ module tb_gq_hist #(
     parameter int    N_CAV     = 8,
     parameter int    N_CH      = 32,
     parameter int    N_LAYERS  = 6,
+    parameter string UPSET     = "",     // flop upset case run alone: init, init0 or wb
     parameter string TEST_NAME = "hist"  // name on the PASS line
 );
 
@@ -284,6 +285,7 @@ module tb_gq_hist #(
     return count;
   endfunction
   int eval_index;  // evaluation in progress, -1 before the first
+  int upset_cycle;  // cycle of the flop upset, -1 before it
 
   // Expected corruption of one tap by a planted double-bit error.
   int corrupt_eval;
@@ -530,17 +532,12 @@ module tb_gq_hist #(
                 expect_cav
             );
           for (int i = 0; i < bits; i++) begin
-            if (v[i] !== want[i])
-              $fatal(
-                  1,
-                  "evaluation %0d layer %0d cavity %0d: input bit %0d is %b, expected %b",
-                  eval_index,
-                  layer,
-                  cav,
-                  i,
-                  v[i],
-                  want[i]
-              );
+            if (v[i] !== want[i]) begin
+              if (upset_cycle >= 0)
+                $display("%0d cycles after the upset, nothing flagged", cycle - upset_cycle);
+              $fatal(1, "evaluation %0d layer %0d cavity %0d: input bit %0d is %b, expected %b",
+                     eval_index, layer, cav, i, v[i], want[i]);
+            end
           end
           pass_count <= pass_count + 1;
           if (cav == N_CAV - 1) begin
@@ -1190,6 +1187,101 @@ module tb_gq_hist #(
     end
   endtask
 
+  // FLOP UPSETS
+  // Each case runs clean evaluations, upsets one flop of a ring memory by a
+  // deposit at the boundary before evaluation E_UPSET, and runs on until the
+  // ring has been read. The pass checks must then see the reference history,
+  // or an uncorrectable error must have been flagged, which ends the run.
+  localparam int E_UPSET = 8;
+  localparam int UPSET_EVALS = E_UPSET + 4;
+
+  always @(posedge clk) begin
+    if (upset_cycle >= 0 && net_hs_uncorr) begin
+      $display("uncorrectable error flagged %0d cycles after the upset", cycle - upset_cycle);
+      $display("PASS %s", TEST_NAME);
+      $finish;
+    end
+  end
+
+  // The word that evaluation E_UPSET - 1 overwrites in the layer 1 ring is
+  // corrected by the scrubber first, so the write-back buffer keeps its old
+  // value.
+  task automatic upset_prepare();
+    logic [CODE_W-1:0] original;
+    logic [CODE_W-1:0] word;
+    int eval = E_UPSET - 1 - 4;
+    int waited = 0;
+    int before_count = corr_events;
+    peek(1, 0, eval, original);
+    flip_bit(1, 0, eval, K / 3);
+    do begin
+      @(negedge clk);
+      waited++;
+      peek(1, 0, eval, word);
+    end while (word != original && waited < PRE_MARGIN);
+    if (word != original || corr_events == before_count)
+      $fatal(1, "scrubber did not correct the layer 1 word");
+  endtask
+
+  // The bound checkers compare every write-back with the ring data, so
+  // assertions are off from a flip of the write-back flag and the pass checks
+  // give the verdict.
+  task automatic upset_flip();
+    @(negedge clk);
+    case (UPSET)
+      "init":  u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.hs_init_q = 1'b1;
+      "init0": u_hist.g_layer[0].g_ring0.u_ring.hs_init_q = 1'b1;
+      "wb": begin
+        $assertoff;
+        u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.u_scrub.sc_wb_q = 1'b1;
+      end
+      default: $fatal(1, "no upset case %s", UPSET);
+    endcase
+    upset_cycle = cycle;
+    upset_report();
+  endtask
+
+  // What the ring holds once the pass or the write-back is over
+  task automatic upset_report();
+    logic [CODE_W-1:0] word;
+    int layer = UPSET == "init0" ? 0 : 1;
+    int slots = layer == 0 ? 2 : 4;
+    int low_cycles = 0;
+    int zero_words = 0;
+    repeat (40) begin
+      #1;
+      low_cycles += int'(!hs_init_done);
+      @(negedge clk);
+    end
+    if (UPSET != "wb") begin
+      for (int c = 0; c < N_CAV; c++) begin
+        for (int e = E_UPSET - slots; e < E_UPSET; e++) begin
+          peek(layer, c, e, word);
+          zero_words += int'(word == '0);
+        end
+      end
+      $display("init done low for %0d cycles, %0d of %0d layer %0d ring words zero", low_cycles,
+               zero_words, N_CAV * slots, layer);
+    end else begin
+      peek(1, 0, E_UPSET - 1, word);
+      if (word[K-1:0] == xref[1][0][E_UPSET-5])
+        $display("the word of evaluation %0d holds its data before the write", E_UPSET - 1);
+    end
+  endtask
+
+  task automatic upset_run();
+    for (int e = 0; e < UPSET_EVALS; e++) begin
+      wait_boundary(e);
+      if (UPSET == "wb" && e == E_UPSET - 1) upset_prepare();
+      if (e == E_UPSET) upset_flip();
+      repeat (PRE_MARGIN) @(negedge clk);
+      trigger(e);
+    end
+    wait (evals_done == UPSET_EVALS);
+    repeat (50) @(negedge clk);
+    $display("%0d evaluations after the upset read the reference history", UPSET_EVALS - E_UPSET);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
     trig         = 1'b0;
@@ -1212,11 +1304,18 @@ module tb_gq_hist #(
     corrupt_layer = 0;
     corrupt_cav   = 0;
     corrupt_mask  = '0;
+    upset_cycle   = -1;
     for (int s = 0; s < 2; s++)
     for (int c = 0; c < N_CAV; c++) feat_table[s][c] = {$urandom(SEED), $urandom};
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    if (UPSET != "") begin
+      upset_run();
+      $display("PASS %s", TEST_NAME);
+      $finish;
+    end
 
     // Two triggers during the init pass, both held.
     repeat (20) @(negedge clk);

@@ -29,3 +29,22 @@ hist_small_FILES  := $(HIST_FILES)
 hist_small_CFILES :=
 hist_small_VFLAGS := $(HIST_VFLAGS) -GN_CAV=1 -GN_CH=16 -GN_LAYERS=4 \
   -GTEST_NAME=\"hist_small\"
+
+# Single flop upsets of the ring memories, each run alone
+UNIT_TESTS += hist_seu_init
+hist_seu_init_TOP    := tb_gq_hist
+hist_seu_init_FILES  := $(HIST_FILES)
+hist_seu_init_CFILES :=
+hist_seu_init_VFLAGS := $(HIST_VFLAGS) -GUPSET=\"init\" -GTEST_NAME=\"hist_seu_init\"
+
+UNIT_TESTS += hist_seu_init0
+hist_seu_init0_TOP    := tb_gq_hist
+hist_seu_init0_FILES  := $(HIST_FILES)
+hist_seu_init0_CFILES :=
+hist_seu_init0_VFLAGS := $(HIST_VFLAGS) -GUPSET=\"init0\" -GTEST_NAME=\"hist_seu_init0\"
+
+UNIT_TESTS += hist_seu_wb
+hist_seu_wb_TOP    := tb_gq_hist
+hist_seu_wb_FILES  := $(HIST_FILES)
+hist_seu_wb_CFILES :=
+hist_seu_wb_VFLAGS := $(HIST_VFLAGS) -GUPSET=\"wb\" -GTEST_NAME=\"hist_seu_wb\"
