@@ -226,9 +226,18 @@ Upsets and error counting
   decoder flagged when a probe (not in the suite) set the flag of the deepest
   ring in that layer's first window of an evaluation. In silicon that case
   depends on the macro.
-- The post-mortem memories (``pm_init_q`` in ``gq_pm_mem``) have the same
-  single init flag, which by reading would zero the capture buffer. Its
-  effect was not examined further.
+- The post-mortem memories have the same single init flag (``pm_init_q`` in
+  ``gq_pm_mem``). A flip zeroes the memory's 512 words with valid check bits
+  and flags nothing. ``pm_seu_init`` fails on this. With every slot holding a
+  record and a capture frozen, it sets the flag of the memory of record word
+  0. The drain then gives word 0 of all 512 records (timestamps, armed bit,
+  latency and scores) as zero with no flag set, and ``pm_init_done`` is low
+  for 512 cycles. By reading, ``STATUS.INIT_DONE`` then reads 0, which the
+  specification keeps at 1 until reset. This affects reporting only, but it
+  loses the whole capture where "Single upsets" allows one record to change.
+  By reading, a drain waits for the pass, a record write during it pauses the
+  pass and is kept, and a record written ahead of the pass address is zeroed
+  when the pass gets there.
 - The write-back flag of the scrubber ``gq_scrub`` (``sc_wb_q``), which every
   history ring memory and post-mortem memory uses, is single, and the buffer
   keeps the address and code of the latest correction. A flip that sets the

@@ -987,6 +987,11 @@ Unit tests
        are placed 0 to 3 cycles after the last response of an OKAY and of a
        SLVERR drain, and each must be ignored exactly when busy reads 1 in
        its cycle.
+   * - ``pm_seu_init``
+     - With every slot holding a record and a capture frozen, the init flag
+       of the memory of record word 0 is upset. The drain must give every
+       record word as captured or flagged. It fails and is in
+       ``KNOWN_FAIL``.
    * - ``ram``, ``ram_macro``
      - RAM wrapper shapes against a reference, in flops and mapped to
        macros.

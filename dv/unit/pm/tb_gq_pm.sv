@@ -1,5 +1,6 @@
 module tb_gq_pm #(
     parameter int    N_CAV     = 8,
+    parameter string UPSET     = "",   // flop upset case run alone: init
     parameter string TEST_NAME = "pm"  // name on the PASS line
 );
 
@@ -296,10 +297,13 @@ module tb_gq_pm #(
   // INIT PASS
   // The pass writes each of the SLOTS slots once through a single port, so it
   // cannot end sooner, and it must end within the 1,024 cycles allowed.
+  // An upset case counts the cycles in which init done is low again instead.
   localparam int INIT_BOUND = 1024;
   int since_reset;
   bit init_seen;
   int init_passes;
+  longint upset_cycle;
+  int init_low;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,9 +313,10 @@ module tb_gq_pm #(
       since_reset <= since_reset + 1;
       if (pm_init_done && since_reset < SLOTS)
         $fatal(1, "init done %0d cycles after reset, before every slot was written", since_reset);
-      if (!pm_init_done && since_reset >= INIT_BOUND)
+      if (upset_cycle >= 0) init_low <= init_low + int'(!pm_init_done);
+      else if (!pm_init_done && since_reset >= INIT_BOUND)
         $fatal(1, "init pass still running %0d cycles after reset", since_reset);
-      if (init_seen && !pm_init_done) $fatal(1, "init done fell without a reset");
+      else if (init_seen && !pm_init_done) $fatal(1, "init done fell without a reset");
       if (pm_init_done && !init_seen) init_passes <= init_passes + 1;
       init_seen <= pm_init_done;
     end
@@ -947,6 +952,75 @@ module tb_gq_pm #(
     idle(20);
   endtask
 
+  // FLOP UPSET
+  // Every slot holds a record, a capture is frozen, and the init flag of the
+  // memory of record word 0 is set by a deposit. The drain must then give
+  // every record word as captured, or with its flag set.
+  task automatic upset_init();
+    longint base;
+    int cycles;
+    bit errored;
+    int changed;
+    int zeros;
+    int records;
+    int first_record;
+
+    for (int e = 0; e < SLOTS + 8; e++) run_eval();
+    cfg_capture = 1'b1;
+    cfg_post = 9'd37;
+    pulse_trip();
+    for (int e = 0; e < 40; e++) run_eval();
+    check_state("capture before the upset");
+    if (!ref_frozen) $fatal(1, "reference did not freeze after the post count");
+
+    @(negedge clk);
+    u_pm.g_word[0].u_mem.pm_init_q = 1'b1;
+    upset_cycle = cycle;
+    idle(2 * SLOTS);
+    base = 64'h0000_000A_0000_0000;
+    drain(base, 0, -1, 0, cycles, errored);
+    if (errored) $fatal(1, "error event with no error response");
+    $display("init done low for %0d cycles after the upset, drain took %0d cycles", init_low,
+             cycles);
+
+    changed = 0;
+    zeros = 0;
+    records = 0;
+    first_record = -1;
+    for (int record = 0; record < SLOTS; record++) begin
+      // The word flags sit in bits 63:61 of beat 3 of the record.
+      bit hit = 1'b0;
+      logic [2:0] flags;
+      int flag_beat = HDR_BEATS + record * REC_BEATS + 3;
+      flags = mem[base+8*flag_beat][63:61];
+      for (int index = 0; index < REC_BEATS; index++) begin
+        int beat = HDR_BEATS + record * REC_BEATS + index;
+        logic [63:0] care = index == 3 ? 64'h1FFF_FFFF_FFFF_FFFF : '1;
+        if (!mem.exists(base + 8 * beat)) $fatal(1, "beat %0d was never written", beat);
+        if (((mem[base+8*beat] ^ expected_beat(beat)) & care) != 0 && !flags[2-index/4]) begin
+          changed++;
+          zeros += int'((mem[base+8*beat] & care) == 0);
+          hit = 1'b1;
+        end
+      end
+      records += int'(hit);
+      if (hit && first_record < 0) first_record = record;
+    end
+    if (seen_uncorr != 0) $display("%0d uncorrectable events", seen_uncorr);
+    if (changed != 0)
+      $fatal(
+          1,
+          "upset at %0d: %0d of %0d records, %0d changed beats (%0d zero) unflagged, first %0d",
+          upset_cycle,
+          records,
+          SLOTS,
+          changed,
+          zeros,
+          first_record
+      );
+    $display("every record drained as captured or flagged");
+  endtask
+
   // SEQUENCE
   initial begin
     int cycles;
@@ -962,6 +1036,8 @@ module tb_gq_pm #(
     void'($urandom(32'h5047_0001));
     cycle = 0;
     init_passes = 0;
+    upset_cycle = -1;
+    init_low = 0;
     {dec_vld, feat_vld, eval_done, trip_rise, cfg_capture, cfg_unfreeze, start} = '0;
     {dec_cav, dec_score, feat_cav, feat_data, eval_valid, eval_latency} = '0;
     {armed, active_bank, vt_trip, bs_level, tm_stamp, tm_offset, trip_rec} = '0;
@@ -1010,6 +1086,14 @@ module tb_gq_pm #(
     if (dma_busy) $fatal(1, "drain started while not frozen");
     idle(INIT_CYCLES);
     check_state("after init");
+
+    if (UPSET == "init") begin
+      upset_init();
+      $display("PASS %s", TEST_NAME);
+      $finish;
+    end else if (UPSET != "") begin
+      $fatal(1, "no upset case %s", UPSET);
+    end
 
     // Wrap the buffer with capture off. Trips are neither captured nor missed.
     for (int e = 0; e < 560; e++) begin

@@ -15,3 +15,10 @@ pm_small_TOP    := tb_gq_pm
 pm_small_FILES  := $(pm_FILES)
 pm_small_CFILES :=
 pm_small_VFLAGS := $(pm_VFLAGS) -GN_CAV=3 -GTEST_NAME=\"pm_small\"
+
+# Single flop upset of a record-word memory, run alone
+UNIT_TESTS += pm_seu_init
+pm_seu_init_TOP    := tb_gq_pm
+pm_seu_init_FILES  := $(pm_FILES)
+pm_seu_init_CFILES :=
+pm_seu_init_VFLAGS := $(pm_VFLAGS) -GUPSET=\"init\" -GTEST_NAME=\"pm_seu_init\"
