@@ -937,6 +937,13 @@ Unit tests
        nothing, while every other evaluation releases once. The start at
        latency 39 and the takes at latency ``41 + c * P0`` are checked
        against the specification.
+   * - ``hist_seu_init``, ``hist_seu_init0``, ``hist_seu_wb``
+     - One flop of a ring memory is upset at the boundary before evaluation
+       8 of a clean run: the init flag of the layer-1 ring, the init flag of
+       the layer-0 ring, or the scrubber's write-back flag of the layer-1
+       ring after a corrected word has been overwritten by its ring write.
+       The pass checks must see the reference history, or an uncorrectable
+       error must be flagged. All three fail and are in ``KNOWN_FAIL``.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
@@ -1008,6 +1015,11 @@ Unit tests
        are placed 0 to 3 cycles after the last response of an OKAY and of a
        SLVERR drain, and each must be ignored exactly when busy reads 1 in
        its cycle.
+   * - ``pm_seu_init``
+     - With every slot holding a record and a capture frozen, the init flag
+       of the memory of record word 0 is upset. The drain must give every
+       record word as captured or flagged. It fails and is in
+       ``KNOWN_FAIL``.
    * - ``ram``, ``ram_macro``
      - RAM wrapper shapes against a reference, in flops and mapped to
        macros.
@@ -1084,6 +1096,17 @@ Unit tests
        ``wstore_large_skew``    1,026        1,000 and above
        ``wstore_c5_32_5_skew``  973          800 and above
        =======================  ===========  ==========================
+
+   * - ``wstore_seu_wb``, ``wstore_seu_init``, ``wstore_seu_walk``
+     - One flop is upset in bank 1 after it has been loaded, walked to the
+       reference digest and made active. The write-back flag is set after a
+       corrected row has been written again over the bank port, and the
+       init flag in the cycle after a layer-0 load starts. The loads must
+       return the image, or an uncorrectable error must be flagged. Both
+       fail and are in ``KNOWN_FAIL``. The walk state is flipped from rows
+       to idle 20 rows into a walk, which must then give no done for two
+       ticks, as the specification states, and a restarted walk must give
+       the digest.
 
 Deadline monitor checker
 ------------------------
