@@ -6,8 +6,8 @@ in the plan and were given only the requirements and the plan. They worked
 concrete cases through it, and every finding changed the plan. Later changes
 to the architecture were reviewed in the same way, from the requirements, the
 plan and the specification. Their findings were decided and their rules
-written into the specification, except rows 35, 61, 67 and 70, which are
-open.
+written into the specification, except rows 35, 61, 67, 70 and 72, which
+are open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names
@@ -928,8 +928,8 @@ small build has one cavity and no skew, so its triggers stay a tick apart.
        do, turns a data flip into a correctable error. The flag and row
        need three copies or a parity bit. By reading only, the flag of those
        scrubbers (``gq_scrub``) can also write back an old word.
-     - probe outside the suite (after a host rewrite the flip leaves the
-       old data, which reads back with no ECC event), reading
+     - unit tests ``wstore_seu_wb`` and ``hist_seu_wb`` (``gq_scrub`` of a
+       history ring), known failures
    * - 71
      - Cases that held in the other SECDED memories with evaluations closer
        than a tick. The users of a history ring port are three operations
@@ -945,6 +945,21 @@ small build has one cavity and no skew, so its triggers stay a tick apart.
      - probe of one 1,024-word ring port over 2,500 passes with the
        operations of evaluations 818 apart (1,073 cycles), cycle model. The
        ``hist`` and ``pm`` unit tests were not run for this.
+   * - 72
+     - The init pass flag of every SECDED memory (``ws_init_q`` of a weight
+       bank, ``hs_init_q`` of a history ring, ``pm_init_q`` of a
+       post-mortem memory) is a single flop. A flip that sets it after
+       reset runs the init pass again, which writes zero with valid check
+       bits into every word and flags nothing. An active weight bank then
+       gives zero weights to every later evaluation while the block stays
+       armed, so the network cannot trip, a ring gives zero history taps,
+       and a post-mortem memory loses one word of every record of a frozen
+       capture.
+     - medium, open
+     - Not fixed. The flag needs three copies, or a pass that starts only
+       from reset.
+     - unit tests ``wstore_seu_init``, ``hist_seu_init``,
+       ``hist_seu_init0`` and ``pm_seu_init``, known failures
 
 The figures of the cycle model per build, for the double-bit error past the
 image at 2 MS/s over every ``SKEW_LIMIT`` (rows 66 and 67) and for the walk
