@@ -262,10 +262,15 @@ Upsets and error counting
   the "Single upsets" table allows. Shown with a unit-level probe, not in the
   suite.
 - A stream faster than 2 MS/s that keeps the evaluations back to back puts
-  the loads of two or more evaluations into one scrub pass of a weight bank.
-  A double-bit error past the image can then be flagged after the tick (a
-  pass of 1,433 cycles in ``c5_32_5``). Errors in the image rows are flagged
-  by the loads. Found by computation, not in the suite.
+  the loads of four or more evaluations into one scrub pass of a weight
+  bank. A controller does this when it sends the windows that it held back
+  in a pause of the whole stream while ``SKEW_LIMIT`` is raised above the
+  pause, one evaluation length apart, so that no fault follows and the block
+  stays armed. A double-bit error past the image can then be flagged after
+  the tick, by up to 101 cycles (a pass of 1,433 cycles in ``c5_32_5`` and
+  1,398 in ``c4_32_4``, design review row 67). Errors in the image rows are
+  flagged by the loads, so no weight is read unchecked. Found by the cycle
+  model and probe runs, not in the suite.
 
 Stream and ingest
 -----------------

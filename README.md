@@ -193,7 +193,7 @@ failing as listed in `KNOWN_FAIL`.
 | single-bit errors in SRAM | no score or permit changes | default: 240 planted (60 weight bank, 120 history, 60 post-mortem), every score, record and drain bit exact, every error counted by its class counter, counters 67, 120 and 60 (large 68, 120, 60). Passes on the other eight builds too | `make test-default.seu_sram` and the `seu_sram` test of every build but small, which has none |
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 54 cycles after planting a word read as x[t-2d], 96 for x[t-d], 460 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | double-bit error past the image of a weight bank that the host loads under a pending swap to it, one `BANK_CMD` write every 40 to 60 cycles | flagged and disarmed within one tick (1,332 cycles) | `irq` 372 cycles after planting in the default build and 240 in the small, with the load still running. The armed flag equals the model's in every cycle, and the swap takes effect after the load without arming | `make test-default.dbe_bank_loading`, `make test-small.dbe_bank_loading` |
-| double-bit error past the image of a weight bank whose walk restarts every 40 to 60 cycles, or which a same-bank swap walks while two evaluations 1,140 cycles apart load it | flagged within one tick (1,332 cycles) | error planted just after the scrubber read its row, on the RTL of commit f89e734. Restarting walk: 785 cycles on the inactive bank under host writes and 1,052 on the active bank under loads at the default sizes, 785 and 1,158 at the large sizes (8, 32, 8). Swap walk with two evaluations, worst of 51 alignments of the loads: 1,211 at the large sizes, 1,052 at the default sizes | `make test-wstore`, `make test-wstore_large` |
+| double-bit error past the image of a weight bank whose walk restarts every 40 to 60 cycles, or which a same-bank swap walks while two or three evaluations load it at any `SKEW_LIMIT` | flagged within one tick (1,332 cycles) | error planted just after the scrubber read its row, on the RTL of commit 6b9ffb5. Restarting walk: 524 cycles on the inactive bank under host writes and 796 on the active bank under loads at the default sizes, 524 and 902 at the large sizes (8, 32, 8). Swap walk with the evaluations of `SKEW_LIMIT` 192 to 1,332, the scrub read of the row placed in the last free cycle before each load: worst 1,008 at the default sizes, 1,026 at the large sizes and 973 at the sizes of `c5_32_5`. Default build at the pins, `SKEW_LIMIT` 400, 600 and 700 with a cavity that stops, 23 plantings: `irq` 798 to 1,010 cycles after planting, and 1,160 to 1,337 with 12 late on a copy with the `gq_wstore_bank.v` of commit b09c55d | `make test-wstore`, `make test-wstore_large`, `make test-wstore_skew`, `make test-wstore_large_skew`, `make test-wstore_c5_32_5_skew`, `make test-default.dbe_skew_walk` |
 | one upset copy of any voted register | no score, permit or record changes | default: 948 register upsets drawn from every voted register (94 in the sequencer and history feed, 63 of them on the buffer release, 35 in the ingest, and 37, 37, 37 and 39 on the walk's bank and done, the previous bank and the walk start), 521 decision-copy and 367 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,417 register (149 in the ingest), 1,969 decision-copy and 1,408 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
 | a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 in the first two stalls and by 13 in the third, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it. With the bound in the middle of a read, the cavities read up to the bound cycle kept their features and the others took zeros, as the model gives, in three stalls. Small: the first two stalls, in which the one cavity's own closing sample, numbered two windows ahead, stalls the stream. Each ended in its 4,096th stall cycle with `FAULT_STALE` up by 1 and the same checks | `make test-default.stall_stuck`, `make test-default.stall_partial`, `make test-small.stall_stuck` |
 | no path from a stream input to `s_axis_tready` | no combinational path at the block edge | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
@@ -255,32 +255,40 @@ controls change the pins and fail the test. The figures are in
 
 ### Release state
 
-Release 1.0 is not claimed for this RTL, because a double-bit error in a
-weight bank can still be flagged after the tick at the specified 2 MS/s.
-When the host raises `SKEW_LIMIT` and a cavity stops sending, two evaluations
-can start as little as 1,332 - `SKEW_LIMIT` cycles apart. With a walk of the
-active bank their loads and the walk's 256 reads fall into one scrub pass,
-and an error past the image is flagged up to 1,476 cycles after it is planted
-in the large build and 1,335 in the default build (unit tests `wstore_skew`
-and `wstore_large_skew`, known failures). The block has disarmed by then
-through the stale fault, so only the report of the error is late. A mend
-bounds the walk's lead over the scrubber again, which changes
-`gq_wstore_bank` and needs a new layout of it.
+Release 1.0 is not claimed for this RTL, because one upset of a single flop
+can change the contents of a SECDED memory with valid check bits and no
+error. The init pass flag of each memory and the write-back flag of each
+scrubber are single. A flip of the init flag of the active weight bank
+writes zero into every row, so the network cannot trip while the block stays
+armed, and a flip of a write-back flag writes the last corrected word back
+over a word written since. The unit tests `wstore_seu_init`, `wstore_seu_wb`,
+`hist_seu_init`, `hist_seu_init0`, `hist_seu_wb` and `pm_seu_init` fail for
+this and are in `KNOWN_FAIL` (design review rows 70 and 72). A mend changes
+`gq_wstore_bank`, `gq_hist_ring`, `gq_hist_ring0`, `gq_scrub` and `gq_pm_mem`,
+which then need their layouts.
 
-The rest of the release is in place. The weight bank flags a double-bit error
-within a tick while the host loads a bank under a pending swap, the DMA
-status never reads a drain as neither running nor finished, and the SDC gives
-every output driven by a flop a hold check that can fail, with a hold budget
-that closes at the edge between two units. The three builds synthesize whole
-at 3.0 ns with no failing setup endpoint, every unit of `PNR_UNITS` is laid
-out clean, and the netlists pass the gate-level checks. Two more weaknesses
-miss a requirement in a corner, both with a stream faster than the specified
-2 MS/s. A stream that keeps the evaluations back to back can put the loads of
-two evaluations into one scrub pass of the active weight bank, so a
-double-bit error past the image can be flagged after the tick (1,433 cycles in
-`c5_32_5`, by computation). In the large build a trigger in the first 1,100
-cycles after reset can decide more than 800 cycles after its tick while the
-block cannot yet be armed.
+A weight bank now flags a double-bit error within the tick at 2 MS/s for
+every `SKEW_LIMIT`, with or without a walk of the bank, because the walk
+reads only in the scrub reads of the bank and a scrub pass waits only for the
+loads and bank port commands of its time. The unit tests measure at most
+1,026 cycles, and the cycle model of design review row 66 puts the worst
+case of every build at 1,138 cycles, in `c7_32_7`.
+
+The rest of the release is in place. The DMA status never reads a drain as
+neither running nor finished, and the SDC gives every output driven by a
+flop a hold check that can fail, with a hold budget that closes at the edge
+between two units. The three builds synthesize whole at 3.0 ns with no
+failing setup endpoint, every unit of `PNR_UNITS` is laid out clean, and the
+netlists pass the gate-level checks. Two more weaknesses miss a requirement
+in a corner, both with a stream faster than the specified 2 MS/s. A stream
+that keeps four or more evaluations back to back, as a controller may when it
+sends windows held back while `SKEW_LIMIT` is raised above its pause, can put
+their loads into one scrub pass of the active weight bank, so a double-bit
+error past the image can be flagged after the tick (1,433 cycles in `c5_32_5`
+and 1,398 in `c4_32_4`, by the cycle model and probe runs of design review
+row 67). In the large build a
+trigger in the first 1,100 cycles after reset can decide more than 800
+cycles after its tick while the block cannot yet be armed.
 
 ## Known issues
 
