@@ -175,16 +175,16 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 
 Every figure names the make target that measured it, and the targets are the
 requirements' figures. The figures of the CI targets come from a `.ci/run` of
-commit 0bd0d2a on eight cores, and the RTL and tests have not changed since.
-Every check of that run passed, with `wstore_skew` and `wstore_large_skew`
-failing as listed in `KNOWN_FAIL`.
+commit 1dfccd3 on eight cores, and the RTL and tests have not changed since.
+Every check of that run passed, with the six tests of single upsets in the
+memories' control failing as listed in `KNOWN_FAIL`.
 
 ### Targets
 
 | quantity | target | measured | make target |
 |---|---|---|---|
 | network decision to permit drop at the pins under APB writes, DMA backpressure, scrubbing and injected single-bit errors | at most 800 cycles after the trigger reference cycle | default 581, large (8, 32, 8) 774 | `make test-default.seu_sram`, `make test-large.seu_sram` (`LATENCY` line) |
-| the same, worst over every test of a build | at most 800 | default 583, large 774, small 117, c3_16_8 202, c5_32_5 326, c2_16_7 177, c8_16_6 203, c4_32_4 244, c6_16_5 155, c7_32_7 602 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
+| the same, worst over every test of a build | at most 800 | default 583, large 774, small 117, c3_16_8 202, c5_32_5 329, c2_16_7 178, c8_16_6 203, c4_32_4 247, c6_16_5 155, c7_32_7 602 | `make test` (`LATENCY` line of each `build/top/<build>/*/run.log`) |
 | network decision latency, small build, unit level | at most 800 at the pins | 115 to the decision strobe | `make test-hist_small` |
 | backstop trip to permit drop at the pins | at most 48 cycles after the sample's beat | 27 to 31 from the beat's acceptance at the input slice's output, so 28 to 32 from its transfer at the port. 27 on a quench collapse | `make test` (`default.pd_residual`, `default.dr_gap_backstop`, `default.dr_permit_rule`, `default.trip_retrip`) |
 | scores against the C model | bit exact | no mismatch in any passing top-level test | `make test` |
@@ -194,13 +194,13 @@ failing as listed in `KNOWN_FAIL`.
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 54 cycles after planting a word read as x[t-2d], 96 for x[t-d], 460 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | double-bit error past the image of a weight bank that the host loads under a pending swap to it, one `BANK_CMD` write every 40 to 60 cycles | flagged and disarmed within one tick (1,332 cycles) | `irq` 372 cycles after planting in the default build and 240 in the small, with the load still running. The armed flag equals the model's in every cycle, and the swap takes effect after the load without arming | `make test-default.dbe_bank_loading`, `make test-small.dbe_bank_loading` |
 | double-bit error past the image of a weight bank whose walk restarts every 40 to 60 cycles, or which a same-bank swap walks while two or three evaluations load it at any `SKEW_LIMIT` | flagged within one tick (1,332 cycles) | error planted just after the scrubber read its row, on the RTL of commit 6b9ffb5. Restarting walk: 524 cycles on the inactive bank under host writes and 796 on the active bank under loads at the default sizes, 524 and 902 at the large sizes (8, 32, 8). Swap walk with the evaluations of `SKEW_LIMIT` 192 to 1,332, the scrub read of the row placed in the last free cycle before each load: worst 1,008 at the default sizes, 1,026 at the large sizes and 973 at the sizes of `c5_32_5`. Default build at the pins, `SKEW_LIMIT` 400, 600 and 700 with a cavity that stops, 23 plantings: `irq` 798 to 1,010 cycles after planting, and 1,160 to 1,337 with 12 late on a copy with the `gq_wstore_bank.v` of commit b09c55d | `make test-wstore`, `make test-wstore_large`, `make test-wstore_skew`, `make test-wstore_large_skew`, `make test-wstore_c5_32_5_skew`, `make test-default.dbe_skew_walk` |
-| one upset copy of any voted register | no score, permit or record changes | default: 948 register upsets drawn from every voted register (94 in the sequencer and history feed, 63 of them on the buffer release, 35 in the ingest, and 37, 37, 37 and 39 on the walk's bank and done, the previous bank and the walk start), 521 decision-copy and 367 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,417 register (149 in the ingest), 1,969 decision-copy and 1,408 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
+| one upset copy of any voted register | no score, permit or record changes | default: 948 register upsets drawn from every voted register (94 in the sequencer and history feed, 63 of them on the buffer release, 35 in the ingest, and 37, 37, 37 and 39 on the walk's bank and done, the previous bank and the walk start), 521 decision-copy and 367 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,397 register (148 in the ingest), 1,967 decision-copy and 1,409 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
 | a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 in the first two stalls and by 13 in the third, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it. With the bound in the middle of a read, the cavities read up to the bound cycle kept their features and the others took zeros, as the model gives, in three stalls. Small: the first two stalls, in which the one cavity's own closing sample, numbered two windows ahead, stalls the stream. Each ended in its 4,096th stall cycle with `FAULT_STALE` up by 1 and the same checks | `make test-default.stall_stuck`, `make test-default.stall_partial`, `make test-small.stall_stuck` |
 | no path from a stream input to `s_axis_tready` | no combinational path at the block edge | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 92 runs (the unit tests and the default build, without the known failures) | `make coverage` |
-| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). 30 killed and `m11` proved equivalent with eqy, none waived. 13 rows were applied at the new line of their statement | `make mutants` |
-| CI command, eight cores | half an hour | 1,119 s. `make test coverage` took 832 s, the lint, elab, formal and model group 1,119 s (the `seq` proof and its cover tasks are the longest) and `make mutants` 947 s | `.ci/run` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 97 runs (the unit tests and the default build, without the known failures) | `make coverage` |
+| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). 30 killed and `m11` proved equivalent with eqy, none waived. 12 rows were applied at the new line of their statement | `make mutants` |
+| CI command, eight cores | half an hour | 3,326 s, on cores shared with three whole-block syntheses and a layout, so over the target. `make test coverage` took 2,426 s, the lint, elab, formal and model group 3,326 s (the `seq` proof and its cover tasks are the longest) and `make mutants` 2,915 s. The run of commit 0bd0d2a, with eight idle cores, eight fewer unit tests and one fewer top-level test, took 1,119 s | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
 measured figures under Specified cases in
