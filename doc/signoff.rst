@@ -10,7 +10,7 @@ Voted copies in the netlist
 ---------------------------
 
 The copy check of ``syn/sta.tcl`` (in ``make synth``) counts the voted copies
-of each netlist. The default netlist of commit f89e734 has 256
+of each netlist. The default netlist of commit 6b9ffb5 has 256
 ``gq_tmr_reg`` instances (6,570 bits), and 96 decision and 12 permit bits,
 each in three copies. Each of its 27 permit pins is driven from its own
 copy. The voted state of the ingest takes 560 bits: 53 for each cavity, 52
@@ -75,19 +75,22 @@ The glue outside the laid-out units is in no layout. It consists of
 The table below holds the 30 units of ``PNR_UNITS``, each with every net
 routed, no router DRC violation and no negative slack at WC or BC. Each unit
 was laid out by ``make pnr`` on the RTL of the commit in its layout RTL
-column, and every figure of its row was then measured on that layout by
-``make pnr-sta`` with the SDC of commit 35a6576, which is the current one.
-The layouts were made with the SDC of commit 2439234, whose launching clock
-carried its 22 ps of latency for hold as well, so their hold repair aimed at
-inputs that change 172 ps after the edge. Timed with the current SDC, the
-hold slack of an input path is 22 ps lower and every other figure is
-unchanged.
+column. ``gq_wstore_bank`` was laid out with the current SDC, and its figures
+are those of the timing step of ``make pnr`` itself. The other 29 layouts
+were made with the SDC of commit 2439234, and every figure of their rows was
+measured on the layout by ``make pnr-sta`` with the SDC of commit 35a6576,
+which is the current one. The launching clock of the older SDC carried its
+22 ps of latency for hold as well, so their hold repair aimed at inputs that
+change 172 ps after the edge. Timed with the current SDC, the hold slack of
+an input path is 22 ps lower and every other figure is unchanged.
 
-Between the layout commits and the current RTL only ``gq_dma``,
-``gq_wstore`` and ``gq_wstore_bank`` changed, and ``gq_dma`` and
-``gq_wstore_bank`` were laid out on their current RTL, so every module of the
-table is laid out as it stands. The flow scripts are the current ones, and no
-row needed their fallback placement in ``syn/cts_hold.tcl``.
+The current RTL is that of commit 6b9ffb5. Between the layout commits and it
+only ``gq_dma``, ``gq_wstore`` and ``gq_wstore_bank`` changed, and since
+commit f89e734 only ``gq_wstore_bank``. ``gq_wstore`` is glue outside the
+layouts, and ``gq_dma`` and ``gq_wstore_bank`` were laid out on their current
+RTL, so every module of the table is laid out as it stands. The flow scripts
+are the current ones, and no row needed their fallback placement in
+``syn/cts_hold.tcl``.
 
 .. list-table::
    :header-rows: 1
@@ -304,15 +307,15 @@ row needed their fallback placement in ``syn/cts_hold.tcl``.
      - ``make pnr PNR_UNIT=gq_pm_mem``, ``make pnr-sta PNR_UNIT=gq_pm_mem``
    * - ``gq_wstore_bank``
      - default
-     - 16,818
+     - 16,861
      - 20
-     - 16,101.3
+     - 16,098.4
      - 0
      - 0
-     - +881 / +1,326
-     - +57.5 / +11.0
-     - f89e734
-     - ``make pnr PNR_UNIT=gq_wstore_bank``, ``make pnr-sta PNR_UNIT=gq_wstore_bank``
+     - +877 / +1,369
+     - +55.0 / +27.5
+     - 6b9ffb5
+     - ``make pnr PNR_UNIT=gq_wstore_bank SYN_CORES=4``
    * - ``gq_hist_ring0``
      - default
      - 7,946
@@ -444,9 +447,12 @@ Notes on the rows:
   output must hold 150 ps past it, so the wire's delay is the whole margin.
   In the block the wire only adds delay between a driving unit and a
   receiving one, each of which meets its own side of the budget.
-- Detailed routing needed 12.5 GB for ``gq_sample_calc``, 11.6 GB for
-  ``gq_hist`` (small), 11.2 GB for ``gq_wstore_bank`` and 6.6 GB for
-  ``gq_pm_mem`` (the peak memory in the log of ``make pnr``).
+- Detailed routing needed 14.1 GB for ``gq_wstore_bank``, 12.5 GB for
+  ``gq_sample_calc``, 11.6 GB for ``gq_hist`` (small) and 6.6 GB for
+  ``gq_pm_mem`` (the peak memory in the log of ``make pnr``). The layout of
+  ``gq_wstore_bank`` on commit 6b9ffb5 took 2 h 52 min with four cores
+  (``SYN_CORES=4``), 2 h 10 min of it in detailed routing, on eight cores
+  shared with the three syntheses and a test run.
 - ``gq_regs_cfg`` at the default build has 113,364 cells, about 34 GB by the
   memory rate observed in layout, so ``PNR_UNITS`` takes its one-cavity small
   build.

@@ -215,19 +215,22 @@ and -5 % on the outputs. Every output driven by a flop must therefore hold its
 data 150 ps past the clock edge, and an input is taken to change no earlier
 than that, so the hold budget closes at the edge between two units.
 
-The default, small and large builds were synthesized whole at 3.0 ns on the
-RTL of commit f89e734, which has not changed since, and timed again with the
-current SDC by `make synth-sta`, which gave the same figures. The three
-syntheses ran at once on eight cores beside layouts and tests. The hold figures are taken with an
-ideal clock. Their worst paths end at the output ports, where the
+The default, small and large builds were synthesized whole at 3.0 ns with the
+current SDC on the RTL of commit 6b9ffb5, and `make synth` timed each netlist
+at both corners. The three syntheses ran at once with two cores each, on eight
+cores shared with a layout and a test run, so their times are longer than on a
+quiet machine. The peak memory is that of the whole target, whose timing step
+needs more than synthesis itself (Yosys peaked at 2.2 GB in the default build,
+1.4 GB in the small and 2.2 GB in the large). The hold figures are taken with
+an ideal clock. Their worst paths end at the output ports, where the
 clock-to-output delay of a flop cannot meet the hold budget until layout adds
 hold buffers, so they are no check.
 
 | build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing setup endpoints | synthesis time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| default | f89e734 | 947,845 | 187,720 | 117,399 | 106 | +1,255 / +1,867 | -70 / -112 | none at WC or BC | 48 min, 2.2 GB | `make synth`, `make synth-sta` |
-| small | f89e734 | 545,157 | 120,459 | 53,757 | 70 | +1,358 / +1,954 | -70 / -112 | none | 37 min, 1.3 GB | `make synth SYN_BUILD=small`, `make synth-sta SYN_BUILD=small` |
-| large | f89e734 | 972,269 | 232,843 | 119,282 | 166 | +1,152 / +1,878 | -70 / -112 | none | 49 min, 2.3 GB | `make synth SYN_BUILD=large`, `make synth-sta SYN_BUILD=large` |
+| default | 6b9ffb5 | 948,306 | 187,725 | 117,359 | 106 | +1,195 / +1,836 | -70 / -112 | none at WC or BC | 2 h 48 min, 5.5 GB | `make synth` |
+| small | 6b9ffb5 | 545,128 | 120,488 | 53,717 | 70 | +1,360 / +1,952 | -70 / -112 | none | 1 h 59 min, 3.2 GB | `make synth SYN_BUILD=small` |
+| large | 6b9ffb5 | 972,207 | 232,860 | 119,242 | 166 | +1,187 / +1,852 | -70 / -112 | none | 2 h 51 min, 5.6 GB | `make synth SYN_BUILD=large` |
 
 The copy check of `make synth` finds three flops for every voted bit, and the
 voted copies of each netlist are counted in [doc/signoff.rst](doc/signoff.rst).
@@ -239,9 +242,10 @@ the default build one at a time, and a unit past 40,000 cells as its
 sub-units. Hold is repaired after clock tree synthesis with a 20 ps margin
 (`syn/cts_hold.tcl`). All 30 units of `PNR_UNITS` are laid out with every net
 routed, no router DRC violation and no negative setup or hold slack at WC or
-BC at 3.0 ns, timed with the current SDC by `make pnr-sta`. The glue outside
-the laid-out units is in no layout. The figures, commands and RTL of every
-unit are in [doc/signoff.rst](doc/signoff.rst).
+BC at 3.0 ns, timed with the current SDC by `make pnr-sta`, or by `make pnr`
+for `gq_wstore_bank`, which was laid out with that SDC on commit 6b9ffb5. The
+glue outside the laid-out units is in no layout. The figures, commands and RTL
+of every unit are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Gate-level checks
 
