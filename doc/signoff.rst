@@ -464,13 +464,16 @@ above relies on it.
 Gate-level checks
 -----------------
 
-The gate-level checks ran on the netlists of commit f89e734, whose RTL has
-not changed since, with the testbench of that commit. All of them ran on the
-small build, and the reset check also on the default build. The
-gate-level targets take the existing netlist as it is, so the build is
-synthesized again (``make synth SYN_BUILD=small``) after an RTL change. The
-checkers bind to RTL modules and are left out of the netlist build, while the
-scoreboard and the ready monitor run.
+The reset checks ran on the netlists of commit 6b9ffb5, whose RTL has not
+changed since, with the testbench of that commit. The smoke and armed
+end-to-end checks below ran on the small netlist of commit f89e734, before
+the weight bank's port rule changed. Their run on the netlist of 6b9ffb5 had
+not finished when these figures were recorded, so the new netlist has
+passed the reset checks only. The gate-level targets take the existing
+netlist as it is, so the build is synthesized again (``make synth
+SYN_BUILD=small``) after an RTL change. The checkers bind to RTL modules and
+are left out of the netlist build, while the scoreboard and the ready
+monitor run.
 
 .. list-table::
    :header-rows: 1
@@ -482,16 +485,16 @@ scoreboard and the ready monitor run.
      - make target
    * - netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 545,157 cells. 9 min
+     - pass on 6b9ffb5, 3,000 cycles after reset, 545,128 cells. 10 min
      - ``make gl-reset``
    * - the default netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 947,845 cells. 31 min beside three
-       layouts
+     - pass on 6b9ffb5, 3,000 cycles after reset, 948,306 cells. 23 min
+       beside the small netlist's check
      - ``make gl-reset GL_BUILD=default``
    * - netlist running the smoke test against the reference model
      - pass
-     - 37,544 cycles, 24 of 24 scores equal to the model, ``s_axis_tready``
+     - on f89e734: 37,544 cycles, 24 of 24 scores equal to the model, ``s_axis_tready``
        equal to the model in every cycle, 0 errors
      - ``make gl-smoke``
    * - single-copy upsets of voted flops in the netlist

@@ -249,13 +249,15 @@ of every unit are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Gate-level checks
 
-The netlists of commit f89e734 pass the gate-level checks: the small one
-`make gl-reset` and `make gl-smoke`, whose last step is the armed end-to-end
-test of `make gl-e2e`, and the default one `make gl-reset GL_BUILD=default`. The smoke and armed end-to-end tests run against
-the reference model with the ready monitor on. Single-copy upsets of voted
-flops in the netlist leave every output pin as it was, and the two-copy
-controls change the pins and fail the test. The figures are in
-[doc/signoff.rst](doc/signoff.rst).
+The netlists of commit 6b9ffb5 pass the reset check from unknown state, the
+small one `make gl-reset` and the default one `make gl-reset
+GL_BUILD=default`. The smoke test and the armed end-to-end test (`make
+gl-smoke`, whose last step is `make gl-e2e`) passed on the small netlist of
+commit f89e734, and their run on the netlist of 6b9ffb5 had not finished when
+this was written. Those tests run against the reference model with the ready
+monitor on. Single-copy upsets of voted flops in the netlist left every
+output pin as it was, and the two-copy controls changed the pins and failed
+the test. The figures are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Release state
 
@@ -283,7 +285,8 @@ neither running nor finished, and the SDC gives every output driven by a
 flop a hold check that can fail, with a hold budget that closes at the edge
 between two units. The three builds synthesize whole at 3.0 ns with no
 failing setup endpoint, every unit of `PNR_UNITS` is laid out clean, and the
-netlists pass the gate-level checks. Two more weaknesses miss a requirement
+new netlists pass the reset checks, while the smoke and end-to-end checks
+have passed only on the netlist of the RTL before the mend. Two more weaknesses miss a requirement
 in a corner, both with a stream faster than the specified 2 MS/s. A stream
 that keeps four or more evaluations back to back, as a controller may when it
 sends windows held back while `SKEW_LIMIT` is raised above its pause, can put
