@@ -464,13 +464,13 @@ above relies on it.
 Gate-level checks
 -----------------
 
-The gate-level checks ran on the netlists of commit f89e734, whose RTL has
-not changed since, with the testbench of that commit. All of them ran on the
-small build, and the reset check also on the default build. The
-gate-level targets take the existing netlist as it is, so the build is
-synthesized again (``make synth SYN_BUILD=small``) after an RTL change. The
-checkers bind to RTL modules and are left out of the netlist build, while the
-scoreboard and the ready monitor run.
+The gate-level checks ran on the netlists of commit 6b9ffb5, the current
+RTL, with the testbench of that commit. All of them ran on the small build,
+and the reset check also on the default build. The gate-level targets take
+the existing netlist as it is, so the build is synthesized again
+(``make synth SYN_BUILD=small``) after an RTL change. The checkers bind to
+RTL modules and are left out of the netlist build, while the scoreboard and
+the ready monitor run.
 
 .. list-table::
    :header-rows: 1
@@ -482,12 +482,11 @@ scoreboard and the ready monitor run.
      - make target
    * - netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 545,157 cells. 9 min
+     - pass, 3,000 cycles after reset, 545,128 cells. 12 min, 5.8 GB
      - ``make gl-reset``
    * - the default netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 947,845 cells. 31 min beside three
-       layouts
+     - pass, 3,000 cycles after reset, 948,306 cells. 26 min, 10.1 GB
      - ``make gl-reset GL_BUILD=default``
    * - netlist running the smoke test against the reference model
      - pass
@@ -508,7 +507,7 @@ scoreboard and the ready monitor run.
        105 scores equal to the model, permit drop 117 cycles after the
        model's trip in cycle 106,550. Copy b of the armed flag flipped in
        cycle 48,294 leaves the voted flag at 1, the test passes and the pin
-       trace (28,015 changes) equals the clean run. With copies b and c
+       trace (28,016 changes) equals the clean run. With copies b and c
        flipped the flag clears and the permit stays up through the model's
        trip, so the test fails with 17 errors
      - ``make gl-smoke`` (its last step, which ``make gl-e2e`` runs alone)
@@ -519,7 +518,8 @@ scoreboard and the ready monitor run.
        seed and change with it for ``+2``. Only seed 1 is run
      - probe outside the suite, on the netlist of commit 3bc9706
 
-``make gl-smoke`` with ``gl-e2e`` took 20 min on eight cores shared with four
-to six layouts, with two block libraries built at once
-(``GL_BLOCK_LANES=2``). Most of that time is the build of the block
-libraries.
+The two reset checks ran at once, and ``make gl-smoke`` with ``gl-e2e`` ran
+after them. It took 33 min and 1.7 GB with two block libraries built at once
+(``GL_BLOCK_LANES=2``), and most of that time is the build of the block
+libraries. The times and peak memory are those of the whole target
+(``/usr/bin/time``), with no layout or synthesis running beside it.

@@ -249,7 +249,7 @@ of every unit are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Gate-level checks
 
-The netlists of commit f89e734 pass the gate-level checks: the small one
+The netlists of commit 6b9ffb5 pass the gate-level checks: the small one
 `make gl-reset` and `make gl-smoke`, whose last step is the armed end-to-end
 test of `make gl-e2e`, and the default one `make gl-reset GL_BUILD=default`. The smoke and armed end-to-end tests run against
 the reference model with the ready monitor on. Single-copy upsets of voted
