@@ -92,7 +92,7 @@ bind gq_hist_ring gq_hist_chk #(
 ) u_hist_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .init_busy (hs_init_q),
+    .init_busy (hs_init),
     .op_rd     (op_rd),
     .op_wr     (op_wr),
     .op_addr   (op_addr),

@@ -94,7 +94,7 @@ bind gq_hist_ring0 gq_hist_ring0_chk #(
 ) u_hist_ring0_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .init_busy (hs_init_q),
+    .init_busy (hs_init),
     .op_rd     (op_rd),
     .op_rd_cav (op_rd_cav),
     .op_wr     (op_wr),

@@ -46,20 +46,31 @@ module gq_hist_ring (
   output wire hs_init_done;
 
   // INIT PASS
-  reg              hs_init_q;
-  reg [ADDR_W-1:0] hs_init_addr_q;
+  // The flag is voted, because one upset of it would run the pass again and
+  // clear the memory with valid check bits.
+  wire              hs_init;
+  wire              hs_init_end;
+  reg  [ADDR_W-1:0] hs_init_addr_q;
+
+  assign hs_init_end = hs_init && hs_init_addr_q == LAST_ADDR;
+
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b1)
+  ) u_init (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (hs_init_end),
+      .d    (1'b0),
+      .q    (hs_init)
+  );
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hs_init_q      <= 1'b1;
-      hs_init_addr_q <= {ADDR_W{1'b0}};
-    end else if (hs_init_q) begin
-      hs_init_addr_q <= hs_init_addr_q + 1'b1;
-      if (hs_init_addr_q == LAST_ADDR) hs_init_q <= 1'b0;
-    end
+    if (!rst_n) hs_init_addr_q <= {ADDR_W{1'b0}};
+    else if (hs_init) hs_init_addr_q <= hs_init_addr_q + 1'b1;
   end
 
-  assign hs_init_done = !hs_init_q;
+  assign hs_init_done = !hs_init;
 
   // SCRUBBER
   wire              hs_free;
@@ -71,7 +82,7 @@ module gq_hist_ring (
   wire              hs_dec_corr;
   wire [     K-1:0] hs_dec_data;
 
-  assign hs_free = !hs_init_q && !op_rd && !op_wr;
+  assign hs_free = !hs_init && !op_rd && !op_wr;
 
   gq_scrub #(
       .K     (K),
@@ -100,10 +111,10 @@ module gq_hist_ring (
   wire [CODE_W-1:0] hs_ram_wdata;
   wire [CODE_W-1:0] hs_ram_rdata;
 
-  assign hs_ram_en = hs_init_q || op_rd || op_wr || hs_wb_go || hs_sc_go;
-  assign hs_ram_we = hs_init_q || op_wr || hs_wb_go;
-  assign hs_ram_addr = hs_init_q ? hs_init_addr_q : (op_rd || op_wr) ? op_addr : hs_sc_addr;
-  assign hs_ram_wdata = hs_init_q ? {CODE_W{1'b0}} : op_wr ? op_code : hs_wb_code;
+  assign hs_ram_en = hs_init || op_rd || op_wr || hs_wb_go || hs_sc_go;
+  assign hs_ram_we = hs_init || op_wr || hs_wb_go;
+  assign hs_ram_addr = hs_init ? hs_init_addr_q : (op_rd || op_wr) ? op_addr : hs_sc_addr;
+  assign hs_ram_wdata = hs_init ? {CODE_W{1'b0}} : op_wr ? op_code : hs_wb_code;
 
   gq_ram_sp #(
       .DEPTH(DEPTH),

@@ -46,20 +46,31 @@ module gq_hist_ring0 (
   output wire hs_init_done;
 
   // INIT PASS
-  reg              hs_init_q;
-  reg [ADDR_W-1:0] hs_init_addr_q;
+  // The flag is voted, because one upset of it would run the pass again and
+  // clear the memory with valid check bits.
+  wire              hs_init;
+  wire              hs_init_end;
+  reg  [ADDR_W-1:0] hs_init_addr_q;
+
+  assign hs_init_end = hs_init && hs_init_addr_q == LAST_ADDR;
+
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b1)
+  ) u_init (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (hs_init_end),
+      .d    (1'b0),
+      .q    (hs_init)
+  );
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hs_init_q      <= 1'b1;
-      hs_init_addr_q <= {ADDR_W{1'b0}};
-    end else if (hs_init_q) begin
-      hs_init_addr_q <= hs_init_addr_q + 1'b1;
-      if (hs_init_addr_q == LAST_ADDR) hs_init_q <= 1'b0;
-    end
+    if (!rst_n) hs_init_addr_q <= {ADDR_W{1'b0}};
+    else if (hs_init) hs_init_addr_q <= hs_init_addr_q + 1'b1;
   end
 
-  assign hs_init_done = !hs_init_q;
+  assign hs_init_done = !hs_init;
 
   // WRITE CODE
   wire [CODE_W-1:0] hs_wr_code;
@@ -91,7 +102,7 @@ module gq_hist_ring0 (
       wire              dec_corr;
 
       assign wr   = op_wr && op_wr_slot == SLOT;
-      assign free = !hs_init_q && !op_rd && !wr;
+      assign free = !hs_init && !op_rd && !wr;
 
       // scrubber
       // A ring write that races a correction cancels the write-back, because
@@ -123,10 +134,10 @@ module gq_hist_ring0 (
       wire [CODE_W-1:0] ram_wdata;
       wire [CODE_W-1:0] ram_rdata;
 
-      assign ram_en = hs_init_q || op_rd || wr || wb_go || sc_go;
-      assign ram_we = hs_init_q || wr || wb_go;
-      assign ram_addr = hs_init_q ? hs_init_addr_q : op_rd ? op_rd_cav : wr ? op_wr_cav : sc_addr;
-      assign ram_wdata = hs_init_q ? {CODE_W{1'b0}} : wr ? hs_wr_code : wb_code;
+      assign ram_en = hs_init || op_rd || wr || wb_go || sc_go;
+      assign ram_we = hs_init || wr || wb_go;
+      assign ram_addr = hs_init ? hs_init_addr_q : op_rd ? op_rd_cav : wr ? op_wr_cav : sc_addr;
+      assign ram_wdata = hs_init ? {CODE_W{1'b0}} : wr ? hs_wr_code : wb_code;
 
       gq_ram_sp #(
           .DEPTH(DEPTH),

@@ -41,20 +41,31 @@ module gq_pm_mem (
   // INIT PASS
   // A record write pauses the pass. The pass never clears a record, because
   // records come far apart and it stays ahead of the record pointer.
-  reg              pm_init_q;
-  reg [ADDR_W-1:0] pm_init_addr_q;
+  // The flag is voted, because one upset of it would run the pass again and
+  // clear the memory with valid check bits.
+  wire              pm_init;
+  wire              pm_init_end;
+  reg  [ADDR_W-1:0] pm_init_addr_q;
+
+  assign pm_init_end = pm_init && !op_wr && pm_init_addr_q == LAST_ADDR;
+
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b1)
+  ) u_init (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (pm_init_end),
+      .d    (1'b0),
+      .q    (pm_init)
+  );
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pm_init_q      <= 1'b1;
-      pm_init_addr_q <= {ADDR_W{1'b0}};
-    end else if (pm_init_q && !op_wr) begin
-      pm_init_addr_q <= pm_init_addr_q + 1'b1;
-      if (pm_init_addr_q == LAST_ADDR) pm_init_q <= 1'b0;
-    end
+    if (!rst_n) pm_init_addr_q <= {ADDR_W{1'b0}};
+    else if (pm_init && !op_wr) pm_init_addr_q <= pm_init_addr_q + 1'b1;
   end
 
-  assign pm_mem_init_done = !pm_init_q;
+  assign pm_mem_init_done = !pm_init;
 
   // SCRUBBER
   wire              pm_free;
@@ -67,8 +78,8 @@ module gq_pm_mem (
   wire              pm_dec_corr;
   wire [     K-1:0] pm_dec_data;
 
-  assign pm_init_go = pm_init_q && !op_wr;
-  assign pm_free    = !pm_init_q && !op_rd && !op_wr;
+  assign pm_init_go = pm_init && !op_wr;
+  assign pm_free    = !pm_init && !op_rd && !op_wr;
 
   gq_scrub #(
       .K     (K),

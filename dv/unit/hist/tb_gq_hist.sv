@@ -1229,8 +1229,8 @@ module tb_gq_hist #(
   task automatic upset_flip();
     @(negedge clk);
     case (UPSET)
-      "init":  u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.hs_init_q = 1'b1;
-      "init0": u_hist.g_layer[0].g_ring0.u_ring.hs_init_q = 1'b1;
+      "init":  u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.u_init.u_copy_a.tb_upset(0);
+      "init0": u_hist.g_layer[0].g_ring0.u_ring.u_init.u_copy_a.tb_upset(0);
       "wb": begin
         $assertoff;
         u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring.u_scrub.sc_wb_q = 1'b1;

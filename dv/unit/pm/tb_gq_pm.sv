@@ -974,7 +974,7 @@ module tb_gq_pm #(
     if (!ref_frozen) $fatal(1, "reference did not freeze after the post count");
 
     @(negedge clk);
-    u_pm.g_word[0].u_mem.pm_init_q = 1'b1;
+    u_pm.g_word[0].u_mem.u_init.u_copy_a.tb_upset(0);
     upset_cycle = cycle;
     idle(2 * SLOTS);
     base = 64'h0000_000A_0000_0000;

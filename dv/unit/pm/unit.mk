@@ -3,7 +3,8 @@
 UNIT_TESTS += pm
 pm_TOP    := tb_gq_pm
 pm_FILES  := rtl/prim/gq_ram_sp.v rtl/prim/gq_secded_enc.v rtl/prim/gq_secded_dec.v \
-  rtl/prim/gq_scrub.v rtl/pm/gq_pm_mem.v rtl/pm/gq_pm.v rtl/pm/gq_dma.v rtl/regs/gq_regs_cnt.v \
+  rtl/prim/gq_scrub.v rtl/prim/gq_vote3.v rtl/prim/gq_tmr_copy.v rtl/prim/gq_tmr_reg.v \
+  rtl/pm/gq_pm_mem.v rtl/pm/gq_pm.v rtl/pm/gq_dma.v rtl/regs/gq_regs_cnt.v \
   dv/checkers/gq_secded_dec_chk.sv dv/checkers/gq_scrub_chk.sv dv/checkers/gq_pm_chk.sv \
   dv/checkers/gq_axi_chk.sv dv/unit/pm/tb_gq_pm.sv
 pm_CFILES :=
