@@ -1219,7 +1219,9 @@ once and repaired at the next edge:
 
 * the armed flag, the active bank, the swap control, ``DISARM_CAUSE``, the
   digest of the latest walk and the swap outcome bits of ``ARM_STATUS``,
-* the walk's bank, its start request and its done pulse,
+* the init flag of every SECDED memory (each weight bank, history ring
+  memory and post-mortem memory), which starts the pass that zeroes it,
+* the walk's state, its bank, its start request and its done pulse,
 * the active bank of the previous cycle, from which the bank-change restart of
   the refill counts is derived,
 * every cavity's refill count and the enable edge that restarts it,
@@ -1250,8 +1252,8 @@ once and repaired at the next edge:
 
 The permit pin flops are one per output copy and are voted by the external
 interlock. The CRC accumulator, read pipe, row and register counters, issued
-flags, state and result of the walk are single flops, and so is the scrub
-pointer of each weight bank. The walk's start request and the bank-change
+flags and result of the walk are single flops, and so is the scrub pointer of
+each weight bank. The walk's start request and the bank-change
 restart come from voted state, so one flip can neither drop nor raise them.
 A flip in a running walk changes its result, which then differs from
 ``DIGEST`` and leaves the block disarmed. It can arm only if the image
@@ -1266,11 +1268,11 @@ already fails the digest and the flip turns that wrong result into exactly
   the walk read on from the row after the last, as above. The register
   counter and its issued flag act alike on the register reads, which take a
   cycle each.
-* A flip of the state into idle in the middle of a walk stops the walk, so
-  it never finishes. ``ARM_STATUS`` bit 3 stays set and the swap stays
-  pending until a ``SWAP`` write, a protected write or a bank port write to
-  the target bank restarts the walk, or until reset. No swap takes effect
-  meanwhile, so the armed flag can only fall.
+
+Because the walk's state is voted, no single flip can stop a walk, and every
+walk that is not restarted finishes. A flip of the row counter or of the
+rows' issued flag delays its end by at most two scrub passes of its bank, and
+a flip of the register counter or of its issued flag by at most 512 cycles.
 
 A flip of a weight bank's scrub pointer makes the scrubber skip or repeat
 rows of its pass. A double-bit error in a skipped row is then flagged by a
@@ -1279,6 +1281,46 @@ and errors gives, and a repeat delays the rest of the pass by as many reads.
 The walk reads only the row at the pointer, so it still reads its rows in
 order, but it can wait up to a pass for the pointer to come round to its next
 row. A flip of the pointer changes no score, permit, digest or arming.
+
+The other single flops of a scrubber that could cause a write-back are kept
+in groups, and each group carries one guard flop that holds the even parity
+of the group. The guard is loaded in the same cycle as its group, from the
+same next values. The groups are:
+
+* in each history ring memory and post-mortem memory, the scrub read at the
+  RAM output (valid and address), the scrub read at the decoder output
+  (valid, address and dirty mark, where the decoder has an output register)
+  and the write-back hold (flag and address),
+* in each weight bank, the copy of the bank port request (write flag, half
+  and row), the two scrub read stages (valid and row), the bank port write
+  of the previous cycle (valid, row and half mask) and the write-back hold
+  (flag, row, half mask and dirty halves).
+
+A group whose parity fails is treated as empty. A failing read stage loads
+nothing into the write-back buffer, and a failing bank port write stage
+counts as a write to both halves of the row in correction, which cancels its
+write-back. A failing hold drops its write-back and clears the buffer. A
+dropped write-back leaves the correctable error in the SRAM for the next
+scrub pass. The buffer holds the code words made at the correction, and the
+write-back stores them unchanged, so a flip of the buffer data writes a word
+with a single-bit error that the check bits correct. A weight bank clears the
+half mask of the buffer once the write-back is done. A bank port request
+whose copy fails parity writes nothing. The bank port reaches only the
+inactive bank, and a swap to that bank arms only on a walk that digests the
+bank as it stands. One upset in a group, the guard included, therefore has no
+effect or drops one write-back, and it never writes a word.
+
+The row counter of each init pass is a single flop and acts only in the pass
+after reset. A flip there makes the pass skip or repeat words, so the pass
+ends early or lasts up to one pass longer, and ``STATUS.INIT_DONE`` rises
+earlier or later by as much. A skipped word keeps its power-up content until
+it is first written. A read of it returns arbitrary data, or it flags an
+uncorrectable error, which counts and disarms like any other and recurs at
+every scrub pass until the word is written. Every history ring word is
+written before the refill allows arming, and every post-mortem slot by the
+512th tick record. A weight bank row is written only over the bank port, so a
+skipped row that the host never writes can disarm the block at every scrub
+pass.
 
 One upset in the ingest's voted state therefore cannot stall the stream, cannot drop, add
 or repeat an evaluation or move it to the other window buffer, and cannot
