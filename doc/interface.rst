@@ -1282,9 +1282,9 @@ The walk reads only the row at the pointer, so it still reads its rows in
 order, but it can wait up to a pass for the pointer to come round to its next
 row. A flip of the pointer changes no score, permit, digest or arming.
 
-The other single flops of a scrubber that could cause a write-back are kept
-in groups, and each group carries one guard flop that holds the even parity
-of the group. The guard is loaded in the same cycle as its group, from the
+The single flops that could start a scrub write-back or aim a bank port
+write are kept in groups, and each group carries one guard flop that holds
+the even parity of the group. The guard is loaded in the same cycle as its group, from the
 same next values. The groups are:
 
 * in each history ring memory and post-mortem memory, the scrub read at the
