@@ -6,8 +6,7 @@ in the plan and were given only the requirements and the plan. They worked
 concrete cases through it, and every finding changed the plan. Later changes
 to the architecture were reviewed in the same way, from the requirements, the
 plan and the specification. Their findings were decided and their rules
-written into the specification, except rows 35, 61, 67, 70 and 72, which
-are open.
+written into the specification, except rows 35, 61 and 67, which are open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names
@@ -906,8 +905,9 @@ small build has one cavity and no skew, so its triggers stay a tick apart.
      - "Single upsets" now names these flops with their outcomes, the
        hanging walk included, and no longer the budget flops. A late flag
        needs a double-bit error as well, so it takes two faults. No test
-       upsets these flops.
-     - reading
+       upsets the pointer, the counter or the flag. Row 72 votes the walk
+       state.
+     - reading, and unit test ``wstore_seu_walk`` for the walk state
    * - 70
      - The write-back buffer of a weight bank keeps the decoded data, row
        and half mask of the last corrected word after its write-back, and
@@ -921,15 +921,18 @@ small build has one cavity and no skew, so its triggers stay a tick apart.
        buffer's data or row while a write-back waits for the port (up to 53
        cycles behind a load) writes a wrong word in the same way.
        "Single upsets" has no row for the buffer.
-     - medium, open
-     - Not fixed. Clearing the half mask once the write-back is done makes
-       a stray flag write nothing, and keeping the buffer as a code word
-       encoded at the correction, as the history and post-mortem scrubbers
-       do, turns a data flip into a correctable error. The flag and row
-       need three copies or a parity bit. By reading only, the flag of those
-       scrubbers (``gq_scrub``) can also write back an old word.
+     - medium
+     - Every group of single flops that can cause a write-back, in the
+       weight banks and in ``gq_scrub``, carries a guard flop with its even
+       parity. A group whose parity fails is treated as empty, so a failing
+       hold drops its write-back and clears the buffer, and the next pass
+       finds the error again. The weight bank's buffer holds the two code
+       words encoded at the correction and writes them unchanged, so a data
+       flip is a correctable error, and its half mask is cleared when the
+       write-back is done. A bank port request whose copy fails parity
+       writes nothing. "Single upsets" lists the groups.
      - unit tests ``wstore_seu_wb`` and ``hist_seu_wb`` (``gq_scrub`` of a
-       history ring), known failures
+       history ring)
    * - 71
      - Cases that held in the other SECDED memories with evaluations closer
        than a tick. The users of a history ring port are three operations
@@ -955,11 +958,14 @@ small build has one cavity and no skew, so its triggers stay a tick apart.
        armed, so the network cannot trip, a ring gives zero history taps,
        and a post-mortem memory loses one word of every record of a frozen
        capture.
-     - medium, open
-     - Not fixed. The flag needs three copies, or a pass that starts only
-       from reset.
+     - medium
+     - The init flag of every memory is voted, so one upset copy is
+       outvoted at once and repaired at the next edge. The row counters of
+       the passes stay single, because they act only in the pass after
+       reset. The walk state of row 69 is voted in the same way, so every
+       walk that is not restarted finishes.
      - unit tests ``wstore_seu_init``, ``hist_seu_init``,
-       ``hist_seu_init0`` and ``pm_seu_init``, known failures
+       ``hist_seu_init0``, ``pm_seu_init`` and ``wstore_seu_walk``
 
 The figures of the cycle model per build, for the double-bit error past the
 image at 2 MS/s over every ``SKEW_LIMIT`` (rows 66 and 67) and for the walk
