@@ -174,83 +174,76 @@ Upsets and error counting
   row leaves that row unscrubbed until the next pass, so a double-bit error
   there that no load reads can be flagged after the tick. This takes two
   faults. Found by reading.
-- The state of the digest walk (``ws_state_q`` in ``gq_crc_walk``) is single.
-  A flip into idle in the middle of a walk stops it for good, so the swap
-  stays pending until the host restarts the walk or resets the block, as
-  "Single upsets" states. There is no time-out. ``wstore_seu_walk`` flips the
-  state from rows to idle 20 rows into a walk. No done follows in two ticks,
-  and the restarted walk gives the digest. The test passes, because this is
-  the specified behaviour.
-- The write-back flag of a weight bank's scrubber (``ws_sc_wb_q``) is single,
-  and the buffer keeps the row, halves and corrected data of the bank's latest
-  correction after the write-back. A flip that sets the flag writes that old
-  data back again with fresh check bits. If the row was written over the bank
-  port since the correction, the row silently returns to its old value and no
-  error is flagged. ``wstore_seu_wb`` fails on this. It has the scrubber
-  correct a single-bit error in row 75 of bank 1 (a layer-2 row), writes the
-  row again over the bank port, walks the bank to the reference digest and
-  makes it active, and then sets the flag. The next layer-2 load returns the
-  row as it was before the bank port write, with no error flagged. The weights
-  have changed while the block stays armed, which "Single upsets" does not
-  allow.
-- The init pass flag of a weight bank (``ws_init_q``) is single. A flip that
-  sets it after reset runs the init pass again, which writes zero data with
-  valid check bits into all 512 rows, takes the port from every other user for
-  512 cycles and flags no error. The load sequencer does not wait for the
-  port, so by reading every row of a load during the pass repeats the
-  decoder's output for the last read before the pass. ``wstore_seu_init``
-  fails on this. It sets the flag of the active bank in the cycle after a
-  layer-0 load starts. All 283 rows of the loads during the pass and all 283
-  of the loads after it differ from the image, every word of the bank is zero
-  afterwards, the bank's init done is low for 512 cycles, and no error is
-  flagged. The test turns assertions off at the flip, because
-  ``gq_wstore_chk`` asserts that init done never falls. With every weight,
-  constant and head value zero, every later score is 0, and with ``TRIP_HI``
-  above 0 the network cannot trip while the block stays armed. Only the walk
-  of the next swap to that bank finds it. "Single upsets" does not allow this.
-- The history rings have the same single init flag (``hs_init_q`` in
-  ``gq_hist_ring`` and ``gq_hist_ring0``). A flip runs the ring's pass again,
-  which writes zero with valid check bits into every word of the ring's
-  memories, one word per cycle, and flags nothing. ``hist_seu_init`` and
-  ``hist_seu_init0`` fail on this. They set the flag of the layer-1 ring (32
-  words) or of the layer-0 ring (two memories of 8 words) at the boundary
-  before evaluation 8 of a clean run. Every word of that ring is zero
-  afterwards, the unit's init done is low for 32 or 8 cycles, and evaluation 8
-  takes zero for the history taps of cavity 0, the first one checked, with no
-  error flagged. The wrong layer outputs go into the deeper rings, so scores
-  can change for up to ``RF`` evaluations while every refill count stays full.
-  "Single upsets" does not allow this, and the specification clears history
-  only by the init pass after reset. By reading, a ring write that meets the
-  pass is lost, and a read that meets it becomes a write and returns the RAM
-  output of a write cycle. The simulation model gives noise there, which the
-  decoder flagged when a probe (not in the suite) set the flag of the deepest
-  ring in that layer's first window of an evaluation. In silicon that case
-  depends on the macro.
-- The post-mortem memories have the same single init flag (``pm_init_q`` in
-  ``gq_pm_mem``). A flip zeroes the memory's 512 words with valid check bits
-  and flags nothing. ``pm_seu_init`` fails on this. With every slot holding a
-  record and a capture frozen, it sets the flag of the memory of record word
-  0. The drain then gives word 0 of all 512 records (timestamps, armed bit,
-  latency and scores) as zero with no flag set, and ``pm_init_done`` is low
-  for 512 cycles. By reading, ``STATUS.INIT_DONE`` then reads 0, which the
-  specification keeps at 1 until reset. This affects reporting only, but it
-  loses the whole capture where "Single upsets" allows one record to change.
-  By reading, a drain waits for the pass, a record write during it pauses the
-  pass and is kept, and a record written ahead of the pass address is zeroed
-  when the pass gets there.
-- The write-back flag of the scrubber ``gq_scrub`` (``sc_wb_q``), which every
-  history ring memory and post-mortem memory uses, is single, and the buffer
-  keeps the address and code of the latest correction. A flip that sets the
-  flag writes that word again, so a word that its user has written since the
-  correction silently returns to its old value. ``hist_seu_wb`` fails on this.
-  The scrubber corrects a single-bit error in the layer-1 word of cavity 0
-  that evaluation 7 overwrites, and the flag is set at the boundary before
-  evaluation 8. The word then holds its data from before the ring write, and
-  evaluation 9 takes it as its ``x[t-2]`` tap with no error flagged. The test
-  turns assertions off at the flip, because the bound checkers
-  ``gq_scrub_chk`` and ``gq_hist_chk`` reject the stale write-back. By
-  reading, the same flip in a post-mortem memory brings back the old content
-  of a slot overwritten since the correction, which is not tested.
+- The handshake of a bank port command is held in single flops
+  (``rg_issued_q`` in ``gq_regs_bank``, and ``ws_hs_pend_q``,
+  ``ws_hs_ack_q``, ``ws_hs_rd_s1`` and ``ws_hs_rd_s2`` in ``gq_wstore``). A
+  flip that sets the issued flag between commands, or that clears the
+  pending flag or the answer of a command in progress, leaves the command
+  waiting for an answer that never comes. ``pready`` then stays low for
+  good, and no register can be read or written until reset. "Single upsets"
+  does not allow this. Found by reading, not tested.
+- A flip that sets ``ws_hs_pend_q`` between commands runs a bank port
+  command with the fields of ``BANK_ADDR`` and ``BANK_DATA`` and the
+  direction bit ``rg_cmd_we_q`` of ``gq_regs``, whose answer the register
+  file drops. A write then stores ``BANK_DATA`` in the inactive bank and
+  restarts no walk. Nothing changes while ``BANK_DATA`` holds the word last
+  written to or read from ``BANK_ADDR``. If the host has written either
+  register since its last command, and the bank is the target of a pending
+  swap whose walk has read that row, the swap can arm on a bank that no
+  longer matches its digest. A flip of ``rg_cmd_we_q`` from 1 to 0 around
+  the grant of a write command has the same outcome for a write to the
+  target, because the word is written but the register file takes the
+  answer as a read. Found by reading, not tested.
+- The drain is kept by single flops: the counters and flags of ``gq_dma``,
+  the read queue count of ``gq_pm`` and the read flags of each post-mortem
+  memory (``pm_rd_s1``, ``pm_op_s1``, ``pm_op_s2`` and the decoder's valid
+  flop). A lost or added read return, and most counter flips in a running
+  drain, leave the drain unfinished, so its busy bit stays 1 for good. Starts
+  and ``UNFREEZE`` are ignored while a drain runs, so the buffer stays frozen
+  and every later trip is a missed capture until reset. The read count
+  ``dma_rd_out_q`` is not cleared by a start and counts returns while no
+  drain runs, so one flip of ``pm_op_s1`` or ``pm_op_s2`` in an idle cycle,
+  in which the decoder nearly always holds a scrub word, hangs the next
+  drain. Scores, permits and arming are not affected, but "Single upsets"
+  allows only a changed drain. Found by reading, not tested.
+- The freeze flag of the post-mortem buffer (``pm_frozen_q`` in ``gq_pm``)
+  is single. A flip that clears it lets every later evaluation write its
+  record over a frozen capture, one record per evaluation, also while the
+  capture is drained. A flip that sets it freezes the buffer with no
+  ``IRQ_STATUS.PM_FROZEN``, and every later trip is a missed capture until
+  the host writes ``UNFREEZE``. The count flag ``pm_count_q`` is single too.
+  A flip starts a capture with no trip, from the count left by the last
+  one, or loses the freeze of a capture in progress. "Single upsets" allows
+  the content of one record. Found by reading, not tested.
+- The record write flag and address (``pm_wr_s1``, ``pm_wr_addr_s1``) and
+  the record pointer (``pm_ptr_q``) of ``gq_pm`` are single. A flip writes
+  the latest record again over the oldest, sends one record to another
+  slot, or moves the write position so that up to 511 records are
+  overwritten early. This affects reporting only, but the last two change
+  more than the one record that "Single upsets" names. Found by reading,
+  not tested.
+- The row counters of the init passes are single, as "Single upsets"
+  states. A flip in the pass after reset that skips a weight bank row past
+  the image leaves that row with its power-up content, which reads as
+  uncorrectable in about three cases out of four. No load writes the row, so
+  every scrub pass flags it and disarms the block until the host writes the
+  row over the bank port, which it can do only while the bank is inactive.
+  Found by reading, not tested.
+- With a correctable error already in a word, a flip of the decoder's output
+  register (``data_q`` in ``gq_secded_dec``) in the cycle in which it holds
+  the corrected scrub word goes into the write-back, which then stores a
+  wrong bit with valid check bits. In a memory built from more than one
+  macro row, a flip of the row select in ``gq_ram_sp`` makes one read
+  return the same word of another macro row, a valid code word. A load then
+  takes one wrong row, and a scrub read writes back that other word only if
+  it has a correctable error. The writes take two faults. Found by reading.
+- The bank select of the weight load (``ws_ld_bank_q`` in ``gq_wstore``) and
+  the read flags of the history rings (``hs_rd_s1``, ``hs_sched_s1`` and
+  ``hs_sched_s2`` in ``gq_hist_ring``, ``sched_s1`` in ``gq_hist_ring0``)
+  are single and have no row in "Single upsets". A flip loads one layer
+  from the other bank, whose image no digest may have checked, or zeroes a
+  history tap or ORs a scrubbed word into it. The outcome is that of the
+  rows for the load path and for ``gq_hist``. Found by reading.
 - The weight store's load-busy flag (``ws_ld_q``) is single. A flip delays
   the next weight load by up to 127 cycles, and an evaluation waiting behind
   it can raise a deadline miss, which disarms. Found by reading.
