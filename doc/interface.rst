@@ -1284,8 +1284,8 @@ row. A flip of the pointer changes no score, permit, digest or arming.
 
 The single flops that could start a scrub write-back or aim a bank port
 write are kept in groups, and each group carries one guard flop that holds
-the even parity of the group. The guard is loaded in the same cycle as its group, from the
-same next values. The groups are:
+the even parity of the group. The guard is loaded in the same cycle as its
+group, from the same next values. The groups are:
 
 * in each history ring memory and post-mortem memory, the scrub read at the
   RAM output (valid and address), the scrub read at the decoder output
@@ -1312,7 +1312,7 @@ effect or drops one write-back, and it never writes a word.
 
 The row counter of each init pass is a single flop and acts only in the pass
 after reset. A flip there makes the pass skip or repeat words, so the pass
-ends early or lasts up to one pass longer, and ``STATUS.INIT_DONE`` rises
+ends early or lasts up to one pass longer, and ``STATUS.INIT_DONE`` can rise
 earlier or later by as much. A skipped word keeps its power-up content until
 it is first written. A read of it returns arbitrary data, or it flags an
 uncorrectable error, which counts and disarms like any other and recurs at
