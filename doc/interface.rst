@@ -1308,7 +1308,8 @@ half mask of the buffer once the write-back is done. A bank port request
 whose copy fails parity writes nothing. The bank port reaches only the
 inactive bank, and a swap to that bank arms only on a walk that digests the
 bank as it stands. One upset in a group, the guard included, therefore has no
-effect or drops one write-back, and it never writes a word.
+effect or drops one write-back or bank port write, and it never writes a
+word.
 
 The row counter of each init pass is a single flop and acts only in the pass
 after reset. A flip there makes the pass skip or repeat words, so the pass
