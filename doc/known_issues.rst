@@ -185,8 +185,8 @@ Upsets and error counting
 - A flip that sets ``ws_hs_pend_q`` between commands runs a bank port
   command with the fields of ``BANK_ADDR`` and ``BANK_DATA`` and the
   direction bit ``rg_cmd_we_q`` of ``gq_regs``, whose answer the register
-  file drops. A write then stores ``BANK_DATA`` in the inactive bank and
-  restarts no walk. Nothing changes while ``BANK_DATA`` holds the word last
+  file drops. If the bit says write and ``BANK_ADDR`` names the inactive
+  bank, ``BANK_DATA`` is stored there and no walk restarts. Nothing changes while ``BANK_DATA`` holds the word last
   written to or read from ``BANK_ADDR``. If the host has written either
   register since its last command, and the bank is the target of a pending
   swap whose walk has read that row, the swap can arm on a bank that no
@@ -212,8 +212,9 @@ Upsets and error counting
   capture is drained. A flip that sets it freezes the buffer with no
   ``IRQ_STATUS.PM_FROZEN``, and every later trip is a missed capture until
   the host writes ``UNFREEZE``. The count flag ``pm_count_q`` is single too.
-  A flip starts a capture with no trip, from the count left by the last
-  one, or loses the freeze of a capture in progress. "Single upsets" allows
+  A flip starts a capture with no trip, which freezes up to 512 records
+  later with the header of the last capture, or loses the freeze of a
+  capture in progress. "Single upsets" allows
   the content of one record. Found by reading, not tested.
 - The record write flag and address (``pm_wr_s1``, ``pm_wr_addr_s1``) and
   the record pointer (``pm_ptr_q``) of ``gq_pm`` are single. A flip writes
@@ -224,8 +225,8 @@ Upsets and error counting
   not tested.
 - The row counters of the init passes are single, as "Single upsets"
   states. A flip in the pass after reset that skips a weight bank row past
-  the image leaves that row with its power-up content, which reads as
-  uncorrectable in about three cases out of four. No load writes the row, so
+  the image leaves that row with its power-up content, which, if random,
+  reads as uncorrectable in about three cases out of four. No load writes the row, so
   every scrub pass flags it and disarms the block until the host writes the
   row over the bank port, which it can do only while the bank is inactive.
   Found by reading, not tested.
