@@ -181,7 +181,9 @@ Upsets and error counting
   pending flag or the answer of a command in progress, leaves the command
   waiting for an answer that never comes. ``pready`` then stays low for
   good, and no register can be read or written until reset. "Single upsets"
-  does not allow this. Found by reading, not tested.
+  does not allow this. A probe of the ``regs`` unit test, not in the suite,
+  set ``rg_issued_q`` between commands, and the next ``BANK_CMD`` write then
+  made no request and did not complete.
 - A flip that sets ``ws_hs_pend_q`` between commands runs a bank port
   command with the fields of ``BANK_ADDR`` and ``BANK_DATA`` and the
   direction bit ``rg_cmd_we_q`` of ``gq_regs``, whose answer the register
@@ -205,7 +207,10 @@ Upsets and error counting
   drain runs, so one flip of ``pm_op_s1`` or ``pm_op_s2`` in an idle cycle,
   in which the decoder nearly always holds a scrub word, hangs the next
   drain. Scores, permits and arming are not affected, but "Single upsets"
-  allows only a changed drain. Found by reading, not tested.
+  allows only a changed drain. A probe of the ``pm`` unit test, not in the
+  suite, set ``pm_op_s1`` of one memory with no drain running and the
+  assertions off. The read count then stood at 7, and the next drain had not
+  finished after 400,000 cycles.
 - The freeze flag of the post-mortem buffer (``pm_frozen_q`` in ``gq_pm``)
   is single. A flip that clears it lets every later evaluation write its
   record over a frozen capture, one record per evaluation, also while the
