@@ -175,81 +175,79 @@ Upsets and error counting
   there that no load reads can be flagged after the tick. This takes two
   faults. Found by reading.
 - The handshake of a bank port command is held in single flops
-  (``rg_issued_q`` in ``gq_regs_bank``, and ``ws_hs_pend_q``,
-  ``ws_hs_ack_q``, ``ws_hs_rd_s1`` and ``ws_hs_rd_s2`` in ``gq_wstore``). A
-  flip that sets the issued flag between commands, or that clears the
-  pending flag or the answer of a command in progress, leaves the command
-  waiting for an answer that never comes. ``pready`` then stays low for
-  good, and no register can be read or written until reset. "Single upsets"
-  does not allow this. A probe of the ``regs`` unit test, not in the suite,
-  set ``rg_issued_q`` between commands, and the next ``BANK_CMD`` write then
-  made no request and did not complete.
-- A flip that sets ``ws_hs_pend_q`` between commands runs a bank port
-  command with the fields of ``BANK_ADDR`` and ``BANK_DATA`` and the
-  direction bit ``rg_cmd_we_q`` of ``gq_regs``, whose answer the register
-  file drops. If the bit says write and ``BANK_ADDR`` names the inactive
-  bank, ``BANK_DATA`` is stored there and no walk restarts. Nothing changes while ``BANK_DATA`` holds the word last
-  written to or read from ``BANK_ADDR``. If the host has written either
-  register since its last command, and the bank is the target of a pending
-  swap whose walk has read that row, the swap can arm on a bank that no
-  longer matches its digest. A flip of ``rg_cmd_we_q`` from 1 to 0 around
-  the grant of a write command has the same outcome for a write to the
-  target, because the word is written but the register file takes the
-  answer as a read. Found by reading, not tested.
-- The drain is kept by single flops: the counters and flags of ``gq_dma``,
-  the read queue count of ``gq_pm`` and the read flags of each post-mortem
-  memory (``pm_rd_s1``, ``pm_op_s1``, ``pm_op_s2`` and the decoder's valid
-  flop). A lost or added read return, and most counter flips in a running
-  drain, leave the drain unfinished, so its busy bit stays 1 for good. Starts
-  and ``UNFREEZE`` are ignored while a drain runs, so the buffer stays frozen
-  and every later trip is a missed capture until reset. The read count
-  ``dma_rd_out_q`` is not cleared by a start and counts returns while no
-  drain runs, so one flip of ``pm_op_s1`` or ``pm_op_s2`` in an idle cycle,
-  in which the decoder nearly always holds a scrub word, hangs the next
-  drain. Scores, permits and arming are not affected, but "Single upsets"
-  allows only a changed drain. A probe of the ``pm`` unit test, not in the
-  suite, set ``pm_op_s1`` of one memory with no drain running and the
-  assertions off. The read count then stood at 7, and the next drain had not
-  finished after 400,000 cycles.
-- The freeze flag of the post-mortem buffer (``pm_frozen_q`` in ``gq_pm``)
-  is single. A flip that clears it lets every later evaluation write its
-  record over a frozen capture, one record per evaluation, also while the
-  capture is drained. A flip that sets it freezes the buffer with no
-  ``IRQ_STATUS.PM_FROZEN``, and every later trip is a missed capture until
-  the host writes ``UNFREEZE``. The count flag ``pm_count_q`` is single too.
-  A flip starts a capture with no trip, which freezes up to 512 records
-  later with the header of the last capture, or loses the freeze of a
-  capture in progress. "Single upsets" allows
-  the content of one record. Found by reading, not tested.
-- The record write flag and address (``pm_wr_s1``, ``pm_wr_addr_s1``) and
-  the record pointer (``pm_ptr_q``) of ``gq_pm`` are single. A flip writes
-  the latest record again over the oldest, sends one record to another
-  slot, or moves the write position so that up to 511 records are
-  overwritten early. This affects reporting only, but the last two change
-  more than the one record that "Single upsets" names. Found by reading,
-  not tested.
-- The row counters of the init passes are single, as "Single upsets"
-  states. A flip in the pass after reset that skips a weight bank row past
-  the image leaves that row with its power-up content, which, if random,
-  reads as uncorrectable in about three cases out of four. No load writes the row, so
+  (``rg_issued_q`` in ``gq_regs_bank``, and ``ws_hs_pend_q``, ``ws_hs_ack_q``,
+  ``ws_hs_rd_s1`` and ``ws_hs_rd_s2`` in ``gq_wstore``). A flip that sets the
+  issued flag between commands, or that clears the pending flag or the answer
+  of a command in progress, leaves the command waiting for an answer that
+  never comes. ``pready`` then stays low for good, and no register can be read
+  or written until reset. "Single upsets" does not allow this. A probe of the
+  ``regs`` unit test, not in the suite, set ``rg_issued_q`` between commands,
+  and the next ``BANK_CMD`` write then made no request and did not complete.
+- A flip that sets ``ws_hs_pend_q`` between commands runs a bank port command
+  with the fields of ``BANK_ADDR`` and ``BANK_DATA`` and the direction bit
+  ``rg_cmd_we_q`` of ``gq_regs``, whose answer the register file drops. If the
+  bit says write and ``BANK_ADDR`` names the inactive bank, ``BANK_DATA`` is
+  stored there and no walk restarts. Nothing changes while ``BANK_DATA`` holds
+  the word last written to or read from ``BANK_ADDR``. If the host has written
+  either register since its last command, and the bank is the target of a
+  pending swap whose walk has read that row, the swap can arm on a bank that
+  no longer matches its digest. A flip of ``rg_cmd_we_q`` from 1 to 0 around
+  the grant of a write command has the same outcome for a write to the target,
+  because the word is written but the register file takes the answer as a
+  read. Found by reading, not tested.
+- The drain is kept by single flops: the counters and flags of ``gq_dma``, the
+  read queue count of ``gq_pm`` and the read flags of each post-mortem memory
+  (``pm_rd_s1``, ``pm_op_s1``, ``pm_op_s2`` and the decoder's valid flop). A
+  lost or added read return, and most counter flips in a running drain, leave
+  the drain unfinished, so its busy bit stays 1 for good. Starts and
+  ``UNFREEZE`` are ignored while a drain runs, so the buffer stays frozen and
+  every later trip is a missed capture until reset. The read count
+  ``dma_rd_out_q`` is not cleared by a start and counts returns while no drain
+  runs, so one flip of ``pm_op_s1`` or ``pm_op_s2`` in an idle cycle, in which
+  the decoder nearly always holds a scrub word, hangs the next drain. Scores,
+  permits and arming are not affected, but "Single upsets" allows only a
+  changed drain. A probe of the ``pm`` unit test, not in the suite, set
+  ``pm_op_s1`` of one memory with no drain running and the assertions off. The
+  read count then stood at 7, and the next drain had not finished after
+  400,000 cycles.
+- The freeze flag of the post-mortem buffer (``pm_frozen_q`` in ``gq_pm``) is
+  single. A flip that clears it lets every later evaluation write its record
+  over a frozen capture, one record per evaluation, also while the capture is
+  drained. A flip that sets it freezes the buffer with no
+  ``IRQ_STATUS.PM_FROZEN``, and every later trip is a missed capture until the
+  host writes ``UNFREEZE``. The count flag ``pm_count_q`` is single too. A
+  flip starts a capture with no trip, which freezes up to 512 records later
+  with the header of the last capture, or loses the freeze of a capture in
+  progress. "Single upsets" allows the content of one record. Found by
+  reading, not tested.
+- The record write flag and address (``pm_wr_s1``, ``pm_wr_addr_s1``) and the
+  record pointer (``pm_ptr_q``) of ``gq_pm`` are single. A flip writes the
+  latest record again over the oldest, sends one record to another slot, or
+  moves the write position so that up to 511 records are overwritten early.
+  This affects reporting only, but the last two change more than the one
+  record that "Single upsets" names. Found by reading, not tested.
+- The row counters of the init passes are single, as "Single upsets" states. A
+  flip in the pass after reset that skips a weight bank row past the image
+  leaves that row with its power-up content, which, if random, reads as
+  uncorrectable in about three cases out of four. No load writes the row, so
   every scrub pass flags it and disarms the block until the host writes the
   row over the bank port, which it can do only while the bank is inactive.
   Found by reading, not tested.
 - With a correctable error already in a word, a flip of the decoder's output
   register (``data_q`` in ``gq_secded_dec``) in the cycle in which it holds
-  the corrected scrub word goes into the write-back, which then stores a
-  wrong bit with valid check bits. In a memory built from more than one
-  macro row, a flip of the row select in ``gq_ram_sp`` makes one read
-  return the same word of another macro row, a valid code word. A load then
-  takes one wrong row, and a scrub read writes back that other word only if
-  it has a correctable error. The writes take two faults. Found by reading.
+  the corrected scrub word goes into the write-back, which then stores a wrong
+  bit with valid check bits. In a memory built from more than one macro row, a
+  flip of the row select in ``gq_ram_sp`` makes one read return the same word
+  of another macro row, a valid code word. A load then takes one wrong row,
+  and a scrub read writes back that other word only if it has a correctable
+  error. The writes take two faults. Found by reading.
 - The bank select of the weight load (``ws_ld_bank_q`` in ``gq_wstore``) and
   the read flags of the history rings (``hs_rd_s1``, ``hs_sched_s1`` and
-  ``hs_sched_s2`` in ``gq_hist_ring``, ``sched_s1`` in ``gq_hist_ring0``)
-  are single and have no row in "Single upsets". A flip loads one layer
-  from the other bank, whose image no digest may have checked, or zeroes a
-  history tap or ORs a scrubbed word into it. The outcome is that of the
-  rows for the load path and for ``gq_hist``. Found by reading.
+  ``hs_sched_s2`` in ``gq_hist_ring``, ``sched_s1`` in ``gq_hist_ring0``) are
+  single and have no row in "Single upsets". A flip loads one layer from the
+  other bank, whose image no digest may have checked, or zeroes a history tap
+  or ORs a scrubbed word into it. The outcome is that of the rows for the load
+  path and for ``gq_hist``. Found by reading.
 - The weight store's load-busy flag (``ws_ld_q``) is single. A flip delays
   the next weight load by up to 127 cycles, and an evaluation waiting behind
   it can raise a deadline miss, which disarms. Found by reading.
