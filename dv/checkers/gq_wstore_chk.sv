@@ -190,6 +190,11 @@ module gq_wstore_bank_chk (
     input logic       sc_rd_gnt,
     input logic [8:0] sc_ptr,
     input logic       wb_pend,
+    input logic [8:0] wb_row,
+    input logic [1:0] wb_mask,
+    input logic [1:0] wb_dirty,
+    input logic       wb_par,
+    input logic       sc_gnt,
     input logic [1:0] ram_en,
     input logic       ram_we,
     input logic [8:0] ram_addr
@@ -215,6 +220,19 @@ module gq_wstore_bank_chk (
   assert property (
       @(posedge clk) disable iff (!rst_n) wk_gnt |-> ram_en == 2'b11 && ram_addr == wk_row);
 
+  // WRITE-BACK GUARD
+  // One upset in the hold group breaks its parity, and the scrubber must not
+  // write with it. The mask goes with the flag, so a stray flag finds nothing.
+  logic wb_group_ok;
+
+  assign wb_group_ok = wb_par == ^{wb_pend, wb_row, wb_mask, wb_dirty};
+
+  a_writeback_needs_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_gnt && ram_we |-> wb_group_ok);
+
+  a_mask_clear_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !wb_pend |-> wb_mask == 2'b00);
+
   c_walk_read :
   cover property (@(posedge clk) disable iff (!rst_n) wk_gnt);
 
@@ -229,7 +247,7 @@ endmodule
 bind gq_wstore_bank gq_wstore_bank_chk u_wstore_bank_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .init_busy(ws_init_q),
+    .init_busy(ws_init),
     .ld_req   (ld_req),
     .ld_row   (ld_row),
     .wk_req   (wk_req),
@@ -238,6 +256,11 @@ bind gq_wstore_bank gq_wstore_bank_chk u_wstore_bank_chk (
     .sc_rd_gnt(ws_sc_rd_gnt),
     .sc_ptr   (ws_sc_ptr_q),
     .wb_pend  (ws_sc_wb_q),
+    .wb_row   (ws_sc_wb_row_q),
+    .wb_mask  (ws_sc_wb_mask_q),
+    .wb_dirty (ws_sc_wb_dirty_q),
+    .wb_par   (ws_sc_wb_par_q),
+    .sc_gnt   (ws_sc_gnt),
     .ram_en   (ws_en),
     .ram_we   (ws_we),
     .ram_addr (ws_addr)

@@ -36,7 +36,7 @@ module gq_crc_walk #(
   localparam [1:0] ST_REGS = 2'd2;
   localparam [1:0] ST_DONE = 2'd3;
 
-  reg  [              1:0] ws_state_q;
+  wire [              1:0] ws_state;
   wire                     ws_bank_q;
   reg  [GQ_ROW_ADDR_W-1:0] ws_row_q;
   reg                      ws_rows_issued_q;
@@ -54,7 +54,7 @@ module gq_crc_walk #(
   reg  [     GQ_ROW_W-1:0] ws_row_s3;
   wire                     ws_rd_gnt;
 
-  assign ws_wk_rd_req  = ws_state_q == ST_ROWS && !ws_rows_issued_q;
+  assign ws_wk_rd_req  = ws_state == ST_ROWS && !ws_rows_issued_q;
   assign ws_wk_rd_bank = ws_bank_q;
   assign ws_wk_rd_row  = ws_row_q;
   assign ws_rd_gnt     = ws_wk_rd_req && rd_gnt;
@@ -81,7 +81,7 @@ module gq_crc_walk #(
   reg  [CRC_W-1:0] ws_reg_s2;
   wire             ws_reg_rd;
 
-  assign ws_reg_rd     = ws_state_q == ST_REGS && !ws_regs_issued_q;
+  assign ws_reg_rd     = ws_state == ST_REGS && !ws_regs_issued_q;
   assign ws_wk_reg_idx = ws_reg_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -127,7 +127,6 @@ module gq_crc_walk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ws_state_q       <= ST_IDLE;
       ws_row_q         <= {GQ_ROW_ADDR_W{1'b0}};
       ws_rows_issued_q <= 1'b0;
       ws_reg_q         <= {CRC_REG_W{1'b0}};
@@ -135,7 +134,6 @@ module gq_crc_walk #(
       ws_crc_q         <= CRC_INIT;
       ws_result_q      <= {CRC_W{1'b0}};
     end else if (wk_start) begin
-      ws_state_q       <= ST_ROWS;
       ws_row_q         <= {GQ_ROW_ADDR_W{1'b0}};
       ws_rows_issued_q <= 1'b0;
       ws_reg_q         <= {CRC_REG_W{1'b0}};
@@ -156,24 +154,39 @@ module gq_crc_walk #(
       if (ws_row_vld_s3) ws_crc_q <= ws_crc_row;
       else if (ws_reg_vld_s2) ws_crc_q <= ws_crc_reg;
 
-      case (ws_state_q)
-        ST_ROWS: if (ws_rows_drained) ws_state_q <= ST_REGS;
-        ST_REGS: if (ws_regs_drained) ws_state_q <= ST_DONE;
-        ST_DONE: begin
-          ws_state_q  <= ST_IDLE;
-          ws_result_q <= ~ws_crc_q;
-        end
-        default: ws_state_q <= ST_IDLE;
-      endcase
+      if (ws_state == ST_DONE) ws_result_q <= ~ws_crc_q;
     end
   end
+
+  // VOTED STATE
+  // The state is voted, because one flip into idle would stop a walk for good
+  // and leave the swap pending.
+  reg [1:0] ws_state_d;
+
+  always @* begin
+    ws_state_d = ST_IDLE;
+    if (wk_start) ws_state_d = ST_ROWS;
+    else if (ws_state == ST_ROWS) ws_state_d = ws_rows_drained ? ST_REGS : ST_ROWS;
+    else if (ws_state == ST_REGS) ws_state_d = ws_regs_drained ? ST_DONE : ST_REGS;
+  end
+
+  gq_tmr_reg #(
+      .W  (2),
+      .RST(ST_IDLE)
+  ) u_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (ws_state_d),
+      .q    (ws_state)
+  );
 
   // VOTED BANK AND DONE
   // Both are voted, because a stray done would hand the arm monitor an old
   // result and a stray bank bit would walk the other bank.
   wire ws_done_d;
 
-  assign ws_done_d = !wk_start && ws_state_q == ST_DONE;
+  assign ws_done_d = !wk_start && ws_state == ST_DONE;
 
   gq_tmr_reg #(
       .W  (1),
