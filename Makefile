@@ -18,7 +18,7 @@ TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
 # its reason in doc/known_issues.rst
-KNOWN_FAIL := wstore_seu_wb wstore_seu_init hist_seu_init hist_seu_init0 hist_seu_wb \
+KNOWN_FAIL := hist_seu_init hist_seu_init0 hist_seu_wb \
   pm_seu_init
 
 # TEST LISTS

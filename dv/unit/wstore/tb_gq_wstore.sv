@@ -4,7 +4,7 @@ module tb_gq_wstore #(
     parameter int    N_LAYERS   = 6,
     parameter int    WALK_LIMIT = 2664,     // walk time of the tick and restart cases
     parameter bit    SKEW_SWEEP = 1'b0,     // close triggers at every SKEW_LIMIT, not only at 192
-    parameter string UPSET      = "",       // flop upset case run alone: wb, init or walk
+    parameter string UPSET      = "",       // flop upset case run alone (see test_upset)
     parameter string TEST_NAME  = "wstore"  // name on the PASS line
 );
 
@@ -1016,6 +1016,7 @@ module tb_gq_wstore #(
     int uncorr_before;
     int upset_cycle;
     int first_row;
+    int writes;
 
     fill_bank(1);
     good = peek(1, row, 0);
@@ -1028,10 +1029,13 @@ module tb_gq_wstore #(
     swap_to(1);
 
     uncorr_before = uncorr_events;
+    writes = sc_writes;
     @(negedge clk);
     dut.g_bank[1].u_bank.ws_sc_wb_q = 1'b1;
     upset_cycle = cycle;
     repeat (8) @(negedge clk);
+    if (sc_writes == writes) $display("write-back flag: no write-back followed");
+    else $display("write-back flag: write-back to row %0d", sc_write_row);
     first_row  = rows_checked;
     tally_rows = 1'b1;
     load_layer(LAYER);
@@ -1043,84 +1047,410 @@ module tb_gq_wstore #(
                   rows_checked - first_row);
   endtask
 
-  // The init flag of the active bank is set in the cycle after the start of
-  // a layer-0 load. Every layer is loaded while the pass runs and again after
-  // it. The bound checker takes init done as never falling, so assertions are
-  // off from the upset.
+  // One copy of the init flag of the active bank is set in the cycle after the
+  // start of a layer-0 load, and every layer is loaded twice after it. The
+  // vote keeps init done high, so the bound checker stays on.
   task automatic test_upset_init();
-    int uncorr_before;
-    int upset_cycle;
     int first_row;
     int low_cycles = 0;
-    int in_pass;
     int zero_words = 0;
 
     fill_bank(1);
     swap_to(1);
+    take_snapshot();
 
-    uncorr_before = uncorr_events;
-    first_row = rows_checked;
+    first_row  = rows_checked;
     tally_rows = 1'b1;
     load_layer(0);
-    $assertoff;
-    dut.g_bank[1].u_bank.ws_init_q = 1'b1;
-    upset_cycle = cycle;
+    dut.g_bank[1].u_bank.u_init.u_copy_a.tb_upset(0);
     fork
-      begin
-        #1;
-        while (!dut.g_bank[1].u_bank.ws_init_done) begin
-          @(negedge clk);
-          low_cycles++;
-        end
+      repeat (2 * ROWS) begin
+        @(negedge clk);
+        if (!dut.g_bank[1].u_bank.ws_init_done) low_cycles++;
       end
       begin
         for (int layer = 1; layer <= N_LAYERS; layer++) load_layer(layer);
-        while (ws_ld_busy || expected_rows.size() != 0) @(negedge clk);
-        if (!ws_init_done) in_pass = bad_rows;
-        else in_pass = -1;
+        load_all_layers();
       end
     join
-    if (in_pass < 0) $fatal(1, "the loads outlasted the init pass");
-    load_all_layers();
     tally_rows = 1'b0;
-    $asserton;
 
     for (int r = 0; r < ROWS; r++)
       for (int half = 0; half < 2; half++) zero_words += int'(peek(1, r, half) === '0);
     $display("init done low for %0d cycles, %0d of %0d words of bank 1 zero afterwards",
              low_cycles, zero_words, 2 * ROWS);
-    $display("%0d of %0d rows wrong in the loads during the pass, %0d of %0d after it", in_pass,
-             IMAGE, bad_rows - in_pass, IMAGE);
-    upset_verdict("init flag of the active bank", upset_cycle, uncorr_before,
-                  rows_checked - first_row);
+    if (low_cycles != 0 || zero_words != 0) $fatal(1, "one init flag copy re-ran the init pass");
+    if (bad_rows != 0)
+      $fatal(
+          1,
+          "%0d of %0d loaded rows differ from the image, first row %0d",
+          bad_rows,
+          rows_checked - first_row,
+          bad_row
+      );
+    $display("init flag copy of the active bank: %0d loaded rows equal the image",
+             rows_checked - first_row);
+    check_bank("init flag copy");
   endtask
 
-  // A flip of the walk state from rows to idle stops the walk. The
-  // specification keeps the swap pending until the walk is restarted, and the
-  // restarted walk must give the digest. The bound checker bounds every walk,
-  // so assertions are off until the restart.
+  // One copy of the walk state leaves rows 20 rows into a walk, first for idle
+  // and then, in a second walk, for the register state. Each walk must give
+  // the digest within the bound checker's walk limit with no restart.
   task automatic test_upset_walk();
     int start;
     int walk_cycles;
-    int first;
 
     fill_bank(1);
-    first = done_events;
-    walk_start(1);
-    while (dut.u_walk.ws_row_q < 9'd20) @(negedge clk);
-    if (dut.u_walk.ws_state_q !== 2'd1) $fatal(1, "walk is not reading rows");
-    $assertoff;
-    dut.u_walk.ws_state_q[0] = 1'b0;
-    start = cycle;
-    repeat (2 * TICK) @(negedge clk);
-    if (done_events != first)
-      $fatal(1, "walk stopped at cycle %0d finished at cycle %0d", start, done_cycle);
-    if (dut.u_walk.ws_state_q !== 2'd0) $fatal(1, "stopped walk left idle");
-    $display("walk stopped at row %0d, no done in %0d cycles", dut.u_walk.ws_row_q, 2 * TICK);
-    walk_start(1);
-    $asserton;
-    walk_finish(1, WALK_LIMIT, walk_cycles);
-    $display("restarted walk took %0d cycles", walk_cycles);
+    for (int variant = 0; variant < 2; variant++) begin
+      string what = variant == 0 ? "a to idle" : "b to registers";
+      walk_start(1);
+      start = cycle;
+      while (dut.u_walk.ws_row_q < 9'd20) @(negedge clk);
+      if (dut.u_walk.ws_state !== 2'd1) $fatal(1, "walk is not reading rows");
+      if (variant == 0) begin
+        dut.u_walk.u_state.u_copy_a.tb_upset(0);
+      end else begin
+        dut.u_walk.u_state.u_copy_b.tb_upset(0);
+        dut.u_walk.u_state.u_copy_b.tb_upset(1);
+      end
+      walk_finish(1, WALK_LIMIT, walk_cycles);
+      if (done_cycle - start > WALK_LIMIT)
+        $fatal(1, "walk done %0d cycles after its start", done_cycle - start);
+      $display(
+          "walk state copy %s upset at row 20: digest %0d cycles after the start, %0d after the upset",
+          what, done_cycle - start, walk_cycles);
+    end
+  endtask
+
+  // GUARDED SCRUB CONTROL
+  // These cases upset the scrub control of bank 1, the inactive bank, while it
+  // holds a random image. Each one ends when every word of the bank holds the
+  // image data and the code word that it held before the case.
+  logic [CODE_BITS-1:0] stored                                    [ROWS][2];
+  int                   sc_writes;  // scrub write-backs of bank 1
+  int                   sc_write_row;
+  int                   hs_writes;  // bank port writes of bank 1
+
+  initial
+    forever begin
+      @(negedge clk);
+      #1;
+      if (live && dut.g_bank[1].u_bank.ws_sc_wr) begin
+        sc_writes++;
+        sc_write_row = int'(dut.g_bank[1].u_bank.ws_addr);
+      end
+      if (live && dut.g_bank[1].u_bank.ws_hs_wr) hs_writes++;
+    end
+
+  task automatic take_snapshot();
+    for (int r = 0; r < ROWS; r++)
+      for (int half = 0; half < 2; half++) stored[r][half] = peek(1, r, half);
+  endtask
+
+  task automatic check_bank(string what);
+    int changed = 0;
+    int first = 0;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int half = 0; half < 2; half++) begin
+        logic [CODE_BITS-1:0] word = peek(1, r, half);
+        if (word !== stored[r][half] || word[255:0] !== image[1][r][half]) begin
+          if (changed == 0) first = 2 * r + half;
+          changed++;
+        end
+      end
+    end
+    if (changed != 0)
+      $fatal(
+          1,
+          "%s: %0d words of bank 1 changed, first row %0d word %0d",
+          what,
+          changed,
+          first / 2,
+          first % 2
+      );
+    $display("%s: all %0d words of bank 1 equal the image", what, 2 * ROWS);
+  endtask
+
+  // Inverts one bit of a flop of bank 1.
+  task automatic upset_flop(string flop, logic [9:0] bitpos);
+    case (flop)
+      "hold row":
+      dut.g_bank[1].u_bank.ws_sc_wb_row_q[bitpos] = ~dut.g_bank[1].u_bank.ws_sc_wb_row_q[bitpos];
+      "hold mask":
+      dut.g_bank[1].u_bank.ws_sc_wb_mask_q[bitpos] = ~dut.g_bank[1].u_bank.ws_sc_wb_mask_q[bitpos];
+      "hold dirty":
+      dut.g_bank[1].u_bank.ws_sc_wb_dirty_q[bitpos] =
+          ~dut.g_bank[1].u_bank.ws_sc_wb_dirty_q[bitpos];
+      "hold guard": dut.g_bank[1].u_bank.ws_sc_wb_par_q = ~dut.g_bank[1].u_bank.ws_sc_wb_par_q;
+      "buffer":
+      dut.g_bank[1].u_bank.ws_sc_wb_code_q[bitpos] = ~dut.g_bank[1].u_bank.ws_sc_wb_code_q[bitpos];
+      "stage 1 valid": dut.g_bank[1].u_bank.ws_sc_s1 = ~dut.g_bank[1].u_bank.ws_sc_s1;
+      "stage 1 row":
+      dut.g_bank[1].u_bank.ws_sc_row_s1[bitpos] = ~dut.g_bank[1].u_bank.ws_sc_row_s1[bitpos];
+      "stage 1 guard": dut.g_bank[1].u_bank.ws_sc_par_s1 = ~dut.g_bank[1].u_bank.ws_sc_par_s1;
+      "stage 2 valid": dut.g_bank[1].u_bank.ws_sc_s2 = ~dut.g_bank[1].u_bank.ws_sc_s2;
+      "stage 2 row":
+      dut.g_bank[1].u_bank.ws_sc_row_s2[bitpos] = ~dut.g_bank[1].u_bank.ws_sc_row_s2[bitpos];
+      "stage 2 guard": dut.g_bank[1].u_bank.ws_sc_par_s2 = ~dut.g_bank[1].u_bank.ws_sc_par_s2;
+      "tracking valid": dut.g_bank[1].u_bank.ws_hw_s1 = ~dut.g_bank[1].u_bank.ws_hw_s1;
+      "tracking row":
+      dut.g_bank[1].u_bank.ws_hw_row_s1[bitpos] = ~dut.g_bank[1].u_bank.ws_hw_row_s1[bitpos];
+      "tracking mask":
+      dut.g_bank[1].u_bank.ws_hw_mask_s1[bitpos] = ~dut.g_bank[1].u_bank.ws_hw_mask_s1[bitpos];
+      "tracking guard": dut.g_bank[1].u_bank.ws_hw_par_s1 = ~dut.g_bank[1].u_bank.ws_hw_par_s1;
+      "host we": dut.g_bank[1].u_bank.ws_hs_we_q = ~dut.g_bank[1].u_bank.ws_hs_we_q;
+      "host half": dut.g_bank[1].u_bank.ws_hs_half_q = ~dut.g_bank[1].u_bank.ws_hs_half_q;
+      "host row":
+      dut.g_bank[1].u_bank.ws_hs_row_q[bitpos] = ~dut.g_bank[1].u_bank.ws_hs_row_q[bitpos];
+      "host guard": dut.g_bank[1].u_bank.ws_hs_par_q = ~dut.g_bank[1].u_bank.ws_hs_par_q;
+      default: $fatal(1, "no flop %s", flop);
+    endcase
+  endtask
+
+  // Points of the scrub of a row of bank 1, seen at a falling edge
+  function automatic bit bank1_at(string point, int row);
+    case (point)
+      "grant": return scrub_grant_of(1, row);
+      "stage 1": return dut.g_bank[1].u_bank.ws_sc_s1 && dut.g_bank[1].u_bank.ws_sc_row_s1 == row;
+      "stage 2":
+      return dut.g_bank[1].u_bank.ws_sc_s2 && dut.g_bank[1].u_bank.ws_sc_row_s2 == row &&
+          dut.g_bank[1].u_bank.ws_dec_corr != 2'b00;
+      "hold": return dut.g_bank[1].u_bank.ws_sc_wb_q && dut.g_bank[1].u_bank.ws_sc_wb_row_q == row;
+      "host grant": return dut.g_bank[1].u_bank.ws_hs_gnt;
+      default: $fatal(1, "no scrub point %s", point);
+    endcase
+    return 1'b0;
+  endfunction
+
+  task automatic wait_for(string point, int row);
+    int start = cycle;
+    while (!bank1_at(
+        point, row
+    )) begin
+      @(negedge clk);
+      if (cycle - start > TICK) $fatal(1, "%s of row %0d not reached within a tick", point, row);
+    end
+  endtask
+
+  // The write-back of the planted error in half 0 of the row is reported, a
+  // bank port read of that word must return the image and count a
+  // correction, and a later scrub read must restore the word.
+  task automatic writeback_outcome(string flop, int row, int writes, int upset_cycle);
+    int corr_before;
+    repeat (4) @(negedge clk);
+    if (sc_writes == writes) $display("%s: write-back dropped", flop);
+    else if (peek(1, row, 0) === stored[row][0])
+      $display("%s: write-back to row %0d restored the word", flop, sc_write_row);
+    else
+      $display(
+          "%s: write-back to row %0d, word %0d of row %0d now differs in %0d bits",
+          flop,
+          sc_write_row,
+          0,
+          row,
+          $countones(
+              peek(1, row, 0) ^ stored[row][0]
+          )
+      );
+    if (peek(1, row, 0) !== stored[row][0]) begin
+      corr_before = corr_events;
+      host_check(1, row, 0);
+      if (corr_events == corr_before)
+        $fatal(1, "%s: read of row %0d counted no correction", flop, row);
+      $display("%s: bank port read of row %0d returns the image, corrected", flop, row);
+    end
+    wait_restored(1, row, 0, stored[row][0]);
+    $display("%s: row %0d restored by the scrubber %0d cycles after the upset", flop, row,
+             cycle - upset_cycle);
+    check_bank(flop);
+  endtask
+
+  // A single-bit error in half 0 of a row ahead of the scrub pointer, and
+  // the flop inverted at the given point of its correction
+  task automatic scrub_case(string flop, logic [9:0] bitpos, string point);
+    int row = (scrub_ptr(1) + 40) % ROWS;
+    int writes = sc_writes;
+    flip(1, row, 0, 40);
+    wait_for(point, row);
+    upset_flop(flop, bitpos);
+    writeback_outcome(flop, row, writes, cycle);
+  endtask
+
+  // The read stage valid is set at a bank port read of a corrected word, in
+  // the cycle of the RAM output for stage 1 and at the decode for stage 2.
+  task automatic read_valid_case(int stage);
+    string flop = stage == 1 ? "stage 1 valid" : "stage 2 valid";
+    int row = (scrub_ptr(1) + ROWS / 2) % ROWS;
+    int writes = sc_writes;
+    int corr_before = corr_events;
+    int upset_cycle;
+    flip(1, row, 0, 40);
+    fork
+      host_check(1, row, 0);
+      begin
+        wait_for("host grant", row);
+        repeat (stage) @(negedge clk);
+        if ((stage == 1 ? dut.g_bank[1].u_bank.ws_sc_s1 : dut.g_bank[1].u_bank.ws_sc_s2) ||
+            (stage == 2 && dut.g_bank[1].u_bank.ws_dec_corr == 2'b00))
+          $fatal(1, "%s: not at the bank port read of a corrected word", flop);
+        upset_flop(flop, 0);
+        upset_cycle = cycle;
+      end
+    join
+    if (corr_events == corr_before)
+      $fatal(1, "%s: read of row %0d counted no correction", flop, row);
+    writeback_outcome(flop, row, writes, upset_cycle);
+  endtask
+
+  // Single-bit errors in half 0, and a double-bit error in half 1 whose mask
+  // bit is set while the write-back of half 0 waits. The double-bit error is
+  // repaired by the test at the end.
+  task automatic hold_mask_case();
+    int row = (scrub_ptr(1) + 40) % ROWS;
+    int writes = sc_writes;
+    int uncorr_before = uncorr_events;
+    flip(1, row, 0, 40);
+    flip(1, row, 1, 10);
+    flip(1, row, 1, 200);
+    wait_for("hold", row);
+    if (dut.g_bank[1].u_bank.ws_sc_wb_mask_q !== 2'b01)
+      $fatal(1, "hold mask: write-back of row %0d not for half 0 alone", row);
+    upset_flop("hold mask", 1);
+    repeat (4) @(negedge clk);
+    if (sc_writes == writes) $display("hold mask: write-back dropped");
+    else $display("hold mask: write-back to row %0d", sc_write_row);
+    wait_restored(1, row, 0, stored[row][0]);
+    flip(1, row, 1, 10);
+    flip(1, row, 1, 200);
+    $display("hold mask: %0d uncorrectable flags for word 1 of row %0d",
+             uncorr_events - uncorr_before, row);
+    check_bank("hold mask");
+  endtask
+
+  // Single-bit errors in both halves, and a bank port write of half 1 in the
+  // decode cycle, so that the write-back waits for half 0 alone. The dirty bit
+  // of half 1 is cleared while it waits.
+  task automatic hold_dirty_case();
+    int row = (scrub_ptr(1) + 40) % ROWS;
+    int writes = sc_writes;
+    int upset_cycle;
+    flip(1, row, 0, 40);
+    flip(1, row, 1, 60);
+    wait_for("grant", row);
+    fork
+      host_write(1, row, 1, random_word());
+      begin
+        wait_for("hold", row);
+        if (dut.g_bank[1].u_bank.ws_sc_wb_mask_q !== 2'b11 ||
+            dut.g_bank[1].u_bank.ws_sc_wb_dirty_q !== 2'b10)
+          $fatal(1, "hold dirty: bank port write did not meet the correction of row %0d", row);
+        upset_flop("hold dirty", 1);
+        upset_cycle = cycle;
+      end
+    join
+    stored[row][1] = peek(1, row, 1);
+    writeback_outcome("hold dirty", row, writes, upset_cycle);
+  endtask
+
+  // A bank port write of half 0 granted in the cycle after the scrub read of
+  // the row, with the tracking stage upset at the decode
+  task automatic tracking_case(string flop, logic [9:0] bitpos);
+    int row = (scrub_ptr(1) + 40) % ROWS;
+    int writes = sc_writes;
+    flip(1, row, 0, 40);
+    wait_for("grant", (row + ROWS - 1) % ROWS);
+    fork
+      host_write(1, row, 0, random_word());
+      begin
+        wait_for("stage 2", row);
+        if (!dut.g_bank[1].u_bank.ws_hw_s1 || dut.g_bank[1].u_bank.ws_hw_row_s1 != row)
+          $fatal(1, "%s: bank port write not tracked at the decode of row %0d", flop, row);
+        upset_flop(flop, bitpos);
+      end
+    join
+    stored[row][0] = peek(1, row, 0);
+    repeat (4) @(negedge clk);
+    if (sc_writes == writes) $display("%s: write-back cancelled", flop);
+    else $display("%s: write-back to row %0d", flop, sc_write_row);
+    check_bank(flop);
+  endtask
+
+  // The host copy is upset in the grant cycle of a bank port command to word 1
+  // of an image row. A read must stay a read. A write is dropped, which the
+  // walk shows.
+  task automatic host_case(string flop, logic [9:0] bitpos, bit we);
+    int row = $urandom_range(IMAGE - 1);
+    int writes = hs_writes;
+    logic [255:0] data = random_word();
+    logic [255:0] rdata;
+    logic [255:0] held;
+    logic [31:0] intended;
+    logic err;
+    int walk_cycles;
+    fork
+      host_cmd(we, 1, row, 1, we ? data : '0, rdata, err);
+      begin
+        wait_for("host grant", row);
+        upset_flop(flop, bitpos);
+      end
+    join
+    repeat (2) @(negedge clk);
+    if (hs_writes != writes) $display("%s: bank port write done", flop);
+    else $display("%s: no bank port write", flop);
+    check_bank(flop);
+    if (!we) begin
+      if (err || rdata !== image[1][row][1]) $fatal(1, "%s: read of row %0d is wrong", flop, row);
+      $display("%s: read of row %0d returns the image", flop, row);
+    end else begin
+      held = image[1][row][1];
+      image[1][row][1] = data;
+      intended = digest(1);
+      image[1][row][1] = held;
+      walk_start(1);
+      walk_finish(1, WALK_LIMIT, walk_cycles);
+      if (ws_wk_crc === intended) $fatal(1, "%s: walk gives the digest of the written image", flop);
+      $display("%s: walk gives %08h in %0d cycles, the written image %08h, so a swap would not arm",
+               flop, ws_wk_crc, walk_cycles, intended);
+      host_write(1, row, 1, data);
+      stored[row][1] = peek(1, row, 1);
+    end
+  endtask
+
+  task automatic test_upset_group();
+    fill_bank(1);
+    take_snapshot();
+    case (UPSET)
+      "hold": begin
+        scrub_case("hold row", 3, "hold");
+        hold_mask_case();
+        hold_dirty_case();
+        scrub_case("hold guard", 0, "hold");
+      end
+      "buffer": begin
+        scrub_case("buffer", 100, "hold");
+        scrub_case("buffer", 260, "hold");
+      end
+      "read": begin
+        read_valid_case(1);
+        scrub_case("stage 1 row", 3, "stage 1");
+        scrub_case("stage 1 guard", 0, "stage 1");
+        read_valid_case(2);
+        scrub_case("stage 2 row", 3, "stage 2");
+        scrub_case("stage 2 guard", 0, "stage 2");
+      end
+      "tracking": begin
+        tracking_case("tracking valid", 0);
+        tracking_case("tracking row", 3);
+        tracking_case("tracking mask", 0);
+        tracking_case("tracking guard", 0);
+      end
+      default: begin
+        host_case("host we", 0, 1'b0);
+        host_case("host row", 2, 1'b1);
+        host_case("host half", 0, 1'b1);
+        host_case("host guard", 0, 1'b1);
+      end
+    endcase
   endtask
 
   task automatic test_upset();
@@ -1128,6 +1458,7 @@ module tb_gq_wstore #(
       "wb": test_upset_wb();
       "init": test_upset_init();
       "walk": test_upset_walk();
+      "hold", "buffer", "read", "tracking", "host": test_upset_group();
       default: $fatal(1, "no upset case %s", UPSET);
     endcase
   endtask
@@ -1151,6 +1482,9 @@ module tb_gq_wstore #(
     done_events   = 0;
     done_cycle    = 0;
     rows_checked  = 0;
+    sc_writes     = 0;
+    sc_write_row  = -1;
+    hs_writes     = 0;
     load_corr_row = -1;
     tally_rows    = 1'b0;
     bad_rows      = 0;

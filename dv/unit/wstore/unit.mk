@@ -44,21 +44,16 @@ wstore_c5_32_5_skew_CFILES :=
 wstore_c5_32_5_skew_VFLAGS := $(wstore_VFLAGS) -GN_CAV=5 -GN_CH=32 -GN_LAYERS=5 -GSKEW_SWEEP=1 \
   -GTEST_NAME=\"wstore_c5_32_5_skew\"
 
-# Single flop upsets, each run alone
-UNIT_TESTS += wstore_seu_wb
-wstore_seu_wb_TOP    := tb_gq_wstore
-wstore_seu_wb_FILES  := $(wstore_FILES)
-wstore_seu_wb_CFILES :=
-wstore_seu_wb_VFLAGS := $(wstore_VFLAGS) -GUPSET=\"wb\" -GTEST_NAME=\"wstore_seu_wb\"
+# Single flop upsets, each case run alone. The guarded groups of the scrub
+# control (hold, buffer, read stages, tracking of bank port writes and the
+# host copy) upset each flop of the group, its guard included.
+WSTORE_UPSETS := wb init walk hold buffer read tracking host
 
-UNIT_TESTS += wstore_seu_init
-wstore_seu_init_TOP    := tb_gq_wstore
-wstore_seu_init_FILES  := $(wstore_FILES)
-wstore_seu_init_CFILES :=
-wstore_seu_init_VFLAGS := $(wstore_VFLAGS) -GUPSET=\"init\" -GTEST_NAME=\"wstore_seu_init\"
-
-UNIT_TESTS += wstore_seu_walk
-wstore_seu_walk_TOP    := tb_gq_wstore
-wstore_seu_walk_FILES  := $(wstore_FILES)
-wstore_seu_walk_CFILES :=
-wstore_seu_walk_VFLAGS := $(wstore_VFLAGS) -GUPSET=\"walk\" -GTEST_NAME=\"wstore_seu_walk\"
+define wstore_upset
+UNIT_TESTS += wstore_seu_$(1)
+wstore_seu_$(1)_TOP    := tb_gq_wstore
+wstore_seu_$(1)_FILES  := $$(wstore_FILES)
+wstore_seu_$(1)_CFILES :=
+wstore_seu_$(1)_VFLAGS := $$(wstore_VFLAGS) -GUPSET=\"$(1)\" -GTEST_NAME=\"wstore_seu_$(1)\"
+endef
+$(foreach upset,$(WSTORE_UPSETS),$(eval $(call wstore_upset,$(upset))))
