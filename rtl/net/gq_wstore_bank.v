@@ -257,8 +257,8 @@ module gq_wstore_bank #(
 
   // A tracking stage whose parity fails counts as a hit on both halves, which
   // cancels the write-back.
-  assign ws_hw_hit_last = !ws_hw_ok_s1 ?
-      2'b11 : (ws_hw_s1 && ws_hw_row_s1 == ws_sc_row_s2) ? ws_hw_mask_s1 : 2'b00;
+  assign ws_hw_hit_last = {2{!ws_hw_ok_s1}} |
+      ((ws_hw_s1 && ws_hw_row_s1 == ws_sc_row_s2) ? ws_hw_mask_s1 : 2'b00);
 
   // A corrected row drops the reads in flight and rewinds the pointer to the
   // row after it, so the single write-back buffer never overflows.
