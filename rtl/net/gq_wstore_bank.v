@@ -164,9 +164,11 @@ module gq_wstore_bank #(
   end
 
   // MEMORIES
-  // A write-back writes the code words of the buffer, not a fresh encoding,
-  // so a flip in the waiting data reaches the RAM as a correctable error.
+  // A write-back writes the code words that the buffer took from an encoder
+  // of its own at the correction, so a flip in the waiting data reaches the
+  // RAM as a correctable error.
   wire [CODE_W-1:0] ws_code                                   [0:1];
+  wire [CODE_W-1:0] ws_wb_code                                [0:1];
   wire [CODE_W-1:0] ws_ram_wdata                              [0:1];
   wire [CODE_W-1:0] ws_rd_code                                [0:1];
   wire [       1:0] ws_dec_corr;
@@ -215,6 +217,13 @@ module gq_wstore_bank #(
           .data   (ws_rd_data[half*GQ_WORD_W+:GQ_WORD_W]),
           .corr   (ws_dec_corr[half]),
           .uncorr (ws_dec_uncorr[half])
+      );
+
+      gq_secded_enc #(
+          .K(GQ_WORD_W)
+      ) u_wb_enc (
+          .data(ws_rd_data[half*GQ_WORD_W+:GQ_WORD_W]),
+          .code(ws_wb_code[half])
       );
     end
   endgenerate
@@ -295,11 +304,10 @@ module gq_wstore_bank #(
   // A hold group whose parity fails is cleared, which drops the write-back and
   // leaves the correctable error in the RAM for the next pass. The mask is
   // cleared with the flag, so that a flag raised later finds no half to write.
-  reg                      ws_sc_wb_d;
-  reg  [GQ_ROW_ADDR_W-1:0] ws_sc_wb_row_d;
-  reg  [              1:0] ws_sc_wb_mask_d;
-  reg  [              1:0] ws_sc_wb_dirty_d;
-  wire [       CODE_W-1:0] ws_wb_code       [0:1];
+  reg                     ws_sc_wb_d;
+  reg [GQ_ROW_ADDR_W-1:0] ws_sc_wb_row_d;
+  reg [              1:0] ws_sc_wb_mask_d;
+  reg [              1:0] ws_sc_wb_dirty_d;
 
   always @* begin
     ws_sc_wb_d       = ws_sc_wb_q;
@@ -341,18 +349,6 @@ module gq_wstore_bank #(
       ws_sc_wb_par_q   <= ^{ws_sc_wb_d, ws_sc_wb_row_d, ws_sc_wb_mask_d, ws_sc_wb_dirty_d};
     end
   end
-
-  // encoders of the corrected words
-  generate
-    for (half = 0; half < 2; half = half + 1) begin : g_wb_half
-      gq_secded_enc #(
-          .K(GQ_WORD_W)
-      ) u_enc (
-          .data(ws_rd_data[half*GQ_WORD_W+:GQ_WORD_W]),
-          .code(ws_wb_code[half])
-      );
-    end
-  endgenerate
 
   always @(posedge clk) begin
     if (ws_sc_fix) ws_sc_wb_code_q <= {ws_wb_code[1], ws_wb_code[0]};

@@ -1063,6 +1063,7 @@ module tb_gq_wstore #(
     tally_rows = 1'b1;
     load_layer(0);
     dut.g_bank[1].u_bank.u_init.u_copy_a.tb_upset(0);
+    if (dut.g_bank[1].u_bank.u_init.u_copy_a.q !== 1'b1) $fatal(1, "init flag copy not upset");
     fork
       repeat (2 * ROWS) begin
         @(negedge clk);
@@ -1113,6 +1114,8 @@ module tb_gq_wstore #(
         dut.u_walk.u_state.u_copy_b.tb_upset(0);
         dut.u_walk.u_state.u_copy_b.tb_upset(1);
       end
+      if (dut.u_walk.u_state.u_copy_a.q === dut.u_walk.u_state.u_copy_b.q)
+        $fatal(1, "walk state copy not upset");
       walk_finish(1, WALK_LIMIT, walk_cycles);
       if (done_cycle - start > WALK_LIMIT)
         $fatal(1, "walk done %0d cycles after its start", done_cycle - start);
