@@ -135,39 +135,63 @@ module gq_wstore #(
   end
 
   // HOST COMMAND
-  reg                  ws_hs_pend_q;
-  reg                  ws_hs_ack_q;
-  reg                  ws_hs_err_q;
-  reg                  ws_hs_rd_s1;
-  reg                  ws_hs_rd_s2;
+  // The request and answer flags are voted. One upset of the request flag
+  // would start a bank command that the register file never asked for, or
+  // lose one that it waits for, and one upset of an answer flag would hold
+  // the APB port for good or make a write look like a read or a refusal.
+  wire                 ws_hs_pend;
+  wire                 ws_hs_ack;
+  wire                 ws_hs_err;
+  wire                 ws_hs_rd_s1;
+  wire                 ws_hs_rd_s2;
+  reg                  ws_hs_pend_d;
+  wire [          3:0] ws_hs_answer_d;
   reg  [GQ_WORD_W-1:0] ws_hs_rdata_q;
 
   wire                 ws_hs_refuse;
   wire                 ws_hs_req;
   wire                 ws_hs_gnt;
 
-  assign ws_hs_refuse = ws_hs_pend_q && ws_init_done && bank_sel == active_bank;
-  assign ws_hs_req    = ws_hs_pend_q && ws_init_done && bank_sel != active_bank;
+  assign ws_hs_refuse = ws_hs_pend && ws_init_done && bank_sel == active_bank;
+  assign ws_hs_req    = ws_hs_pend && ws_init_done && bank_sel != active_bank;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ws_hs_pend_q <= 1'b0;
-      ws_hs_ack_q  <= 1'b0;
-      ws_hs_err_q  <= 1'b0;
-      ws_hs_rd_s1  <= 1'b0;
-      ws_hs_rd_s2  <= 1'b0;
-    end else begin
-      ws_hs_rd_s1 <= ws_hs_gnt && !bank_we;
-      ws_hs_rd_s2 <= ws_hs_rd_s1;
-      ws_hs_ack_q <= ws_hs_refuse || (ws_hs_gnt && bank_we) || ws_hs_rd_s2;
-      ws_hs_err_q <= ws_hs_refuse;
-      if (bank_req) ws_hs_pend_q <= 1'b1;
-      else if (ws_hs_refuse || ws_hs_gnt) ws_hs_pend_q <= 1'b0;
-    end
+  always @(*) begin
+    ws_hs_pend_d = ws_hs_pend;
+    if (bank_req) ws_hs_pend_d = 1'b1;
+    else if (ws_hs_refuse || ws_hs_gnt) ws_hs_pend_d = 1'b0;
   end
 
-  assign ws_bank_ack   = ws_hs_ack_q;
-  assign ws_bank_err   = ws_hs_err_q;
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b0)
+  ) u_hs_pend (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (ws_hs_pend_d),
+      .q    (ws_hs_pend)
+  );
+
+  assign ws_hs_answer_d = {
+    ws_hs_refuse || (ws_hs_gnt && bank_we) || ws_hs_rd_s2,
+    ws_hs_refuse,
+    ws_hs_gnt && !bank_we,
+    ws_hs_rd_s1
+  };
+
+  gq_tmr_reg #(
+      .W  (4),
+      .RST(4'd0)
+  ) u_hs_answer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (ws_hs_answer_d),
+      .q    ({ws_hs_ack, ws_hs_err, ws_hs_rd_s1, ws_hs_rd_s2})
+  );
+
+  assign ws_bank_ack   = ws_hs_ack;
+  assign ws_bank_err   = ws_hs_err;
   assign ws_bank_rdata = ws_hs_rdata_q;
 
   // DIGEST WALK

@@ -320,9 +320,9 @@ module gq_regs (
   reg           rg_vld_q;
   reg           rg_write_q;
   reg           rg_err_q;
-  reg           rg_cmd_q;
+  wire          rg_cmd;
   reg           rg_cmd_bad_q;
-  reg           rg_cmd_we_q;  // bank command direction, kept off the data register
+  wire          rg_cmd_we;  // bank command direction, kept off the data register
   reg  [AW-1:0] rg_addr_q;
   reg  [DW-1:0] rg_wdata_q;
 
@@ -339,7 +339,7 @@ module gq_regs (
   wire rg_bank_done;
   wire rg_wr_en;
 
-  assign pready   = rg_vld_q && (!rg_cmd_q || rg_bank_done);
+  assign pready   = rg_vld_q && (!rg_cmd || rg_bank_done);
   assign rg_done  = pready && psel && penable;
   assign rg_wr_en = rg_done && rg_write_q && !rg_err_q;
 
@@ -348,9 +348,7 @@ module gq_regs (
       rg_vld_q     <= 1'b0;
       rg_write_q   <= 1'b0;
       rg_err_q     <= 1'b0;
-      rg_cmd_q     <= 1'b0;
       rg_cmd_bad_q <= 1'b0;
-      rg_cmd_we_q  <= 1'b0;
       rg_addr_q    <= {AW{1'b0}};
       rg_wdata_q   <= {DW{1'b0}};
     end else begin
@@ -358,14 +356,34 @@ module gq_regs (
       if (rg_setup) begin
         rg_write_q <= pwrite;
         rg_err_q <= !rg_addr_ok || rg_strb_err || (rg_is_cmd && rg_cmd_write == rg_cmd_read);
-        rg_cmd_q <= rg_is_cmd && rg_cmd_write != rg_cmd_read;
         rg_cmd_bad_q <= rg_is_cmd && rg_cmd_write == rg_cmd_read;
-        rg_cmd_we_q <= rg_cmd_write;
         rg_addr_q <= rg_word_addr;
         rg_wdata_q <= pwdata;
       end
     end
   end
+
+  // BANK COMMAND FLAGS
+  // The command flag and its direction are voted, because one upset of either
+  // could end a command before its answer or take a bank write for a read,
+  // and the write would then restart no digest walk. The flag is also cleared
+  // when the access completes, so that an upset of the valid flag between
+  // transfers cannot issue the last command again.
+  wire [1:0] rg_cmd_d;
+
+  assign rg_cmd_d = rg_setup ?
+      {rg_is_cmd && rg_cmd_write != rg_cmd_read, rg_cmd_write} : {1'b0, rg_cmd_we};
+
+  gq_tmr_reg #(
+      .W  (2),
+      .RST(2'b00)
+  ) u_cmd (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (rg_setup || rg_done),
+      .d    (rg_cmd_d),
+      .q    ({rg_cmd, rg_cmd_we})
+  );
 
   // WRITE PULSES
   function automatic wr_hit;
@@ -480,8 +498,8 @@ module gq_regs (
   gq_regs_bank u_bank (
       .clk            (clk),
       .rst_n          (rst_n),
-      .rg_cmd_vld     (rg_vld_q && rg_cmd_q),
-      .rg_cmd_we      (rg_cmd_we_q),
+      .rg_cmd_vld     (rg_vld_q && rg_cmd),
+      .rg_cmd_we      (rg_cmd_we),
       .rg_cmd_bad     (rg_done && rg_cmd_bad_q),
       .rg_bank_sel    (rg_bank_sel),
       .bank_ack       (bank_ack),

@@ -42,17 +42,31 @@ module gq_regs_bank (
   // REQUEST
   // One request per command. The fields stay put until the answer, because
   // only the bus can change them and the bus is held for the whole command.
-  reg rg_issued_q;
+  // The flag is voted, because one upset of it would hold the bus for good or
+  // repeat the command after the host has moved on.
+  wire rg_issued;
+  reg  rg_issued_d;
 
-  assign rg_bank_req  = rg_cmd_vld && !rg_issued_q;
-  assign rg_bank_done = rg_issued_q && bank_ack;
+  assign rg_bank_req  = rg_cmd_vld && !rg_issued;
+  assign rg_bank_done = rg_issued && bank_ack;
   assign rg_bank_we   = rg_cmd_we;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rg_issued_q <= 1'b0;
-    else if (rg_bank_done) rg_issued_q <= 1'b0;
-    else if (rg_bank_req) rg_issued_q <= 1'b1;
+  always @(*) begin
+    rg_issued_d = rg_issued;
+    if (rg_bank_done) rg_issued_d = 1'b0;
+    else if (rg_bank_req) rg_issued_d = 1'b1;
   end
+
+  gq_tmr_reg #(
+      .W  (1),
+      .RST(1'b0)
+  ) u_issued (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    (rg_issued_d),
+      .q    (rg_issued)
+  );
 
   // ANSWER
   assign rg_bank_refused = rg_bank_done && bank_err;

@@ -4,6 +4,7 @@ module tb_gq_regs;
   parameter int N_CH = 32;
   parameter int N_LAYERS = 6;
   parameter string TEST_NAME = "regs";  // name on the PASS line
+  parameter string UPSET = "";  // bank command upset case run alone: issued, command
 
   /* verilator lint_off UNUSEDPARAM */  // shared widths, the testbench uses a few
   `include "gq_defs.vh"
@@ -771,15 +772,17 @@ module tb_gq_regs;
   int           bank_key;
   bit           bank_we;
   logic [255:0] bank_data;
+  int           bank_wait_min;
 
   // The request is sampled at the falling edge, where it is settled. Read
   // data holds from the acknowledge until the next request, as the weight
   // store's does.
   initial begin
-    bank_ack   = 1'b0;
-    bank_err   = 1'b0;
-    bank_rdata = '0;
-    bank_reqs  = 0;
+    bank_ack      = 1'b0;
+    bank_err      = 1'b0;
+    bank_rdata    = '0;
+    bank_reqs     = 0;
+    bank_wait_min = 1;
     forever begin
       @(negedge clk);
       if (rst_n && rg_bank_req === 1'b1) begin
@@ -788,7 +791,7 @@ module tb_gq_regs;
         bank_we = rg_bank_we;
         bank_data = rg_bank_wdata;
         bank_reqs++;
-        repeat ($urandom_range(1, 12)) @(negedge clk);
+        repeat ($urandom_range(bank_wait_min, 12)) @(negedge clk);
         bank_ack = 1'b1;
         bank_err = (bank_key >> 10) == bank_active;
         if (!bank_err) begin
@@ -1314,6 +1317,81 @@ module tb_gq_regs;
     if (value !== 32'h1357_9BDF) $fatal(1, "write held over reset gave SCRATCH %h", value);
   endtask
 
+  // BANK COMMAND UPSETS
+  // One copy of a voted bank command register is upset where a single flop
+  // would hang the port or drop the bank write pulse. The answer comes at
+  // least four cycles after the request, so that a flip in the wait lands
+  // ahead of it. Besides the cycle reference and the checks of wr(), every
+  // command must raise its request in exactly one cycle.
+  int req_cycles;
+
+  always @(posedge clk) if (rst_n && rg_bank_req === 1'b1) req_cycles <= req_cycles + 1;
+
+  task automatic flip_issued();
+    dut.u_bank.u_issued.u_copy_b.tb_upset(0);
+  endtask
+
+  task automatic flip_command();
+    dut.u_cmd.u_copy_a.tb_upset(1);
+  endtask
+
+  task automatic flip_direction();
+    dut.u_cmd.u_copy_c.tb_upset(0);
+  endtask
+
+  // A BANK_CMD to the inactive bank, with flip_at 1 to 3 choosing the flip
+  // made at the falling edge after the request, and 0 none.
+  task automatic command_with_flip(logic [31:0] command, int flip_at);
+    int cycles_before = req_cycles;
+    bank_active = 1;
+    wr(A_BANK_ADDR, 32'($urandom_range(0, 511)) << 1 | 32'($urandom_range(0, 1)));
+    for (int k = 0; k < 8; k++) wr(A_BANK_DATA0 + 4 * k, $urandom());
+    fork
+      wr(A_BANK_CMD, command);
+      if (flip_at != 0) begin
+        @(posedge clk iff rg_bank_req === 1'b1);
+        @(negedge clk);
+        if (bank_ack !== 1'b0) $fatal(1, "the answer came before the flip");
+        case (flip_at)
+          1: flip_issued();
+          2: flip_command();
+          default: flip_direction();
+        endcase
+      end
+    join
+    if (req_cycles != cycles_before + 1)
+      $fatal(
+          1, "BANK_CMD %h raised its request in %0d cycles", command, req_cycles - cycles_before
+      );
+  endtask
+
+  task automatic upset_bank_command();
+    bank_wait_min = 4;
+    for (int n = 0; n < 4; n++) begin
+      if (UPSET == "issued") begin
+        // set between commands, then cleared while one waits
+        @(negedge clk);
+        flip_issued();
+        command_with_flip(32'h1 << (n % 2), 0);
+        command_with_flip(32'h1 << (n % 2), 1);
+      end else begin
+        command_with_flip(32'h2, 2 + n % 2);
+        command_with_flip(32'h1, 2);
+        command_with_flip(32'h1, 3);
+
+        // the valid flag set between transfers after a write command
+        $assertoff;
+        @(negedge clk);
+        dut.rg_vld_q = 1'b1;
+        repeat (4) @(negedge clk);
+        $asserton;
+      end
+      rd(A_BANK_STATUS, value);
+    end
+    if (req_cycles != bank_reqs)
+      $fatal(1, "%0d request cycles for %0d requests", req_cycles, bank_reqs);
+  endtask
+
   // STIMULUS
   initial begin
     void'($urandom(32'h5eed_0042));
@@ -1338,6 +1416,14 @@ module tb_gq_regs;
     model_origin = cyc;
     gqm_reset(N_CAV, N_CH, N_LAYERS, 0);
     rd(A_ID, value);
+
+    if (UPSET == "issued" || UPSET == "command") begin
+      upset_bank_command();
+      $display("PASS %s", TEST_NAME);
+      $finish;
+    end else if (UPSET != "") begin
+      $fatal(1, "no upset case %s", UPSET);
+    end
 
     sweep_reset_values();
     $display("reset values and errors of every offset checked");
