@@ -243,7 +243,9 @@ module gq_dma (
 
   // RECORD READS
   // Record r is read into buffer slot r mod 2 once record r - 2 has left
-  // it, all three words back to back.
+  // it, all three words back to back. Only returns during a drain are
+  // counted, and a start clears the count, because a stray return from an
+  // upset read flop while idle would otherwise stop the next drain.
   reg                   dma_rd_req_q;
   reg  [    ADDR_W-1:0] dma_rd_addr_q;
   reg  [WORD_SEL_W-1:0] dma_rd_word_q;
@@ -272,8 +274,9 @@ module gq_dma (
     end else begin
       dma_rd_req_q <= dma_rd_go;
       dma_rd_out_q <= dma_rd_out_q + {{(RD_CNT_W - 1) {1'b0}}, dma_rd_go} -
-          {{(RD_CNT_W - 1) {1'b0}}, rd_vld};
+          {{(RD_CNT_W - 1) {1'b0}}, rd_vld && dma_busy_q};
       if (dma_go) begin
+        dma_rd_out_q     <= {RD_CNT_W{1'b0}};
         dma_issue_rec_q  <= {REC_CNT_W{1'b0}};
         dma_issue_word_q <= {WORD_SEL_W{1'b0}};
       end else if (dma_rd_go) begin

@@ -176,8 +176,13 @@ module gq_pm (
   assign trip_event = |trip_rise;
 
   // CAPTURE CONTROL
-  reg               pm_frozen_q;
-  reg               pm_count_q;
+  // The freeze and count flags are voted. One upset of the freeze flag would
+  // let records overwrite a frozen capture, or freeze the buffer with no
+  // event, and one of the count flag would start or lose a capture.
+  wire              pm_frozen_q;
+  wire              pm_count_q;
+  reg               pm_frozen_d;
+  reg               pm_count_d;
   reg  [ADDR_W-1:0] pm_left_q;
   reg  [ADDR_W-1:0] pm_ptr_q;
   reg  [ADDR_W-1:0] pm_oldest_q;
@@ -199,10 +204,28 @@ module gq_pm (
   assign pm_freeze    = pm_last || (pm_arm && pm_post_zero);
   assign pm_ptr_next  = pm_ptr_q + {{(ADDR_W - 1) {1'b0}}, pm_take};
 
+  always @(*) begin
+    pm_frozen_d = pm_frozen_q;
+    pm_count_d  = pm_count_q;
+    if (pm_arm) pm_count_d = !pm_post_zero;
+    else if (pm_last) pm_count_d = 1'b0;
+    if (pm_freeze) pm_frozen_d = 1'b1;
+    else if (cfg_unfreeze && !dma_busy) pm_frozen_d = 1'b0;
+  end
+
+  gq_tmr_reg #(
+      .W  (2),
+      .RST(2'b00)
+  ) u_capture (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (1'b1),
+      .d    ({pm_frozen_d, pm_count_d}),
+      .q    ({pm_frozen_q, pm_count_q})
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pm_frozen_q <= 1'b0;
-      pm_count_q  <= 1'b0;
       pm_left_q   <= {ADDR_W{1'b0}};
       pm_ptr_q    <= {ADDR_W{1'b0}};
       pm_oldest_q <= {ADDR_W{1'b0}};
@@ -217,21 +240,14 @@ module gq_pm (
 
       // A record ending in the cycle of the trip is not counted as after it.
       if (pm_arm) begin
-        pm_trip_q  <= trip_rec;
-        pm_post_q  <= cfg_post;
-        pm_left_q  <= cfg_post;
-        pm_count_q <= !pm_post_zero;
+        pm_trip_q <= trip_rec;
+        pm_post_q <= cfg_post;
+        pm_left_q <= cfg_post;
       end else if (pm_count_q && pm_take) begin
         pm_left_q <= pm_left_q - 1'b1;
-        if (pm_last) pm_count_q <= 1'b0;
       end
 
-      if (pm_freeze) begin
-        pm_frozen_q <= 1'b1;
-        pm_oldest_q <= pm_ptr_next;
-      end else if (cfg_unfreeze && !dma_busy) begin
-        pm_frozen_q <= 1'b0;
-      end
+      if (pm_freeze) pm_oldest_q <= pm_ptr_next;
     end
   end
 
