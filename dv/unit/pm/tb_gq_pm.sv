@@ -952,6 +952,93 @@ module tb_gq_pm #(
     idle(20);
   endtask
 
+  // CAPTURE AND DRAIN UPSETS
+  // One copy of the voted freeze and count register is upset while a capture
+  // is absent, counting, frozen or drained, or a memory returns a read while
+  // no drain runs, which an upset of its read pipe does. The capture state,
+  // the events and every drained beat must follow the reference.
+  task automatic flip_capture(int bitpos);  // 1 frozen, 0 counting
+    case (bitpos)
+      1: u_pm.u_capture.u_copy_b.tb_upset(1);
+      default: u_pm.u_capture.u_copy_c.tb_upset(0);
+    endcase
+  endtask
+
+  // The return carries the scrub word that the decoder holds. The checker's
+  // count of reads in flight is told of it.
+  task automatic stray_return();
+    do
+      @(negedge clk);
+    while (!(u_pm.g_word[1].u_mem.pm_dec_vld === 1'b1 && u_pm.g_word[1].u_mem.pm_op_s2 === 1'b0 &&
+             !dma_busy));
+    u_pm.g_word[1].u_mem.pm_op_s2 = 1'b1;
+    u_pm.u_pm_chk.in_flight = u_pm.u_pm_chk.in_flight + 1;
+    @(negedge clk);
+  endtask
+
+  task automatic drain_checked(longint base, string where);
+    int cycles;
+    bit errored;
+    drain(base, 1, -1, 0, cycles, errored);
+    if (errored) $fatal(1, "%s: error event with no error response", where);
+    check_image(base, BURSTS, where);
+  endtask
+
+  task automatic upset_capture();
+    for (int e = 0; e < SLOTS + 8; e++) run_eval();
+    cfg_capture = 1'b1;
+    if (UPSET == "count") begin
+      @(negedge clk);
+      flip_capture(0);
+      for (int e = 0; e < 20; e++) run_eval();
+      check_state("count flag set with no trip");
+      cfg_post = 9'd30;
+      pulse_trip();
+      for (int e = 0; e < 10; e++) run_eval();
+      @(negedge clk);
+      flip_capture(0);
+      for (int e = 0; e < 30; e++) run_eval();
+      check_state("count flag cleared in a count");
+    end else begin
+      if (UPSET == "frozen") begin
+        @(negedge clk);
+        flip_capture(1);
+      end
+      for (int e = 0; e < 20; e++) run_eval();
+      check_state("freeze flag set with no trip");
+      cfg_post = 9'd25;
+      pulse_trip();
+      for (int e = 0; e < 30; e++) run_eval();
+      check_state("capture frozen");
+    end
+    if (!ref_frozen) $fatal(1, "reference did not freeze after the post count");
+
+    if (UPSET == "stray") begin
+      drain_checked(64'h0000_000B_0000_0000, "drain before the stray returns");
+      for (int n = 0; n < 3; n++) begin
+        stray_return();
+        idle($urandom_range(1, 40));
+      end
+      drain_checked(64'h0000_000C_0000_0000, "drain after stray returns");
+    end else begin
+      // cleared while frozen, then while drained
+      @(negedge clk);
+      flip_capture(1);
+      for (int e = 0; e < 10; e++) run_eval();
+      check_state("freeze flag cleared while frozen");
+      fork
+        drain_checked(64'h0000_000D_0000_0000, "drain with the freeze flag upset");
+        begin
+          @(negedge clk iff dma_busy === 1'b1);
+          idle(300);
+          flip_capture(1);
+          for (int e = 0; e < 10; e++) run_eval();
+        end
+      join
+    end
+    check_state("after the drain");
+  endtask
+
   // FLOP UPSET
   // Every slot holds a record, a capture is frozen, and the init flag of the
   // memory of record word 0 is set by a deposit. The drain must then give
@@ -1086,6 +1173,12 @@ module tb_gq_pm #(
     if (dma_busy) $fatal(1, "drain started while not frozen");
     idle(INIT_CYCLES);
     check_state("after init");
+
+    if (UPSET == "frozen" || UPSET == "count" || UPSET == "stray") begin
+      upset_capture();
+      $display("PASS %s", TEST_NAME);
+      $finish;
+    end
 
     if (UPSET == "init") begin
       upset_init();

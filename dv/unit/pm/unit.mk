@@ -23,3 +23,19 @@ pm_seu_init_TOP    := tb_gq_pm
 pm_seu_init_FILES  := $(pm_FILES)
 pm_seu_init_CFILES :=
 pm_seu_init_VFLAGS := $(pm_VFLAGS) -GUPSET=\"init\" -GTEST_NAME=\"pm_seu_init\"
+
+# One copy of the voted freeze and count register upset, and stray read returns between
+# drains, each run alone
+UNIT_TESTS += pm_seu_frozen pm_seu_count pm_seu_stray
+pm_seu_frozen_TOP    := tb_gq_pm
+pm_seu_frozen_FILES  := $(pm_FILES)
+pm_seu_frozen_CFILES :=
+pm_seu_frozen_VFLAGS := $(pm_VFLAGS) -GUPSET=\"frozen\" -GTEST_NAME=\"pm_seu_frozen\"
+pm_seu_count_TOP     := tb_gq_pm
+pm_seu_count_FILES   := $(pm_FILES)
+pm_seu_count_CFILES  :=
+pm_seu_count_VFLAGS  := $(pm_VFLAGS) -GUPSET=\"count\" -GTEST_NAME=\"pm_seu_count\"
+pm_seu_stray_TOP     := tb_gq_pm
+pm_seu_stray_FILES   := $(pm_FILES)
+pm_seu_stray_CFILES  :=
+pm_seu_stray_VFLAGS  := $(pm_VFLAGS) -GUPSET=\"stray\" -GTEST_NAME=\"pm_seu_stray\"
