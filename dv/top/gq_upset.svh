@@ -23,6 +23,14 @@ class gq_upset;
   localparam int DATA_BITS = 256;
   localparam int TMR_ARMED = 0;  // voted register of the armed flag
 
+  // Bank port and post-mortem capture units, the last TMR_PORT units ahead of the walk's
+  localparam int TMR_PORT = 5;
+  localparam int PORT_ISSUED = 0;  // register file's request issued
+  localparam int PORT_COMMAND = 1;  // bit 1 command, bit 0 direction
+  localparam int PORT_PEND = 2;  // weight store's request pending
+  localparam int PORT_ANSWER = 3;  // bit 3 acknowledge, 2 error, 1 and 0 read stages
+  localparam int PORT_CAPTURE = 4;  // bit 1 frozen, bit 0 counting
+
   function new(gq_env env);
     this.env = env;
     tb = env.vif;
@@ -88,6 +96,10 @@ class gq_upset;
     logic [511:0] word;
     request(0, KIND_WITHHOLD, 0, cav, 0, 0, -1, 0, word);
   endtask
+
+  function int port_unit(int which);
+    return vif.tmr_walk - TMR_PORT + which;
+  endfunction
 
   // MEMORY MAP
   // A memory is named by kind, unit and index, as the agent takes them.

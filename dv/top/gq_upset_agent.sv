@@ -57,6 +57,13 @@ module gq_upset_agent #(
   localparam int TMR_FIXED = 28;
   localparam int TMR_PER_CAV = 23;
 
+  // RAM ports of the rings of layers 1 up to, but not including, the layer given
+  function automatic int ring_units(int layer);
+    int count = 0;
+    for (int l = 1; l < layer; l++) count += (N_CAV << (l + 1)) > HS_PORT_WORDS ? 2 : 1;
+    return count;
+  endfunction
+
   // The layer-0 ring sits in flops until it moves into slot memories behind the RAM wrapper,
   // which also brings more voted registers.
 `ifdef GQ_UPSET_RING0_FLOPS
@@ -67,7 +74,18 @@ module gq_upset_agent #(
   localparam int TMR_EXTRA = 5 + N_CAV;
 `endif
   localparam int TMR_BASE_EXTRA = TMR_FIXED + TMR_PER_CAV * N_CAV;
-  localparam int TMR_WALK_BASE = TMR_BASE_EXTRA + TMR_EXTRA;
+
+  // Memory control and bank port units come ahead of the walk, so that the units after them
+  // keep their places relative to tmr_walk. The post-mortem memories come first, then the
+  // history ring of every layer from 1 on, one unit per RAM port, then the layer-0 ring. The
+  // last TMR_PORT units are the bank port and the post-mortem capture, as gq_upset numbers them.
+  localparam int TMR_MEM_BASE = TMR_BASE_EXTRA + TMR_EXTRA;
+  localparam int TMR_PM_INIT = 3;
+  localparam int TMR_RING_BASE = TMR_MEM_BASE + TMR_PM_INIT;
+  localparam int TMR_RINGS = ring_units(N_LAYERS) + (FIRST_RING == 0 ? 1 : 0);
+  localparam int TMR_PORT_BASE = TMR_RING_BASE + TMR_RINGS;
+  localparam int TMR_PORT = 5;
+  localparam int TMR_WALK_BASE = TMR_PORT_BASE + TMR_PORT;
   localparam int TMR_WALK = 4;
   localparam int TMR_SEQ_BASE = TMR_WALK_BASE + TMR_WALK;
   localparam int TMR_SEQ = 12;
@@ -247,6 +265,30 @@ module gq_upset_agent #(
     `GQ_UP_TMR(TMR_BASE_EXTRA + 5 + c, tb_top.dut.u_net.u_hist.u_refill.g_cav[c].u_count)
   end
 `endif
+
+  // MEMORY INIT FLAGS
+  for (word = 0; word < 3; word++) begin : g_pm_init
+    `GQ_UP_TMR(TMR_MEM_BASE + word, tb_top.dut.u_pm.g_word[word].u_mem.u_init)
+  end
+
+  for (layer = 1; layer < N_LAYERS; layer++) begin : g_ring_init
+    for (port = 0; port < ((N_CAV << (layer + 1)) > HS_PORT_WORDS ? 2 : 1); port++) begin : g_port
+      `GQ_UP_TMR(TMR_RING_BASE + ring_units(layer) + port,
+                 tb_top.dut.u_net.u_hist.g_layer[layer].g_ring.g_port[port].g_mem.u_ring.u_init)
+    end
+  end
+
+`ifndef GQ_UPSET_RING0_FLOPS
+  `GQ_UP_TMR(TMR_RING_BASE + ring_units(N_LAYERS),
+                 tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.u_init)
+`endif
+
+  // BANK PORT AND POST-MORTEM CAPTURE
+  `GQ_UP_TMR(TMR_PORT_BASE, tb_top.dut.u_regs.u_bank.u_issued)
+  `GQ_UP_TMR(TMR_PORT_BASE + 1, tb_top.dut.u_regs.u_cmd)
+  `GQ_UP_TMR(TMR_PORT_BASE + 2, tb_top.dut.u_net.u_wstore.u_hs_pend)
+  `GQ_UP_TMR(TMR_PORT_BASE + 3, tb_top.dut.u_net.u_wstore.u_hs_answer)
+  `GQ_UP_TMR(TMR_PORT_BASE + 4, tb_top.dut.u_pm.u_capture)
 
   // DIGEST WALK AND BANK CHANGE
   initial bus.tmr_walk = TMR_WALK_BASE;
