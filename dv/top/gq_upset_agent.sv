@@ -77,13 +77,16 @@ module gq_upset_agent #(
 
   // Memory control and bank port units come ahead of the walk, so that the units after them
   // keep their places relative to tmr_walk. The post-mortem memories come first, then the
-  // history ring of every layer from 1 on, one unit per RAM port, then the layer-0 ring. The
-  // last TMR_PORT units are the bank port and the post-mortem capture, as gq_upset numbers them.
+  // history ring of every layer from 1 on, one unit per RAM port, the layer-0 ring, the weight
+  // banks and the walk state. The last TMR_PORT units are the bank port and the post-mortem
+  // capture, as gq_upset numbers them.
   localparam int TMR_MEM_BASE = TMR_BASE_EXTRA + TMR_EXTRA;
   localparam int TMR_PM_INIT = 3;
   localparam int TMR_RING_BASE = TMR_MEM_BASE + TMR_PM_INIT;
   localparam int TMR_RINGS = ring_units(N_LAYERS) + (FIRST_RING == 0 ? 1 : 0);
-  localparam int TMR_PORT_BASE = TMR_RING_BASE + TMR_RINGS;
+  localparam int TMR_WSTORE_BASE = TMR_RING_BASE + TMR_RINGS;
+  localparam int TMR_WSTORE = 3;  // init flag of each weight bank, then the walk state
+  localparam int TMR_PORT_BASE = TMR_WSTORE_BASE + TMR_WSTORE;
   localparam int TMR_PORT = 5;
   localparam int TMR_WALK_BASE = TMR_PORT_BASE + TMR_PORT;
   localparam int TMR_WALK = 4;
@@ -282,6 +285,12 @@ module gq_upset_agent #(
   `GQ_UP_TMR(TMR_RING_BASE + ring_units(N_LAYERS),
                  tb_top.dut.u_net.u_hist.g_layer[0].g_ring0.u_ring.u_init)
 `endif
+
+  for (bank = 0; bank < 2; bank++) begin : g_bank_init
+    `GQ_UP_TMR(TMR_WSTORE_BASE + bank, tb_top.dut.u_net.u_wstore.g_bank[bank].u_bank.u_init)
+  end
+
+  `GQ_UP_TMR(TMR_WSTORE_BASE + 2, tb_top.dut.u_net.u_wstore.u_walk.u_state)
 
   // BANK PORT AND POST-MORTEM CAPTURE
   `GQ_UP_TMR(TMR_PORT_BASE, tb_top.dut.u_regs.u_bank.u_issued)
