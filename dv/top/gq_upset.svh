@@ -14,6 +14,11 @@ class gq_upset;
   localparam int KIND_RING0 = 6;
   localparam int KIND_WITHHOLD = 7;
   localparam int KIND_TAG = 8;
+  localparam int KIND_MEMCTL = 10;
+
+  // Memory control units, as the agent decodes them
+  localparam int CTL_BANK_INIT = 0;
+  localparam int CTL_BANK_WB = 1;
 
   // Memory classes, as the model and the counters number them
   localparam int MEM_WBANK = 0;
@@ -87,6 +92,26 @@ class gq_upset;
   task withhold(int cav);
     logic [511:0] word;
     request(0, KIND_WITHHOLD, 0, cav, 0, 0, -1, 0, word);
+  endtask
+
+  // MEMORY CONTROL FLAGS
+  // A voted flag is named by unit, index and address as the agent takes them. The copies are
+  // peeked before and after the upset, so differ_before and differ_after tell whether any copy
+  // disagreed with copy a.
+  task upset_voted_copy(int unit, int index, int address, int copy, output bit differ_before,
+                        output bit differ_after);
+    logic [511:0] word;
+    request(1, KIND_MEMCTL, unit, index, address, 0, -1, 0, word);
+    differ_before = word[255:0] != 0;
+    request(0, KIND_MEMCTL, unit, index, address, 0, -1, 1 << copy, word);
+    differ_after = word[255:0] != 0;
+  endtask
+
+  // Toggles a single control flop and returns its value after the toggle.
+  task toggle_flop(int unit, int index, output bit value);
+    logic [511:0] word;
+    request(0, KIND_MEMCTL, unit, index, 0, 0, -1, 0, word);
+    value = word[0];
   endtask
 
   // MEMORY MAP

@@ -10,10 +10,9 @@
     end \
   end
 
-`define GQ_UP_TMR(number, path) \
-  initial bus.tmr_width[number] = $bits(path.u_copy_a.state_q); \
+`define GQ_UP_VOTED(cond, path) \
   always @(bus.requests) begin \
-    if (bus.requests > 0 && bus.kind == KIND_TMR && bus.unit == (number)) begin \
+    if (bus.requests > 0 && (cond)) begin \
       if (bus.op == 0 && bus.copies[0]) path.u_copy_a.tb_upset(bus.bit0); \
       if (bus.op == 0 && bus.copies[1]) path.u_copy_b.tb_upset(bus.bit0); \
       if (bus.op == 0 && bus.copies[2]) path.u_copy_c.tb_upset(bus.bit0); \
@@ -24,6 +23,10 @@
       bus.hits++; \
     end \
   end
+
+`define GQ_UP_TMR(number, path) \
+  initial bus.tmr_width[number] = $bits(path.u_copy_a.state_q); \
+  `GQ_UP_VOTED(bus.kind == KIND_TMR && bus.unit == (number), path)
 
 `define GQ_UP_FLIP(target, position) \
   target[(position) % $bits(target)] = ~target[(position) % $bits(target)]
@@ -86,6 +89,21 @@ module gq_upset_agent #(
     for (half = 0; half < 2; half++) begin : g_half
       `GQ_UP_MEM(bus.kind == KIND_WBANK && bus.unit == bank && bus.index == half,
                  tb_top.dut.u_net.u_wstore.g_bank[bank].u_bank.g_half[half].u_ram)
+    end
+  end
+
+  // MEMORY CONTROL FLAGS
+  // Unit 0 is the voted init flag of weight bank index and unit 1 its scrub write-back flag.
+  localparam int KIND_MEMCTL = 10;
+
+  for (bank = 0; bank < 2; bank++) begin : g_bank_ctl
+    `GQ_UP_VOTED(bus.kind == KIND_MEMCTL && bus.unit == 0 && bus.index == bank,
+                 tb_top.dut.u_net.u_wstore.g_bank[bank].u_bank.u_init)
+
+    always @(bus.requests) begin
+      if (bus.requests > 0 && bus.kind == KIND_MEMCTL && bus.unit == 1 && bus.index == bank) begin
+        `GQ_UP_ONE_BIT(tb_top.dut.u_net.u_wstore.g_bank[bank].u_bank.ws_sc_wb_q);
+      end
     end
   end
 
@@ -670,6 +688,7 @@ endmodule
 
 `undef GQ_UP_MEM
 `undef GQ_UP_TMR
+`undef GQ_UP_VOTED
 `undef GQ_UP_FLIP
 `undef GQ_UP_TOGGLE
 `undef GQ_UP_ONE
