@@ -59,6 +59,7 @@ package gq_tb_pkg;
   `include "gq_tests_dbe_bank_loading.svh"
   `include "gq_tests_windows.svh"
   `include "gq_tests_dbe_skew.svh"
+  `include "gq_tests_seu_mem.svh"
 endpackage
 /* verilator lint_on UNDRIVEN */
 /* verilator lint_on UNUSEDSIGNAL */

@@ -94,7 +94,7 @@ module tb_top #(
     string            test_name;
     int               seed;
     gq_env            env;
-    gq_tests_dbe_skew tests;
+    gq_tests_seu_mem  tests;
 
     // Reset falls after time 0, so that the asynchronous reset sees an edge before the clock.
     tb.rst_n = 1;

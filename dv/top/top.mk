@@ -52,6 +52,7 @@ TOP_TESTS += default:dbe_bank_loading small:dbe_bank_loading
 TOP_TESTS += default:outage_same_window small:outage_same_window default:burst_one_cavity \
   small:burst_one_cavity
 TOP_TESTS += default:dbe_skew_walk
+TOP_TESTS += default:seu_mem_ctl
 
 TOP_FILES += dv/top/gq_tb_if.sv dv/top/gq_upset_if.sv dv/top/gq_upset_agent.sv dv/top/gq_tb_pkg.sv \
   dv/top/tb_top.sv $(wildcard dv/checkers/*.sv)
