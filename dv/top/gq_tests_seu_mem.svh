@@ -110,38 +110,53 @@ class gq_tests_seu_mem extends gq_tests_dbe_skew;
   endtask
 
   // INIT FLAG OF THE ACTIVE BANK
-  // One copy is upset in every cycle of two whole ticks. Then, in every evaluation up to two
-  // after the quench, one copy is upset in each cycle from LOAD_SPAN before to LOAD_SPAN after
-  // the start of the layer-0 load. The copies take turns.
+  // One copy is upset in every other cycle of two whole ticks, the even cycles in the first and
+  // the odd ones in the second. Then, in every evaluation up to two after the quench, it is
+  // upset in every other cycle from LOAD_SPAN before to LOAD_SPAN after the start of the layer-0
+  // load, alternating between the odd and the even offsets. Upsets are never in consecutive
+  // cycles, because the copies' checker takes two disagreeing edges in a row for a copy left
+  // unrepaired. The copies take turns.
   task init_phase(int last_eval);
     int bank = env.active_bank;
     string what = $sformatf("init flag of bank %0d", bank);
-    longint start_cycle, sweep_end;
+    longint start_cycle, sweep_end, last_upset;
     begin_phase();
     start_cycle = vif.cycle;
     sweep_end = vif.cycle + SWEEP_TICKS * env.TICK;
+    last_upset = 0;
     while (vif.cycle < sweep_end) begin
       @(negedge vif.clk);
-      upset_copy(gq_upset::CTL_BANK_INIT, bank, 0, upsets % 3, what);
+      if ((vif.cycle + (vif.cycle - start_cycle) / env.TICK) % 2 == 0 &&
+          vif.cycle > last_upset + 1) begin
+        upset_copy(gq_upset::CTL_BANK_INIT, bank, 0, upsets % 3, what);
+        last_upset = vif.cycle;
+      end
     end
     gq_log::info($sformatf(
-                 "%s: one copy upset in every cycle from %0d to %0d", what, start_cycle + 1, sweep_end));
+                 "%s: %0d upsets, one in every other cycle from %0d to %0d",
+                 what,
+                 upsets,
+                 start_cycle + 1,
+                 sweep_end
+                 ));
 
     while (env.sb.evals_seen < last_eval) begin
       longint load_start;
+      int parity;
       env.wait_evals(env.sb.evals_seen + 1);
       load_start = env.sb.last_ref_cycle + START_LATENCY;
+      parity = env.sb.evals_seen % 2;
       if (vif.cycle > load_start - LOAD_SPAN)
         gq_log::error($sformatf(
                       "evaluation %0d was seen only in cycle %0d, after its load window opened",
                       env.sb.evals_seen - 1,
                       vif.cycle
                       ));
-      while (vif.cycle < load_start - LOAD_SPAN) @(negedge vif.clk);
+      while (vif.cycle < load_start - LOAD_SPAN + parity) @(negedge vif.clk);
       while (vif.cycle <= load_start + LOAD_SPAN) begin
         upset_copy(gq_upset::CTL_BANK_INIT, bank, 0, upsets % 3, what);
         upsets_near_load++;
-        @(negedge vif.clk);
+        env.wait_cycles(2);
       end
     end
     gq_log::info($sformatf(
