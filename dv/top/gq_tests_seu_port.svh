@@ -1,4 +1,4 @@
-class gq_tests_seu_port extends gq_tests_dbe_skew;
+class gq_tests_seu_port extends gq_tests_seu_mem;
   localparam int PORT_WAIT = 6;  // access cycles a flip waits for its flag
   localparam int READS = 32;  // bank words read back over the port
   localparam int TARGETS = 8;
