@@ -53,7 +53,9 @@ module gq_hist_chk #(
 
   // SHADOW OF THE STORED DATA
   // Init and ring writes set the shadow. A scrub write-back must carry the
-  // data the ring last wrote, and every ring read must return it.
+  // data the ring last wrote, and every ring read must return it. Write-backs
+  // leave the shadow alone, so a flipped bit that an upset test writes back
+  // is not taken as ring data.
   logic [K-1:0] shadow    [DEPTH];
   logic [K-1:0] expect_s1;
   logic [K-1:0] expect_s2;
@@ -64,8 +66,9 @@ module gq_hist_chk #(
         a_writeback_data :
         assert (ram_wdata == shadow[ram_addr])
         else $error("scrub write-back of word %0d does not match the ring data", ram_addr);
+      end else begin
+        shadow[ram_addr] <= ram_wdata;
       end
-      shadow[ram_addr] <= ram_wdata;
     end
     expect_s1 <= shadow[ram_addr];
     expect_s2 <= expect_s1;

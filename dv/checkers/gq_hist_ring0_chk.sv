@@ -50,7 +50,8 @@ module gq_hist_ring0_chk #(
 
     // Shadow of the data written by init and the ring. A write-back must
     // carry it, and a scheduled read that is not flagged must return it, so a
-    // word with one flipped bit reads back corrected.
+    // word with one flipped bit reads back corrected. Write-backs leave the
+    // shadow alone.
     logic [K-1:0] shadow   [DEPTH];
     logic [K-1:0] expect_s1;
 
@@ -60,8 +61,9 @@ module gq_hist_ring0_chk #(
           a_writeback_data :
           assert (wdata == shadow[addr])
           else $error("layer-0 slot %0d write-back of word %0d carries stale data", slot, addr);
+        end else begin
+          shadow[addr] <= wdata;
         end
-        shadow[addr] <= wdata;
       end
       expect_s1 <= shadow[addr];
     end

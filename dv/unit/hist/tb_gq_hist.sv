@@ -3,7 +3,7 @@ module tb_gq_hist #(
     parameter int    N_CAV     = 8,
     parameter int    N_CH      = 32,
     parameter int    N_LAYERS  = 6,
-    parameter string UPSET     = "",     // flop upset case run alone: init, init0 or wb
+    parameter string UPSET     = "",     // flop upset case run alone, see FLOP UPSETS and GUARD UPSETS
     parameter string TEST_NAME = "hist"  // name on the PASS line
 );
 
@@ -1197,6 +1197,7 @@ module tb_gq_hist #(
 
   always @(posedge clk) begin
     if (upset_cycle >= 0 && net_hs_uncorr) begin
+      if (guard_on) $fatal(1, "uncorrectable error after a guard upset");
       $display("uncorrectable error flagged %0d cycles after the upset", cycle - upset_cycle);
       $display("PASS %s", TEST_NAME);
       $finish;
@@ -1282,6 +1283,369 @@ module tb_gq_hist #(
     $display("%0d evaluations after the upset read the reference history", UPSET_EVALS - E_UPSET);
   endtask
 
+  // GUARD UPSETS
+  // Each episode plants a single-bit error in one word of a target memory and
+  // upsets one flop of a scrubber guard group as the correction of that word
+  // passes it. The layer 1 ring behind port 0 stands for the memories with a
+  // registered decoder, and the slot-1 memory of layer 0 for the
+  // unregistered one. Every write-back in the cycles after the upset and
+  // every word of the memory are then compared with the testbench's own
+  // shadow of the ring writes.
+`define GQ_RING1 u_hist.g_layer[1].g_ring.g_port[0].g_mem.u_ring
+`define GQ_SLOT u_hist.g_layer[0].g_ring0.u_ring.g_slot[1]
+
+  typedef enum int {
+    WB_ADDR,
+    WB_CODE,
+    WB_GUARD,
+    S1_VALID,
+    S1_ADDR,
+    S1_GUARD,
+    S2_VALID,
+    S2_ADDR,
+    S2_DIRTY,
+    S2_GUARD,
+    L0_VALID,
+    L0_ADDR,
+    L0_GUARD
+  } flop_e;
+
+  localparam int SLOT_TARGET = 1;
+  localparam int RING1_DEPTH = N_CAV * 4;
+  localparam int RING1_ADDR_W = $clog2(RING1_DEPTH);
+  localparam int RING0_DEPTH = 1 << CAV_W;
+  localparam int OBSERVE_CYCLES = 8;
+  localparam int REPAIR_LIMIT = 2000;
+
+  flop_e guard_flops[$];
+  bit guard_on;
+  logic [K-1:0] ring1_shadow[RING1_DEPTH];
+  logic [GQ_FEAT_W-1:0] slot_shadow[RING0_DEPTH];
+
+  function automatic void guard_cases();
+    case (UPSET)
+      "wb_addr":  guard_flops = '{WB_ADDR};
+      "wb_code":  guard_flops = '{WB_CODE};
+      "wb_guard": guard_flops = '{WB_GUARD};
+      "stage":    guard_flops = '{S1_VALID, S1_ADDR, S1_GUARD, S2_VALID, S2_ADDR, S2_DIRTY, S2_GUARD};
+      "stage0":   guard_flops = '{L0_VALID, L0_ADDR, L0_GUARD};
+      default:    guard_flops = '{};
+    endcase
+    guard_on = guard_flops.size() != 0;
+  endfunction
+
+  // Shadows of the target memories, written from the reference history at
+  // every ring write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < RING1_DEPTH; a++) ring1_shadow[a] <= '0;
+      for (int a = 0; a < RING0_DEPTH; a++) slot_shadow[a] <= '0;
+    end else if (guard_on) begin
+      if (`GQ_RING1.op_wr) begin
+        automatic int address = int'(`GQ_RING1.op_addr);
+        if (address != ring_addr(1, address / 4, eval_index))
+          $fatal(1, "layer 1 ring write of evaluation %0d at word %0d", eval_index, address);
+        ring1_shadow[address] <= xref[1][address/4][eval_index];
+      end
+      if (`GQ_SLOT.wr) begin
+        automatic int cav = int'(u_hist.g_layer[0].g_ring0.u_ring.op_wr_cav);
+        slot_shadow[cav] <= xref[0][cav][eval_index][GQ_FEAT_W-1:0];
+      end
+    end
+  end
+
+  // REFERENCE CODE
+  // Data bit j takes the j-th odd-weight column of weight 3 or more, by
+  // weight and then value, as the specification defines the code.
+  function automatic logic [CODE_W-1:0] ref_code(logic [K-1:0] data, int width);
+    int checks = width <= 64 ? 8 : width <= 128 ? 9 : 10;
+    int column = 0;
+    logic [CODE_W-1:0] code = CODE_W'(data);
+    for (int weight = 3; weight <= checks; weight += 2) begin
+      for (int value = 0; value < (1 << checks); value++) begin
+        if ($countones(value) == weight && column < width) begin
+          if (data[column]) for (int row = 0; row < checks; row++) code[width+row] ^= value[row];
+          column++;
+        end
+      end
+    end
+    return code;
+  endfunction
+
+  // TARGET ACCESS
+  function automatic bit on_slot(flop_e flop);
+    return flop inside {L0_VALID, L0_ADDR, L0_GUARD};
+  endfunction
+
+  function automatic int target_depth(flop_e flop);
+    return on_slot(flop) ? RING0_DEPTH : RING1_DEPTH;
+  endfunction
+
+  function automatic logic [CODE_W-1:0] stored(flop_e flop, int address);
+    if (on_slot(flop)) return CODE_W'(`GQ_SLOT.u_ram.g_array.mem[address]);
+    return `GQ_RING1.u_ram.g_array.mem[address];
+  endfunction
+
+  function automatic logic [CODE_W-1:0] expected(flop_e flop, int address);
+    if (on_slot(flop)) return ref_code(K'(slot_shadow[address]), GQ_FEAT_W);
+    return ref_code(ring1_shadow[address], K);
+  endfunction
+
+  task automatic plant_word(flop_e flop, int address, int bitpos);
+    if (on_slot(flop)) `GQ_SLOT.u_ram.tb_flip(address, bitpos);
+    else `GQ_RING1.u_ram.tb_flip(address, bitpos);
+  endtask
+
+  // The write-back in the coming edge, if any
+  function automatic bit wb_now(flop_e flop, output int address, output logic [CODE_W-1:0] code);
+    if (on_slot(flop)) begin
+      address = int'(`GQ_SLOT.ram_addr);
+      code    = CODE_W'(`GQ_SLOT.ram_wdata);
+      return `GQ_SLOT.wb_go;
+    end
+    address = int'(`GQ_RING1.hs_ram_addr);
+    code    = `GQ_RING1.hs_ram_wdata;
+    return `GQ_RING1.hs_wb_go;
+  endfunction
+
+  // DEPOSITS
+  task automatic upset_guard(flop_e flop);
+    case (flop)
+      WB_ADDR:
+      `GQ_RING1.u_scrub.sc_wb_addr_q[RING1_ADDR_W-1] = ~`GQ_RING1.u_scrub.sc_wb_addr_q[RING1_ADDR_W-1];
+      WB_CODE: `GQ_RING1.u_scrub.sc_wb_code_q[K/2] = ~`GQ_RING1.u_scrub.sc_wb_code_q[K/2];
+      WB_GUARD: `GQ_RING1.u_scrub.sc_wb_par_q = ~`GQ_RING1.u_scrub.sc_wb_par_q;
+      S1_VALID: `GQ_RING1.u_scrub.sc_rd_s1 = 1'b1;
+      S1_ADDR:
+      `GQ_RING1.u_scrub.sc_addr_s1[RING1_ADDR_W-1] = ~`GQ_RING1.u_scrub.sc_addr_s1[RING1_ADDR_W-1];
+      S1_GUARD: `GQ_RING1.u_scrub.sc_par_s1 = ~`GQ_RING1.u_scrub.sc_par_s1;
+      S2_VALID: `GQ_RING1.u_scrub.g_pipe.sc_rd_s2 = 1'b1;
+      S2_ADDR:
+      `GQ_RING1.u_scrub.g_pipe.sc_addr_s2[RING1_ADDR_W-1] =
+          ~`GQ_RING1.u_scrub.g_pipe.sc_addr_s2[RING1_ADDR_W-1];
+      S2_DIRTY: `GQ_RING1.u_scrub.g_pipe.sc_dirty_s2 = 1'b1;
+      S2_GUARD: `GQ_RING1.u_scrub.g_pipe.sc_par_s2 = ~`GQ_RING1.u_scrub.g_pipe.sc_par_s2;
+      L0_VALID: `GQ_SLOT.u_scrub.sc_rd_s1 = 1'b1;
+      L0_ADDR:
+      `GQ_SLOT.u_scrub.sc_addr_s1[CAV_W-1] = ~`GQ_SLOT.u_scrub.sc_addr_s1[CAV_W-1];
+      default: `GQ_SLOT.u_scrub.sc_par_s1 = ~`GQ_SLOT.u_scrub.sc_par_s1;
+    endcase
+    upset_cycle = cycle;
+  endtask
+
+  // The negedge before the edge at which the planted word's corrected scrub
+  // read would be taken by the upset stage
+  function automatic bit stage_holds(flop_e flop, int address);
+    case (flop)
+      S1_ADDR, S1_GUARD:
+      return `GQ_RING1.u_scrub.sc_rd_s1 && int'(`GQ_RING1.u_scrub.sc_addr_s1) == address;
+      S2_ADDR, S2_DIRTY, S2_GUARD:
+      return `GQ_RING1.u_scrub.g_pipe.sc_rd_s2 &&
+          int'(`GQ_RING1.u_scrub.g_pipe.sc_addr_s2) == address && `GQ_RING1.hs_dec_corr;
+      default:
+      return `GQ_SLOT.u_scrub.sc_rd_s1 && int'(`GQ_SLOT.u_scrub.sc_addr_s1) == address &&
+          `GQ_SLOT.dec_corr;
+    endcase
+  endfunction
+
+  function automatic int scrub_pointer(flop_e flop);
+    if (on_slot(flop)) return int'(`GQ_SLOT.u_scrub.sc_ptr_q);
+    return int'(`GQ_RING1.u_scrub.sc_ptr_q);
+  endfunction
+
+  // CHECKS
+  // Write-backs in the cycles after the upset must carry the shadow of their
+  // word as a clean code word, except the one of a flipped buffer bit.
+  task automatic watch_writebacks(flop_e flop, int planted, output string seen);
+    int address;
+    logic [CODE_W-1:0] code;
+    int distance;
+    seen = "";
+    repeat (OBSERVE_CYCLES) begin
+      @(negedge clk);
+      if (wb_now(flop, address, code)) begin
+        distance = $countones(code ^ expected(flop, address));
+        if (distance != 0 && !(flop == WB_CODE && address == planted && distance == 1))
+          $fatal(1, "%s: write-back of word %0d is %0d bits from its shadow, planted word %0d",
+                 flop.name(), address, distance, planted);
+        seen = {seen, $sformatf(" %0d", address)};
+      end
+    end
+    if (seen == "") seen = " none";
+  endtask
+
+  // Every word must match its shadow, and only the planted one may still
+  // hold one flipped bit.
+  function automatic int memory_check(flop_e flop, int planted, string where);
+    int distance;
+    int pending = 0;
+    for (int a = 0; a < target_depth(flop); a++) begin
+      distance = $countones(stored(flop, a) ^ expected(flop, a));
+      if (distance != 0 && !(a == planted && distance == 1))
+        $fatal(1, "%s, %s: word %0d is %0d bits from its shadow, planted word %0d", flop.name(),
+               where, a, distance, planted);
+      pending += distance;
+    end
+    return pending;
+  endfunction
+
+  task automatic await_repair(flop_e flop, int planted, output int waited);
+    waited = 0;
+    while (memory_check(flop, planted, "repair") != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > REPAIR_LIMIT)
+        $fatal(1, "%s: word %0d not repaired within %0d cycles", flop.name(), planted, waited);
+    end
+  endtask
+
+  // A word written back with a flipped bit must be found and corrected
+  // again, and that correction counted.
+  task automatic guard_verdict(flop_e flop, int planted, string writebacks, int corr_before);
+    int pending;
+    int waited;
+    int corr_watched = corr_events;
+    pending = memory_check(flop, planted, "after the upset");
+    await_repair(flop, planted, waited);
+    if (flop == WB_CODE && corr_events == corr_watched)
+      $fatal(1, "%s: word %0d repaired with no correction counted", flop.name(), planted);
+    $display("%s: write-backs after the upset:%s, planted word %0d %s, clean %0d cycles later",
+             flop.name(), writebacks, planted, pending != 0 ? "held one flipped bit" :
+             "was clean", waited);
+    $display("%s: %0d corrections counted, %0d of them in the pass that cleaned it, memory matches the shadow",
+             flop.name(), corr_events - corr_before, corr_events - corr_watched);
+  endtask
+
+  // EPISODES
+  // Scrub read stages: the word a few reads ahead of the pointer is planted
+  // with the ring idle, and the flop is upset as its read reaches the stage.
+  task automatic scrub_episode(flop_e flop, int eval);
+    int planted = (scrub_pointer(flop) + 6) % target_depth(flop);
+    int waited = 0;
+    int corr_before = corr_events;
+    string writebacks;
+    if (!on_slot(flop)) while (planted % 4 == eval % 4) planted = (planted + 1) % RING1_DEPTH;
+    plant_word(flop, planted, (7 * int'(flop) + 3) % (on_slot(flop) ? GQ_FEAT_W : K));
+    while (!stage_holds(flop, planted)) begin
+      @(negedge clk);
+      if (++waited > REPAIR_LIMIT) $fatal(1, "%s: read of word %0d never came", flop.name(), planted);
+    end
+    upset_guard(flop);
+    watch_writebacks(flop, planted, writebacks);
+    guard_verdict(flop, planted, writebacks, corr_before);
+  endtask
+
+  // Held write-back: the scrub read in the third cycle before a window of
+  // the layer 1 ring is planted, so the corrected word waits behind the
+  // window's two reads and write, and the flop is upset while it waits.
+  task automatic hold_episode(flop_e flop, int eval);
+    int start[$];
+    int period;
+    int planted = -1;
+    int corr_before = corr_events;
+    string writebacks;
+    bit was_read = 1'b0;
+    while (start.size() < 2) begin
+      @(negedge clk);
+      if (`GQ_RING1.op_rd && !was_read) start.push_back(cycle);
+      was_read = `GQ_RING1.op_rd;
+    end
+    period = start[1] - start[0];
+    for (int cav = 2; cav < N_CAV && planted < 0; cav++) begin
+      while (cycle < start[1] + (cav - 1) * period - 3) @(negedge clk);
+      if (`GQ_RING1.hs_sc_go && scrub_pointer(flop) / 4 != cav && scrub_pointer(flop) % 4 != eval % 4) begin
+        planted = scrub_pointer(flop);
+        plant_word(flop, planted, K / 3);
+      end
+    end
+    if (planted < 0) $fatal(1, "%s: no window left a scrub read to plant", flop.name());
+    repeat (4) @(negedge clk);
+    if (!(`GQ_RING1.u_scrub.sc_wb_q && int'(`GQ_RING1.u_scrub.sc_wb_addr_q) == planted &&
+          `GQ_RING1.op_rd))
+      $fatal(1, "%s: the write-back of word %0d does not wait for the port", flop.name(), planted);
+    // The bound checkers take every write-back as a clean code word of the
+    // ring data, so they are off while the flipped word is written back.
+    if (flop == WB_CODE) $assertoff;
+    upset_guard(flop);
+    watch_writebacks(flop, planted, writebacks);
+    if (flop == WB_CODE) $asserton;
+    guard_verdict(flop, planted, writebacks, corr_before);
+  endtask
+
+  // Raised valid: the first word a window reads is planted in the cycle of
+  // its read, with the scrub pointer on neither word of the window, and the
+  // stage's valid bit is raised as the corrected read passes it.
+  task automatic read_episode(flop_e flop, int eval);
+    int planted = -1;
+    int corr_before = corr_events;
+    string writebacks;
+    bit was_read = 1'b0;
+    int pointer;
+    if (on_slot(flop) && eval % 2 == SLOT_TARGET)
+      $fatal(1, "%s: evaluation %0d writes the target slot", flop.name(), eval);
+    while (planted < 0) begin
+      @(negedge clk);
+      pointer = scrub_pointer(flop);
+      if (on_slot(flop)) begin
+        if (u_hist.g_layer[0].g_ring0.u_ring.op_rd &&
+            pointer != int'(u_hist.g_layer[0].g_ring0.u_ring.op_rd_cav))
+          planted = int'(u_hist.g_layer[0].g_ring0.u_ring.op_rd_cav);
+      end else if (`GQ_RING1.op_rd && !was_read && pointer != int'(`GQ_RING1.op_addr) &&
+                   pointer != (int'(`GQ_RING1.op_addr) ^ 2)) begin
+        planted = int'(`GQ_RING1.op_addr);
+      end
+      was_read = `GQ_RING1.op_rd;
+    end
+    plant_word(flop, planted, on_slot(flop) ? 23 : K / 5);
+    repeat (flop == S2_VALID ? 2 : 1) @(negedge clk);
+    case (flop)
+      S1_VALID: was_read = `GQ_RING1.hs_sched_s1 && !`GQ_RING1.u_scrub.sc_rd_s1;
+      S2_VALID:
+      was_read = `GQ_RING1.hs_sched_s2 && `GQ_RING1.hs_dec_corr && !`GQ_RING1.u_scrub.g_pipe.sc_rd_s2;
+      default: was_read = `GQ_SLOT.sched_s1 && `GQ_SLOT.dec_corr && !`GQ_SLOT.u_scrub.sc_rd_s1;
+    endcase
+    if (!was_read) $fatal(1, "%s: the read of word %0d is not in the stage", flop.name(), planted);
+    upset_guard(flop);
+    watch_writebacks(flop, planted, writebacks);
+    guard_verdict(flop, planted, writebacks, corr_before);
+  endtask
+
+  // One episode per evaluation from E_UPSET on. Scrub read cases run in the
+  // gap before it, and the others in its windows.
+  bit episode_busy;
+
+  task automatic guard_run();
+    int count = guard_flops.size();
+    episode_busy = 1'b0;
+    for (int e = 0; e < E_UPSET + count + 4; e++) begin
+      wait_boundary(e);
+      wait (!episode_busy);
+      if (e >= E_UPSET && e < E_UPSET + count) begin
+        automatic flop_e flop = guard_flops[e-E_UPSET];
+        automatic int eval = e;
+        if (flop inside {S1_ADDR, S1_GUARD, S2_ADDR, S2_DIRTY, S2_GUARD, L0_ADDR, L0_GUARD}) begin
+          scrub_episode(flop, eval);
+        end else begin
+          episode_busy = 1'b1;
+          fork
+            begin
+              if (flop inside {WB_ADDR, WB_CODE, WB_GUARD}) hold_episode(flop, eval);
+              else read_episode(flop, eval);
+              episode_busy = 1'b0;
+            end
+          join_none
+        end
+      end
+      repeat (PRE_MARGIN) @(negedge clk);
+      trigger(e);
+    end
+    wait (evals_done == E_UPSET + count + 4);
+    repeat (50) @(negedge clk);
+    if (memory_check(WB_ADDR, -1, "end of run") + memory_check(L0_ADDR, -1, "end of run") != 0)
+      $fatal(1, "a word of a target memory still holds a flipped bit");
+    $display("%0d evaluations after the first upset read the reference history", count + 4);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
     trig         = 1'b0;
@@ -1305,13 +1669,18 @@ module tb_gq_hist #(
     corrupt_cav   = 0;
     corrupt_mask  = '0;
     upset_cycle   = -1;
+    guard_cases();
     for (int s = 0; s < 2; s++)
     for (int c = 0; c < N_CAV; c++) feat_table[s][c] = {$urandom(SEED), $urandom};
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
-    if (UPSET != "") begin
+    if (guard_on) begin
+      guard_run();
+      $display("PASS %s", TEST_NAME);
+      $finish;
+    end else if (UPSET != "") begin
       upset_run();
       $display("PASS %s", TEST_NAME);
       $finish;
@@ -1411,6 +1780,9 @@ module tb_gq_hist #(
     $display("PASS %s", TEST_NAME);
     $finish;
   end
+
+`undef GQ_RING1
+`undef GQ_SLOT
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

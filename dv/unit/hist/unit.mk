@@ -48,3 +48,17 @@ hist_seu_wb_TOP    := tb_gq_hist
 hist_seu_wb_FILES  := $(HIST_FILES)
 hist_seu_wb_CFILES :=
 hist_seu_wb_VFLAGS := $(HIST_VFLAGS) -GUPSET=\"wb\" -GTEST_NAME=\"hist_seu_wb\"
+
+# Single flop upsets of the scrubber guard. The three write-back cases each
+# upset one flop of the held write-back, stage runs every read-stage flop of
+# the layer 1 ring and stage0 those of a layer-0 slot memory.
+HIST_GUARD_CASES := wb_addr wb_code wb_guard stage stage0
+
+define hist_guard_test
+UNIT_TESTS += hist_seu_$(1)
+hist_seu_$(1)_TOP    := tb_gq_hist
+hist_seu_$(1)_FILES  := $$(HIST_FILES)
+hist_seu_$(1)_CFILES :=
+hist_seu_$(1)_VFLAGS := $$(HIST_VFLAGS) -GUPSET=\"$(1)\" -GTEST_NAME=\"hist_seu_$(1)\"
+endef
+$(foreach case,$(HIST_GUARD_CASES),$(eval $(call hist_guard_test,$(case))))
