@@ -1,6 +1,6 @@
 module tb_gq_pm #(
     parameter int    N_CAV     = 8,
-    parameter string UPSET     = "",   // flop upset case run alone: init
+    parameter string UPSET     = "",   // flop upset case run alone: init or wb_addr
     parameter string TEST_NAME = "pm"  // name on the PASS line
 );
 
@@ -398,6 +398,12 @@ module tb_gq_pm #(
   // Features, then decisions, then the end pulse. A trip can share the
   // cycle of the end pulse.
   task automatic run_eval(bit trip_too = 1'b0);
+    eval_inputs();
+    idle($urandom_range(0, 4));
+    eval_end(trip_too);
+  endtask
+
+  task automatic eval_inputs();
     for (int c = 0; c < N_CAV; c++) begin
       @(negedge clk);
       feat_vld    = 1'b1;
@@ -416,7 +422,11 @@ module tb_gq_pm #(
     end
     @(negedge clk);
     dec_vld = 1'b0;
-    idle($urandom_range(0, 4));
+  endtask
+
+  // The end pulse is driven from the next negedge, so the record is written
+  // two edges after the call.
+  task automatic eval_end(bit trip_too);
     @(negedge clk);
     eval_done    = 1'b1;
     eval_valid   = $urandom;
@@ -1021,6 +1031,131 @@ module tb_gq_pm #(
     $display("every record drained as captured or flagged");
   endtask
 
+  // GUARD UPSET
+  // A scrub read of the memory of record word 0 is planted in the third
+  // cycle before a record write, so the corrected word waits behind the
+  // write, and the top bit of the held address is upset while it waits. The
+  // write-backs after it and every word of the three memories are compared
+  // with the reference records, and so is the drained image.
+`define GQ_PM_MEM0 u_pm.g_word[0].u_mem
+
+  localparam int CODE_W = 266;
+  localparam int OBSERVE_CYCLES = 8;
+  localparam int REPAIR_LIMIT = 4 * SLOTS;
+
+  // Data bit j takes the j-th odd-weight column of weight 3 or more, by
+  // weight and then value, as the specification defines the code.
+  function automatic logic [CODE_W-1:0] ref_code(logic [255:0] data);
+    int column = 0;
+    logic [CODE_W-1:0] code = CODE_W'(data);
+    for (int weight = 3; weight <= 10; weight += 2) begin
+      for (int value = 0; value < 1024; value++) begin
+        if ($countones(value) == weight && column < 256) begin
+          if (data[column]) code[265:256] ^= 10'(value);
+          column++;
+        end
+      end
+    end
+    return code;
+  endfunction
+
+  function automatic logic [CODE_W-1:0] stored(int word, int slot);
+    case (word)
+      0: return u_pm.g_word[0].u_mem.u_ram.g_array.mem[slot];
+      1: return u_pm.g_word[1].u_mem.u_ram.g_array.mem[slot];
+      default: return u_pm.g_word[2].u_mem.u_ram.g_array.mem[slot];
+    endcase
+  endfunction
+
+  // Every word must match its record, and only the planted one may still
+  // hold one flipped bit.
+  function automatic int memory_check(int planted, string where);
+    int distance;
+    int pending = 0;
+    for (int word = 0; word < WORDS; word++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        distance = $countones(stored(word, slot) ^ ref_code(ref_word[slot][word]));
+        if (distance != 0 && !(word == 0 && slot == planted && distance == 1))
+          $fatal(1, "%s: slot %0d word %0d is %0d bits from its record, planted slot %0d", where,
+                 slot, word, distance, planted);
+        pending += distance;
+      end
+    end
+    return pending;
+  endfunction
+
+  task automatic upset_wb_addr();
+    int planted = -1;
+    int pending;
+    int waited = 0;
+    int address;
+    int distance;
+    int corr_before;
+    string writebacks = "";
+    longint base;
+    int cycles;
+    bit errored;
+
+    for (int e = 0; e < SLOTS + 8; e++) run_eval();
+    eval_inputs();
+    corr_before = seen_corr;
+    while (planted < 0) begin
+      @(negedge clk);
+      if (`GQ_PM_MEM0.pm_sc_go && int'(`GQ_PM_MEM0.u_scrub.sc_ptr_q) != ref_ptr &&
+          (int'(`GQ_PM_MEM0.u_scrub.sc_ptr_q) ^ 256) != ref_ptr)
+        planted = int'(`GQ_PM_MEM0.u_scrub.sc_ptr_q);
+    end
+    flip(planted, 0, 77);
+    @(negedge clk);
+    fork
+      eval_end(1'b0);
+      begin
+        repeat (2) @(negedge clk);
+        if (!(`GQ_PM_MEM0.u_scrub.sc_wb_q && int'(`GQ_PM_MEM0.u_scrub.sc_wb_addr_q) == planted &&
+              `GQ_PM_MEM0.op_wr))
+          $fatal(1, "the write-back of slot %0d does not wait for the record write", planted);
+        `GQ_PM_MEM0.u_scrub.sc_wb_addr_q[8] = ~`GQ_PM_MEM0.u_scrub.sc_wb_addr_q[8];
+        upset_cycle = cycle;
+        repeat (OBSERVE_CYCLES) begin
+          @(negedge clk);
+          if (`GQ_PM_MEM0.pm_wb_go) begin
+            address  = int'(`GQ_PM_MEM0.pm_ram_addr);
+            distance = $countones(`GQ_PM_MEM0.pm_ram_wdata ^ ref_code(ref_word[address][0]));
+            if (distance != 0)
+              $fatal(1, "write-back of slot %0d is %0d bits from its record, planted slot %0d",
+                     address, distance, planted);
+            writebacks = {writebacks, $sformatf(" %0d", address)};
+          end
+        end
+      end
+    join
+
+    pending = memory_check(planted, "after the upset");
+    while (memory_check(planted, "repair") != 0) begin
+      @(negedge clk);
+      if (++waited > REPAIR_LIMIT) $fatal(1, "slot %0d not repaired in %0d cycles", planted, waited);
+    end
+    $display("write-backs after the upset:%s, planted slot %0d %s, clean %0d cycles later",
+             writebacks == "" ? " none" : writebacks, planted,
+             pending != 0 ? "held one flipped bit" : "was clean", waited);
+    $display("%0d corrections counted, every word of the three memories matches its record",
+             seen_corr - corr_before);
+
+    cfg_capture = 1'b1;
+    cfg_post = 9'd37;
+    pulse_trip();
+    for (int e = 0; e < 40; e++) run_eval();
+    check_state("capture after the upset");
+    base = 64'h0000_000B_0000_0000;
+    drain(base, 0, -1, 0, cycles, errored);
+    if (errored) $fatal(1, "error event with no error response");
+    check_image(base, BURSTS, "drain after the upset");
+    if (memory_check(-1, "after the drain") != 0) $fatal(1, "a word still holds a flipped bit");
+    if (seen_uncorr != 0) $fatal(1, "%0d uncorrectable events", seen_uncorr);
+    $display("drain after the upset gave every record as captured");
+  endtask
+`undef GQ_PM_MEM0
+
   // SEQUENCE
   initial begin
     int cycles;
@@ -1087,8 +1222,9 @@ module tb_gq_pm #(
     idle(INIT_CYCLES);
     check_state("after init");
 
-    if (UPSET == "init") begin
-      upset_init();
+    if (UPSET == "init" || UPSET == "wb_addr") begin
+      if (UPSET == "init") upset_init();
+      else upset_wb_addr();
       $display("PASS %s", TEST_NAME);
       $finish;
     end else if (UPSET != "") begin

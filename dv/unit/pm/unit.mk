@@ -23,3 +23,10 @@ pm_seu_init_TOP    := tb_gq_pm
 pm_seu_init_FILES  := $(pm_FILES)
 pm_seu_init_CFILES :=
 pm_seu_init_VFLAGS := $(pm_VFLAGS) -GUPSET=\"init\" -GTEST_NAME=\"pm_seu_init\"
+
+# Single flop upset of the scrubber's held write-back address, run alone
+UNIT_TESTS += pm_seu_wb_addr
+pm_seu_wb_addr_TOP    := tb_gq_pm
+pm_seu_wb_addr_FILES  := $(pm_FILES)
+pm_seu_wb_addr_CFILES :=
+pm_seu_wb_addr_VFLAGS := $(pm_VFLAGS) -GUPSET=\"wb_addr\" -GTEST_NAME=\"pm_seu_wb_addr\"
