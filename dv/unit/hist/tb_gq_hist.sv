@@ -1324,9 +1324,9 @@ module tb_gq_hist #(
 
   function automatic void guard_cases();
     case (UPSET)
-      "wb_addr":  guard_flops = '{WB_ADDR};
-      "wb_code":  guard_flops = '{WB_CODE};
-      "wb_guard": guard_flops = '{WB_GUARD};
+      "wb_addr":  guard_flops = '{WB_ADDR, WB_ADDR};
+      "wb_code":  guard_flops = '{WB_CODE, WB_CODE};
+      "wb_guard": guard_flops = '{WB_GUARD, WB_GUARD};
       "stage":    guard_flops = '{S1_VALID, S1_ADDR, S1_GUARD, S2_VALID, S2_ADDR, S2_DIRTY, S2_GUARD};
       "stage0":   guard_flops = '{L0_VALID, L0_ADDR, L0_GUARD};
       default:    guard_flops = '{};
@@ -1354,23 +1354,7 @@ module tb_gq_hist #(
     end
   end
 
-  // REFERENCE CODE
-  // Data bit j takes the j-th odd-weight column of weight 3 or more, by
-  // weight and then value, as the specification defines the code.
-  function automatic logic [CODE_W-1:0] ref_code(logic [K-1:0] data, int width);
-    int checks = width <= 64 ? 8 : width <= 128 ? 9 : 10;
-    int column = 0;
-    logic [CODE_W-1:0] code = CODE_W'(data);
-    for (int weight = 3; weight <= checks; weight += 2) begin
-      for (int value = 0; value < (1 << checks); value++) begin
-        if ($countones(value) == weight && column < width) begin
-          if (data[column]) for (int row = 0; row < checks; row++) code[width+row] ^= value[row];
-          column++;
-        end
-      end
-    end
-    return code;
-  endfunction
+  `include "tb_ref_code.svh"
 
   // TARGET ACCESS
   function automatic bit on_slot(flop_e flop);
@@ -1461,8 +1445,10 @@ module tb_gq_hist #(
     logic [CODE_W-1:0] code;
     int distance;
     seen = "";
-    repeat (OBSERVE_CYCLES) begin
-      @(negedge clk);
+    for (int step = 0; step <= OBSERVE_CYCLES; step++) begin
+      // the edge that ends the cycle of the upset comes first
+      if (step == 0) #1;
+      else @(negedge clk);
       if (wb_now(flop, address, code)) begin
         distance = $countones(code ^ expected(flop, address));
         if (distance != 0 && !(flop == WB_CODE && address == planted && distance == 1))
@@ -1501,7 +1487,8 @@ module tb_gq_hist #(
 
   // A word written back with a flipped bit must be found and corrected
   // again, and that correction counted.
-  task automatic guard_verdict(flop_e flop, int planted, string writebacks, int corr_before);
+  task automatic guard_verdict(flop_e flop, string label, int planted, string writebacks,
+                               int corr_before);
     int pending;
     int waited;
     int corr_watched = corr_events;
@@ -1510,10 +1497,10 @@ module tb_gq_hist #(
     if (flop == WB_CODE && corr_events == corr_watched)
       $fatal(1, "%s: word %0d repaired with no correction counted", flop.name(), planted);
     $display("%s: write-backs after the upset:%s, planted word %0d %s, clean %0d cycles later",
-             flop.name(), writebacks, planted, pending != 0 ? "held one flipped bit" :
-             "was clean", waited);
+             label, writebacks, planted, pending != 0 ? "held one flipped bit" : "was clean",
+             waited);
     $display("%s: %0d corrections counted, %0d of them in the pass that cleaned it, memory matches the shadow",
-             flop.name(), corr_events - corr_before, corr_events - corr_watched);
+             label, corr_events - corr_before, corr_events - corr_watched);
   endtask
 
   // EPISODES
@@ -1532,13 +1519,14 @@ module tb_gq_hist #(
     end
     upset_guard(flop);
     watch_writebacks(flop, planted, writebacks);
-    guard_verdict(flop, planted, writebacks, corr_before);
+    guard_verdict(flop, flop.name(), planted, writebacks, corr_before);
   endtask
 
   // Held write-back: the scrub read in the third cycle before a window of
   // the layer 1 ring is planted, so the corrected word waits behind the
-  // window's two reads and write, and the flop is upset while it waits.
-  task automatic hold_episode(flop_e flop, int eval);
+  // window's two reads and write. The flop is upset while it waits, or in
+  // the free cycle in which it would be written.
+  task automatic hold_episode(flop_e flop, int eval, bit at_write);
     int start[$];
     int period;
     int planted = -1;
@@ -1563,13 +1551,18 @@ module tb_gq_hist #(
     if (!(`GQ_RING1.u_scrub.sc_wb_q && int'(`GQ_RING1.u_scrub.sc_wb_addr_q) == planted &&
           `GQ_RING1.op_rd))
       $fatal(1, "%s: the write-back of word %0d does not wait for the port", flop.name(), planted);
+    if (at_write) while (`GQ_RING1.op_rd || `GQ_RING1.op_wr) @(negedge clk);
+    if (!(`GQ_RING1.u_scrub.sc_wb_q && int'(`GQ_RING1.u_scrub.sc_wb_addr_q) == planted))
+      $fatal(1, "%s: the write-back of word %0d was not held to the free cycle", flop.name(),
+             planted);
     // The bound checkers take every write-back as a clean code word of the
     // ring data, so they are off while the flipped word is written back.
     if (flop == WB_CODE) $assertoff;
     upset_guard(flop);
     watch_writebacks(flop, planted, writebacks);
     if (flop == WB_CODE) $asserton;
-    guard_verdict(flop, planted, writebacks, corr_before);
+    guard_verdict(flop, {flop.name(), at_write ? " at the write" : " while waiting"}, planted,
+                  writebacks, corr_before);
   endtask
 
   // Raised valid: the first word a window reads is planted in the cycle of
@@ -1607,7 +1600,7 @@ module tb_gq_hist #(
     if (!was_read) $fatal(1, "%s: the read of word %0d is not in the stage", flop.name(), planted);
     upset_guard(flop);
     watch_writebacks(flop, planted, writebacks);
-    guard_verdict(flop, planted, writebacks, corr_before);
+    guard_verdict(flop, flop.name(), planted, writebacks, corr_before);
   endtask
 
   // One episode per evaluation from E_UPSET on. Scrub read cases run in the
@@ -1629,7 +1622,7 @@ module tb_gq_hist #(
           episode_busy = 1'b1;
           fork
             begin
-              if (flop inside {WB_ADDR, WB_CODE, WB_GUARD}) hold_episode(flop, eval);
+              if (flop inside {WB_ADDR, WB_CODE, WB_GUARD}) hold_episode(flop, eval, eval > E_UPSET);
               else read_episode(flop, eval);
               episode_busy = 1'b0;
             end

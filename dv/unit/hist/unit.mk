@@ -9,7 +9,7 @@ HIST_FILES := rtl/prim/gq_ram_sp.v rtl/prim/gq_secded_enc.v rtl/prim/gq_secded_d
 
 # Verilator reports the SECDED functions of the decoder as hiding those of
 # the encoder once several rings instantiate them, so VARHIDDEN is off.
-HIST_VFLAGS := -Wno-VARHIDDEN
+HIST_VFLAGS := -Wno-VARHIDDEN -Idv/unit/hist
 
 UNIT_TESTS += hist
 hist_TOP    := tb_gq_hist

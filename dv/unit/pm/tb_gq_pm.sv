@@ -1034,30 +1034,17 @@ module tb_gq_pm #(
   // GUARD UPSET
   // A scrub read of the memory of record word 0 is planted in the third
   // cycle before a record write, so the corrected word waits behind the
-  // write, and the top bit of the held address is upset while it waits. The
-  // write-backs after it and every word of the three memories are compared
-  // with the reference records, and so is the drained image.
+  // write, and the top bit of the held address is upset. The write-backs
+  // after it and every word of the three memories are compared with the
+  // reference records, and so is the drained image.
 `define GQ_PM_MEM0 u_pm.g_word[0].u_mem
 
+  localparam int K = 256;
   localparam int CODE_W = 266;
   localparam int OBSERVE_CYCLES = 8;
   localparam int REPAIR_LIMIT = 4 * SLOTS;
 
-  // Data bit j takes the j-th odd-weight column of weight 3 or more, by
-  // weight and then value, as the specification defines the code.
-  function automatic logic [CODE_W-1:0] ref_code(logic [255:0] data);
-    int column = 0;
-    logic [CODE_W-1:0] code = CODE_W'(data);
-    for (int weight = 3; weight <= 10; weight += 2) begin
-      for (int value = 0; value < 1024; value++) begin
-        if ($countones(value) == weight && column < 256) begin
-          if (data[column]) code[265:256] ^= 10'(value);
-          column++;
-        end
-      end
-    end
-    return code;
-  endfunction
+  `include "tb_ref_code.svh"
 
   function automatic logic [CODE_W-1:0] stored(int word, int slot);
     case (word)
@@ -1074,7 +1061,7 @@ module tb_gq_pm #(
     int pending = 0;
     for (int word = 0; word < WORDS; word++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        distance = $countones(stored(word, slot) ^ ref_code(ref_word[slot][word]));
+        distance = $countones(stored(word, slot) ^ ref_code(ref_word[slot][word], K));
         if (distance != 0 && !(word == 0 && slot == planted && distance == 1))
           $fatal(1, "%s: slot %0d word %0d is %0d bits from its record, planted slot %0d", where,
                  slot, word, distance, planted);
@@ -1084,19 +1071,32 @@ module tb_gq_pm #(
     return pending;
   endfunction
 
-  task automatic upset_wb_addr();
+  // Write-backs while watched must carry their record as a clean code word.
+  bit wb_watch;
+  int wb_planted;
+  int wb_seen[$];
+
+  always @(posedge clk) begin
+    if (wb_watch && `GQ_PM_MEM0.pm_wb_go) begin
+      automatic int address = int'(`GQ_PM_MEM0.pm_ram_addr);
+      automatic int distance =
+          $countones(`GQ_PM_MEM0.pm_ram_wdata ^ ref_code(ref_word[address][0], K));
+      if (distance != 0)
+        $fatal(1, "write-back of slot %0d is %0d bits from its record, planted slot %0d", address,
+               distance, wb_planted);
+      wb_seen.push_back(address);
+    end
+  end
+
+  // One episode upsets the address while the write-back waits, the other in
+  // the free cycle after the record write, in which it would be written.
+  task automatic wb_addr_episode(bit at_write);
     int planted = -1;
     int pending;
     int waited = 0;
-    int address;
-    int distance;
     int corr_before;
     string writebacks = "";
-    longint base;
-    int cycles;
-    bit errored;
 
-    for (int e = 0; e < SLOTS + 8; e++) run_eval();
     eval_inputs();
     corr_before = seen_corr;
     while (planted < 0) begin
@@ -1106,6 +1106,8 @@ module tb_gq_pm #(
         planted = int'(`GQ_PM_MEM0.u_scrub.sc_ptr_q);
     end
     flip(planted, 0, 77);
+    wb_planted = planted;
+    wb_seen.delete();
     @(negedge clk);
     fork
       eval_end(1'b0);
@@ -1114,19 +1116,15 @@ module tb_gq_pm #(
         if (!(`GQ_PM_MEM0.u_scrub.sc_wb_q && int'(`GQ_PM_MEM0.u_scrub.sc_wb_addr_q) == planted &&
               `GQ_PM_MEM0.op_wr))
           $fatal(1, "the write-back of slot %0d does not wait for the record write", planted);
+        if (at_write) @(negedge clk);
+        if (at_write && !(`GQ_PM_MEM0.pm_free && `GQ_PM_MEM0.u_scrub.sc_wb_q))
+          $fatal(1, "the write-back of slot %0d was not held to the free cycle", planted);
         `GQ_PM_MEM0.u_scrub.sc_wb_addr_q[8] = ~`GQ_PM_MEM0.u_scrub.sc_wb_addr_q[8];
         upset_cycle = cycle;
-        repeat (OBSERVE_CYCLES) begin
-          @(negedge clk);
-          if (`GQ_PM_MEM0.pm_wb_go) begin
-            address  = int'(`GQ_PM_MEM0.pm_ram_addr);
-            distance = $countones(`GQ_PM_MEM0.pm_ram_wdata ^ ref_code(ref_word[address][0]));
-            if (distance != 0)
-              $fatal(1, "write-back of slot %0d is %0d bits from its record, planted slot %0d",
-                     address, distance, planted);
-            writebacks = {writebacks, $sformatf(" %0d", address)};
-          end
-        end
+        wb_watch = 1'b1;
+        repeat (OBSERVE_CYCLES) @(negedge clk);
+        wb_watch = 1'b0;
+        foreach (wb_seen[i]) writebacks = {writebacks, $sformatf(" %0d", wb_seen[i])};
       end
     join
 
@@ -1135,11 +1133,21 @@ module tb_gq_pm #(
       @(negedge clk);
       if (++waited > REPAIR_LIMIT) $fatal(1, "slot %0d not repaired in %0d cycles", planted, waited);
     end
-    $display("write-backs after the upset:%s, planted slot %0d %s, clean %0d cycles later",
-             writebacks == "" ? " none" : writebacks, planted,
-             pending != 0 ? "held one flipped bit" : "was clean", waited);
+    $display("%s: write-backs after the upset:%s, planted slot %0d %s, clean %0d cycles later",
+             at_write ? "at the write" : "while waiting", writebacks == "" ? " none" : writebacks,
+             planted, pending != 0 ? "held one flipped bit" : "was clean", waited);
     $display("%0d corrections counted, every word of the three memories matches its record",
              seen_corr - corr_before);
+  endtask
+
+  task automatic upset_wb_addr();
+    longint base;
+    int cycles;
+    bit errored;
+
+    for (int e = 0; e < SLOTS + 8; e++) run_eval();
+    wb_addr_episode(1'b0);
+    wb_addr_episode(1'b1);
 
     cfg_capture = 1'b1;
     cfg_post = 9'd37;
@@ -1169,6 +1177,7 @@ module tb_gq_pm #(
     int accepted;
 
     void'($urandom(32'h5047_0001));
+    wb_watch = 1'b0;
     cycle = 0;
     init_passes = 0;
     upset_cycle = -1;

@@ -8,7 +8,8 @@ pm_FILES  := rtl/prim/gq_ram_sp.v rtl/prim/gq_secded_enc.v rtl/prim/gq_secded_de
   dv/checkers/gq_secded_dec_chk.sv dv/checkers/gq_scrub_chk.sv dv/checkers/gq_pm_chk.sv \
   dv/checkers/gq_axi_chk.sv dv/unit/pm/tb_gq_pm.sv
 pm_CFILES :=
-pm_VFLAGS := -Wno-VARHIDDEN
+# The reference SECDED code of the upset check is shared with the history testbench.
+pm_VFLAGS := -Wno-VARHIDDEN -Idv/unit/hist
 
 # Three cavities leave the upper feature slots of word 1 and all of word 2 unused.
 UNIT_TESTS += pm_small
