@@ -77,6 +77,12 @@ APB ->| registers |--------->| decision x3, vote, permit x3      |--> permit0..2
   disarm causes, the digest result, the swap outcome, the refill counts, the
   clear-key window, the sequencer's queue, schedule and deadline timers and
   the history unit's buffer release are voted too.
+- The control that could rewrite a SECDED memory or stop an operation is
+  voted or guarded. The init flag of every memory, the walk's state, the bank
+  port handshake and the post-mortem freeze are voted. Every scrubber keeps
+  its write-back as code words, and each group of its single control flops
+  carries a parity guard, so one upset can drop a write-back but never write
+  a word.
 - Decisions and layer-output writes follow the voted schedule. The layer and
   cavity tags that travel with each MAC pass are only checked against it. A
   mismatch is a schedule error, which counts in `SCHED_ERR` and disarms like
