@@ -1222,6 +1222,10 @@ once and repaired at the next edge:
 * the init flag of every SECDED memory (each weight bank, history ring
   memory and post-mortem memory), which starts the pass that zeroes it,
 * the walk's state, its bank, its start request and its done pulse,
+* the bank port handshake: the command flag, its direction and the issued
+  flag of the register file, and the request flag and the answer flags
+  (acknowledge, error and both read stages) of the weight store,
+* the freeze and count flags of the post-mortem buffer,
 * the active bank of the previous cycle, from which the bank-change restart of
   the refill counts is derived,
 * every cavity's refill count and the enable edge that restarts it,
@@ -1309,7 +1313,9 @@ whose copy fails parity writes nothing. The bank port reaches only the
 inactive bank, and a swap to that bank arms only on a walk that digests the
 bank as it stands. One upset in a group, the guard included, therefore has no
 effect or drops one write-back or bank port write, and it never writes a
-word.
+word. The copy is checked for writes only. A bank port read whose row copy is
+upset in its grant cycle reads the same word of another row, and
+``BANK_DATA`` then holds that word with no error.
 
 The row counter of each init pass is a single flop and acts only in the pass
 after reset. A flip there makes the pass skip or repeat words, so the pass
@@ -1322,6 +1328,32 @@ written before the refill allows arming, and every post-mortem slot by the
 512th tick record. A weight bank row is written only over the bank port, so a
 skipped row that the host never writes can disarm the block at every scrub
 pass.
+
+Because the bank port handshake is voted, one upset there cannot hold the APB
+port, start a bank command that no ``BANK_CMD`` write asked for, issue a
+command twice or lose one, or take a bank write for a read. Every bank write
+that completes raises the bank write event of its bank, so it restarts the
+walk of a swap pending to that bank. The command flag is cleared when its
+access completes. The valid flag of the APB request stays single, and the
+table gives its outcome.
+
+The freeze and count flags of the post-mortem buffer are voted, so one upset
+cannot let records overwrite a frozen capture, freeze the buffer with no trip,
+or start or lose a capture. The record write flag, its slot address and the
+record pointer are single, and so is the drain: the counters and flags of the
+DMA, the read queue of the post-mortem buffer and the read pipe of each
+post-mortem memory. A read return that no drain asked for is not counted
+while no drain runs, and a start clears the count of reads in flight. A flip
+inside a running drain can still stop it for good. A lost or added read
+return, or a flip of most drain counters and flags, leaves the drain running
+until reset, and some of these flips also break the AXI write (``WLAST`` on
+the wrong beat, or an address with no data). Busy then stays 1, so
+``DMA_CTRL.START`` and ``PM_CTRL.UNFREEZE`` are ignored, the buffer stays
+frozen and every later trip counts in ``MISSED_CAPTURE``. A flip that raises
+the read queue count while no drain runs issues one read from a stale queue
+entry, and the queue then stays one entry out of step, so every later drain
+until reset takes its words from the wrong queue entries. None of this changes
+a score, a permit or the armed state.
 
 One upset in the ingest's voted state therefore cannot stall the stream, cannot drop, add
 or repeat an evaluation or move it to the other window buffer, and cannot
@@ -1494,13 +1526,40 @@ trip by up to ``PERSIST`` evaluations.
    * - counters, sticky status bits, interrupt status, swap count
      - a count, a status bit or one interrupt
      - reporting only, no effect on scores, permits or arming
-   * - trip record capture and FIFO, timebase, post-mortem capture
-       registers, DMA
-     - the content or timestamp of a trip or tick record, or the drain. A
-       flip of the trip edge detector pushes a record with no latch edge,
-       counts it in ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a
-       capture, or loses the record of a real edge
+   * - trip record capture and FIFO, timebase
+     - the content or timestamp of a trip or tick record. A flip of the trip
+       edge detector pushes a record with no latch edge, counts it in
+       ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a capture, or
+       loses the record of a real edge
      - reporting only, no effect on scores, permits or arming
+   * - post-mortem capture registers (record data, write flag and slot
+       address, record pointer, post count, oldest slot, trip header)
+     - one or more tick records, or which records a capture keeps. A flip
+       of the write flag writes the latest record again over the oldest, and
+       one of the slot address writes a record into another slot, so two
+       slots are wrong. A flip of the record pointer moves the write
+       position, so up to 511 older records, pre-trip records of a counting
+       capture among them, are overwritten early
+     - reporting only, no effect on scores, permits or arming
+   * - drain: DMA counters and flags, the read queue of the post-mortem
+       buffer, the read pipe of each post-mortem memory
+     - the drained records, or the drain itself. A flip in a running drain
+       can leave it running until reset, with the buffer frozen and every
+       later trip a missed capture, and some such flips break the AXI write.
+       A flip of the read queue count while idle makes every later drain
+       take wrong records
+     - reporting only, no effect on scores, permits or arming. Only reset
+       ends a drain that does not finish
+   * - APB request valid flag (``rg_vld_q``)
+     - set in the setup cycle of an access, it completes that access in its
+       first access cycle as a repeat of the previous access, with that
+       access's address, write data and error. The access itself is lost,
+       a ``BANK_CMD`` command included, and the host is not told. A repeated
+       write acts again (a second ``SWAP`` request, ``TRIP_POP`` or W1C or
+       WC clear)
+     - a repeated protected write disarms, and a lost one leaves the value
+       that the digest covers. A repeated ``SWAP`` arms only on its own
+       checks. The other outcomes are not covered
 
 Registers
 ---------
