@@ -107,8 +107,9 @@ Upsets and error counting
   some of them.
 - The skid entry of the input slice never holds a beat in a clean stream, so
   ``seu_single`` always flips it while it is empty.
-- The APB request's valid and write flags have no row in "Single upsets", so
-  for them ``seu_single`` checks only the permits and the armed state.
+- The APB request's write flag has no row in "Single upsets", and the row of
+  its valid flag allows a repeated or lost access, so for both flags
+  ``seu_single`` checks only the permits and the armed state.
 - An address flip that moves a write onto a normalization or calibration
   register stores the data of the latest access to those registers, because
   they are written from a data register of their own. "Single upsets" allows
@@ -119,7 +120,9 @@ Upsets and error counting
   ``gq_apb_chk`` forbids. Assertions are also off from a latency flip until
   ``MAX_LATENCY`` is cleared, and from an ingest flip until the block agrees
   with the model again.
-- The APB command and error flops were not upset.
+- The APB error flops (``rg_err_q``, ``rg_cmd_bad_q``) are single and were
+  not upset. The command flag and its direction are voted, and
+  ``regs_seu_command`` and ``default.seu_port`` upset one copy of each.
 - By reading only, a flip of a sample's slot bit could change a second
   window in a stream that runs ahead of the network. No test places it.
 - A release lost to two upset copies leaves every later window buffer
@@ -132,9 +135,11 @@ Upsets and error counting
 - The features handed to the post-mortem buffer (``hs_feat_vld``,
   ``hs_feat_use_cav``, ``hs_feat_use``) are single flops. One upset changes
   one cavity's features in one tick record, as "Single upsets" states.
-- The swap hold of a bank port write comes from the APB access-phase flops of
-  ``gq_regs``, which are single. An upset there at a boundary can drop the
-  hold for one cycle, and the bank-changing swap it lets through never arms.
+- The swap hold of a bank port write comes from the voted command flag and
+  direction of ``gq_regs`` and from the valid flag of the APB request
+  (``rg_vld_q``), which is single. An upset of the valid flag at a boundary
+  can drop the hold for one cycle, and the bank-changing swap it lets through
+  never arms.
 - The write flags of ``gq_feature`` that zero a window across a ``NORM`` or
   ``CAL`` write are single flops, listed in "Single upsets" with the other
   front-end data.
@@ -174,58 +179,54 @@ Upsets and error counting
   row leaves that row unscrubbed until the next pass, so a double-bit error
   there that no load reads can be flagged after the tick. This takes two
   faults. Found by reading.
-- The handshake of a bank port command is held in single flops
-  (``rg_issued_q`` in ``gq_regs_bank``, and ``ws_hs_pend_q``, ``ws_hs_ack_q``,
-  ``ws_hs_rd_s1`` and ``ws_hs_rd_s2`` in ``gq_wstore``). A flip that sets the
-  issued flag between commands, or that clears the pending flag or the answer
-  of a command in progress, leaves the command waiting for an answer that
-  never comes. ``pready`` then stays low for good, and no register can be read
-  or written until reset. "Single upsets" does not allow this. A probe of the
-  ``regs`` unit test, not in the suite, set ``rg_issued_q`` between commands,
-  and the next ``BANK_CMD`` write then made no request and did not complete.
-- A flip that sets ``ws_hs_pend_q`` between commands runs a bank port command
-  with the fields of ``BANK_ADDR`` and ``BANK_DATA`` and the direction bit
-  ``rg_cmd_we_q`` of ``gq_regs``, whose answer the register file drops. If the
-  bit says write and ``BANK_ADDR`` names the inactive bank, ``BANK_DATA`` is
-  stored there and no walk restarts. Nothing changes while ``BANK_DATA`` holds
-  the word last written to or read from ``BANK_ADDR``. If the host has written
-  either register since its last command, and the bank is the target of a
-  pending swap whose walk has read that row, the swap can arm on a bank that
-  no longer matches its digest. A flip of ``rg_cmd_we_q`` from 1 to 0 around
-  the grant of a write command has the same outcome for a write to the target,
-  because the word is written but the register file takes the answer as a
-  read. Found by reading, not tested.
-- The drain is kept by single flops: the counters and flags of ``gq_dma``, the
-  read queue count of ``gq_pm`` and the read flags of each post-mortem memory
-  (``pm_rd_s1``, ``pm_op_s1``, ``pm_op_s2`` and the decoder's valid flop). A
-  lost or added read return, and most counter flips in a running drain, leave
-  the drain unfinished, so its busy bit stays 1 for good. Starts and
+- A flip inside a running drain can stop it for good. The drain is kept by
+  single flops: the counters and flags of ``gq_dma``, the read queue of
+  ``gq_pm`` and the read flags of each post-mortem memory (``pm_rd_s1``,
+  ``pm_op_s1``, ``pm_op_s2`` and the decoder's valid flop). A read return lost
+  or added during a drain, and most flips of the drain's counters and flags,
+  leave the drain unfinished, so its busy bit stays 1 until reset. Starts and
   ``UNFREEZE`` are ignored while a drain runs, so the buffer stays frozen and
-  every later trip is a missed capture until reset. The read count
-  ``dma_rd_out_q`` is not cleared by a start and counts returns while no drain
-  runs, so one flip of ``pm_op_s1`` or ``pm_op_s2`` in an idle cycle, in which
-  the decoder nearly always holds a scrub word, hangs the next drain. Scores,
-  permits and arming are not affected, but "Single upsets" allows only a
-  changed drain. A probe of the ``pm`` unit test, not in the suite, set
-  ``pm_op_s1`` of one memory with no drain running and the assertions off. The
-  read count then stood at 7, and the next drain had not finished after
-  400,000 cycles.
-- The freeze flag of the post-mortem buffer (``pm_frozen_q`` in ``gq_pm``) is
-  single. A flip that clears it lets every later evaluation write its record
-  over a frozen capture, one record per evaluation, also while the capture is
-  drained. A flip that sets it freezes the buffer with no
-  ``IRQ_STATUS.PM_FROZEN``, and every later trip is a missed capture until the
-  host writes ``UNFREEZE``. The count flag ``pm_count_q`` is single too. A
-  flip starts a capture with no trip, which freezes up to 512 records later
-  with the header of the last capture, or loses the freeze of a capture in
-  progress. "Single upsets" allows the content of one record. Found by
-  reading, not tested.
+  every later trip counts as a missed capture. Some of these flips also break
+  the AXI write (``WLAST`` on the wrong beat, or an address with no data).
+  Scores, permits and arming are not affected. This is a hang of the drain
+  until reset, as "Single upsets" states, and no drain has a progress
+  time-out. Found by reading, not tested. A return while no drain runs is not
+  counted, and a start clears the count, so the stray return of an idle
+  cycle no longer hangs the next drain (``pm_seu_stray``).
+- A flip that raises the read queue count of ``gq_pm`` (``pm_rdq_cnt_q``)
+  while no drain runs issues one read from a stale queue entry. The read and
+  write pointers of the queue then stay one entry out of step, so the next
+  drain, and by reading every drain after it until reset, takes its words
+  from the wrong entries and drains wrong records. The drain still finishes.
+  Found by reading, not tested.
 - The record write flag and address (``pm_wr_s1``, ``pm_wr_addr_s1``) and the
   record pointer (``pm_ptr_q``) of ``gq_pm`` are single. A flip writes the
-  latest record again over the oldest, sends one record to another slot, or
-  moves the write position so that up to 511 records are overwritten early.
-  This affects reporting only, but the last two change more than the one
-  record that "Single upsets" names. Found by reading, not tested.
+  latest record again over the oldest, sends one record to another slot so
+  that two slots are wrong, or moves the write position so that up to 511
+  records are overwritten early, pre-trip records of a counting capture among
+  them. This affects reporting only, as "Single upsets" states. Found by
+  reading, not tested.
+- The valid flag of the APB request (``rg_vld_q`` in ``gq_regs``) is single. A
+  flip that sets it in the setup cycle of an access completes that access at
+  once as a repeat of the previous one, with its address, write data and
+  error. The host's own access is lost with no sign, a ``BANK_CMD`` command
+  included, and a repeated write acts again: a ``SWAP`` is requested again, a
+  second ``TRIP_POP`` removes a record, a W1C or WC write clears again, and a
+  protected write disarms. "Single upsets" lists it. Found by reading.
+  ``seu_single`` flips the flag but checks only the permits and the armed
+  state after it, and ``regs_seu_command`` sets it between transfers only,
+  where it no longer issues the last command again.
+- A bank port read whose row copy (``ws_hs_row_q`` in ``gq_wstore_bank``) is
+  upset in its grant cycle reads the same word of another row, so
+  ``BANK_DATA`` holds that word and no error is raised. The guard parity of
+  the copy is checked for writes only. "Single upsets" states it. Found by
+  reading, not tested.
+- The guard parity of a scrub group or of the bank port request copy detects
+  one flipped flop. Two flips in one group, such as a double upset of
+  neighbouring flops, can pass the check, and a write-back can then start or
+  go to another row, or a bank port write go to another row or half, with
+  valid check bits. The layout should keep the flops of a group apart, and
+  no placement rule does this yet. Found by reading.
 - The row counters of the init passes are single, as "Single upsets" states. A
   flip in the pass after reset that skips a weight bank row past the image
   leaves that row with its power-up content, which, if random, reads as
@@ -234,10 +235,12 @@ Upsets and error counting
   row over the bank port, which it can do only while the bank is inactive.
   Found by reading, not tested.
 - With a correctable error already in a word, a flip of the decoder's output
-  register (``data_q`` in ``gq_secded_dec``) in the cycle in which it holds
-  the corrected scrub word goes into the write-back, which then stores a wrong
-  bit with valid check bits. In a memory built from more than one macro row, a
-  flip of the row select in ``gq_ram_sp`` makes one read return the same word
+  register (``data_q`` of every decoder with an output register, in the weight
+  banks, the rings of layers 1 and up and the post-mortem memories) in the
+  cycle after the decode of a corrected scrub word is encoded into the
+  write-back buffer, and the write-back then stores a wrong bit with valid
+  check bits. In a memory built from more than one macro row, a flip of the
+  row select in ``gq_ram_sp`` makes one read return the same word
   of another macro row, a valid code word. A load then takes one wrong row,
   and a scrub read writes back that other word only if it has a correctable
   error. The writes take two faults. Found by reading.
@@ -255,9 +258,8 @@ Upsets and error counting
   of a set latch's bit pushes a record with no latch edge, adds one to
   ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a post-mortem
   capture. A flip in the trip cycle loses a real record. This affects
-  reporting only, but it goes beyond the record content and timestamp that
-  the "Single upsets" table allows. Shown with a unit-level probe, not in the
-  suite.
+  reporting only, as the "Single upsets" table states. Shown with a
+  unit-level probe, not in the suite.
 - A stream faster than 2 MS/s that keeps the evaluations back to back puts
   the loads of four or more evaluations into one scrub pass of a weight
   bank. A controller does this when it sends the windows that it held back
