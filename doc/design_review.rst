@@ -6,7 +6,8 @@ in the plan and were given only the requirements and the plan. They worked
 concrete cases through it, and every finding changed the plan. Later changes
 to the architecture were reviewed in the same way, from the requirements, the
 plan and the specification. Their findings were decided and their rules
-written into the specification, except rows 35, 61 and 67, which are open.
+written into the specification, except rows 35, 61, 67, 79 to 84, 86 and 87,
+which are open.
 
 Each row gives the failing case that was shown, its severity, the fix or the
 reason for none, and the test or run that covers the case today. Test names
@@ -1087,3 +1088,227 @@ with the loads alone.
      - 1,185
      - 1,956
      - 2,027
+
+Single upsets of the bank port, the drain and the memory control
+----------------------------------------------------------------
+
+Once rows 70 and 72 were mended, we read every file under ``rtl/`` for single
+flops whose one upset writes a SECDED word with valid check bits, aims a
+write at another word, or stops an operation for good. Flops that rows 69 to
+72 already cover were left out. Every effect was derived by reading, and two
+were then shown by probes on copies of the unit testbenches, outside the
+suite (rows 76 and 78). The handshake of the bank port and the freeze and
+count flags of the post-mortem buffer were then voted, and the drain's count
+of reads in flight was changed. "Single upsets" in the specification gives
+every outcome that remains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 42 11 24 18
+
+   * - row
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - 73
+     - The request flag of the bank port in ``gq_wstore`` (``ws_hs_pend_q``)
+       flips to 1 with no command. The bank runs a command with the held
+       fields of ``BANK_ADDR`` and ``BANK_DATA`` and the direction of the
+       latest APB setup, which often says write. If ``BANK_ADDR`` names the
+       inactive bank, ``BANK_DATA`` is stored there with fresh check bits.
+       The register file drops the answer, so there is no bank write event,
+       no walk restart and no swap hold. Nothing changes while ``BANK_DATA``
+       holds the word last written or read at ``BANK_ADDR``. If the host has
+       written either register since its last command, and the bank is the
+       target of a pending swap whose walk has read that row, the swap can
+       arm on a bank that no longer matches its digest.
+     - medium
+     - The request flag is voted (``u_hs_pend``), with the same request and
+       grant cycles.
+     - unit test ``regs_port_seu_pend``, ``default.seu_port``
+   * - 74
+     - The command direction of ``gq_regs`` (``rg_cmd_we_q``) flips from 1
+       to 0 in the cycle before the grant of a write command or between the
+       grant and its answer. The bank writes, because its own copy was
+       loaded a cycle earlier, but the register file takes the answer as a
+       read, so the write raises no bank write event. For a write to the
+       target of a pending swap the outcome is that of row 73. A flip earlier
+       in the command turns the write into a read, and a flip from 0 to 1
+       acks a read as a write and restarts the walk, both fail-safe.
+     - medium
+     - The command flag and its direction are one voted register
+       (``u_cmd``), loaded at the setup of every access.
+     - unit test ``regs_seu_command``, ``default.seu_port``
+   * - 75
+     - The command flag of ``gq_regs`` (``rg_cmd_q``) flips to 1 in the
+       access phase of another access and runs a bank command with the held
+       fields. A write to the inactive bank restarts the walk, and one to the
+       active bank is refused as a protected write, so the case is
+       fail-safe. The flag also stayed set after a command, so a flip of the
+       APB valid flag between transfers issued the last command again.
+     - low
+     - Voted with the direction as in row 74, and cleared when its access
+       completes.
+     - unit test ``regs_seu_command``
+   * - 76
+     - The bank port handshake hangs. A flip that sets the issued flag of
+       ``gq_regs_bank`` (``rg_issued_q``) between commands makes the next
+       ``BANK_CMD`` write raise no request. A flip that clears the request
+       flag of ``gq_wstore`` while a command waits behind loads or the init
+       pass, or one of its answer flags (``ws_hs_ack_q``, ``ws_hs_rd_s1``,
+       ``ws_hs_rd_s2``), loses the command or its answer. In each case
+       ``pready`` never rises, so no register can be read or written and no
+       clear, swap or drain start can be made until reset. A probe of the
+       ``regs`` unit testbench set the issued flag between commands, and the
+       next ``BANK_CMD`` write made no request and did not complete.
+     - high
+     - The issued flag (``u_issued``), the request flag (``u_hs_pend``) and
+       the acknowledge, error and read stage flags (``u_hs_answer``) are
+       voted, with the same cycles for request, grant, acknowledge and
+       ``pready``.
+     - unit tests ``regs_seu_issued``, ``regs_port_seu_pend`` and
+       ``regs_port_seu_answer``, ``default.seu_port``
+   * - 77
+     - The freeze flag of ``gq_pm`` (``pm_frozen_q``) flips to 0 while a
+       capture is frozen or drained, and every later evaluation writes its
+       record over the capture, also during the drain. A flip to 1 freezes
+       the buffer with no event and no ``IRQ_STATUS.PM_FROZEN``, and every
+       trip is missed until the host writes ``UNFREEZE``. A flip of the count
+       flag (``pm_count_q``) to 1 starts a count with no trip, which freezes
+       up to 512 records later with an old header, and a flip to 0 loses the
+       freeze of a capture. "Single upsets" allowed the content of one
+       record.
+     - medium
+     - The freeze and count flags are one voted register (``u_capture``),
+       with the same load cycles.
+     - unit tests ``pm_seu_frozen`` and ``pm_seu_count``,
+       ``default.seu_port``
+   * - 78
+     - The drain's count of reads in flight (``dma_rd_out_q`` in ``gq_dma``)
+       was not cleared by a start and counted every read return, also while
+       no drain ran. A flip of a read flag of a post-mortem memory
+       (``pm_op_s1``, ``pm_op_s2``) in an idle cycle, in which the decoder
+       nearly always holds a scrub word, returns a word that no drain asked
+       for. The count then wraps, the next drain never finishes and busy
+       stays 1 until reset, so the buffer stays frozen and every later trip
+       is missed. A probe of the ``pm`` unit testbench, with the assertions
+       off, set ``pm_op_s1`` while idle and showed the next drain not
+       finishing.
+     - medium
+     - The count is cleared at a start and counts returns only while busy.
+     - unit test ``pm_seu_stray``
+   * - 79
+     - A flip inside a running drain: a read return lost or added (a read
+       flag of a memory, the decoder's valid flop, or the read queue count
+       flipped down), or a flip of most drain counters and flags
+       (``dma_ret_rec_q``, ``dma_issue_rec_q``, ``dma_w_beat_q``,
+       ``dma_aw_cnt_q``, ``dma_b_cnt_q``, ``dma_awvalid_q``, ``dma_busy_q``
+       and others). The drain then never finishes, with the outcome of row
+       78, and some of these flips also break the AXI write (``WLAST`` on
+       the wrong beat, or an address with no data). Scores, permits and
+       arming are not affected.
+     - medium, open
+     - Not fixed. A mend needs a progress time-out that ends the drain with
+       ``ERROR``, and none exists. "Single upsets" states the outcome, and
+       the case is listed in the known issues.
+     - reading
+   * - 80
+     - The read queue count of ``gq_pm`` (``pm_rdq_cnt_q``) flips upward
+       while no drain runs. One read is issued from a stale entry, and the
+       queue's pointers then stay one entry out of step, so every later
+       drain until reset takes its words from the wrong entries and drains
+       wrong records. The drains still finish.
+     - low, open
+     - Not fixed. Reporting only, stated in "Single upsets" and listed in
+       the known issues.
+     - reading
+   * - 81
+     - The record write flag and slot address (``pm_wr_s1``,
+       ``pm_wr_addr_s1``) and the record pointer (``pm_ptr_q``) of ``gq_pm``
+       are single. A flip writes the latest record again over the oldest,
+       puts one record into another slot so that two are wrong, or moves the
+       write position so that up to 511 older records are overwritten early,
+       pre-trip records of a counting capture among them. "Single upsets"
+       allowed one record.
+     - low, open
+     - Not fixed, because it is reporting only. The row of "Single upsets"
+       now gives one or more records and these outcomes.
+     - reading
+   * - 82
+     - The valid flag of the APB request (``rg_vld_q``) flips to 1 in the
+       setup cycle of an access. The access completes at once as a repeat of
+       the previous access, with its address, write data and error, and the
+       host's own access is lost with no sign, a ``BANK_CMD`` command
+       included. A repeated write acts again, so a ``SWAP`` is requested
+       again, a second ``TRIP_POP`` removes a record and a protected write
+       disarms.
+     - low, open
+     - Not fixed. A lost protected write leaves the value that the digest
+       covers, and a repeated ``SWAP`` arms only on its own checks. "Single
+       upsets" lists the flag, and the known issues list the case.
+     - ``default.seu_single`` flips the flag and checks the permits and the
+       armed state only
+   * - 83
+     - The row of the bank port request copy in a weight bank
+       (``ws_hs_row_q``) flips in the grant cycle of a read. The guard
+       parity of the copy is checked for writes only, so the read takes the
+       same word of another row, and ``BANK_DATA`` holds it with no error.
+     - low, open
+     - Not fixed. A read changes no bank, and the walk digests the bank as
+       it stands. "Single upsets" states it.
+     - reading
+   * - 84
+     - The output register of a decoder with one (``data_q`` of
+       ``gq_secded_dec``, in the weight banks, the rings of layers 1 and up
+       and the post-mortem memories) flips in the one cycle in which it
+       holds a corrected scrub word. The buffer encodes the flipped data, and
+       the write-back stores a wrong bit with valid check bits.
+     - low, open
+     - Not fixed, because the word must already hold a correctable error, so
+       the case takes two faults. Listed in the known issues.
+     - reading
+   * - 85
+     - The macro row select of a memory built from more than one macro row
+       (``row_q`` of ``gq_ram_sp``, synthesis only) flips while read data is
+       on the outputs, so one read returns the same word of another macro
+       row, a valid code word with no error. A load takes one wrong row, as
+       in the load-path row of "Single upsets". A scrub read writes that
+       other word back only if it has a correctable error.
+     - low
+     - None needed. A wrong write takes two faults, and the load case is
+       that of the load path. Listed in the known issues.
+     - reading
+   * - 86
+     - Two flips in one parity-guarded group of row 70, such as a double
+       upset of neighbouring flops, pass the guard parity and
+       can start or aim a write-back, or aim a bank port write, with valid
+       check bits.
+     - low, open
+     - None in the RTL, because the single-upset target is one flipped bit.
+       The layout should keep the flops of a group apart, and no placement
+       rule does this yet. Listed in the known issues.
+     - reading
+   * - 87
+     - The row counters of the init passes (``ws_init_row_q``,
+       ``hs_init_addr_q``, ``pm_init_addr_q``) stay single after row 72. A
+       flip in the pass after reset skips or repeats words. A skipped word
+       keeps its power-up content until it is written. A ring word is
+       written within 2^(l+1) evaluations and a record slot within 512, but
+       a weight bank row past the image is written only over the bank port,
+       so if it reads as uncorrectable it disarms the block at every scrub
+       pass until the host writes it while its bank is inactive.
+     - low, open
+     - Not fixed. "Single upsets" states the outcome, and the known issues
+       list it. Voting the counters would close it.
+     - reading
+   * - 88
+     - The bank select of the weight load (``ws_ld_bank_q``) and the read
+       flags of the history rings (``hs_rd_s1``, ``hs_sched_s1``,
+       ``hs_sched_s2``, ``sched_s1``) are single and were named nowhere in
+       "Single upsets". A flip loads one layer from the other bank, or zeroes
+       a history tap or ORs another word into it.
+     - low
+     - None needed. The outcomes are those of the load-path and history
+       rows of "Single upsets", which now name these flops.
+     - reading

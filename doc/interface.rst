@@ -1449,8 +1449,8 @@ trip by up to ``PERSIST`` evaluations.
      - one sample's hit of one cavity, either raised or lost
      - a raised hit trips, which is fail-safe. A lost hit is not covered,
        and the next sample of the cavity trips if the condition lasts
-   * - activation buffers, tap registers, ring write code and MAC feed
-       data (``gq_hist``)
+   * - activation buffers, tap registers, ring write code, ring read flags
+       and MAC feed data (``gq_hist``)
      - one layer input of one cavity in one evaluation. The current
        activation and the write code also go into the ring, so the error
        reaches the cavity's scores for up to ``RF`` evaluations
@@ -1475,12 +1475,13 @@ trip by up to ``PERSIST`` evaluations.
        own ring. Upsets ahead of the head disarm before the pass's score is
        taken. An upset in the head fails the check in the decision cycle, so
        the wrong score is taken once while still armed (persistence in part)
-   * - weight register set, head constants and the layer load path behind
-       the bank decoders
+   * - weight register set, head constants, the bank select of the layer
+       load and the load path behind the bank decoders
      - one layer of every cavity in one evaluation, the set being reloaded
        for every layer of every evaluation. Errors below the last layer are
-       stored in the rings. A flip of the load's busy flag delays the next
-       load by up to 127 cycles, which can delay an evaluation into a
+       stored in the rings. A flip of the bank select loads one layer from
+       the other bank. A flip of the load's busy flag delays the next load by
+       up to 127 cycles, which can delay an evaluation into a
        deadline miss
      - not covered. The digest covers the banks, not the register set. A
        deadline miss disarms, which is fail-safe

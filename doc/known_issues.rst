@@ -247,10 +247,10 @@ Upsets and error counting
 - The bank select of the weight load (``ws_ld_bank_q`` in ``gq_wstore``) and
   the read flags of the history rings (``hs_rd_s1``, ``hs_sched_s1`` and
   ``hs_sched_s2`` in ``gq_hist_ring``, ``sched_s1`` in ``gq_hist_ring0``) are
-  single and have no row in "Single upsets". A flip loads one layer from the
-  other bank, whose image no digest may have checked, or zeroes a history tap
-  or ORs a scrubbed word into it. The outcome is that of the rows for the load
-  path and for ``gq_hist``. Found by reading.
+  single. A flip loads one layer from the other bank, whose image no digest
+  may have checked, or zeroes a history tap or ORs a scrubbed word into it.
+  The rows for the load path and for ``gq_hist`` in "Single upsets" name
+  them with this outcome. Found by reading.
 - The weight store's load-busy flag (``ws_ld_q``) is single. A flip delays
   the next weight load by up to 127 cycles, and an evaluation waiting behind
   it can raise a deadline miss, which disarms. Found by reading.
