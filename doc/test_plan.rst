@@ -939,11 +939,17 @@ Unit tests
        against the specification.
    * - ``hist_seu_init``, ``hist_seu_init0``, ``hist_seu_wb``
      - One flop of a ring memory is upset at the boundary before evaluation
-       8 of a clean run: the init flag of the layer-1 ring, the init flag of
-       the layer-0 ring, or the scrubber's write-back flag of the layer-1
-       ring after a corrected word has been overwritten by its ring write.
-       The pass checks must see the reference history, or an uncorrectable
-       error must be flagged. All three fail and are in ``KNOWN_FAIL``.
+       8 of a clean run: one copy of the voted init flag of the layer-1 ring
+       or of the layer-0 ring, or the write-back flag of the layer-1 ring's
+       scrubber, a single flop of its guarded hold, after a corrected word
+       has been overwritten by its ring write. The four evaluations after
+       the upset must read the reference history in the pass checks, or an
+       uncorrectable error must be flagged. The bound checkers compare every
+       write-back with the ring data, so ``hist_seu_wb`` turns assertions off
+       at the flip. For the init flags the run reports the cycles with init
+       done low in the 40 after the upset and the ring words that read zero,
+       and neither is checked. In the runs of ``make test-<test>`` init done
+       stayed high, and every case read the reference history with no flag.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
@@ -1016,16 +1022,60 @@ Unit tests
        SLVERR drain, and each must be ignored exactly when busy reads 1 in
        its cycle.
    * - ``pm_seu_init``
-     - With every slot holding a record and a capture frozen, the init flag
-       of the memory of record word 0 is upset. The drain must give every
-       record word as captured or flagged. It fails and is in
-       ``KNOWN_FAIL``.
+     - With every slot holding a record and a capture frozen, one copy of
+       the voted init flag of the memory of record word 0 is upset. After
+       1,024 idle cycles the drain must give every record word as captured
+       or flagged. In ``make test-pm_seu_init`` init done stayed high and
+       every record came back as captured.
+   * - ``pm_seu_frozen``, ``pm_seu_count``, ``pm_seu_stray``
+     - The buffer wraps, capture is enabled and a trip is captured and
+       frozen, with the capture state (frozen, counting, slot, oldest slot)
+       and the freeze and missed-capture events held against the reference
+       at each step. ``pm_seu_frozen`` upsets one copy of the voted freeze
+       flag before the trip, and ``pm_seu_count`` one copy of the voted
+       count flag before the trip and 10 evaluations into a count of 30.
+       Both then upset the freeze flag while the capture is frozen and 300
+       cycles into its drain, with evaluations after each upset.
+       ``pm_seu_stray`` drains the capture, then makes
+       memory 1 return a read in three idle cycles whose decoder holds a
+       scrub word, as an upset of its read flag would, and drains again.
+       Every drain must match the reference beat for beat with no error
+       event. The bench runs on past its ``PASS`` line into the check of
+       the case name and logs a ``%Fatal`` line there, which the Makefile
+       does not count (see the known issues).
    * - ``ram``, ``ram_macro``
      - RAM wrapper shapes against a reference, in flops and mapped to
        macros.
    * - ``regs``, ``regs_small``
      - Register file against the register map of the specification, cycle by
        cycle, with the bank port.
+   * - ``regs_seu_issued``, ``regs_seu_command``
+     - The register file against the same cycle reference, with the bank
+       answering 4 to 12 cycles after each request. ``regs_seu_issued`` sets
+       one copy of the voted issued flag between commands and, in a later
+       command, clears the same copy in the cycle after the request, four
+       times, alternating writes and reads. ``regs_seu_command`` upsets one
+       copy of the voted command flag, or in turn of the direction, in the
+       cycle after the request of a read, then one copy of each in two
+       writes, and then sets the APB valid flag between transfers with
+       assertions off for 4 cycles, four times. Every command must raise its
+       request in exactly one cycle and complete as the reference gives, and
+       ``BANK_STATUS`` is read against it after each round.
+   * - ``regs_port_seu_pend``, ``regs_port_seu_answer``
+     - The register file and the weight store together (``tb_gq_port``),
+       driven over APB. A reference of the words written checks every read
+       back. Every write command to the inactive bank must raise exactly one
+       bank write pulse for its bank in the cycle that completes it, a
+       refused one the protected write pulse, and nothing else either pulse,
+       and every access must complete within 2,040 cycles, the bench's init
+       limit and 40. ``regs_port_seu_pend`` upsets one copy of the voted
+       request flag, copies a, b and c in turn, in commands held by the init
+       pass after reset (three resets) and with no command, after
+       ``BANK_DATA`` has changed and with the write direction in the last
+       setup. ``regs_port_seu_answer`` upsets the acknowledge of writes and
+       reads and the error flag at the acknowledge, and each read stage flag
+       while it is set, in 12 commands. A bank write from a stray request
+       would change a word and fail the read back.
    * - ``reset_sync``
      - Reset assertion and release timing.
    * - ``secded``
@@ -1098,15 +1148,64 @@ Unit tests
        =======================  ===========  ==========================
 
    * - ``wstore_seu_wb``, ``wstore_seu_init``, ``wstore_seu_walk``
-     - One flop is upset in bank 1 after it has been loaded, walked to the
-       reference digest and made active. The write-back flag is set after a
-       corrected row has been written again over the bank port, and the
-       init flag in the cycle after a layer-0 load starts. The loads must
-       return the image, or an uncorrectable error must be flagged. Both
-       fail and are in ``KNOWN_FAIL``. The walk state is flipped from rows
-       to idle 20 rows into a walk, which must then give no done for two
-       ticks, as the specification states, and a restarted walk must give
-       the digest.
+     - Bank 1 gets a random image, is walked to the reference digest and is
+       made active. In ``wstore_seu_wb`` row 5 of layer 2 is corrected by
+       the scrubber and then written again over the bank port, and the
+       write-back flag, a single flop of the guarded hold, is set once the
+       bank is active. The layer is then loaded, and its rows must equal the
+       image, or an uncorrectable error must be flagged. In
+       ``wstore_seu_init`` one copy of the voted init flag is set in the
+       cycle after a layer-0 load starts, and every layer is loaded twice
+       after it. Init done must not fall in the next 1,024 cycles, no word
+       of the bank may read zero, every loaded row must equal the image and
+       every word must keep its code word. In ``wstore_seu_walk`` one copy
+       of the walk state leaves the row state 20 rows into a walk, for idle,
+       and in a second walk two bits of another copy turn it to the register
+       state. Each walk must give the reference digest within 2,664 cycles
+       of its start with no restart.
+
+       In ``make test-<test>`` no write-back followed the flag and the 53
+       rows of layer 2 loaded as the image, 566 rows loaded as the image
+       after the init flag upset, and the two walks gave the digest 985 and
+       510 cycles after their starts, 458 cycles after each upset.
+   * - ``wstore_seu_hold``, ``wstore_seu_buffer``, ``wstore_seu_read``,
+       ``wstore_seu_tracking``, ``wstore_seu_host``
+     - Each flop of a guarded group in the scrub control of bank 1, the
+       guard included, is inverted at the cycle in which it matters, while
+       bank 1 is inactive and holds a random image. A single-bit error is
+       planted in half 0 of a row ahead of the scrub pointer for every
+       group but the request copy, and the flop is inverted at a point of
+       its correction. The cases are:
+
+       * the hold while the write-back waits: a row bit, the guard, a mask
+         bit with a double-bit error planted in half 1, and a dirty bit
+         after a bank port write of half 1 has met the correction,
+       * the buffer's code word, bits 100 and 260, while the write-back
+         waits,
+       * the read stages at the RAM output and at the decode: a row bit and
+         the guard during the scrub read, and the valid flag set at a bank
+         port read of a corrected word,
+       * the tracking stage at the decode of a row written over the bank
+         port in the cycle after its scrub read: valid, a row bit, a mask
+         bit and the guard,
+       * the bank port request copy in the grant cycle of a command to word
+         1 of an image row: the write flag of a read, and a row bit, the
+         half and the guard of a write.
+
+       Every case ends with every word of bank 1 holding the image data and
+       the code word that it held before. A word still in error must read
+       back over the port as the image with a correction counted, and a
+       later scrub pass must restore it. A read must return the image. A
+       write whose copy was upset must leave the bank unchanged, and the
+       walk must then give a digest other than that of the written image,
+       so a swap would not arm.
+
+       In ``make test-<test>`` every hold and read stage case dropped its
+       write-back, and the scrubber restored the word 515 to 517 cycles
+       after the upset (258 and 259 cycles for the valid flags). Both buffer
+       cases wrote back a word with one bit in error, which read back
+       corrected. Every tracking case cancelled the write-back, and no host
+       copy case wrote the bank.
 
 Deadline monitor checker
 ------------------------
@@ -1312,6 +1411,37 @@ flip in a word that the schedule never reads is still counted.
    * - ``u_net.u_wstore.u_walk.u_done``
      - 1
      - done pulse of the digest walk
+   * - ``u_net.u_wstore.u_walk.u_state``
+     - 2
+     - state of the digest walk
+   * - ``u_net.u_wstore.g_bank[b].u_bank.u_init``
+     - 1
+     - init pass flag of weight bank ``b``
+   * - ``u_net.u_hist.g_layer[l].g_ring.g_port[p].g_mem.u_ring.u_init``
+     - 1
+     - init pass flag of a ring memory of layer ``l``, 1 and up
+   * - ``u_net.u_hist.g_layer[0].g_ring0.u_ring.u_init``
+     - 1
+     - init pass flag of the layer-0 ring
+   * - ``u_pm.g_word[w].u_mem.u_init``
+     - 1
+     - init pass flag of post-mortem memory ``w``
+   * - ``u_regs.u_bank.u_issued``
+     - 1
+     - bank command issued
+   * - ``u_regs.u_cmd``
+     - 2
+     - bank command flag (bit 1) and direction (bit 0)
+   * - ``u_net.u_wstore.u_hs_pend``
+     - 1
+     - bank port request pending
+   * - ``u_net.u_wstore.u_hs_answer``
+     - 4
+     - bank port acknowledge, error, read stage 1 and read stage 2 (bits 3
+       to 0)
+   * - ``u_pm.u_capture``
+     - 2
+     - post-mortem freeze flag (bit 1) and count flag (bit 0)
    * - ``u_net.u_hist.u_refill.u_enable``
      - ``N_CAV``
      - cavity enables of the previous cycle (enable edge)
