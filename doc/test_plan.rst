@@ -552,6 +552,32 @@ Top-level tests
        ``CRC_RESULT`` for 20,000 cycles after two copies were upset). With a
        swap pending it would only restart the walk, which delays the swap by an
        amount the specification leaves open.
+   * - ``seu_port``
+     - default
+     - The steady record runs with trip levels that trip every cavity at its
+       first armed decision, and the block is armed on bank 1, where the
+       trips are popped and left latched. One copy of a voted bank port flag
+       is then upset in every bank command while bank 0 is loaded
+       over the port (566 words) and 32 of its words are read back. The flags
+       are taken in turn, separately for writes and reads: the issued flag,
+       the command flag, the direction, the request flag and the acknowledge
+       while they are set, the error flag at the acknowledge, and the read
+       stage flags of reads while they are set. A flip waits up to 6 access
+       cycles for that moment and is counted as on time only if it found
+       it. The block must stay armed, a bank-changing swap to bank 0 must
+       not arm, and after the refill a same-bank swap must arm with the
+       digest of the image but not with a wrong one. Then a network trip is
+       captured with ``PM_POST`` 16 and drained under backpressure while one
+       copy of the freeze or count flag is upset every 20 to 300 cycles. The
+       drained records must equal the model's, and the block must still be
+       armed after the unfreeze. Every flag must have been upset at least
+       once at its moment, and each capture flag at least once while set.
+
+       In ``make test-default.seu_port`` every one of 598 port flips met its
+       moment (99, 99, 98, 98, 98 and 98 for the issued, command, direction,
+       request, acknowledge and error flags, 4 for each read stage), the
+       freeze flag took 331 flips (221 while set) and the count flag 306 (59
+       while set), and the 512 drained records differed in no beat.
    * - ``seu_layer0``
      - default
      - Single-bit errors in the layer-0 history ring between evaluations,
