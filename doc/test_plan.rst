@@ -1100,8 +1100,9 @@ Unit tests
        ``BANK_DATA`` has changed and with the write direction in the last
        setup. ``regs_port_seu_answer`` upsets the acknowledge of writes and
        reads and the error flag at the acknowledge, and each read stage flag
-       while it is set, in 12 commands. A bank write from a stray request
-       would change a word and fail the read back.
+       while it is set, in 15 commands. A bank write from a stray request
+       would change a word and fail the read back. ``make test-<test>`` gave
+       16 bank writes with 9 flips and 18 bank writes with 15 flips.
    * - ``reset_sync``
      - Reset assertion and release timing.
    * - ``secded``
