@@ -104,7 +104,7 @@ else \
     > $(2)/run.log 2>&1 || code=$$?; \
   if [ $$code -eq 124 ]; then result="FAIL timeout"; \
   elif [ $$code -ne 0 ]; then result="FAIL exit $$code"; \
-  elif grep -qE '^%(Error|Fatal)' $(2)/run.log; then result="FAIL error in log"; \
+  elif grep -qE '(^|\] )%(Error|Fatal)' $(2)/run.log; then result="FAIL error in log"; \
   elif ! grep -qxE 'PASS $(4)[[:space:]]*' $(2)/run.log; then result="FAIL no PASS line"; \
   else result=PASS; fi; \
 fi; \

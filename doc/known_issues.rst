@@ -422,14 +422,6 @@ Checkers and proofs
 Reference model and testbench
 -----------------------------
 
-- ``pm_seu_frozen``, ``pm_seu_count`` and ``pm_seu_stray`` print their
-  ``PASS`` line and call ``$finish``, but Verilator runs the rest of the
-  initial block in that time step, which reaches the check of the case name
-  and logs ``%Fatal`` with "no upset case". The exit code stays 0, and the
-  Makefile looks for ``%Fatal`` only at the start of a line, where Verilator
-  puts the time stamp, so the three tests pass. Every check of the case runs
-  before the ``PASS`` line, so the verdict stands, but a log that holds a
-  ``%Fatal`` line after its ``PASS`` line is not read as a failure.
 - The reference model gives ``s_axis_tready`` for every beat from the
   specification's stall rule, and a monitor holds the pin against it in every
   cycle of every top-level test. The specification bounds the read of a window

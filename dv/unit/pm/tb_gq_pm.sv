@@ -1318,15 +1318,11 @@ module tb_gq_pm #(
     idle(INIT_CYCLES);
     check_state("after init");
 
-    if (UPSET == "frozen" || UPSET == "count" || UPSET == "stray") begin
-      upset_capture();
-      $display("PASS %s", TEST_NAME);
-      $finish;
-    end
-
-    if (UPSET == "init" || UPSET == "wb_addr") begin
+    if (UPSET == "frozen" || UPSET == "count" || UPSET == "stray" || UPSET == "init" ||
+        UPSET == "wb_addr") begin
       if (UPSET == "init") upset_init();
-      else upset_wb_addr();
+      else if (UPSET == "wb_addr") upset_wb_addr();
+      else upset_capture();
       $display("PASS %s", TEST_NAME);
       $finish;
     end else if (UPSET != "") begin
