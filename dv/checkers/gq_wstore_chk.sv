@@ -194,6 +194,7 @@ module gq_wstore_bank_chk (
     input logic [1:0] wb_mask,
     input logic [1:0] wb_dirty,
     input logic       wb_par,
+    input logic       hs_req,
     input logic       sc_gnt,
     input logic [1:0] ram_en,
     input logic       ram_we,
@@ -233,6 +234,17 @@ module gq_wstore_bank_chk (
   a_mask_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !wb_pend |-> wb_mask == 2'b00);
 
+  // A sound write-back with a half left to write takes the first cycle that
+  // no load, host command or init pass claims.
+  a_writeback_takes_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_pend && wb_group_ok &&
+                   |(wb_mask & ~wb_dirty) && !init_busy && !ld_req && !hs_req |->
+                   ram_we && ram_addr == wb_row && ram_en == (wb_mask & ~wb_dirty));
+
+  a_writeback_held_until_written :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_pend && wb_group_ok &&
+                   |(wb_mask & ~wb_dirty) && !sc_gnt |=> wb_pend);
+
   c_walk_read :
   cover property (@(posedge clk) disable iff (!rst_n) wk_gnt);
 
@@ -260,6 +272,7 @@ bind gq_wstore_bank gq_wstore_bank_chk u_wstore_bank_chk (
     .wb_mask  (ws_sc_wb_mask_q),
     .wb_dirty (ws_sc_wb_dirty_q),
     .wb_par   (ws_sc_wb_par_q),
+    .hs_req   (hs_req),
     .sc_gnt   (ws_sc_gnt),
     .ram_en   (ws_en),
     .ram_we   (ws_we),
