@@ -22,9 +22,9 @@ Sign-off
   the block library of the network (``gq_net``) after 35 minutes at 6 GB. The
   random initial state of the block libraries was probed on an older netlist
   (commit 3bc9706).
-- Whole-block synthesis takes 37 to 49 minutes per build (see Synthesis in
-  the README). Most of it is ABC, which runs once for every kept module
-  instance.
+- Whole-block synthesis takes 1 h 12 min to 1 h 46 min per build on shared
+  cores (see Synthesis in the README). Most of it is ABC, which runs once for
+  every kept module instance.
 - Hold at BC after routing is met in every laid-out unit but is below 5 ps
   in several (+0.7 ps in ``gq_wregs_lane``, +0.8 ps in ``gq_seq``). The hold
   repair aims 20 ps past zero on estimated parasitics, and the routed

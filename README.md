@@ -181,9 +181,8 @@ older RTL is merged until `make clean` or a new `make test` removes it.
 
 Every figure names the make target that measured it, and the targets are the
 requirements' figures. The figures of the CI targets come from a `.ci/run` of
-commit 1dfccd3 on eight cores, and the RTL and tests have not changed since.
-Every check of that run passed, with the six tests of single upsets in the
-memories' control failing as listed in `KNOWN_FAIL`.
+commit 5e6c98d on eight cores, and the RTL and tests have not changed since.
+Every check of that run passed, and `KNOWN_FAIL` is empty.
 
 ### Targets
 
@@ -200,13 +199,14 @@ memories' control failing as listed in `KNOWN_FAIL`.
 | double-bit error in the deepest ring | flagged and disarmed within one tick (1,332 cycles) | flag 54 cycles after planting a word read as x[t-2d], 96 for x[t-d], 460 for a word only the scrubber reaches. No network trip afterwards, and the refill restarts and the block re-arms only after the full refill | `make test-default.dbe_deep_history` |
 | double-bit error past the image of a weight bank that the host loads under a pending swap to it, one `BANK_CMD` write every 40 to 60 cycles | flagged and disarmed within one tick (1,332 cycles) | `irq` 372 cycles after planting in the default build and 240 in the small, with the load still running. The armed flag equals the model's in every cycle, and the swap takes effect after the load without arming | `make test-default.dbe_bank_loading`, `make test-small.dbe_bank_loading` |
 | double-bit error past the image of a weight bank whose walk restarts every 40 to 60 cycles, or which a same-bank swap walks while two or three evaluations load it at any `SKEW_LIMIT` | flagged within one tick (1,332 cycles) | error planted just after the scrubber read its row, on the RTL of commit 6b9ffb5. Restarting walk: 524 cycles on the inactive bank under host writes and 796 on the active bank under loads at the default sizes, 524 and 902 at the large sizes (8, 32, 8). Swap walk with the evaluations of `SKEW_LIMIT` 192 to 1,332, the scrub read of the row placed in the last free cycle before each load: worst 1,008 at the default sizes, 1,026 at the large sizes and 973 at the sizes of `c5_32_5`. Default build at the pins, `SKEW_LIMIT` 400, 600 and 700 with a cavity that stops, 23 plantings: `irq` 798 to 1,010 cycles after planting, and 1,160 to 1,337 with 12 late on a copy with the `gq_wstore_bank.v` of commit b09c55d | `make test-wstore`, `make test-wstore_large`, `make test-wstore_skew`, `make test-wstore_large_skew`, `make test-wstore_c5_32_5_skew`, `make test-default.dbe_skew_walk` |
-| one upset copy of any voted register | no score, permit or record changes | default: 948 register upsets drawn from every voted register (94 in the sequencer and history feed, 63 of them on the buffer release, 35 in the ingest, and 37, 37, 37 and 39 on the walk's bank and done, the previous bank and the walk start), 521 decision-copy and 367 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,397 register (148 in the ingest), 1,967 decision-copy and 1,409 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
+| one upset copy of any voted register | no score, permit or record changes | default: 948 register upsets drawn from every voted register, the memory init flags, walk state, bank port handshake and capture flags included (88 in the sequencer and history feed, 62 of them on the buffer release, 44 in the ingest, and 36, 39, 39 and 38 on the walk's bank and done, the previous bank and the walk start), 521 decision-copy and 367 permit-copy upsets, none changing a pin, score or record. The two-copy controls restart every refill count, drop the permit, clear the armed state, add one evaluation (the ingest's trigger pulse) and raise one deadline miss. Large: 3,397 register (175 in the ingest), 1,967 decision-copy and 1,409 permit-copy upsets with no change, and the same controls | `make test-default.seu_voted`, `make test-large.seu_voted` |
+| one upset of a flop that controls a SECDED memory write, a walk or a bank port command | no score, permit or record changes, no memory word changes but as an error its check bits correct or flag, every walk and command finishes | default, armed under the quench record: 2,503 upsets of one copy of the active weight bank's init flag (1,172 of them within 16 cycles of a layer-0 load start), 656 scores in 82 evaluations equal to the model, model scores -50 to 52. Then a single-bit error in head row 282 of the inactive bank corrected by the scrubber, the word rewritten over the bank port, a swap that arms on it and 4 flips of its write-back flag: 1,632 scores in 204 evaluations equal to the model and the row unchanged. The armed flag equals the model's in 398,064 cycles. A copy of the RTL before the mend, with the hooks aimed at its single flops and assertions off, fails with 2,515 of 4,096 scores different. Bank port and capture flags: 598 single-copy upsets of the handshake flags during `BANK_CMD` commands and 637 of the freeze and count flags, 2,800 scores and 512 drained records equal to the model. Unit level: every guarded group, buffer bit and voted flag of the weight banks, history rings and post-mortem memories upset at the cycle that matters, every word of the memory equal to the test's own shadow | `make test-default.seu_mem_ctl`, `make test-default.seu_port`, the `wstore_seu_*`, `hist_seu_*`, `pm_seu_*`, `regs_seu_*` and `regs_port_seu_*` unit tests |
 | a window buffer that is never released (two upset copies of the release) | the stall ends at the stall bound, every enabled cavity faults stale, the block disarms, no evaluation reads a recovered buffer, the stream resumes and the block re-arms after the refill | three stalls, each ended in its 4,096th stall cycle as the model gives: an open window dropped with no trigger, a lone closing beat 0 with `s_axis_tready` 1 throughout, and a skew trigger 20 cycles before the bound whose evaluation used zero features. `FAULT_STALE` rose by 7 in the first two stalls and by 13 in the third, `DISARM_CAUSE.STREAM` was set, scores equal to the model, refused to arm before the refill and armed after it. With the bound in the middle of a read, the cavities read up to the bound cycle kept their features and the others took zeros, as the model gives, in three stalls. Small: the first two stalls, in which the one cavity's own closing sample, numbered two windows ahead, stalls the stream. Each ended in its 4,096th stall cycle with `FAULT_STALE` up by 1 and the same checks | `make test-default.stall_stuck`, `make test-default.stall_partial`, `make test-small.stall_stuck` |
 | no path from a stream input to `s_axis_tready` | no combinational path at the block edge | OpenSTA on `gq_ingest` synthesized alone finds no path from the 66 `s_axis_*` inputs to `s_axis_tready`, and the fan-in of the pin is the port copy of the reset synchronizer and the three copies of the input slice's full flag | `make synth SYN_UNIT=gq_ingest` with `report_checks -from` and `-through` on its netlist |
 | proofs | pass, every cover point reached | `arm` and `vote` by induction (depth 20), `seq` by induction (depth 24) with single-copy upsets of the deadline timers in any cycle masked by the vote, a free recovery pulse whose flush marks and running mask are proved, a late or lost decision and a trigger that meets the full queue each raising exactly one miss, and an evaluation whose decisions all come in time raising none. 45 of 45 cover points reached (arm 12, vote 9, seq 13 and 11) | `make formal` |
-| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 97 runs (the unit tests and the default build, without the known failures) | `make coverage` |
-| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). 30 killed and `m11` proved equivalent with eqy, none waived. 12 rows were applied at the new line of their statement | `make mutants` |
-| CI command, eight cores | half an hour | 3,326 s, on cores shared with three whole-block syntheses and a layout, so over the target. `make test coverage` took 2,426 s, the lint, elab, formal and model group 3,326 s (the `seq` proof and its cover tasks are the longest) and `make mutants` 2,915 s. The run of commit 0bd0d2a, with eight idle cores, eight fewer unit tests and one fewer top-level test, took 1,119 s | `.ci/run` |
+| line and branch coverage of `rtl/` | 90 % each, every cover point hit | lines 99.8 %, branches 99.8 %, 40 of 40 cover points, from 123 runs (the unit tests and the default build) | `make coverage` |
+| mutants (deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | the table holds 31 rows, 14 control and 17 data (see `dv/mutants/README.rst`). 30 killed and `m11` proved equivalent with eqy, none waived. `m09` left the table because its line is gone and `m59` was drawn for it | `make mutants` |
+| CI command, eight cores | half an hour | 3,644 s, on cores shared with two layouts and a whole-block synthesis, so over the target. `make test coverage` took 2,541 s, the lint, elab, formal and model group 3,644 s (the `seq` proof and its cover tasks are the longest) and `make mutants` 3,223 s. The run of commit 0bd0d2a, with eight idle cores and fewer tests, took 1,119 s | `.ci/run` |
 
 The cases for which the specification fixes an outcome are listed with their
 measured figures under Specified cases in
@@ -222,21 +222,22 @@ data 150 ps past the clock edge, and an input is taken to change no earlier
 than that, so the hold budget closes at the edge between two units.
 
 The default, small and large builds were synthesized whole at 3.0 ns with the
-current SDC on the RTL of commit 6b9ffb5, and `make synth` timed each netlist
-at both corners. The three syntheses ran at once with two cores each, on eight
-cores shared with a layout and a test run, so their times are longer than on a
-quiet machine. The peak memory is that of the whole target, whose timing step
-needs more than synthesis itself (Yosys peaked at 2.2 GB in the default build,
-1.4 GB in the small and 2.2 GB in the large). The hold figures are taken with
-an ideal clock. Their worst paths end at the output ports, where the
-clock-to-output delay of a flop cannot meet the hold budget until layout adds
-hold buffers, so they are no check.
+current SDC on the RTL of commit 0e54d8d, which is the current RTL, and `make
+synth` timed each netlist at both corners. Each ran with two cores, on eight
+cores shared with the other syntheses, up to five layouts and the gate-level
+checks, so their times are longer than on a quiet machine. The peak memory is
+that of the whole target, whose timing step needs more than synthesis itself
+(Yosys peaked at 2.3 GB in the default build, 1.3 GB in the small and 2.3 GB
+in the large). The hold figures are taken with an ideal clock. Their worst
+paths end at the output ports, where the clock-to-output delay of a flop
+cannot meet the hold budget until layout adds hold buffers, so they are no
+check.
 
 | build | RTL | cells | area (um2, with macros) | flops | fakeram macros | setup WC / BC (ps) | hold WC / BC (ps) | failing setup endpoints | synthesis time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| default | 6b9ffb5 | 948,306 | 187,725 | 117,359 | 106 | +1,195 / +1,836 | -70 / -112 | none at WC or BC | 2 h 48 min, 5.5 GB | `make synth` |
-| small | 6b9ffb5 | 545,128 | 120,488 | 53,717 | 70 | +1,360 / +1,952 | -70 / -112 | none | 1 h 59 min, 3.2 GB | `make synth SYN_BUILD=small` |
-| large | 6b9ffb5 | 972,207 | 232,860 | 119,242 | 166 | +1,187 / +1,852 | -70 / -112 | none | 2 h 51 min, 5.6 GB | `make synth SYN_BUILD=large` |
+| default | 0e54d8d | 952,331 | 188,283 | 117,485 | 106 | +1,213 / +1,829 | -70 / -112 | none at WC or BC | 1 h 34 min, 2.8 GB | `make synth` |
+| small | 0e54d8d | 551,228 | 121,274 | 53,832 | 70 | +1,360 / +1,937 | -70 / -112 | none | 1 h 12 min, 1.7 GB | `make synth SYN_BUILD=small` |
+| large | 0e54d8d | 977,782 | 233,446 | 119,383 | 166 | +1,170 / +1,916 | -70 / -112 | none | 1 h 46 min, 2.8 GB | `make synth SYN_BUILD=large` |
 
 The copy check of `make synth` finds three flops for every voted bit, and the
 voted copies of each netlist are counted in [doc/signoff.rst](doc/signoff.rst).
@@ -246,59 +247,63 @@ voted copies of each netlist are counted in [doc/signoff.rst](doc/signoff.rst).
 Every build is far past 40,000 cells, so `make pnr-all` lays out the units of
 the default build one at a time, and a unit past 40,000 cells as its
 sub-units. Hold is repaired after clock tree synthesis with a 20 ps margin
-(`syn/cts_hold.tcl`). All 30 units of `PNR_UNITS` are laid out with every net
-routed, no router DRC violation and no negative setup or hold slack at WC or
-BC at 3.0 ns, timed with the current SDC by `make pnr-sta`, or by `make pnr`
-for `gq_wstore_bank`, which was laid out with that SDC on commit 6b9ffb5. The
-glue outside the laid-out units is in no layout. The figures, commands and RTL
-of every unit are in [doc/signoff.rst](doc/signoff.rst).
+(`syn/cts_hold.tcl`). The seven units of `PNR_UNITS` whose RTL the
+single-upset mend changed (`gq_hist_ring`, `gq_hist_ring0`, `gq_pm_mem`,
+`gq_wstore_bank`, `gq_crc_walk`, `gq_regs_bank` and `gq_dma`) were laid out
+again on it with the current SDC by `make pnr`, each with every net routed,
+no router DRC violation and no negative setup or hold slack at WC or BC at
+3.0 ns. HIST_SMALL_SENTENCE The other 22 units are unchanged since their
+layouts, which meet the same checks timed with the current SDC by `make
+pnr-sta`. The glue outside the laid-out units is in no layout. No ECO
+scripts or patches exist in the tree. The figures, commands and RTL of every
+unit are in [doc/signoff.rst](doc/signoff.rst).
 
 ### Gate-level checks
 
-The netlists of commit 6b9ffb5 pass the gate-level checks: the small one
-`make gl-reset` and `make gl-smoke`, whose last step is the armed end-to-end
-test of `make gl-e2e`, and the default one `make gl-reset GL_BUILD=default`. The smoke and armed end-to-end tests run against
-the reference model with the ready monitor on. Single-copy upsets of voted
-flops in the netlist leave every output pin as it was, and the two-copy
-controls change the pins and fail the test. The figures are in
+The netlists of commit 0e54d8d, whose RTL is the current one, pass the
+gate-level checks: the small one `make gl-reset` and `make gl-smoke`, whose
+last step is the armed end-to-end test of `make gl-e2e`, and the default one
+`make gl-reset GL_BUILD=default`. The smoke and armed end-to-end tests run
+against the reference model with the ready monitor on (24 of 24 and 105 of
+105 scores equal to the model). Single-copy upsets of voted flops in the
+netlist leave every output pin as it was, and the two-copy controls change
+the pins and fail the test. The figures are in
 [doc/signoff.rst](doc/signoff.rst).
 
 ### Release state
 
-Release 1.0 is not claimed for this RTL, because one upset of a single flop
-can change the contents of a SECDED memory with valid check bits and no
-error. The init pass flag of each memory and the write-back flag of each
-scrubber are single. A flip of the init flag of the active weight bank
-writes zero into every row, so the network cannot trip while the block stays
-armed, and a flip of a write-back flag writes the last corrected word back
-over a word written since. The unit tests `wstore_seu_init`, `wstore_seu_wb`,
-`hist_seu_init`, `hist_seu_init0`, `hist_seu_wb` and `pm_seu_init` fail for
-this and are in `KNOWN_FAIL` (design review rows 70 and 72). A mend changes
-`gq_wstore_bank`, `gq_hist_ring`, `gq_hist_ring0`, `gq_scrub` and `gq_pm_mem`,
-which then need their layouts.
+Release 1.0 is not claimed for this RTL, because single flops of the
+post-mortem drain and of the APB request can still cause a hang or a lost or
+wrong result, as listed in [doc/known_issues.rst](doc/known_issues.rst). A
+flip inside a running drain can leave it busy until reset, with the buffer
+frozen and every later trip counted as a missed capture. A flip of the drain's
+read queue count between drains makes every later drain read wrong records
+until reset. A flip of the APB request's valid flag in a setup cycle repeats
+the previous access and drops the host's own. Scores, permits and arming are
+not affected by any of them.
 
-A weight bank now flags a double-bit error within the tick at 2 MS/s for
-every `SKEW_LIMIT`, with or without a walk of the bank, because the walk
-reads only in the scrub reads of the bank and a scrub pass waits only for the
-loads and bank port commands of its time. The unit tests measure at most
-1,026 cycles, and the cycle model of design review row 66 puts the worst
-case of every build at 1,138 cycles, in `c7_32_7`.
+One upset of a single flop can no longer rewrite a SECDED memory with valid
+check bits or stop a walk or a bank port command. The init flag of every
+memory, the walk's state, the bank port handshake and the post-mortem freeze
+and count flags are voted. Each scrubber keeps its write-back as code words,
+and every group of its control flops that can lead to a write, and the bank
+port request copy of each weight bank, carries a parity guard, so that one
+upset drops a write at most. The unit tests `wstore_seu_*`, `hist_seu_*`,
+`pm_seu_*`, `regs_seu_*` and `regs_port_seu_*` upset each of these flops at
+the moment that matters, and the top-level tests `default.seu_mem_ctl` and
+`default.seu_port` do it under the stream with the block armed, every score,
+permit and record equal to the model. On the RTL before the mend the init,
+write-back, walk and port cases fail.
 
-The rest of the release is in place. The DMA status never reads a drain as
-neither running nor finished, and the SDC gives every output driven by a
-flop a hold check that can fail, with a hold budget that closes at the edge
-between two units. The three builds synthesize whole at 3.0 ns with no
-failing setup endpoint, every unit of `PNR_UNITS` is laid out clean, and the
-netlists pass the gate-level checks. Two more weaknesses miss a requirement
-in a corner, both with a stream faster than the specified 2 MS/s. A stream
-that keeps four or more evaluations back to back, as a controller may when it
-sends windows held back while `SKEW_LIMIT` is raised above its pause, can put
-their loads into one scrub pass of the active weight bank, so a double-bit
-error past the image can be flagged after the tick (1,433 cycles in `c5_32_5`
-and 1,398 in `c4_32_4`, by the cycle model and probe runs of design review
-row 67). In the large build a
-trigger in the first 1,100 cycles after reset can decide more than 800
-cycles after its tick while the block cannot yet be armed.
+A weight bank flags a double-bit error within the tick at 2 MS/s for every
+`SKEW_LIMIT`. A stream faster than that can keep four or more evaluations
+back to back, as a controller may when it sends windows held back while
+`SKEW_LIMIT` is raised above its pause, and can then put their loads into
+one scrub pass of the active bank. A double-bit error past the image can
+then be flagged after the tick (1,433 cycles in `c5_32_5` and 1,398 in
+`c4_32_4`, by the cycle model and probe runs of design review row 67). In
+the large build a trigger in the first 1,100 cycles after reset can decide
+more than 800 cycles after its tick while the block cannot yet be armed.
 
 ## Known issues
 
