@@ -72,25 +72,27 @@ The glue outside the laid-out units is in no layout. It consists of
 ``gq_regs`` and ``gq_wregs`` outside their sub-units, the slice counter of
 ``gq_mac_array`` and the wiring of ``gq_top``.
 
-The table below holds the 30 units of ``PNR_UNITS``, each with every net
-routed, no router DRC violation and no negative slack at WC or BC. Each unit
-was laid out by ``make pnr`` on the RTL of the commit in its layout RTL
-column. ``gq_wstore_bank`` was laid out with the current SDC, and its figures
-are those of the timing step of ``make pnr`` itself. The other 29 layouts
-were made with the SDC of commit 2439234, and every figure of their rows was
-measured on the layout by ``make pnr-sta`` with the SDC of commit 35a6576,
-which is the current one. The launching clock of the older SDC carried its
-22 ps of latency for hold as well, so their hold repair aimed at inputs that
-change 172 ps after the edge. Timed with the current SDC, the hold slack of
-an input path is 22 ps lower and every other figure is unchanged.
+The table below holds the 30 units of ``PNR_UNITS``. Each unit was laid out
+by ``make pnr`` on the RTL of the commit in its layout RTL column. The units
+laid out on the RTL of the single-upset mend (commits 324e492 and 0e54d8d)
+were laid out with the current SDC, and their figures are those of the timing
+step of ``make pnr`` itself. The other layouts were made with the SDC of
+commit 2439234, and every figure of their rows was measured on the layout by
+``make pnr-sta`` with the SDC of commit 35a6576, which is the current one.
+The launching clock of the older SDC carried its 22 ps of latency for hold as
+well, so their hold repair aimed at inputs that change 172 ps after the edge.
+Timed with the current SDC, the hold slack of an input path is 22 ps lower
+and every other figure is unchanged.
 
-The current RTL is that of commit 6b9ffb5. Between the layout commits and it
-only ``gq_dma``, ``gq_wstore`` and ``gq_wstore_bank`` changed, and since
-commit f89e734 only ``gq_wstore_bank``. ``gq_wstore`` is glue outside the
-layouts, and ``gq_dma`` and ``gq_wstore_bank`` were laid out on their current
-RTL, so every module of the table is laid out as it stands. The flow scripts
-are the current ones, and no row needed their fallback placement in
-``syn/cts_hold.tcl``.
+The current RTL is that of commit 34de1c9. The mend changed
+``gq_hist_ring``, ``gq_hist_ring0``, ``gq_pm_mem``, ``gq_scrub``,
+``gq_wstore_bank``, ``gq_crc_walk``, ``gq_regs_bank`` and ``gq_dma``, and the
+glue of ``gq_wstore``, ``gq_regs`` and ``gq_pm``. ``gq_hist_ring``,
+``gq_hist_ring0`` and ``gq_pm_mem`` (commit 324e492) and ``gq_regs_bank``
+(commit 0e54d8d) are laid out clean on their current RTL. The layouts of
+``gq_wstore_bank`` and ``gq_crc_walk`` on commit 5955109, of ``gq_dma`` on
+0e54d8d and of ``gq_hist`` at the small build on 324e492 have not finished,
+so their rows still hold the layouts of the RTL before the mend.
 
 .. list-table::
    :header-rows: 1
@@ -208,15 +210,15 @@ are the current ones, and no row needed their fallback placement in
      - ``make pnr PNR_UNIT=gq_crc_walk``, ``make pnr-sta PNR_UNIT=gq_crc_walk``
    * - ``gq_regs_bank``
      - default
-     - 54
+     - 82
      - 0
-     - 4.8
+     - 7.4
      - 0
      - 0
-     - +1,637 / +1,713
-     - +0.0 / +0.0
-     - 2439234
-     - ``make pnr PNR_UNIT=gq_regs_bank``, ``make pnr-sta PNR_UNIT=gq_regs_bank``
+     - +1,637 / +1,711
+     - +39.8 / +20.4
+     - 0e54d8d
+     - ``make pnr PNR_UNIT=gq_regs_bank SYN_CORES=1``
    * - ``gq_dma``
      - default
      - 11,232
@@ -285,26 +287,26 @@ are the current ones, and no row needed their fallback placement in
      - ``make pnr PNR_UNIT=gq_mac_row``, ``make pnr-sta PNR_UNIT=gq_mac_row``
    * - ``gq_hist_ring`` (layer 5, 512 words per port)
      - default
-     - 9,155
+     - 7,598
      - 10
-     - 8,089.3
+     - 7,965.1
      - 0
      - 0
-     - +1,263 / +1,837
-     - +31.9 / +12.1
-     - f89e734
-     - ``make pnr PNR_UNIT=gq_hist_ring``, ``make pnr-sta PNR_UNIT=gq_hist_ring``
+     - +1,342 / +1,915
+     - +28.3 / +20.1
+     - 324e492
+     - ``make pnr PNR_UNIT=gq_hist_ring``
    * - ``gq_pm_mem``
      - default
-     - 8,966
+     - 7,385
      - 10
-     - 8,057.3
+     - 7,965.9
      - 0
      - 0
-     - +1,330 / +1,895
-     - +9.3 / +6.5
-     - 317e3dc
-     - ``make pnr PNR_UNIT=gq_pm_mem``, ``make pnr-sta PNR_UNIT=gq_pm_mem``
+     - +1,275 / +1,913
+     - +23.7 / +16.3
+     - 324e492
+     - ``make pnr PNR_UNIT=gq_pm_mem``
    * - ``gq_wstore_bank``
      - default
      - 16,861
@@ -318,15 +320,15 @@ are the current ones, and no row needed their fallback placement in
      - ``make pnr PNR_UNIT=gq_wstore_bank SYN_CORES=4``
    * - ``gq_hist_ring0``
      - default
-     - 7,946
+     - 8,013
      - 0
-     - 1,239.6
+     - 1,252.8
      - 0
      - 0
-     - +1,302 / +1,882
-     - +22.5 / +2.8
-     - f89e734
-     - ``make pnr PNR_UNIT=gq_hist_ring0``, ``make pnr-sta PNR_UNIT=gq_hist_ring0``
+     - +1,231 / +1,858
+     - +53.9 / +13.2
+     - 324e492
+     - ``make pnr PNR_UNIT=gq_hist_ring0``
    * - ``gq_seq``
      - default
      - 5,317
