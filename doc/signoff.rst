@@ -74,7 +74,8 @@ The glue outside the laid-out units is in no layout. It consists of
 
 The table below holds the 30 units of ``PNR_UNITS``. Each unit was laid out
 by ``make pnr`` on the RTL of the commit in its layout RTL column. The units
-laid out on the RTL of the single-upset mend (commits 324e492 and 0e54d8d)
+laid out on the RTL of the single-upset mend (commits 324e492, 5955109
+and 0e54d8d)
 were laid out with the current SDC, and their figures are those of the timing
 step of ``make pnr`` itself. The other layouts were made with the SDC of
 commit 2439234, and every figure of their rows was measured on the layout by
@@ -88,11 +89,12 @@ The current RTL is that of commit 34de1c9. The mend changed
 ``gq_hist_ring``, ``gq_hist_ring0``, ``gq_pm_mem``, ``gq_scrub``,
 ``gq_wstore_bank``, ``gq_crc_walk``, ``gq_regs_bank`` and ``gq_dma``, and the
 glue of ``gq_wstore``, ``gq_regs`` and ``gq_pm``. ``gq_hist_ring``,
-``gq_hist_ring0`` and ``gq_pm_mem`` (commit 324e492) and ``gq_regs_bank``
-(commit 0e54d8d) are laid out clean on their current RTL. The layouts of
-``gq_wstore_bank`` and ``gq_crc_walk`` on commit 5955109, of ``gq_dma`` on
-0e54d8d and of ``gq_hist`` at the small build on 324e492 have not finished,
-so their rows still hold the layouts of the RTL before the mend.
+``gq_hist_ring0`` and ``gq_pm_mem`` (commit 324e492), ``gq_crc_walk``
+(commit 5955109) and ``gq_regs_bank`` (commit 0e54d8d) are laid out clean on
+their current RTL. The layouts of ``gq_wstore_bank`` on commit 5955109, of
+``gq_dma`` on 0e54d8d and of ``gq_hist`` at the small build on 324e492 have
+not finished, so their rows still hold the layouts of the RTL before the
+mend.
 
 .. list-table::
    :header-rows: 1
@@ -199,15 +201,15 @@ so their rows still hold the layouts of the RTL before the mend.
      - ``make pnr PNR_UNIT=gq_refill``, ``make pnr-sta PNR_UNIT=gq_refill``
    * - ``gq_crc_walk``
      - default
-     - 7,216
+     - 7,565
      - 0
-     - 1,115.7
+     - 1,141.0
      - 0
      - 0
-     - +2,011 / +2,209
-     - +7.5 / +5.0
-     - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_crc_walk``, ``make pnr-sta PNR_UNIT=gq_crc_walk``
+     - +1,949 / +2,187
+     - +29.2 / +2.5
+     - 5955109
+     - ``make pnr PNR_UNIT=gq_crc_walk``
    * - ``gq_regs_bank``
      - default
      - 82
