@@ -10,8 +10,8 @@ Voted copies in the netlist
 ---------------------------
 
 The copy check of ``syn/sta.tcl`` (in ``make synth``) counts the voted copies
-of each netlist. The default netlist of commit 6b9ffb5 has 256
-``gq_tmr_reg`` instances (6,570 bits), and 96 decision and 12 permit bits,
+of each netlist. The default netlist of commit 0e54d8d has 273
+``gq_tmr_reg`` instances (6,593 bits), and 96 decision and 12 permit bits,
 each in three copies. Each of its 27 permit pins is driven from its own
 copy. The voted state of the ingest takes 560 bits: 53 for each cavity, 52
 for the open window, 31 for the window buffers, 18 for the trigger tags, 14
@@ -19,8 +19,21 @@ for the input slice, 11 for the trigger outputs, 6 for the framing state and
 4 for the sample strobe. Among the rest are the deadline timers (78 bits),
 the two trigger queue entries (35 bits each), the sequencer's and the output
 schedule's voted state (30 and 22 bits) and the history unit's window events
-and feed (21 and 23 bits). The large netlist has 256 instances (6,588 bits)
-and the small netlist 81 (1,547 bits).
+and feed (21 and 23 bits).
+
+The single-upset mend added 17 instances (23 bits) to the default netlist:
+
+- the init flags of the six history rings, the two weight banks and the three
+  post-mortem memories (one bit each)
+- the walk state (2 bits)
+- the pending flag and the answer of the bank port (1 and 4 bits)
+- the capture flags of the post-mortem (2 bits)
+- the command and the issued flag of the bank register (2 and 1 bits)
+
+The small netlist of commit 0e54d8d has 96 instances (1,568 bits), 15 more
+(21 bits) than before the mend, because it has four history rings. The large
+netlist of the mended RTL had not been synthesized when these counts were
+taken. The large netlist of commit 6b9ffb5 had 256 instances (6,588 bits).
 
 Layout
 ------
