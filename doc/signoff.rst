@@ -481,13 +481,13 @@ above relies on it.
 Gate-level checks
 -----------------
 
-The gate-level checks ran on the netlists of commit 6b9ffb5, the current
-RTL, with the testbench of that commit. All of them ran on the small build,
-and the reset check also on the default build. The gate-level targets take
-the existing netlist as it is, so the build is synthesized again
-(``make synth SYN_BUILD=small``) after an RTL change. The checkers bind to
-RTL modules and are left out of the netlist build, while the scoreboard and
-the ready monitor run.
+The gate-level checks ran on the netlists of commit 0e54d8d, whose RTL is
+that of the current commit 34de1c9, with the testbench of commit 0e54d8d.
+All of them ran on the small build, and the reset check also on the default
+build. The gate-level targets take the existing netlist as it is, so the
+build is synthesized again (``make synth SYN_BUILD=small``) after an RTL
+change. The checkers bind to RTL modules and are left out of the netlist
+build, while the scoreboard and the ready monitor run.
 
 .. list-table::
    :header-rows: 1
@@ -499,23 +499,23 @@ the ready monitor run.
      - make target
    * - netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 545,128 cells. 12 min, 5.8 GB
+     - pass, 3,000 cycles after reset, 551,228 cells. 10 min, 5.6 GB
      - ``make gl-reset``
    * - the default netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 948,306 cells. 26 min, 10.1 GB
+     - not finished when this table was written
      - ``make gl-reset GL_BUILD=default``
    * - netlist running the smoke test against the reference model
      - pass
      - 37,544 cycles, 24 of 24 scores equal to the model, ``s_axis_tready``
-       equal to the model in every cycle, 0 errors
+       equal to the model in all 37,537 checked cycles, 0 errors
      - ``make gl-smoke``
    * - single-copy upsets of voted flops in the netlist
      - no output pin changes
-     - 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1).
-       Smoke passes and the trace of every output pin (10,556 changes) equals
-       the clean run. The two-copy control (25 upsets) changes the trace and
-       fails the smoke test with 12 errors
+     - 19 upsets (7 of armed flag copy b, 6 of trip latch copy 1, 6 of
+       permit phase copy 1). Smoke passes and the trace of every output pin
+       (10,556 changes) equals the clean run. The two-copy control (25
+       upsets) changes the trace and fails the smoke test with 12 errors
      - ``make gl-smoke``
    * - netlist running the armed end-to-end test against the reference model
      - pass, and a single-copy upset of the armed flag leaves every pin as it
@@ -535,8 +535,11 @@ the ready monitor run.
        seed and change with it for ``+2``. Only seed 1 is run
      - probe outside the suite, on the netlist of commit 3bc9706
 
-The two reset checks ran at once, and ``make gl-smoke`` with ``gl-e2e`` ran
-after them. It took 33 min and 1.7 GB with two block libraries built at once
-(``GL_BLOCK_LANES=2``), and most of that time is the build of the block
-libraries. The times and peak memory are those of the whole target
-(``/usr/bin/time``), with no layout or synthesis running beside it.
+The checks ran one at a time, ``make gl-reset`` first, then ``make gl-smoke``
+and then the reset check of the default netlist, beside the layouts
+of ``gq_wstore_bank``, ``gq_dma`` and ``gq_hist`` and the syntheses of the
+default and large builds, on eight shared cores with the machine swapping.
+``make gl-smoke`` with ``gl-e2e`` took 40 min and 1.7 GB with two block
+libraries built at once (``GL_BLOCK_LANES=2``), and most of that time is the
+build of the 36 block libraries. The times and peak memory are those of the
+whole target (``/usr/bin/time``, maximum resident set).
