@@ -30,10 +30,10 @@ The single-upset mend added 17 instances (23 bits) to the default netlist:
 - the capture flags of the post-mortem (2 bits)
 - the command and the issued flag of the bank register (2 and 1 bits)
 
-The small netlist of commit 0e54d8d has 96 instances (1,568 bits), 15 more
-(21 bits) than before the mend, because it has four history rings. The large
-netlist of the mended RTL had not been synthesized when these counts were
-taken. The large netlist of commit 6b9ffb5 had 256 instances (6,588 bits).
+The large netlist of commit 0e54d8d has 276 instances (6,614 bits), 20 more
+(26 bits) than before the mend, because it has nine history rings. The small
+netlist has 96 instances (1,568 bits), 15 more (21 bits), because it has
+four.
 
 Layout
 ------
