@@ -499,11 +499,11 @@ build, while the scoreboard and the ready monitor run.
      - make target
    * - netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 551,228 cells. 10 min, 5.6 GB
+     - pass, 3,000 cycles after reset, 551,228 cells. 10 min, 5.9 GB
      - ``make gl-reset``
    * - the default netlist from unknown state in Icarus
      - every control output known after reset
-     - not finished when this table was written
+     - pass, 3,000 cycles after reset, 952,331 cells. 26 min, 10.1 GB
      - ``make gl-reset GL_BUILD=default``
    * - netlist running the smoke test against the reference model
      - pass
