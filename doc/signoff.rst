@@ -102,12 +102,11 @@ The current RTL is that of commit 34de1c9. The mend changed
 ``gq_hist_ring``, ``gq_hist_ring0``, ``gq_pm_mem``, ``gq_scrub``,
 ``gq_wstore_bank``, ``gq_crc_walk``, ``gq_regs_bank`` and ``gq_dma``, and the
 glue of ``gq_wstore``, ``gq_regs`` and ``gq_pm``. ``gq_hist_ring``,
-``gq_hist_ring0`` and ``gq_pm_mem`` (commit 324e492), ``gq_crc_walk``
-(commit 5955109) and ``gq_regs_bank`` (commit 0e54d8d) are laid out clean on
-their current RTL. The layouts of ``gq_wstore_bank`` on commit 5955109, of
-``gq_dma`` on 0e54d8d and of ``gq_hist`` at the small build on 324e492 have
-not finished, so their rows still hold the layouts of the RTL before the
-mend.
+``gq_hist_ring0`` and ``gq_pm_mem`` (commit 324e492), ``gq_wstore_bank``
+and ``gq_crc_walk`` (commit 5955109) and ``gq_regs_bank`` (commit 0e54d8d)
+are laid out clean on their current RTL. The layouts of ``gq_dma`` on
+0e54d8d and of ``gq_hist`` at the small build on 324e492 have not finished,
+so their rows still hold the layouts of the RTL before the mend.
 
 .. list-table::
    :header-rows: 1
@@ -324,14 +323,14 @@ mend.
      - ``make pnr PNR_UNIT=gq_pm_mem``
    * - ``gq_wstore_bank``
      - default
-     - 16,861
+     - 20,507
      - 20
-     - 16,098.4
+     - 16,487.0
      - 0
      - 0
-     - +877 / +1,369
-     - +55.0 / +27.5
-     - 6b9ffb5
+     - +1,130 / +1,482
+     - +57.0 / +11.8
+     - 5955109
      - ``make pnr PNR_UNIT=gq_wstore_bank SYN_CORES=4``
    * - ``gq_hist_ring0``
      - default
