@@ -86,27 +86,30 @@ The glue outside the laid-out units is in no layout. It consists of
 ``gq_mac_array`` and the wiring of ``gq_top``.
 
 The table below holds the 30 units of ``PNR_UNITS``. Each unit was laid out
-by ``make pnr`` on the RTL of the commit in its layout RTL column. The units
-laid out on the RTL of the single-upset mend (commits 324e492, 5955109
-and 0e54d8d)
-were laid out with the current SDC, and their figures are those of the timing
-step of ``make pnr`` itself. The other layouts were made with the SDC of
-commit 2439234, and every figure of their rows was measured on the layout by
-``make pnr-sta`` with the SDC of commit 35a6576, which is the current one.
-The launching clock of the older SDC carried its 22 ps of latency for hold as
-well, so their hold repair aimed at inputs that change 172 ps after the edge.
-Timed with the current SDC, the hold slack of an input path is 22 ps lower
-and every other figure is unchanged.
+by ``make pnr`` on the RTL of the commit in its layout RTL column. The seven
+units laid out on the RTL of the single-upset mend (commits 324e492, 5955109
+and 0e54d8d) were laid out with the current SDC, and their figures are those
+of the timing step of ``make pnr`` itself. The other 23 layouts were made
+with the SDC of commit 2439234, and every figure of their rows was measured
+on the layout by ``make pnr-sta`` with the SDC of commit 35a6576, which is
+the current one. The launching clock of the older SDC carried its 22 ps of
+latency for hold as well, so their hold repair aimed at inputs that change
+172 ps after the edge. Timed with the current SDC, the hold slack of an
+input path is 22 ps lower and every other figure is unchanged.
 
-The current RTL is that of commit 34de1c9. The mend changed
-``gq_hist_ring``, ``gq_hist_ring0``, ``gq_pm_mem``, ``gq_scrub``,
-``gq_wstore_bank``, ``gq_crc_walk``, ``gq_regs_bank`` and ``gq_dma``, and the
-glue of ``gq_wstore``, ``gq_regs`` and ``gq_pm``. ``gq_hist_ring``,
-``gq_hist_ring0`` and ``gq_pm_mem`` (commit 324e492), ``gq_wstore_bank``
-and ``gq_crc_walk`` (commit 5955109) and ``gq_regs_bank`` (commit 0e54d8d)
-are laid out clean on their current RTL. The layouts of ``gq_dma`` on
-0e54d8d and of ``gq_hist`` at the small build on 324e492 have not finished,
-so their rows still hold the layouts of the RTL before the mend.
+The current RTL is that of commit 34de1c9. For every row we ran ``git diff``
+from its layout commit to commit 34de1c9 over the unit's file, every module
+inside it, the include files they read and the parameter file of its build.
+It shows no change for 29 rows, so those units are laid out as they stand.
+The one exception is ``gq_hist`` at the small build, whose row still holds
+its layout of commit 317e3dc. Its rings and their scrubber
+(``gq_hist_ring``, ``gq_hist_ring0`` and ``gq_scrub``) changed in the mend,
+and its layout on commit 324e492 had not finished when this table was
+written. It was in the second pass of detailed routing, with 9,725 router
+violations left after the first, so the small ``gq_hist`` is not laid out as
+it stands. The mend also changed the glue of ``gq_wstore``, ``gq_regs`` and
+``gq_pm``, which is in no layout. The flow scripts are the current ones, and
+no row needed their fallback placement in ``syn/cts_hold.tcl``.
 
 .. list-table::
    :header-rows: 1
@@ -235,15 +238,15 @@ so their rows still hold the layouts of the RTL before the mend.
      - ``make pnr PNR_UNIT=gq_regs_bank SYN_CORES=1``
    * - ``gq_dma``
      - default
-     - 11,232
+     - 11,431
      - 0
-     - 1,537.7
+     - 1,547.4
      - 0
      - 0
-     - +1,629 / +2,065
-     - +19.0 / +4.1
-     - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_dma``, ``make pnr-sta PNR_UNIT=gq_dma``
+     - +1,535 / +2,016
+     - +37.8 / +4.2
+     - 0e54d8d
+     - ``make pnr PNR_UNIT=gq_dma SYN_CORES=1``
    * - ``gq_regs_cnt``
      - default
      - 8,002
@@ -456,19 +459,63 @@ so their rows still hold the layouts of the RTL before the mend.
 
 Notes on the rows:
 
-- A hold slack of +0.0 in ``gq_regs_bank``, ``gq_seq`` and ``gq_hist`` is
-  that of an output wired straight from an input (``rg_bank_sel`` to
-  ``rg_bank_wr_bank``, ``hd_score`` to ``sq_dec_score``, ``sq_slot`` to
-  ``hs_feat_slot``). The input may change 150 ps after the edge and the
-  output must hold 150 ps past it, so the wire's delay is the whole margin.
-  In the block the wire only adds delay between a driving unit and a
-  receiving one, each of which meets its own side of the budget.
-- Detailed routing needed 14.1 GB for ``gq_wstore_bank``, 12.5 GB for
-  ``gq_sample_calc``, 11.6 GB for ``gq_hist`` (small) and 6.6 GB for
-  ``gq_pm_mem`` (the peak memory in the log of ``make pnr``). The layout of
-  ``gq_wstore_bank`` on commit 6b9ffb5 took 2 h 52 min with four cores
-  (``SYN_CORES=4``), 2 h 10 min of it in detailed routing, on eight cores
-  shared with the three syntheses and a test run.
+- A hold slack of +0.0 in ``gq_seq`` and ``gq_hist`` is that of an output
+  wired straight from an input (``hd_score`` to ``sq_dec_score``,
+  ``sq_slot`` to ``hs_feat_slot``). The input may change 150 ps after the
+  edge and the output must hold 150 ps past it, so the wire's delay is the
+  whole margin. In the block the wire only adds delay between a driving unit
+  and a receiving one, each of which meets its own side of the budget. The
+  feedthrough of ``gq_regs_bank`` (``rg_bank_sel`` to ``rg_bank_wr_bank``)
+  took two hold buffers in its layout on commit 0e54d8d and has +39.8 ps at
+  WC and +20.4 ps at BC.
+- The layouts on the mended RTL ran on eight cores shared with three
+  syntheses, the gate-level checks and each other, with the machine swapping
+  for part of the time, so their times are longer than on a quiet machine.
+  Times are those of the whole ``make pnr`` and of its route step, and the
+  memory is the peak of the route step in the log of ``make pnr``.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 15 20 20 15
+
+     * - unit
+       - cores
+       - layout time
+       - route step
+       - peak memory
+     * - ``gq_wstore_bank``
+       - 4
+       - 2 h 57 min
+       - 2 h 33 min
+       - 11.9 GB
+     * - ``gq_dma``
+       - 1
+       - 2 h 49 min
+       - 2 h 2 min
+       - 3.3 GB
+     * - ``gq_pm_mem``
+       - 2
+       - 1 h 31 min
+       - 1 h 19 min
+       - 5.7 GB
+     * - ``gq_hist_ring``
+       - 2
+       - 1 h 24 min
+       - 1 h 12 min
+       - 5.5 GB
+     * - ``gq_hist_ring0``
+       - 2
+       - 1 h 11 min
+       - 59 min
+       - 3.5 GB
+     * - ``gq_crc_walk``
+       - 2
+       - 1 h 9 min
+       - 58 min
+       - 3.3 GB
+
+- Of the older layouts, detailed routing needed 12.5 GB for
+  ``gq_sample_calc`` and 11.6 GB for ``gq_hist`` (small) on commit 317e3dc.
 - ``gq_regs_cfg`` at the default build has 113,364 cells, about 34 GB by the
   memory rate observed in layout, so ``PNR_UNITS`` takes its one-cavity small
   build.
