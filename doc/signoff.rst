@@ -10,7 +10,8 @@ Voted copies in the netlist
 ---------------------------
 
 The copy check of ``syn/sta.tcl`` (in ``make synth``) counts the voted copies
-of each netlist. The default netlist of commit 0e54d8d has 273
+of each netlist and fails on a copy flop without its two siblings. It passes
+on the default, small and large netlists of commit 0e54d8d. The default netlist of commit 0e54d8d has 273
 ``gq_tmr_reg`` instances (6,593 bits), and 96 decision and 12 permit bits,
 each in three copies. Each of its 27 permit pins is driven from its own
 copy. The voted state of the ingest takes 560 bits: 53 for each cavity, 52
@@ -21,17 +22,19 @@ the two trigger queue entries (35 bits each), the sequencer's and the output
 schedule's voted state (30 and 22 bits) and the history unit's window events
 and feed (21 and 23 bits).
 
-The single-upset mend added 17 instances (23 bits) to the default netlist:
+The single-upset mend added 17 instances (23 bits) to the default netlist
+since commit 6b9ffb5:
 
 - the init flags of the six history rings, the two weight banks and the three
   post-mortem memories (one bit each)
 - the walk state (2 bits)
 - the pending flag and the answer of the bank port (1 and 4 bits)
 - the capture flags of the post-mortem (2 bits)
-- the command and the issued flag of the bank register (2 and 1 bits)
+- the bank command of the register block and the issued flag of its bank
+  register (2 and 1 bits)
 
 The large netlist of commit 0e54d8d has 276 instances (6,614 bits), 20 more
-(26 bits) than before the mend, because it has nine history rings. The small
+(26 bits) than that of commit 6b9ffb5, because it has nine history rings. The small
 netlist has 96 instances (1,568 bits), 15 more (21 bits), because it has
 four.
 
