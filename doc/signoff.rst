@@ -584,10 +584,11 @@ build, while the scoreboard and the ready monitor run.
        seed and change with it for ``+2``. Only seed 1 is run
      - probe outside the suite, on the netlist of commit 3bc9706
 
-The checks ran one at a time, ``make gl-reset`` first, then ``make gl-smoke``
-and then the reset check of the default netlist, beside the layouts
-of ``gq_wstore_bank``, ``gq_dma`` and ``gq_hist`` and the syntheses of the
-default and large builds, on eight shared cores with the machine swapping.
+The checks ran one at a time, ``make gl-reset`` first, then
+``make gl-smoke`` and then the reset check of the default netlist. They ran
+beside the layouts of ``gq_wstore_bank``, ``gq_dma`` and ``gq_hist`` and the
+syntheses of the default and large builds, on eight shared cores with the
+machine swapping.
 ``make gl-smoke`` with ``gl-e2e`` took 40 min and 1.7 GB with two block
 libraries built at once (``GL_BLOCK_LANES=2``), and most of that time is the
 build of the 36 block libraries. The times and peak memory are those of the
