@@ -10,8 +10,9 @@ Voted copies in the netlist
 ---------------------------
 
 The copy check of ``syn/sta.tcl`` (in ``make synth``) counts the voted copies
-of each netlist. The default netlist of commit 6b9ffb5 has 256
-``gq_tmr_reg`` instances (6,570 bits), and 96 decision and 12 permit bits,
+of each netlist and fails on a copy flop without its two siblings. It passes
+on the default, small and large netlists of commit 0e54d8d. The default netlist of commit 0e54d8d has 273
+``gq_tmr_reg`` instances (6,593 bits), and 96 decision and 12 permit bits,
 each in three copies. Each of its 27 permit pins is driven from its own
 copy. The voted state of the ingest takes 560 bits: 53 for each cavity, 52
 for the open window, 31 for the window buffers, 18 for the trigger tags, 14
@@ -19,8 +20,23 @@ for the input slice, 11 for the trigger outputs, 6 for the framing state and
 4 for the sample strobe. Among the rest are the deadline timers (78 bits),
 the two trigger queue entries (35 bits each), the sequencer's and the output
 schedule's voted state (30 and 22 bits) and the history unit's window events
-and feed (21 and 23 bits). The large netlist has 256 instances (6,588 bits)
-and the small netlist 81 (1,547 bits).
+and feed (21 and 23 bits).
+
+The single-upset mend added 17 instances (23 bits) to the default netlist
+since commit 6b9ffb5:
+
+- the init flags of the six history rings, the two weight banks and the three
+  post-mortem memories (one bit each)
+- the walk state (2 bits)
+- the pending flag and the answer of the bank port (1 and 4 bits)
+- the capture flags of the post-mortem (2 bits)
+- the bank command of the register block and the issued flag of its bank
+  register (2 and 1 bits)
+
+The large netlist of commit 0e54d8d has 276 instances (6,614 bits), 20 more
+(26 bits) than that of commit 6b9ffb5, because it has nine history rings. The small
+netlist has 96 instances (1,568 bits), 15 more (21 bits), because it has
+four.
 
 Layout
 ------
@@ -72,25 +88,31 @@ The glue outside the laid-out units is in no layout. It consists of
 ``gq_regs`` and ``gq_wregs`` outside their sub-units, the slice counter of
 ``gq_mac_array`` and the wiring of ``gq_top``.
 
-The table below holds the 30 units of ``PNR_UNITS``, each with every net
-routed, no router DRC violation and no negative slack at WC or BC. Each unit
-was laid out by ``make pnr`` on the RTL of the commit in its layout RTL
-column. ``gq_wstore_bank`` was laid out with the current SDC, and its figures
-are those of the timing step of ``make pnr`` itself. The other 29 layouts
-were made with the SDC of commit 2439234, and every figure of their rows was
-measured on the layout by ``make pnr-sta`` with the SDC of commit 35a6576,
-which is the current one. The launching clock of the older SDC carried its
-22 ps of latency for hold as well, so their hold repair aimed at inputs that
-change 172 ps after the edge. Timed with the current SDC, the hold slack of
-an input path is 22 ps lower and every other figure is unchanged.
+The table below holds the 30 units of ``PNR_UNITS``. Each unit was laid out
+by ``make pnr`` on the RTL of the commit in its layout RTL column. The seven
+units laid out on the RTL of the single-upset mend (commits 324e492, 5955109
+and 0e54d8d) were laid out with the current SDC, and their figures are those
+of the timing step of ``make pnr`` itself. The other 23 layouts were made
+with the SDC of commit 2439234, and every figure of their rows was measured
+on the layout by ``make pnr-sta`` with the SDC of commit 35a6576, which is
+the current one. The launching clock of the older SDC carried its 22 ps of
+latency for hold as well, so their hold repair aimed at inputs that change
+172 ps after the edge. Timed with the current SDC, the hold slack of an
+input path is 22 ps lower and every other figure is unchanged.
 
-The current RTL is that of commit 6b9ffb5. Between the layout commits and it
-only ``gq_dma``, ``gq_wstore`` and ``gq_wstore_bank`` changed, and since
-commit f89e734 only ``gq_wstore_bank``. ``gq_wstore`` is glue outside the
-layouts, and ``gq_dma`` and ``gq_wstore_bank`` were laid out on their current
-RTL, so every module of the table is laid out as it stands. The flow scripts
-are the current ones, and no row needed their fallback placement in
-``syn/cts_hold.tcl``.
+The current RTL is that of commit 34de1c9. For every row we ran ``git diff``
+from its layout commit to commit 34de1c9 over the unit's file, every module
+inside it, the include files they read and the parameter file of its build.
+It shows no change for 29 rows, so those units are laid out as they stand.
+The one exception is ``gq_hist`` at the small build, whose row still holds
+its layout of commit 317e3dc. Its rings and their scrubber
+(``gq_hist_ring``, ``gq_hist_ring0`` and ``gq_scrub``) changed in the mend,
+and its layout on commit 324e492 had not finished when this table was
+written. It was in the second pass of detailed routing, with 9,725 router
+violations left after the first, so the small ``gq_hist`` is not laid out as
+it stands. The mend also changed the glue of ``gq_wstore``, ``gq_regs`` and
+``gq_pm``, which is in no layout. The flow scripts are the current ones, and
+no row needed their fallback placement in ``syn/cts_hold.tcl``.
 
 .. list-table::
    :header-rows: 1
@@ -197,37 +219,37 @@ are the current ones, and no row needed their fallback placement in
      - ``make pnr PNR_UNIT=gq_refill``, ``make pnr-sta PNR_UNIT=gq_refill``
    * - ``gq_crc_walk``
      - default
-     - 7,216
+     - 7,565
      - 0
-     - 1,115.7
+     - 1,141.0
      - 0
      - 0
-     - +2,011 / +2,209
-     - +7.5 / +5.0
-     - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_crc_walk``, ``make pnr-sta PNR_UNIT=gq_crc_walk``
+     - +1,949 / +2,187
+     - +29.2 / +2.5
+     - 5955109
+     - ``make pnr PNR_UNIT=gq_crc_walk``
    * - ``gq_regs_bank``
      - default
-     - 54
+     - 82
      - 0
-     - 4.8
+     - 7.4
      - 0
      - 0
-     - +1,637 / +1,713
-     - +0.0 / +0.0
-     - 2439234
-     - ``make pnr PNR_UNIT=gq_regs_bank``, ``make pnr-sta PNR_UNIT=gq_regs_bank``
+     - +1,637 / +1,711
+     - +39.8 / +20.4
+     - 0e54d8d
+     - ``make pnr PNR_UNIT=gq_regs_bank SYN_CORES=1``
    * - ``gq_dma``
      - default
-     - 11,232
+     - 11,431
      - 0
-     - 1,537.7
+     - 1,547.4
      - 0
      - 0
-     - +1,629 / +2,065
-     - +19.0 / +4.1
-     - 7bfd75e
-     - ``make pnr PNR_UNIT=gq_dma``, ``make pnr-sta PNR_UNIT=gq_dma``
+     - +1,535 / +2,016
+     - +37.8 / +4.2
+     - 0e54d8d
+     - ``make pnr PNR_UNIT=gq_dma SYN_CORES=1``
    * - ``gq_regs_cnt``
      - default
      - 8,002
@@ -285,48 +307,48 @@ are the current ones, and no row needed their fallback placement in
      - ``make pnr PNR_UNIT=gq_mac_row``, ``make pnr-sta PNR_UNIT=gq_mac_row``
    * - ``gq_hist_ring`` (layer 5, 512 words per port)
      - default
-     - 9,155
+     - 7,598
      - 10
-     - 8,089.3
+     - 7,965.1
      - 0
      - 0
-     - +1,263 / +1,837
-     - +31.9 / +12.1
-     - f89e734
-     - ``make pnr PNR_UNIT=gq_hist_ring``, ``make pnr-sta PNR_UNIT=gq_hist_ring``
+     - +1,342 / +1,915
+     - +28.3 / +20.1
+     - 324e492
+     - ``make pnr PNR_UNIT=gq_hist_ring``
    * - ``gq_pm_mem``
      - default
-     - 8,966
+     - 7,385
      - 10
-     - 8,057.3
+     - 7,965.9
      - 0
      - 0
-     - +1,330 / +1,895
-     - +9.3 / +6.5
-     - 317e3dc
-     - ``make pnr PNR_UNIT=gq_pm_mem``, ``make pnr-sta PNR_UNIT=gq_pm_mem``
+     - +1,275 / +1,913
+     - +23.7 / +16.3
+     - 324e492
+     - ``make pnr PNR_UNIT=gq_pm_mem``
    * - ``gq_wstore_bank``
      - default
-     - 16,861
+     - 20,507
      - 20
-     - 16,098.4
+     - 16,487.0
      - 0
      - 0
-     - +877 / +1,369
-     - +55.0 / +27.5
-     - 6b9ffb5
+     - +1,130 / +1,482
+     - +57.0 / +11.8
+     - 5955109
      - ``make pnr PNR_UNIT=gq_wstore_bank SYN_CORES=4``
    * - ``gq_hist_ring0``
      - default
-     - 7,946
+     - 8,013
      - 0
-     - 1,239.6
+     - 1,252.8
      - 0
      - 0
-     - +1,302 / +1,882
-     - +22.5 / +2.8
-     - f89e734
-     - ``make pnr PNR_UNIT=gq_hist_ring0``, ``make pnr-sta PNR_UNIT=gq_hist_ring0``
+     - +1,231 / +1,858
+     - +53.9 / +13.2
+     - 324e492
+     - ``make pnr PNR_UNIT=gq_hist_ring0``
    * - ``gq_seq``
      - default
      - 5,317
@@ -440,19 +462,63 @@ are the current ones, and no row needed their fallback placement in
 
 Notes on the rows:
 
-- A hold slack of +0.0 in ``gq_regs_bank``, ``gq_seq`` and ``gq_hist`` is
-  that of an output wired straight from an input (``rg_bank_sel`` to
-  ``rg_bank_wr_bank``, ``hd_score`` to ``sq_dec_score``, ``sq_slot`` to
-  ``hs_feat_slot``). The input may change 150 ps after the edge and the
-  output must hold 150 ps past it, so the wire's delay is the whole margin.
-  In the block the wire only adds delay between a driving unit and a
-  receiving one, each of which meets its own side of the budget.
-- Detailed routing needed 14.1 GB for ``gq_wstore_bank``, 12.5 GB for
-  ``gq_sample_calc``, 11.6 GB for ``gq_hist`` (small) and 6.6 GB for
-  ``gq_pm_mem`` (the peak memory in the log of ``make pnr``). The layout of
-  ``gq_wstore_bank`` on commit 6b9ffb5 took 2 h 52 min with four cores
-  (``SYN_CORES=4``), 2 h 10 min of it in detailed routing, on eight cores
-  shared with the three syntheses and a test run.
+- A hold slack of +0.0 in ``gq_seq`` and ``gq_hist`` is that of an output
+  wired straight from an input (``hd_score`` to ``sq_dec_score``,
+  ``sq_slot`` to ``hs_feat_slot``). The input may change 150 ps after the
+  edge and the output must hold 150 ps past it, so the wire's delay is the
+  whole margin. In the block the wire only adds delay between a driving unit
+  and a receiving one, each of which meets its own side of the budget. The
+  feedthrough of ``gq_regs_bank`` (``rg_bank_sel`` to ``rg_bank_wr_bank``)
+  took two hold buffers in its layout on commit 0e54d8d and has +39.8 ps at
+  WC and +20.4 ps at BC.
+- The layouts on the mended RTL ran on eight cores shared with three
+  syntheses, the gate-level checks and each other, with the machine swapping
+  for part of the time, so their times are longer than on a quiet machine.
+  Times are those of the whole ``make pnr`` and of its route step, and the
+  memory is the peak of the route step in the log of ``make pnr``.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 15 20 20 15
+
+     * - unit
+       - cores
+       - layout time
+       - route step
+       - peak memory
+     * - ``gq_wstore_bank``
+       - 4
+       - 2 h 57 min
+       - 2 h 33 min
+       - 11.9 GB
+     * - ``gq_dma``
+       - 1
+       - 2 h 49 min
+       - 2 h 2 min
+       - 3.3 GB
+     * - ``gq_pm_mem``
+       - 2
+       - 1 h 31 min
+       - 1 h 19 min
+       - 5.7 GB
+     * - ``gq_hist_ring``
+       - 2
+       - 1 h 24 min
+       - 1 h 12 min
+       - 5.5 GB
+     * - ``gq_hist_ring0``
+       - 2
+       - 1 h 11 min
+       - 59 min
+       - 3.5 GB
+     * - ``gq_crc_walk``
+       - 2
+       - 1 h 9 min
+       - 58 min
+       - 3.3 GB
+
+- Of the older layouts, detailed routing needed 12.5 GB for
+  ``gq_sample_calc`` and 11.6 GB for ``gq_hist`` (small) on commit 317e3dc.
 - ``gq_regs_cfg`` at the default build has 113,364 cells, about 34 GB by the
   memory rate observed in layout, so ``PNR_UNITS`` takes its one-cavity small
   build.
@@ -464,13 +530,13 @@ above relies on it.
 Gate-level checks
 -----------------
 
-The gate-level checks ran on the netlists of commit 6b9ffb5, the current
-RTL, with the testbench of that commit. All of them ran on the small build,
-and the reset check also on the default build. The gate-level targets take
-the existing netlist as it is, so the build is synthesized again
-(``make synth SYN_BUILD=small``) after an RTL change. The checkers bind to
-RTL modules and are left out of the netlist build, while the scoreboard and
-the ready monitor run.
+The gate-level checks ran on the netlists of commit 0e54d8d, whose RTL is
+that of the current commit 34de1c9, with the testbench of commit 0e54d8d.
+All of them ran on the small build, and the reset check also on the default
+build. The gate-level targets take the existing netlist as it is, so the
+build is synthesized again (``make synth SYN_BUILD=small``) after an RTL
+change. The checkers bind to RTL modules and are left out of the netlist
+build, while the scoreboard and the ready monitor run.
 
 .. list-table::
    :header-rows: 1
@@ -482,23 +548,23 @@ the ready monitor run.
      - make target
    * - netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 545,128 cells. 12 min, 5.8 GB
+     - pass, 3,000 cycles after reset, 551,228 cells. 10 min, 5.9 GB
      - ``make gl-reset``
    * - the default netlist from unknown state in Icarus
      - every control output known after reset
-     - pass, 3,000 cycles after reset, 948,306 cells. 26 min, 10.1 GB
+     - pass, 3,000 cycles after reset, 952,331 cells. 26 min, 10.1 GB
      - ``make gl-reset GL_BUILD=default``
    * - netlist running the smoke test against the reference model
      - pass
      - 37,544 cycles, 24 of 24 scores equal to the model, ``s_axis_tready``
-       equal to the model in every cycle, 0 errors
+       equal to the model in all 37,537 checked cycles, 0 errors
      - ``make gl-smoke``
    * - single-copy upsets of voted flops in the netlist
      - no output pin changes
-     - 19 upsets (armed flag copy b, trip latch copy 1, permit phase copy 1).
-       Smoke passes and the trace of every output pin (10,556 changes) equals
-       the clean run. The two-copy control (25 upsets) changes the trace and
-       fails the smoke test with 12 errors
+     - 19 upsets (7 of armed flag copy b, 6 of trip latch copy 1, 6 of
+       permit phase copy 1). Smoke passes and the trace of every output pin
+       (10,556 changes) equals the clean run. The two-copy control (25
+       upsets) changes the trace and fails the smoke test with 12 errors
      - ``make gl-smoke``
    * - netlist running the armed end-to-end test against the reference model
      - pass, and a single-copy upset of the armed flag leaves every pin as it
@@ -518,8 +584,12 @@ the ready monitor run.
        seed and change with it for ``+2``. Only seed 1 is run
      - probe outside the suite, on the netlist of commit 3bc9706
 
-The two reset checks ran at once, and ``make gl-smoke`` with ``gl-e2e`` ran
-after them. It took 33 min and 1.7 GB with two block libraries built at once
-(``GL_BLOCK_LANES=2``), and most of that time is the build of the block
-libraries. The times and peak memory are those of the whole target
-(``/usr/bin/time``), with no layout or synthesis running beside it.
+The checks ran one at a time, ``make gl-reset`` first, then
+``make gl-smoke`` and then the reset check of the default netlist. They ran
+beside the layouts of ``gq_wstore_bank``, ``gq_dma`` and ``gq_hist`` and the
+syntheses of the default and large builds, on eight shared cores with the
+machine swapping.
+``make gl-smoke`` with ``gl-e2e`` took 40 min and 1.7 GB with two block
+libraries built at once (``GL_BLOCK_LANES=2``), and most of that time is the
+build of the 36 block libraries. The times and peak memory are those of the
+whole target (``/usr/bin/time``, maximum resident set).
