@@ -107,10 +107,11 @@ It shows no change for 29 rows, so those units are laid out as they stand.
 The one exception is ``gq_hist`` at the small build, whose row still holds
 its layout of commit 317e3dc. Its rings and their scrubber
 (``gq_hist_ring``, ``gq_hist_ring0`` and ``gq_scrub``) changed in the mend,
-and its layout on commit 324e492 had not finished when this table was
-written. It was in the second pass of detailed routing, with 9,725 router
-violations left after the first, so the small ``gq_hist`` is not laid out as
-it stands. The mend also changed the glue of ``gq_wstore``, ``gq_regs`` and
+and its layout on commit 324e492 (``make pnr PNR_UNIT=gq_hist
+PNR_BUILD=small SYN_CORES=2``, started beside four other layouts and three
+syntheses) had not finished when this table was written. After 4 h 20 min it
+was in the fourth pass of detailed routing, with 613 router violations left
+after the third, so the small ``gq_hist`` is not laid out as it stands. The mend also changed the glue of ``gq_wstore``, ``gq_regs`` and
 ``gq_pm``, which is in no layout. The flow scripts are the current ones, and
 no row needed their fallback placement in ``syn/cts_hold.tcl``.
 
