@@ -578,6 +578,24 @@ Top-level tests
        request, acknowledge and error flags, 4 for each read stage), the
        freeze flag took 331 flips (221 while set) and the count flag 306 (59
        while set), and the 512 drained records differed in no beat.
+   * - ``seu_mem_ctl``
+     - default
+     - The quench record runs with the block armed on bank 1. One copy of
+       the active bank's voted init flag is upset in every other cycle of two
+       ticks and then within 16 cycles of the layer-0 load start of
+       evaluations 131 to 201. Each upset must leave the copies disagreeing,
+       and they must agree again at the next. Then a single-bit error is
+       planted in head row 282 of bank 0, and once the scrubber has
+       corrected it and ``ECC_CORR_WBANK`` has counted it the word is
+       rewritten over the bank port with a head bias that moves the scores.
+       ``DIGEST`` is written for the new image, the block swaps to bank 0
+       and arms after the refill, and the bank's write-back flag is flipped
+       4 times. The row must keep the written word, and every score, permit,
+       trip record and the armed flag in every cycle must equal the model
+       computed with it. In ``make test-default.seu_mem_ctl`` 2,503 init
+       flag upsets and 4 flag flips changed none of 2,288 scores, the armed
+       flag equalled the model's in 398,064 cycles and the row never
+       changed.
    * - ``seu_layer0``
      - default
      - Single-bit errors in the layer-0 history ring between evaluations,
@@ -976,6 +994,23 @@ Unit tests
        done low in the 40 after the upset and the ring words that read zero,
        and neither is checked. In the runs of ``make test-<test>`` init done
        stayed high, and every case read the reference history with no flag.
+   * - ``hist_seu_wb_addr``, ``hist_seu_wb_code``, ``hist_seu_wb_guard``,
+       ``hist_seu_stage``, ``hist_seu_stage0``
+     - A single-bit error is planted in one ring word, and one flop of the
+       scrubber is flipped at the moment that matters: a bit of the held
+       address, of the held code word or the hold's guard bit, while the
+       write-back waits behind a window's reads and write and again in its
+       write cycle, or the valid, address, dirty and guard bits of the read
+       stages when a corrected scrub read (or, for a raised valid bit, a
+       corrected functional read) reaches the decode, in the layer-1 ring
+       and in a layer-0 slot memory. Every write-back in the following
+       cycles and every word of the memory must equal the test's own shadow,
+       built from the reference history with an encoder of the testbench,
+       and the evaluations after it must read the reference history. A
+       flipped code word must come back as a counted corrected error. In the
+       runs of ``make test-<test>`` every address, valid, dirty and guard
+       flip dropped its write-back and the next pass cleaned the word, and
+       the code word flip wrote one wrong bit that was corrected again.
    * - ``mac32``, ``mac16``
      - MAC array, requantizer and head against the C arithmetic.
    * - ``overrun``
@@ -1066,9 +1101,16 @@ Unit tests
        memory 1 return a read in three idle cycles whose decoder holds a
        scrub word, as an upset of its read flag would, and drains again.
        Every drain must match the reference beat for beat with no error
-       event. The bench runs on past its ``PASS`` line into the check of
-       the case name and logs a ``%Fatal`` line there, which the Makefile
-       does not count (see the known issues).
+       event.
+   * - ``pm_seu_wb_addr``
+     - A single-bit error is planted in a record-word 0 slot, and a bit of
+       the scrubber's held write-back address is flipped while the
+       write-back waits behind a record write, and again in the cycle of
+       its write. Every word of the memory must equal the test's own shadow
+       of the records, written with an encoder of the testbench, and the
+       drained image must equal the reference. In ``make
+       test-pm_seu_wb_addr`` both write-backs were dropped, the word was
+       cleaned by the next pass and the drain matched.
    * - ``ram``, ``ram_macro``
      - RAM wrapper shapes against a reference, in flops and mapped to
        macros.
