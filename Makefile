@@ -18,8 +18,7 @@ TEST_TIMEOUT ?= 1200
 
 # Tests expected to fail, by unit name or build:test pair, each listed with
 # its reason in doc/known_issues.rst
-KNOWN_FAIL := wstore_seu_wb wstore_seu_init hist_seu_init hist_seu_init0 hist_seu_wb \
-  pm_seu_init
+KNOWN_FAIL :=
 
 # TEST LISTS
 UNIT_TESTS :=
@@ -105,7 +104,7 @@ else \
     > $(2)/run.log 2>&1 || code=$$?; \
   if [ $$code -eq 124 ]; then result="FAIL timeout"; \
   elif [ $$code -ne 0 ]; then result="FAIL exit $$code"; \
-  elif grep -qE '^%(Error|Fatal)' $(2)/run.log; then result="FAIL error in log"; \
+  elif grep -qE '(^|\] )%(Error|Fatal)' $(2)/run.log; then result="FAIL error in log"; \
   elif ! grep -qxE 'PASS $(4)[[:space:]]*' $(2)/run.log; then result="FAIL no PASS line"; \
   else result=PASS; fi; \
 fi; \

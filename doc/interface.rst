@@ -1219,7 +1219,13 @@ once and repaired at the next edge:
 
 * the armed flag, the active bank, the swap control, ``DISARM_CAUSE``, the
   digest of the latest walk and the swap outcome bits of ``ARM_STATUS``,
-* the walk's bank, its start request and its done pulse,
+* the init flag of every SECDED memory (each weight bank, history ring
+  memory and post-mortem memory), which starts the pass that zeroes it,
+* the walk's state, its bank, its start request and its done pulse,
+* the bank port handshake: the command flag, its direction and the issued
+  flag of the register file, and the request flag and the answer flags
+  (acknowledge, error and both read stages) of the weight store,
+* the freeze and count flags of the post-mortem buffer,
 * the active bank of the previous cycle, from which the bank-change restart of
   the refill counts is derived,
 * every cavity's refill count and the enable edge that restarts it,
@@ -1250,8 +1256,8 @@ once and repaired at the next edge:
 
 The permit pin flops are one per output copy and are voted by the external
 interlock. The CRC accumulator, read pipe, row and register counters, issued
-flags, state and result of the walk are single flops, and so is the scrub
-pointer of each weight bank. The walk's start request and the bank-change
+flags and result of the walk are single flops, and so is the scrub pointer of
+each weight bank. The walk's start request and the bank-change
 restart come from voted state, so one flip can neither drop nor raise them.
 A flip in a running walk changes its result, which then differs from
 ``DIGEST`` and leaves the block disarmed. It can arm only if the image
@@ -1266,11 +1272,11 @@ already fails the digest and the flip turns that wrong result into exactly
   the walk read on from the row after the last, as above. The register
   counter and its issued flag act alike on the register reads, which take a
   cycle each.
-* A flip of the state into idle in the middle of a walk stops the walk, so
-  it never finishes. ``ARM_STATUS`` bit 3 stays set and the swap stays
-  pending until a ``SWAP`` write, a protected write or a bank port write to
-  the target bank restarts the walk, or until reset. No swap takes effect
-  meanwhile, so the armed flag can only fall.
+
+Because the walk's state is voted, no single flip can stop a walk, and every
+walk that is not restarted finishes. A flip of the row counter or of the
+rows' issued flag delays its end by at most two scrub passes of its bank, and
+a flip of the register counter or of its issued flag by at most 512 cycles.
 
 A flip of a weight bank's scrub pointer makes the scrubber skip or repeat
 rows of its pass. A double-bit error in a skipped row is then flagged by a
@@ -1279,6 +1285,75 @@ and errors gives, and a repeat delays the rest of the pass by as many reads.
 The walk reads only the row at the pointer, so it still reads its rows in
 order, but it can wait up to a pass for the pointer to come round to its next
 row. A flip of the pointer changes no score, permit, digest or arming.
+
+The single flops that could start a scrub write-back or aim a bank port
+write are kept in groups, and each group carries one guard flop that holds
+the even parity of the group. The guard is loaded in the same cycle as its
+group, from the same next values. The groups are:
+
+* in each history ring memory and post-mortem memory, the scrub read at the
+  RAM output (valid and address), the scrub read at the decoder output
+  (valid, address and dirty mark, where the decoder has an output register)
+  and the write-back hold (flag and address),
+* in each weight bank, the copy of the bank port request (write flag, half
+  and row), the two scrub read stages (valid and row), the bank port write
+  of the previous cycle (valid, row and half mask) and the write-back hold
+  (flag, row, half mask and dirty halves).
+
+A group whose parity fails is treated as empty. A failing read stage loads
+nothing into the write-back buffer, and a failing bank port write stage
+counts as a write to both halves of the row in correction, which cancels its
+write-back. A failing hold drops its write-back and clears the buffer. A
+dropped write-back leaves the correctable error in the SRAM for the next
+scrub pass. The buffer holds the code words made at the correction, and the
+write-back stores them unchanged, so a flip of the buffer data writes a word
+with a single-bit error that the check bits correct. A weight bank clears the
+half mask of the buffer once the write-back is done. A bank port request
+whose copy fails parity writes nothing. The bank port reaches only the
+inactive bank, and a swap to that bank arms only on a walk that digests the
+bank as it stands. One upset in a group, the guard included, therefore has no
+effect or drops one write-back or bank port write, and it never writes a
+word. The copy is checked for writes only. A bank port read whose row copy is
+upset in its grant cycle reads the same word of another row, and
+``BANK_DATA`` then holds that word with no error.
+
+The row counter of each init pass is a single flop and acts only in the pass
+after reset. A flip there makes the pass skip or repeat words, so the pass
+ends early or lasts up to one pass longer, and ``STATUS.INIT_DONE`` can rise
+earlier or later by as much. A skipped word keeps its power-up content until
+it is first written. A read of it returns arbitrary data, or it flags an
+uncorrectable error, which counts and disarms like any other and recurs at
+every scrub pass until the word is written. Every history ring word is
+written before the refill allows arming, and every post-mortem slot by the
+512th tick record. A weight bank row is written only over the bank port, so a
+skipped row that the host never writes can disarm the block at every scrub
+pass.
+
+Because the bank port handshake is voted, one upset there cannot hold the APB
+port, start a bank command that no ``BANK_CMD`` write asked for, issue a
+command twice or lose one, or take a bank write for a read. Every bank write
+that completes raises the bank write event of its bank, so it restarts the
+walk of a swap pending to that bank. The command flag is cleared when its
+access completes. The valid flag of the APB request stays single, and the
+table gives its outcome.
+
+The freeze and count flags of the post-mortem buffer are voted, so one upset
+cannot let records overwrite a frozen capture, freeze the buffer with no trip,
+or start or lose a capture. The record write flag, its slot address and the
+record pointer are single, and so is the drain: the counters and flags of the
+DMA, the read queue of the post-mortem buffer and the read pipe of each
+post-mortem memory. A read return that no drain asked for is not counted
+while no drain runs, and a start clears the count of reads in flight. A flip
+inside a running drain can still stop it for good. A lost or added read
+return, or a flip of most drain counters and flags, leaves the drain running
+until reset, and some of these flips also break the AXI write (``WLAST`` on
+the wrong beat, or an address with no data). Busy then stays 1, so
+``DMA_CTRL.START`` and ``PM_CTRL.UNFREEZE`` are ignored, the buffer stays
+frozen and every later trip counts in ``MISSED_CAPTURE``. A flip that raises
+the read queue count while no drain runs issues one read from a stale queue
+entry, and the queue then stays one entry out of step, so every later drain
+until reset takes its words from the wrong queue entries. None of this changes
+a score, a permit or the armed state.
 
 One upset in the ingest's voted state therefore cannot stall the stream, cannot drop, add
 or repeat an evaluation or move it to the other window buffer, and cannot
@@ -1374,8 +1449,8 @@ trip by up to ``PERSIST`` evaluations.
      - one sample's hit of one cavity, either raised or lost
      - a raised hit trips, which is fail-safe. A lost hit is not covered,
        and the next sample of the cavity trips if the condition lasts
-   * - activation buffers, tap registers, ring write code and MAC feed
-       data (``gq_hist``)
+   * - activation buffers, tap registers, ring write code, ring read flags
+       and MAC feed data (``gq_hist``)
      - one layer input of one cavity in one evaluation. The current
        activation and the write code also go into the ring, so the error
        reaches the cavity's scores for up to ``RF`` evaluations
@@ -1400,12 +1475,13 @@ trip by up to ``PERSIST`` evaluations.
        own ring. Upsets ahead of the head disarm before the pass's score is
        taken. An upset in the head fails the check in the decision cycle, so
        the wrong score is taken once while still armed (persistence in part)
-   * - weight register set, head constants and the layer load path behind
-       the bank decoders
+   * - weight register set, head constants, the bank select of the layer
+       load and the load path behind the bank decoders
      - one layer of every cavity in one evaluation, the set being reloaded
        for every layer of every evaluation. Errors below the last layer are
-       stored in the rings. A flip of the load's busy flag delays the next
-       load by up to 127 cycles, which can delay an evaluation into a
+       stored in the rings. A flip of the bank select loads one layer from
+       the other bank. A flip of the load's busy flag delays the next load by
+       up to 127 cycles, which can delay an evaluation into a
        deadline miss
      - not covered. The digest covers the banks, not the register set. A
        deadline miss disarms, which is fail-safe
@@ -1451,13 +1527,40 @@ trip by up to ``PERSIST`` evaluations.
    * - counters, sticky status bits, interrupt status, swap count
      - a count, a status bit or one interrupt
      - reporting only, no effect on scores, permits or arming
-   * - trip record capture and FIFO, timebase, post-mortem capture
-       registers, DMA
-     - the content or timestamp of a trip or tick record, or the drain. A
-       flip of the trip edge detector pushes a record with no latch edge,
-       counts it in ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a
-       capture, or loses the record of a real edge
+   * - trip record capture and FIFO, timebase
+     - the content or timestamp of a trip or tick record. A flip of the trip
+       edge detector pushes a record with no latch edge, counts it in
+       ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a capture, or
+       loses the record of a real edge
      - reporting only, no effect on scores, permits or arming
+   * - post-mortem capture registers (record data, write flag and slot
+       address, record pointer, post count, oldest slot, trip header)
+     - one or more tick records, or which records a capture keeps. A flip
+       of the write flag writes the latest record again over the oldest, and
+       one of the slot address writes a record into another slot, so two
+       slots are wrong. A flip of the record pointer moves the write
+       position, so up to 511 older records, pre-trip records of a counting
+       capture among them, are overwritten early
+     - reporting only, no effect on scores, permits or arming
+   * - drain: DMA counters and flags, the read queue of the post-mortem
+       buffer, the read pipe of each post-mortem memory
+     - the drained records, or the drain itself. A flip in a running drain
+       can leave it running until reset, with the buffer frozen and every
+       later trip a missed capture, and some such flips break the AXI write.
+       A flip of the read queue count while idle makes every later drain
+       take wrong records
+     - reporting only, no effect on scores, permits or arming. Only reset
+       ends a drain that does not finish
+   * - APB request valid flag (``rg_vld_q``)
+     - set in the setup cycle of an access, it completes that access in its
+       first access cycle as a repeat of the previous access, with that
+       access's address, write data and error. The access itself is lost,
+       a ``BANK_CMD`` command included, and the host is not told. A repeated
+       write acts again (a second ``SWAP`` request, ``TRIP_POP`` or W1C or
+       WC clear)
+     - a repeated protected write disarms, and a lost one leaves the value
+       that the digest covers. A repeated ``SWAP`` arms only on its own
+       checks. The other outcomes are not covered
 
 Registers
 ---------

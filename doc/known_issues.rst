@@ -9,6 +9,11 @@ here.
 Sign-off
 --------
 
+- ``gq_hist`` at the small build is not laid out on the current RTL. Its
+  layout on commit 324e492 had not finished routing after 4 h 20 min on
+  shared cores (613 router violations left after the third pass), and its
+  row in doc/signoff.rst holds the layout of the RTL before the mend. Every
+  other unit of ``PNR_UNITS`` is laid out as it stands.
 - The glue outside the laid-out units is in no layout (see Layout in
   doc/signoff.rst). Its timing is known from whole-block synthesis only,
   whose hold figures are no check (see Synthesis in the README).
@@ -22,9 +27,9 @@ Sign-off
   the block library of the network (``gq_net``) after 35 minutes at 6 GB. The
   random initial state of the block libraries was probed on an older netlist
   (commit 3bc9706).
-- Whole-block synthesis takes 37 to 49 minutes per build (see Synthesis in
-  the README). Most of it is ABC, which runs once for every kept module
-  instance.
+- Whole-block synthesis takes 1 h 12 min to 1 h 46 min per build on shared
+  cores (see Synthesis in the README). Most of it is ABC, which runs once for
+  every kept module instance.
 - Hold at BC after routing is met in every laid-out unit but is below 5 ps
   in several (+0.7 ps in ``gq_wregs_lane``, +0.8 ps in ``gq_seq``). The hold
   repair aims 20 ps past zero on estimated parasitics, and the routed
@@ -107,8 +112,9 @@ Upsets and error counting
   some of them.
 - The skid entry of the input slice never holds a beat in a clean stream, so
   ``seu_single`` always flips it while it is empty.
-- The APB request's valid and write flags have no row in "Single upsets", so
-  for them ``seu_single`` checks only the permits and the armed state.
+- The APB request's write flag has no row in "Single upsets", and the row of
+  its valid flag allows a repeated or lost access, so for both flags
+  ``seu_single`` checks only the permits and the armed state.
 - An address flip that moves a write onto a normalization or calibration
   register stores the data of the latest access to those registers, because
   they are written from a data register of their own. "Single upsets" allows
@@ -119,7 +125,9 @@ Upsets and error counting
   ``gq_apb_chk`` forbids. Assertions are also off from a latency flip until
   ``MAX_LATENCY`` is cleared, and from an ingest flip until the block agrees
   with the model again.
-- The APB command and error flops were not upset.
+- The APB error flops (``rg_err_q``, ``rg_cmd_bad_q``) are single and were
+  not upset. The command flag and its direction are voted, and
+  ``regs_seu_command`` and ``default.seu_port`` upset one copy of each.
 - By reading only, a flip of a sample's slot bit could change a second
   window in a stream that runs ahead of the network. No test places it.
 - A release lost to two upset copies leaves every later window buffer
@@ -132,9 +140,11 @@ Upsets and error counting
 - The features handed to the post-mortem buffer (``hs_feat_vld``,
   ``hs_feat_use_cav``, ``hs_feat_use``) are single flops. One upset changes
   one cavity's features in one tick record, as "Single upsets" states.
-- The swap hold of a bank port write comes from the APB access-phase flops of
-  ``gq_regs``, which are single. An upset there at a boundary can drop the
-  hold for one cycle, and the bank-changing swap it lets through never arms.
+- The swap hold of a bank port write comes from the voted command flag and
+  direction of ``gq_regs`` and from the valid flag of the APB request
+  (``rg_vld_q``), which is single. An upset of the valid flag at a boundary
+  can drop the hold for one cycle, and the bank-changing swap it lets through
+  never arms.
 - The write flags of ``gq_feature`` that zero a window across a ``NORM`` or
   ``CAL`` write are single flops, listed in "Single upsets" with the other
   front-end data.
@@ -174,83 +184,78 @@ Upsets and error counting
   row leaves that row unscrubbed until the next pass, so a double-bit error
   there that no load reads can be flagged after the tick. This takes two
   faults. Found by reading.
-- The state of the digest walk (``ws_state_q`` in ``gq_crc_walk``) is single.
-  A flip into idle in the middle of a walk stops it for good, so the swap
-  stays pending until the host restarts the walk or resets the block, as
-  "Single upsets" states. There is no time-out. ``wstore_seu_walk`` flips the
-  state from rows to idle 20 rows into a walk. No done follows in two ticks,
-  and the restarted walk gives the digest. The test passes, because this is
-  the specified behaviour.
-- The write-back flag of a weight bank's scrubber (``ws_sc_wb_q``) is single,
-  and the buffer keeps the row, halves and corrected data of the bank's latest
-  correction after the write-back. A flip that sets the flag writes that old
-  data back again with fresh check bits. If the row was written over the bank
-  port since the correction, the row silently returns to its old value and no
-  error is flagged. ``wstore_seu_wb`` fails on this. It has the scrubber
-  correct a single-bit error in row 75 of bank 1 (a layer-2 row), writes the
-  row again over the bank port, walks the bank to the reference digest and
-  makes it active, and then sets the flag. The next layer-2 load returns the
-  row as it was before the bank port write, with no error flagged. The weights
-  have changed while the block stays armed, which "Single upsets" does not
-  allow.
-- The init pass flag of a weight bank (``ws_init_q``) is single. A flip that
-  sets it after reset runs the init pass again, which writes zero data with
-  valid check bits into all 512 rows, takes the port from every other user for
-  512 cycles and flags no error. The load sequencer does not wait for the
-  port, so by reading every row of a load during the pass repeats the
-  decoder's output for the last read before the pass. ``wstore_seu_init``
-  fails on this. It sets the flag of the active bank in the cycle after a
-  layer-0 load starts. All 283 rows of the loads during the pass and all 283
-  of the loads after it differ from the image, every word of the bank is zero
-  afterwards, the bank's init done is low for 512 cycles, and no error is
-  flagged. The test turns assertions off at the flip, because
-  ``gq_wstore_chk`` asserts that init done never falls. With every weight,
-  constant and head value zero, every later score is 0, and with ``TRIP_HI``
-  above 0 the network cannot trip while the block stays armed. Only the walk
-  of the next swap to that bank finds it. "Single upsets" does not allow this.
-- The history rings have the same single init flag (``hs_init_q`` in
-  ``gq_hist_ring`` and ``gq_hist_ring0``). A flip runs the ring's pass again,
-  which writes zero with valid check bits into every word of the ring's
-  memories, one word per cycle, and flags nothing. ``hist_seu_init`` and
-  ``hist_seu_init0`` fail on this. They set the flag of the layer-1 ring (32
-  words) or of the layer-0 ring (two memories of 8 words) at the boundary
-  before evaluation 8 of a clean run. Every word of that ring is zero
-  afterwards, the unit's init done is low for 32 or 8 cycles, and evaluation 8
-  takes zero for the history taps of cavity 0, the first one checked, with no
-  error flagged. The wrong layer outputs go into the deeper rings, so scores
-  can change for up to ``RF`` evaluations while every refill count stays full.
-  "Single upsets" does not allow this, and the specification clears history
-  only by the init pass after reset. By reading, a ring write that meets the
-  pass is lost, and a read that meets it becomes a write and returns the RAM
-  output of a write cycle. The simulation model gives noise there, which the
-  decoder flagged when a probe (not in the suite) set the flag of the deepest
-  ring in that layer's first window of an evaluation. In silicon that case
-  depends on the macro.
-- The post-mortem memories have the same single init flag (``pm_init_q`` in
-  ``gq_pm_mem``). A flip zeroes the memory's 512 words with valid check bits
-  and flags nothing. ``pm_seu_init`` fails on this. With every slot holding a
-  record and a capture frozen, it sets the flag of the memory of record word
-  0. The drain then gives word 0 of all 512 records (timestamps, armed bit,
-  latency and scores) as zero with no flag set, and ``pm_init_done`` is low
-  for 512 cycles. By reading, ``STATUS.INIT_DONE`` then reads 0, which the
-  specification keeps at 1 until reset. This affects reporting only, but it
-  loses the whole capture where "Single upsets" allows one record to change.
-  By reading, a drain waits for the pass, a record write during it pauses the
-  pass and is kept, and a record written ahead of the pass address is zeroed
-  when the pass gets there.
-- The write-back flag of the scrubber ``gq_scrub`` (``sc_wb_q``), which every
-  history ring memory and post-mortem memory uses, is single, and the buffer
-  keeps the address and code of the latest correction. A flip that sets the
-  flag writes that word again, so a word that its user has written since the
-  correction silently returns to its old value. ``hist_seu_wb`` fails on this.
-  The scrubber corrects a single-bit error in the layer-1 word of cavity 0
-  that evaluation 7 overwrites, and the flag is set at the boundary before
-  evaluation 8. The word then holds its data from before the ring write, and
-  evaluation 9 takes it as its ``x[t-2]`` tap with no error flagged. The test
-  turns assertions off at the flip, because the bound checkers
-  ``gq_scrub_chk`` and ``gq_hist_chk`` reject the stale write-back. By
-  reading, the same flip in a post-mortem memory brings back the old content
-  of a slot overwritten since the correction, which is not tested.
+- A flip inside a running drain can stop it for good. The drain is kept by
+  single flops: the counters and flags of ``gq_dma``, the read queue of
+  ``gq_pm`` and the read flags of each post-mortem memory (``pm_rd_s1``,
+  ``pm_op_s1``, ``pm_op_s2`` and the decoder's valid flop). A read return lost
+  or added during a drain, and most flips of the drain's counters and flags,
+  leave the drain unfinished, so its busy bit stays 1 until reset. Starts and
+  ``UNFREEZE`` are ignored while a drain runs, so the buffer stays frozen and
+  every later trip counts as a missed capture. Some of these flips also break
+  the AXI write (``WLAST`` on the wrong beat, or an address with no data).
+  Scores, permits and arming are not affected. This is a hang of the drain
+  until reset, as "Single upsets" states, and no drain has a progress
+  time-out. Found by reading, not tested. A return while no drain runs is not
+  counted, and a start clears the count, so the stray return of an idle
+  cycle no longer hangs the next drain (``pm_seu_stray``).
+- A flip that raises the read queue count of ``gq_pm`` (``pm_rdq_cnt_q``)
+  while no drain runs issues one read from a stale queue entry. The read and
+  write pointers of the queue then stay one entry out of step, so the next
+  drain, and by reading every drain after it until reset, takes its words
+  from the wrong entries and drains wrong records. The drain still finishes.
+  Found by reading, not tested.
+- The record write flag and address (``pm_wr_s1``, ``pm_wr_addr_s1``) and the
+  record pointer (``pm_ptr_q``) of ``gq_pm`` are single. A flip writes the
+  latest record again over the oldest, sends one record to another slot so
+  that two slots are wrong, or moves the write position so that up to 511
+  records are overwritten early, pre-trip records of a counting capture among
+  them. This affects reporting only, as "Single upsets" states. Found by
+  reading, not tested.
+- The valid flag of the APB request (``rg_vld_q`` in ``gq_regs``) is single. A
+  flip that sets it in the setup cycle of an access completes that access at
+  once as a repeat of the previous one, with its address, write data and
+  error. The host's own access is lost with no sign, a ``BANK_CMD`` command
+  included, and a repeated write acts again: a ``SWAP`` is requested again, a
+  second ``TRIP_POP`` removes a record, a W1C or WC write clears again, and a
+  protected write disarms. "Single upsets" lists it. Found by reading.
+  ``seu_single`` flips the flag but checks only the permits and the armed
+  state after it, and ``regs_seu_command`` sets it between transfers only,
+  where it no longer issues the last command again.
+- A bank port read whose row copy (``ws_hs_row_q`` in ``gq_wstore_bank``) is
+  upset in its grant cycle reads the same word of another row, so
+  ``BANK_DATA`` holds that word and no error is raised. The guard parity of
+  the copy is checked for writes only. "Single upsets" states it. Found by
+  reading, not tested.
+- The guard parity of a scrub group or of the bank port request copy detects
+  one flipped flop. Two flips in one group, such as a double upset of
+  neighbouring flops, can pass the check, and a write-back can then start or
+  go to another row, or a bank port write go to another row or half, with
+  valid check bits. The layout should keep the flops of a group apart, and
+  no placement rule does this yet. Found by reading.
+- The row counters of the init passes are single, as "Single upsets" states. A
+  flip in the pass after reset that skips a weight bank row past the image
+  leaves that row with its power-up content, which, if random, reads as
+  uncorrectable in about three cases out of four. No load writes the row, so
+  every scrub pass flags it and disarms the block until the host writes the
+  row over the bank port, which it can do only while the bank is inactive.
+  Found by reading, not tested.
+- With a correctable error already in a word, a flip of the decoder's output
+  register (``data_q`` of every decoder with an output register, in the weight
+  banks, the rings of layers 1 and up and the post-mortem memories) in the
+  cycle after the decode of a corrected scrub word is encoded into the
+  write-back buffer, and the write-back then stores a wrong bit with valid
+  check bits. In a memory built from more than one macro row, a flip of the
+  row select in ``gq_ram_sp`` makes one read return the same word
+  of another macro row, a valid code word. A load then takes one wrong row,
+  and a scrub read writes back that other word only if it has a correctable
+  error. The writes take two faults. Found by reading.
+- The bank select of the weight load (``ws_ld_bank_q`` in ``gq_wstore``) and
+  the read flags of the history rings (``hs_rd_s1``, ``hs_sched_s1`` and
+  ``hs_sched_s2`` in ``gq_hist_ring``, ``sched_s1`` in ``gq_hist_ring0``) are
+  single. A flip loads one layer from the other bank, whose image no digest
+  may have checked, or zeroes a history tap or ORs a scrubbed word into it.
+  The rows for the load path and for ``gq_hist`` in "Single upsets" name
+  them with this outcome. Found by reading.
 - The weight store's load-busy flag (``ws_ld_q``) is single. A flip delays
   the next weight load by up to 127 cycles, and an evaluation waiting behind
   it can raise a deadline miss, which disarms. Found by reading.
@@ -258,9 +263,8 @@ Upsets and error counting
   of a set latch's bit pushes a record with no latch edge, adds one to
   ``TRIP_COUNT``, sets ``IRQ_STATUS.TRIP`` and can start a post-mortem
   capture. A flip in the trip cycle loses a real record. This affects
-  reporting only, but it goes beyond the record content and timestamp that
-  the "Single upsets" table allows. Shown with a unit-level probe, not in the
-  suite.
+  reporting only, as the "Single upsets" table states. Shown with a
+  unit-level probe, not in the suite.
 - A stream faster than 2 MS/s that keeps the evaluations back to back puts
   the loads of four or more evaluations into one scrub pass of a weight
   bank. A controller does this when it sends the windows that it held back

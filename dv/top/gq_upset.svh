@@ -14,6 +14,11 @@ class gq_upset;
   localparam int KIND_RING0 = 6;
   localparam int KIND_WITHHOLD = 7;
   localparam int KIND_TAG = 8;
+  localparam int KIND_MEMCTL = 10;
+
+  // Memory control units, as the agent decodes them
+  localparam int CTL_BANK_INIT = 0;
+  localparam int CTL_BANK_WB = 1;
 
   // Memory classes, as the model and the counters number them
   localparam int MEM_WBANK = 0;
@@ -22,6 +27,14 @@ class gq_upset;
 
   localparam int DATA_BITS = 256;
   localparam int TMR_ARMED = 0;  // voted register of the armed flag
+
+  // Bank port and post-mortem capture units, the last TMR_PORT units ahead of the walk's
+  localparam int TMR_PORT = 5;
+  localparam int PORT_ISSUED = 0;  // register file's request issued
+  localparam int PORT_COMMAND = 1;  // bit 1 command, bit 0 direction
+  localparam int PORT_PEND = 2;  // weight store's request pending
+  localparam int PORT_ANSWER = 3;  // bit 3 acknowledge, 2 error, 1 and 0 read stages
+  localparam int PORT_CAPTURE = 4;  // bit 1 frozen, bit 0 counting
 
   function new(gq_env env);
     this.env = env;
@@ -87,6 +100,30 @@ class gq_upset;
   task withhold(int cav);
     logic [511:0] word;
     request(0, KIND_WITHHOLD, 0, cav, 0, 0, -1, 0, word);
+  endtask
+
+  function int port_unit(int which);
+    return vif.tmr_walk - TMR_PORT + which;
+  endfunction
+
+  // MEMORY CONTROL FLAGS
+  // A voted flag is named by unit, index and address as the agent takes them. The copies are
+  // peeked before and after the upset, so differ_before and differ_after tell whether any copy
+  // disagreed with copy a.
+  task upset_voted_copy(int unit, int index, int address, int copy, output bit differ_before,
+                        output bit differ_after);
+    logic [511:0] word;
+    request(1, KIND_MEMCTL, unit, index, address, 0, -1, 0, word);
+    differ_before = word[255:0] != 0;
+    request(0, KIND_MEMCTL, unit, index, address, 0, -1, 1 << copy, word);
+    differ_after = word[255:0] != 0;
+  endtask
+
+  // Toggles a single control flop and returns its value after the toggle.
+  task toggle_flop(int unit, int index, output bit value);
+    logic [511:0] word;
+    request(0, KIND_MEMCTL, unit, index, 0, 0, -1, 0, word);
+    value = word[0];
   endtask
 
   // MEMORY MAP

@@ -1,6 +1,6 @@
 module tb_gq_pm #(
     parameter int    N_CAV     = 8,
-    parameter string UPSET     = "",   // flop upset case run alone: init
+    parameter string UPSET     = "",   // flop upset case run alone: init or wb_addr
     parameter string TEST_NAME = "pm"  // name on the PASS line
 );
 
@@ -398,6 +398,12 @@ module tb_gq_pm #(
   // Features, then decisions, then the end pulse. A trip can share the
   // cycle of the end pulse.
   task automatic run_eval(bit trip_too = 1'b0);
+    eval_inputs();
+    idle($urandom_range(0, 4));
+    eval_end(trip_too);
+  endtask
+
+  task automatic eval_inputs();
     for (int c = 0; c < N_CAV; c++) begin
       @(negedge clk);
       feat_vld    = 1'b1;
@@ -416,7 +422,11 @@ module tb_gq_pm #(
     end
     @(negedge clk);
     dec_vld = 1'b0;
-    idle($urandom_range(0, 4));
+  endtask
+
+  // The end pulse is driven from the next negedge, so the record is written
+  // two edges after the call.
+  task automatic eval_end(bit trip_too);
     @(negedge clk);
     eval_done    = 1'b1;
     eval_valid   = $urandom;
@@ -952,6 +962,93 @@ module tb_gq_pm #(
     idle(20);
   endtask
 
+  // CAPTURE AND DRAIN UPSETS
+  // One copy of the voted freeze and count register is upset while a capture
+  // is absent, counting, frozen or drained, or a memory returns a read while
+  // no drain runs, which an upset of its read pipe does. The capture state,
+  // the events and every drained beat must follow the reference.
+  task automatic flip_capture(int bitpos);  // 1 frozen, 0 counting
+    case (bitpos)
+      1: u_pm.u_capture.u_copy_b.tb_upset(1);
+      default: u_pm.u_capture.u_copy_c.tb_upset(0);
+    endcase
+  endtask
+
+  // The return carries the scrub word that the decoder holds. The checker's
+  // count of reads in flight is told of it.
+  task automatic stray_return();
+    do
+      @(negedge clk);
+    while (!(u_pm.g_word[1].u_mem.pm_dec_vld === 1'b1 && u_pm.g_word[1].u_mem.pm_op_s2 === 1'b0 &&
+             !dma_busy));
+    u_pm.g_word[1].u_mem.pm_op_s2 = 1'b1;
+    u_pm.u_pm_chk.in_flight = u_pm.u_pm_chk.in_flight + 1;
+    @(negedge clk);
+  endtask
+
+  task automatic drain_checked(longint base, string where);
+    int cycles;
+    bit errored;
+    drain(base, 1, -1, 0, cycles, errored);
+    if (errored) $fatal(1, "%s: error event with no error response", where);
+    check_image(base, BURSTS, where);
+  endtask
+
+  task automatic upset_capture();
+    for (int e = 0; e < SLOTS + 8; e++) run_eval();
+    cfg_capture = 1'b1;
+    if (UPSET == "count") begin
+      @(negedge clk);
+      flip_capture(0);
+      for (int e = 0; e < 20; e++) run_eval();
+      check_state("count flag set with no trip");
+      cfg_post = 9'd30;
+      pulse_trip();
+      for (int e = 0; e < 10; e++) run_eval();
+      @(negedge clk);
+      flip_capture(0);
+      for (int e = 0; e < 30; e++) run_eval();
+      check_state("count flag cleared in a count");
+    end else begin
+      if (UPSET == "frozen") begin
+        @(negedge clk);
+        flip_capture(1);
+      end
+      for (int e = 0; e < 20; e++) run_eval();
+      check_state("freeze flag set with no trip");
+      cfg_post = 9'd25;
+      pulse_trip();
+      for (int e = 0; e < 30; e++) run_eval();
+      check_state("capture frozen");
+    end
+    if (!ref_frozen) $fatal(1, "reference did not freeze after the post count");
+
+    if (UPSET == "stray") begin
+      drain_checked(64'h0000_000B_0000_0000, "drain before the stray returns");
+      for (int n = 0; n < 3; n++) begin
+        stray_return();
+        idle($urandom_range(1, 40));
+      end
+      drain_checked(64'h0000_000C_0000_0000, "drain after stray returns");
+    end else begin
+      // cleared while frozen, then while drained
+      @(negedge clk);
+      flip_capture(1);
+      for (int e = 0; e < 10; e++) run_eval();
+      check_state("freeze flag cleared while frozen");
+      fork
+        drain_checked(64'h0000_000D_0000_0000, "drain with the freeze flag upset");
+        begin
+          @(negedge clk iff dma_busy === 1'b1);
+          idle(300);
+          flip_capture(1);
+          for (int e = 0; e < 10; e++) run_eval();
+        end
+      join
+    end
+    check_state("after the drain");
+  endtask
+
   // FLOP UPSET
   // Every slot holds a record, a capture is frozen, and the init flag of the
   // memory of record word 0 is set by a deposit. The drain must then give
@@ -974,7 +1071,7 @@ module tb_gq_pm #(
     if (!ref_frozen) $fatal(1, "reference did not freeze after the post count");
 
     @(negedge clk);
-    u_pm.g_word[0].u_mem.pm_init_q = 1'b1;
+    u_pm.g_word[0].u_mem.u_init.u_copy_a.tb_upset(0);
     upset_cycle = cycle;
     idle(2 * SLOTS);
     base = 64'h0000_000A_0000_0000;
@@ -1021,6 +1118,139 @@ module tb_gq_pm #(
     $display("every record drained as captured or flagged");
   endtask
 
+  // GUARD UPSET
+  // A scrub read of the memory of record word 0 is planted in the third
+  // cycle before a record write, so the corrected word waits behind the
+  // write, and the top bit of the held address is upset. The write-backs
+  // after it and every word of the three memories are compared with the
+  // reference records, and so is the drained image.
+`define GQ_PM_MEM0 u_pm.g_word[0].u_mem
+
+  localparam int K = 256;
+  localparam int CODE_W = 266;
+  localparam int OBSERVE_CYCLES = 8;
+  localparam int REPAIR_LIMIT = 4 * SLOTS;
+
+  `include "tb_ref_code.svh"
+
+  function automatic logic [CODE_W-1:0] stored(int word, int slot);
+    case (word)
+      0: return u_pm.g_word[0].u_mem.u_ram.g_array.mem[slot];
+      1: return u_pm.g_word[1].u_mem.u_ram.g_array.mem[slot];
+      default: return u_pm.g_word[2].u_mem.u_ram.g_array.mem[slot];
+    endcase
+  endfunction
+
+  // Every word must match its record, and only the planted one may still
+  // hold one flipped bit.
+  function automatic int memory_check(int planted, string where);
+    int distance;
+    int pending = 0;
+    for (int word = 0; word < WORDS; word++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        distance = $countones(stored(word, slot) ^ ref_code(ref_word[slot][word], K));
+        if (distance != 0 && !(word == 0 && slot == planted && distance == 1))
+          $fatal(1, "%s: slot %0d word %0d is %0d bits from its record, planted slot %0d", where,
+                 slot, word, distance, planted);
+        pending += distance;
+      end
+    end
+    return pending;
+  endfunction
+
+  // Write-backs while watched must carry their record as a clean code word.
+  bit wb_watch;
+  int wb_planted;
+  int wb_seen[$];
+
+  always @(posedge clk) begin
+    if (wb_watch && `GQ_PM_MEM0.pm_wb_go) begin
+      automatic int address = int'(`GQ_PM_MEM0.pm_ram_addr);
+      automatic int distance =
+          $countones(`GQ_PM_MEM0.pm_ram_wdata ^ ref_code(ref_word[address][0], K));
+      if (distance != 0)
+        $fatal(1, "write-back of slot %0d is %0d bits from its record, planted slot %0d", address,
+               distance, wb_planted);
+      wb_seen.push_back(address);
+    end
+  end
+
+  // One episode upsets the address while the write-back waits, the other in
+  // the free cycle after the record write, in which it would be written.
+  task automatic wb_addr_episode(bit at_write);
+    int planted = -1;
+    int pending;
+    int waited = 0;
+    int corr_before;
+    string writebacks = "";
+
+    eval_inputs();
+    corr_before = seen_corr;
+    while (planted < 0) begin
+      @(negedge clk);
+      if (`GQ_PM_MEM0.pm_sc_go && int'(`GQ_PM_MEM0.u_scrub.sc_ptr_q) != ref_ptr &&
+          (int'(`GQ_PM_MEM0.u_scrub.sc_ptr_q) ^ 256) != ref_ptr)
+        planted = int'(`GQ_PM_MEM0.u_scrub.sc_ptr_q);
+    end
+    flip(planted, 0, 77);
+    wb_planted = planted;
+    wb_seen.delete();
+    @(negedge clk);
+    fork
+      eval_end(1'b0);
+      begin
+        repeat (2) @(negedge clk);
+        if (!(`GQ_PM_MEM0.u_scrub.sc_wb_q && int'(`GQ_PM_MEM0.u_scrub.sc_wb_addr_q) == planted &&
+              `GQ_PM_MEM0.op_wr))
+          $fatal(1, "the write-back of slot %0d does not wait for the record write", planted);
+        if (at_write) @(negedge clk);
+        if (at_write && !(`GQ_PM_MEM0.pm_free && `GQ_PM_MEM0.u_scrub.sc_wb_q))
+          $fatal(1, "the write-back of slot %0d was not held to the free cycle", planted);
+        `GQ_PM_MEM0.u_scrub.sc_wb_addr_q[8] = ~`GQ_PM_MEM0.u_scrub.sc_wb_addr_q[8];
+        upset_cycle = cycle;
+        wb_watch = 1'b1;
+        repeat (OBSERVE_CYCLES) @(negedge clk);
+        wb_watch = 1'b0;
+        foreach (wb_seen[i]) writebacks = {writebacks, $sformatf(" %0d", wb_seen[i])};
+      end
+    join
+
+    pending = memory_check(planted, "after the upset");
+    while (memory_check(planted, "repair") != 0) begin
+      @(negedge clk);
+      if (++waited > REPAIR_LIMIT) $fatal(1, "slot %0d not repaired in %0d cycles", planted, waited);
+    end
+    $display("%s: write-backs after the upset:%s, planted slot %0d %s, clean %0d cycles later",
+             at_write ? "at the write" : "while waiting", writebacks == "" ? " none" : writebacks,
+             planted, pending != 0 ? "held one flipped bit" : "was clean", waited);
+    $display("%0d corrections counted, every word of the three memories matches its record",
+             seen_corr - corr_before);
+  endtask
+
+  task automatic upset_wb_addr();
+    longint base;
+    int cycles;
+    bit errored;
+
+    for (int e = 0; e < SLOTS + 8; e++) run_eval();
+    wb_addr_episode(1'b0);
+    wb_addr_episode(1'b1);
+
+    cfg_capture = 1'b1;
+    cfg_post = 9'd37;
+    pulse_trip();
+    for (int e = 0; e < 40; e++) run_eval();
+    check_state("capture after the upset");
+    base = 64'h0000_000B_0000_0000;
+    drain(base, 0, -1, 0, cycles, errored);
+    if (errored) $fatal(1, "error event with no error response");
+    check_image(base, BURSTS, "drain after the upset");
+    if (memory_check(-1, "after the drain") != 0) $fatal(1, "a word still holds a flipped bit");
+    if (seen_uncorr != 0) $fatal(1, "%0d uncorrectable events", seen_uncorr);
+    $display("drain after the upset gave every record as captured");
+  endtask
+`undef GQ_PM_MEM0
+
   // SEQUENCE
   initial begin
     int cycles;
@@ -1034,6 +1264,7 @@ module tb_gq_pm #(
     int accepted;
 
     void'($urandom(32'h5047_0001));
+    wb_watch = 1'b0;
     cycle = 0;
     init_passes = 0;
     upset_cycle = -1;
@@ -1087,8 +1318,11 @@ module tb_gq_pm #(
     idle(INIT_CYCLES);
     check_state("after init");
 
-    if (UPSET == "init") begin
-      upset_init();
+    if (UPSET == "frozen" || UPSET == "count" || UPSET == "stray" || UPSET == "init" ||
+        UPSET == "wb_addr") begin
+      if (UPSET == "init") upset_init();
+      else if (UPSET == "wb_addr") upset_wb_addr();
+      else upset_capture();
       $display("PASS %s", TEST_NAME);
       $finish;
     end else if (UPSET != "") begin
