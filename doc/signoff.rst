@@ -100,20 +100,23 @@ latency for hold as well, so their hold repair aimed at inputs that change
 172 ps after the edge. Timed with the current SDC, the hold slack of an
 input path is 22 ps lower and every other figure is unchanged.
 
-The current RTL is that of commit 34de1c9. For every row we ran ``git diff``
-from its layout commit to commit 34de1c9 over the unit's file, every module
-inside it, the include files they read and the parameter file of its build.
-It shows no change for 29 rows, so those units are laid out as they stand.
-The one exception is ``gq_hist`` at the small build, whose row still holds
-its layout of commit 317e3dc. Its rings and their scrubber
-(``gq_hist_ring``, ``gq_hist_ring0`` and ``gq_scrub``) changed in the mend,
-and its layout on commit 324e492 (``make pnr PNR_UNIT=gq_hist
-PNR_BUILD=small SYN_CORES=2``, started beside four other layouts and three
-syntheses) had not finished when this table was written. After 4 h 20 min it
-was in the fourth pass of detailed routing, with 613 router violations left
-after the third, so the small ``gq_hist`` is not laid out as it stands. The mend also changed the glue of ``gq_wstore``, ``gq_regs`` and
-``gq_pm``, which is in no layout. The flow scripts are the current ones, and
-no row needed their fallback placement in ``syn/cts_hold.tcl``.
+The RTL last changed in commit 0e54d8d. For every row we ran ``git diff``
+from its layout commit to commit e054860, the newest when these records were
+closed, over the unit's file, every module inside it, the include files they
+read and the parameter file of its build. It shows no change for 29 rows, so
+those units are laid out as they stand. The one exception is ``gq_hist`` at
+the small build, whose row still holds its layout of commit 317e3dc. Its
+rings and their scrubber (``gq_hist_ring``, ``gq_hist_ring0`` and
+``gq_scrub``) changed in the mend, so the small ``gq_hist`` is not laid out
+as it stands. Its layout on commit 324e492 (``make pnr PNR_UNIT=gq_hist
+PNR_BUILD=small``, two cores, started beside four other layouts and three
+syntheses) did not finish. Detailed routing reached 0 violations after
+2 h 42 min (peak 11.4 GB), and the make was then terminated during the
+router's post-processing, 4 h 24 min after it started. It wrote no routed
+layout and no timing, and it was not started again. The mend also changed
+the glue of ``gq_wstore``, ``gq_regs`` and ``gq_pm``, which is in no layout.
+The flow scripts are the current ones, and no row needed their fallback
+placement in ``syn/cts_hold.tcl``.
 
 .. list-table::
    :header-rows: 1
@@ -532,7 +535,7 @@ Gate-level checks
 -----------------
 
 The gate-level checks ran on the netlists of commit 0e54d8d, whose RTL is
-that of the current commit 34de1c9, with the testbench of commit 0e54d8d.
+the current one, with the testbench of that commit.
 All of them ran on the small build, and the reset check also on the default
 build. The gate-level targets take the existing netlist as it is, so the
 build is synthesized again (``make synth SYN_BUILD=small``) after an RTL
