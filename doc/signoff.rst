@@ -111,7 +111,8 @@ rings and their scrubber (``gq_hist_ring``, ``gq_hist_ring0`` and
 as it stands. Its layout on commit 324e492 (``make pnr PNR_UNIT=gq_hist
 PNR_BUILD=small``, two cores, started beside four other layouts and three
 syntheses) did not finish. Detailed routing reached 0 violations after
-2 h 42 min (peak 11.4 GB), and the make was then terminated during the
+2 h 42 min (peak 11,354 MB in the router log), and the make was then
+terminated during the
 router's post-processing, 4 h 24 min after it started. It wrote no routed
 layout and no timing, and it was not started again. The mend also changed
 the glue of ``gq_wstore``, ``gq_regs`` and ``gq_pm``, which is in no layout.
