@@ -10,10 +10,11 @@ Sign-off
 --------
 
 - ``gq_hist`` at the small build is not laid out on the current RTL. Its
-  layout on commit 324e492 had not finished routing after 4 h 20 min on
-  shared cores (613 router violations left after the third pass), and its
-  row in doc/signoff.rst holds the layout of the RTL before the mend. Every
-  other unit of ``PNR_UNITS`` is laid out as it stands.
+  layout on commit 324e492 reached 0 router violations in detailed routing
+  after 2 h 42 min on shared cores, but the make was terminated during the
+  router's post-processing and wrote no routed layout or timing. Its row in
+  doc/signoff.rst holds the layout of the RTL before the mend. Every other
+  unit of ``PNR_UNITS`` is laid out as it stands.
 - The glue outside the laid-out units is in no layout (see Layout in
   doc/signoff.rst). Its timing is known from whole-block synthesis only,
   whose hold figures are no check (see Synthesis in the README).

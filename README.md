@@ -253,9 +253,10 @@ single-upset mend changed (`gq_hist_ring`, `gq_hist_ring0`, `gq_pm_mem`,
 again on it with the current SDC by `make pnr`, each with every net routed,
 no router DRC violation and no negative setup or hold slack at WC or BC at
 3.0 ns. The layout of `gq_hist` at the small build, which contains the rings, was
-started on the mended RTL (commit 324e492) and had not finished: after 4 h 20
-min it was in the fourth pass of detailed routing with 613 router violations
-left, so its row still holds its layout of the RTL before the mend. The other 22 units are unchanged since their
+started on the mended RTL (commit 324e492) and did not finish: detailed
+routing reached 0 violations after 2 h 42 min, and the make was terminated
+during the router's post-processing, so it wrote no routed layout and no
+timing. Its row still holds its layout of the RTL before the mend. The other 22 units are unchanged since their
 layouts, which meet the same checks timed with the current SDC by `make
 pnr-sta`. The glue outside the laid-out units is in no layout. No ECO
 scripts or patches exist in the tree. The figures, commands and RTL of every
